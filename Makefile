@@ -1,0 +1,60 @@
+# =============================================================================
+# Makefile : lint, elaboration and tests of Pukaki-FIC
+# =============================================================================
+
+BUILDS   := fabric_full fabric_reduced mesh_full mesh_reduced
+OUT      := build
+UNIT_TBS := $(sort $(dir $(wildcard dv/unit/*/Makefile)))
+JOBS     ?= $(shell nproc)
+
+# Runs one check, keeps its log and prints one PASS or FAIL line
+CHECK = check() { name=$$1; log=$$2; shift 2; mkdir -p $$(dirname $$log); \
+  if "$$@" >$$log 2>&1; then echo "PASS $$name"; \
+  else echo "FAIL $$name (log $$log)"; tail -n 40 $$log; return 1; fi; }; check
+
+VERILATOR_LINT = verilator --lint-only -Wall --top-module pk_fic rtl/lint/waivers.vlt
+SLANG_LINT     = slang --top pk_fic -Weverything $(SLANG_WAIVERS)
+
+# Slang waivers, each with its reason:
+#   unused-def: library and package items serve all four builds, so a build
+#               leaves some of them unused
+#   padded-struct-member / unused-*: as above for the shared package fields
+SLANG_WAIVERS = -Wno-unused-def -Wno-unused-but-set-variable -Wno-unused-param \
+                -Wno-unused-typedef -Wno-unused-import
+
+# Yosys elaboration: no latch, no loop, no undriven or multiply driven net
+ELAB_SCRIPT = read_slang -DSYNTHESIS -f rtl/pk_fic_$(1).f --top pk_fic; \
+  hierarchy -top pk_fic; proc; flatten; opt_clean; check -assert; \
+  select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr
+
+.PHONY: all ci lint elab test test-units test-top model clean
+.PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+
+all: ci
+
+ci: lint elab test
+
+lint: $(addprefix lint-,$(BUILDS))
+
+$(addprefix lint-,$(BUILDS)): lint-%:
+	@$(CHECK) lint-verilator-$* $(OUT)/lint/verilator_$*.log $(VERILATOR_LINT) -f rtl/pk_fic_$*.f
+	@$(CHECK) lint-slang-$* $(OUT)/lint/slang_$*.log $(SLANG_LINT) -f rtl/pk_fic_$*.f
+
+elab: $(addprefix elab-,$(BUILDS))
+
+$(addprefix elab-,$(BUILDS)): elab-%:
+	@$(CHECK) elab-$* $(OUT)/elab/yosys_$*.log yosys -q -p '$(call ELAB_SCRIPT,$*)'
+
+test: test-units test-top
+
+test-units:
+	@rc=0; for d in $(UNIT_TBS); do $(MAKE) --no-print-directory -C $$d || rc=1; done; exit $$rc
+
+test-top:
+	@$(MAKE) --no-print-directory -C dv/tb
+
+model:
+	@$(MAKE) --no-print-directory -C dv/model
+
+clean:
+	rm -rf $(OUT)

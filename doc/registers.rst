@@ -1,0 +1,151 @@
+=============================
+Pukaki-FIC Register Reference
+=============================
+
+1 Access
+========
+
+The registers are 32 bits wide at word-aligned byte addresses on the APB4 port.
+``i_pstrb`` selects the bytes a write changes. An access to an address that is not
+listed, and every access while the core is in reset, completes with ``o_pslverr``
+high and no effect. Every access crosses into the core clock domain, so
+``o_pready`` stays low for a few cycles of both clocks.
+
+Configuration, tables and counters live in the core clock domain. A core reset
+returns them to the reset values below. An APB reset alone changes none of them.
+The C header ``sw/pk_fic_regs.h`` gives the same map.
+
+2 Configuration
+===============
+
+The following table lists the configuration registers. The access is RW unless
+stated.
+
+=======  =======================  ========  ===========  ==============================================
+Offset   Name                     Bits      Reset        Function
+=======  =======================  ========  ===========  ==============================================
+0x0000   ``ID``                   [31:0]    0x504B4643   block identifier, RO
+0x0004   ``BUILD``                [31:0]    build        [0] mesh, [1] reduced, [11:8] links,
+                                                         [23:16] devices, RO
+0x0008   ``SCRATCH``              [31:0]    0            free for software
+0x0010   ``DEV_ID``               [6:0]     0            own device id
+0x0014   ``PKT_OVERHEAD``         [7:0]     20           bytes added to each packet's credit cost
+0x0018   ``STATUS_INTERVAL``      [15:0]    64           cycles between flow-status walker steps
+0x001C   ``KEEPALIVE``            [15:0]    256          cycles between credit frames on a quiet link
+0x0020   ``LINK_CREDITS``         [15:0]    0x0410       [7:0] data, [15:8] control cell credits
+0x0024   ``SPRAY_THRESHOLD``      [7:0]     32           spray queue cells that clear device ready
+0x0028   ``REACH_AGE``            [15:0]    4096         cycles before a silent link ages out
+0x002C   ``LOSS_TIMEOUT``         [15:0]    1200         reorder loss timeout in cycles
+0x0030   ``LOSS_TICK``            [15:0]    200          reorder age tick in cycles
+0x0034   ``SYNC_GUARD``           [15:0]    8192         sync guard time in cycles
+0x0038   ``SETUP_TIMEOUT``        [15:0]    16384        guaranteed-flow setup timeout in cycles
+0x003C   ``RTT_INTERVAL``         [15:0]    2048         credit round-trip interval in cycles
+0x0040   ``REO_QUOTA``            [15:0]    2048         bytes a reorder context releases per turn
+0x0044   ``MESH_PEER``            [22:0]    0            mesh peer device of group 0 [6:0], 1 [14:8],
+                                                         2 [22:16]
+0x0048   ``ALPHA``                [31:0]    0x22222222   admission exponent of class c at [4c+3:4c]
+0x0050   ``PEER_ENABLE0..3``      [31:0]    0            peer device d enabled at bit d mod 32 of word
+                                                         d / 32, stride 4
+0x0080   ``MC_PAGE_LIMIT0..7``    [14:0]    0            multicast page limit per class, stride 4
+0x00A0   ``MC_DESC_LIMIT0..7``    [14:0]    0            multicast descriptor limit per class, stride 4
+0x00C0   ``QUANTUM0..7``          [15:0]    2048         DWRR quantum per class in bytes, stride 4
+0x0100   ``PORT_RATE0..31``       [15:0]    0x5355       credit rate per egress port in bytes per
+                                                         cycle, 8.8 fixed point, stride 4
+0x0180   ``PAUSE_THRESHOLD0..31`` [20:0]    32768        pause threshold per egress port in bytes,
+                                                         stride 4
+=======  =======================  ========  ===========  ==============================================
+
+3 Commands and tables
+=====================
+
+The following table lists the command, table and status registers.
+
+=======  =======================  ========  ===========  ==============================================
+Offset   Name                     Bits      Reset        Function
+=======  =======================  ========  ===========  ==============================================
+0x0200   ``FLUSH``                [12:0]    0            write a VOQ number to flush that VOQ, WO
+0x0210   ``SETUP_VOQ``            [12:0]    0            VOQ of a guaranteed-flow request
+0x0214   ``SETUP_PEER``           [6:0]     0            destination device of the request
+0x0218   ``SETUP_RATE``           [15:0]    0            rate, bytes per cycle, 8.8 fixed point
+0x021C   ``SETUP_MIN``            [14:0]    0            buffer minimum in pages
+0x0220   ``SETUP_CMD``            [8:0]     0            [5:0] flow, [8] 1 release, 0 setup, WO
+0x0224   ``SETUP_STATUS``         [31:0]    0            [5:0] flow, [8] granted, [31] valid, RO
+0x0300   ``TBL_ADDR``             [19:0]    0            [15:0] entry, [19:16] table
+0x0304   ``TBL_WDATA``            [31:0]    0            write data of a table access
+0x0308   ``TBL_CMD``              [1:0]     0            1 read, 2 write, WO; completes with the access
+0x030C   ``TBL_RDATA``            [31:0]    0            read data of the last table access, RO
+0x0400   ``IRQ_STATUS``           [7:0]     0            interrupt causes, write 1 to clear
+0x0404   ``IRQ_ENABLE``           [7:0]     0            interrupt enables
+0x0410   ``FREE_PAGES``           [14:0]    pages        free ingress buffer pages, RO
+0x0414   ``FREE_DESCS``           [14:0]    descs        free packet descriptors, RO
+0x0418   ``REO_FREE_SLOTS``       [11:0]    slots        free reorder slots, RO
+0x041C   ``LINK_UP``              [11:0]    0            link status, RO
+0x0420   ``PEER_SYNCED0..3``      [31:0]    0            synchronized peers, as PEER_ENABLE, RO
+=======  =======================  ========  ===========  ==============================================
+
+A write to ``TBL_CMD`` performs one access on the table named in ``TBL_ADDR``, and the
+APB write completes when the table has answered. The following table gives the
+tables. The unit documents give each entry's word.
+
+=====  =================  ==========================================================
+Id     Table              Entry
+=====  =================  ==========================================================
+1      ``MAP``            system port to VOQ port: [15] valid, [9:0] VOQ port
+2      ``VOQ_ATTR``       VOQ port to destination: [6:0] device, [12:8] port
+3      ``VOQ_MIN``        VOQ reserved minimum: [14:0] pages
+4      ``MC_GROUP``       group: [13:0] member list base, [26:16] member count
+5      ``MC_MEMBER``      member entry: [9:0] VOQ port
+6      ``REACH``          reachability override per link (pk_ftx document)
+7      ``VOQ_STATE``      VOQ backlog and balance, read only (pk_voq document)
+=====  =================  ==========================================================
+
+The interrupt causes are setup done (bit 0), setup refused or timed out (1), link
+down (2), frame CRC error (3), loss-timeout drop (4) and egress overflow (5).
+``o_irq`` is high while any enabled cause is set.
+
+4 Counters
+==========
+
+Counters are 32 bits, read only, wrap at 2^32 and clear on core reset. The following
+table lists them.
+
+=======  ===========================  ==================================================
+Offset   Name                         Event
+=======  ===========================  ==================================================
+0x1000   ``ING_PKT_ACCEPTED``         packet admitted
+0x1004   ``ING_DROP_UNMAPPED``        unmapped system port
+0x1008   ``ING_DROP_ADMISSION``       admission refused
+0x100C   ``ING_DROP_NO_DESC``         no packet descriptor
+0x1010   ``ING_DROP_OVERSIZE``        packet over 9,216 bytes
+0x1014   ``ING_DROP_MC_EMPTY``        empty multicast group
+0x1020   ``BUF_PKT_DEQUEUED``         packet read from the ingress buffer
+0x1024   ``BUF_PKT_FLUSHED``          packet discarded by a flush
+0x1030   ``VOQ_CREDIT_IN``            credit message received
+0x1034   ``VOQ_CREDIT_RETURNED``      credit return sent
+0x1038   ``VOQ_STATUS_ON``            flow status ON sent
+0x103C   ``VOQ_STATUS_OFF``           flow status OFF sent
+0x1040   ``SCHED_BURST``              dequeue burst started
+0x1044   ``SCHED_PARKED``             destination parked
+0x1050   ``SEG_CELL_SENT``            data cell built
+0x1060   ``FTX_NO_ROUTE``             spray head cell with no usable link
+0x1070   ``REO_DROP_WINDOW``          cell out of window
+0x1074   ``REO_DROP_EPOCH``           cell with a stale epoch
+0x1078   ``REO_DROP_UNSYNCED``        cell from an unsynchronized source
+0x107C   ``REO_PKT_RELEASED``         packet released to the egress buffer
+0x1080   ``REO_LOSS_DROP0..7``        loss-timeout packet drops per class, stride 4
+0x10A0   ``SCHED_CREDIT_ISSUED``      credit issued
+0x10A4   ``SCHED_CREDIT_RETURNED``    credit return received
+0x10B0   ``CTL_CELL_SENT``            control cell sent
+0x10B4   ``CTL_CELL_RECEIVED``        control cell received
+0x10B8   ``CTL_SETUP_REFUSED``        guaranteed-flow setup refused
+0x10BC   ``CTL_SETUP_TIMEOUT``        guaranteed-flow setup timed out
+0x10C0   ``CTL_SYNC_DONE``            peer synchronization completed
+0x10D0   ``EGR_PKT_SENT``             packet sent on the egress stream
+0x10D4   ``EGR_DROP_OVERFLOW``        egress buffer full
+0x1100   ``FTX_CELL_SENT0..11``       cells sent per link, stride 4
+0x1140   ``FTX_LINK_DOWN0..11``       TX FIFO cells discarded at link down, stride 4
+0x1180   ``FRX_CELL_RECEIVED0..11``   cells received per link, stride 4
+0x11C0   ``FRX_CRC_ERROR0..11``       frames with a CRC error per link, stride 4
+0x1200   ``FRX_MALFORMED0..11``       malformed frames per link, stride 4
+0x1240   ``FRX_LOST_CELL0..11``       cells counted lost by credit resync, stride 4
+=======  ===========================  ==================================================

@@ -1,0 +1,255 @@
+// =============================================================================
+// pk_ram_sp.sv : one-port RAM wrapper with registered output
+// =============================================================================
+
+module pk_ram_sp #(
+  parameter  int WIDTH  = 32,
+  parameter  int DEPTH  = 256,
+  localparam int ADDR_W = $clog2(DEPTH)
+) (
+  input  logic              i_clk,
+  input  logic              i_en,
+  input  logic              i_we,
+  input  logic [ADDR_W-1:0] i_addr,
+  input  logic [ WIDTH-1:0] i_wdata,
+  output logic [ WIDTH-1:0] o_rdata
+);
+
+  // ---------------------------------------------------------------------------
+  // Macro selection
+  // ---------------------------------------------------------------------------
+
+  // Arrays up to this size stay in flops, because the flow rejects larger
+  // inferred memories.
+  localparam int FLOP_LIMIT_BITS = 4096;
+
+`ifdef SYNTHESIS
+  localparam bit MACROS_ENABLED = 1'b1;
+`elsif PK_MACRO_MODELS
+  localparam bit MACROS_ENABLED = 1'b1;
+`else
+  localparam bit MACROS_ENABLED = 1'b0;
+`endif
+
+  localparam bit USE_MACROS = MACROS_ENABLED && (WIDTH * DEPTH > FLOP_LIMIT_BITS);
+
+  // ASAP7 one-port fakeram macros: words, bits, and LEF size in units of 10 nm
+  localparam int MACRO_KINDS = 9;
+  localparam int RAM7_256X256 = 0;
+  localparam int RAM7_64X256 = 1;
+  localparam int RAM7_2048X39 = 2;
+  localparam int RAM7_256X32 = 3;
+  localparam int RAM7_256X34 = 4;
+  localparam int RAM7_128X64 = 5;
+  localparam int RAM7_64X21 = 6;
+  localparam int RAM7_64X25 = 7;
+  localparam int RAM7_64X28 = 8;
+
+  localparam int KIND_DEPTH[MACRO_KINDS] = '{256, 64, 2048, 256, 256, 128, 64, 64, 64};
+  localparam int KIND_WIDTH[MACRO_KINDS] = '{256, 256, 39, 32, 34, 64, 21, 25, 28};
+  localparam int KIND_SIZE_X[MACRO_KINDS] = '{3325, 3325, 2033, 836, 893, 1672, 551, 1311, 1463};
+  localparam int KIND_SIZE_Y[MACRO_KINDS] = '{8400, 4680, 16660, 4200, 4200, 2160, 1120, 600, 600};
+
+  // Placement halo on each side of a macro, in units of 10 nm
+  localparam int HALO = 200;
+
+  // Pick the macro whose tiling has the smallest footprint including halos.
+  // Halos make many small macros cost more than a few large ones.
+  function automatic int best_kind();
+    longint best_cost;
+    longint cost;
+    int     best;
+    int     tiles;
+    best      = 0;
+    best_cost = -1;
+    for (int kind = 0; kind < MACRO_KINDS; kind++) begin
+      tiles = ((WIDTH + KIND_WIDTH[kind] - 1) / KIND_WIDTH[kind]) *
+              ((DEPTH + KIND_DEPTH[kind] - 1) / KIND_DEPTH[kind]);
+      cost  = longint'(tiles) * longint'(KIND_SIZE_X[kind] + 2 * HALO) *
+              longint'(KIND_SIZE_Y[kind] + 2 * HALO);
+      if (best_cost < 0 || cost < best_cost) begin
+        best      = kind;
+        best_cost = cost;
+      end
+    end
+    return best;
+  endfunction
+
+  localparam int KIND = best_kind();
+  localparam int MACRO_DEPTH = KIND_DEPTH[KIND];
+  localparam int MACRO_WIDTH = KIND_WIDTH[KIND];
+  localparam int MACRO_ADDR_W = $clog2(MACRO_DEPTH);
+  localparam int ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
+  localparam int COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+  localparam int ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+
+  // ---------------------------------------------------------------------------
+  // Storage
+  // ---------------------------------------------------------------------------
+
+  logic [WIDTH-1:0] read_word;
+  logic             read_pending_r;
+  logic [WIDTH-1:0] rdata_r;
+
+  if (USE_MACROS) begin : g_macro
+    logic [            ROWS-1:0] row_enable;
+    logic [           ROW_W-1:0] row;
+    logic [           ROW_W-1:0] read_row_r;
+    logic [    MACRO_ADDR_W-1:0] macro_addr;
+    logic [COLS*MACRO_WIDTH-1:0] wdata_padded;
+    logic [COLS*MACRO_WIDTH-1:0] row_rdata   [ROWS];
+
+    if (ROWS > 1) begin : g_rows
+      assign row = i_addr[ADDR_W-1:MACRO_ADDR_W];
+      assign macro_addr = i_addr[MACRO_ADDR_W-1:0];
+    end else if (ADDR_W < MACRO_ADDR_W) begin : g_short
+      assign row = '0;
+      assign macro_addr = MACRO_ADDR_W'(i_addr);
+    end else begin : g_single
+      assign row = '0;
+      assign macro_addr = i_addr;
+    end
+
+    always_comb begin
+      row_enable = '0;
+      row_enable[row] = i_en;
+    end
+
+    assign wdata_padded = (COLS * MACRO_WIDTH)'(i_wdata);
+
+    always_ff @(posedge i_clk) begin
+      if (i_en && !i_we) begin
+        read_row_r <= row;
+      end
+    end
+
+    // Row select after the macro outputs
+    assign read_word = row_rdata[read_row_r][WIDTH-1:0];
+
+    for (genvar r = 0; r < ROWS; r++) begin : g_row
+      for (genvar c = 0; c < COLS; c++) begin : g_col
+        if (KIND == RAM7_256X256) begin : g_kind
+          fakeram7_256x256 u_macro (
+            .clk    (i_clk),
+            .ce_in  (row_enable[r]),
+            .we_in  (i_we),
+            .addr_in(macro_addr),
+            .wd_in  (wdata_padded[c*MACRO_WIDTH+:MACRO_WIDTH]),
+            .rd_out (row_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH])
+          );
+        end else if (KIND == RAM7_64X256) begin : g_kind
+          fakeram7_64x256 u_macro (
+            .clk    (i_clk),
+            .ce_in  (row_enable[r]),
+            .we_in  (i_we),
+            .addr_in(macro_addr),
+            .wd_in  (wdata_padded[c*MACRO_WIDTH+:MACRO_WIDTH]),
+            .rd_out (row_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH])
+          );
+        end else if (KIND == RAM7_2048X39) begin : g_kind
+          fakeram7_2048x39 u_macro (
+            .clk    (i_clk),
+            .ce_in  (row_enable[r]),
+            .we_in  (i_we),
+            .addr_in(macro_addr),
+            .wd_in  (wdata_padded[c*MACRO_WIDTH+:MACRO_WIDTH]),
+            .rd_out (row_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH])
+          );
+        end else if (KIND == RAM7_256X32) begin : g_kind
+          fakeram7_256x32 u_macro (
+            .clk    (i_clk),
+            .ce_in  (row_enable[r]),
+            .we_in  (i_we),
+            .addr_in(macro_addr),
+            .wd_in  (wdata_padded[c*MACRO_WIDTH+:MACRO_WIDTH]),
+            .rd_out (row_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH])
+          );
+        end else if (KIND == RAM7_256X34) begin : g_kind
+          fakeram7_256x34 u_macro (
+            .clk    (i_clk),
+            .ce_in  (row_enable[r]),
+            .we_in  (i_we),
+            .addr_in(macro_addr),
+            .wd_in  (wdata_padded[c*MACRO_WIDTH+:MACRO_WIDTH]),
+            .rd_out (row_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH])
+          );
+        end else if (KIND == RAM7_128X64) begin : g_kind
+          fakeram7_128x64 u_macro (
+            .clk    (i_clk),
+            .ce_in  (row_enable[r]),
+            .we_in  (i_we),
+            .addr_in(macro_addr),
+            .wd_in  (wdata_padded[c*MACRO_WIDTH+:MACRO_WIDTH]),
+            .rd_out (row_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH])
+          );
+        end else if (KIND == RAM7_64X21) begin : g_kind
+          fakeram7_64x21 u_macro (
+            .clk    (i_clk),
+            .ce_in  (row_enable[r]),
+            .we_in  (i_we),
+            .addr_in(macro_addr),
+            .wd_in  (wdata_padded[c*MACRO_WIDTH+:MACRO_WIDTH]),
+            .rd_out (row_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH])
+          );
+        end else if (KIND == RAM7_64X25) begin : g_kind
+          fakeram7_64x25 u_macro (
+            .clk    (i_clk),
+            .ce_in  (row_enable[r]),
+            .we_in  (i_we),
+            .addr_in(macro_addr),
+            .wd_in  (wdata_padded[c*MACRO_WIDTH+:MACRO_WIDTH]),
+            .rd_out (row_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH])
+          );
+        end else begin : g_kind
+          fakeram7_64x28 u_macro (
+            .clk    (i_clk),
+            .ce_in  (row_enable[r]),
+            .we_in  (i_we),
+            .addr_in(macro_addr),
+            .wd_in  (wdata_padded[c*MACRO_WIDTH+:MACRO_WIDTH]),
+            .rd_out (row_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH])
+          );
+        end
+      end
+    end
+  end else begin : g_flops
+    logic [WIDTH-1:0] mem_r       [DEPTH];
+    logic [WIDTH-1:0] read_word_r;
+
+    always_ff @(posedge i_clk) begin
+      if (i_en) begin
+        if (i_we) begin
+          mem_r[i_addr] <= i_wdata;
+        end else begin
+          read_word_r <= mem_r[i_addr];
+        end
+      end
+    end
+
+    assign read_word = read_word_r;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Output register
+  // ---------------------------------------------------------------------------
+
+  // The enable flop has no reset because the wrapper has no reset port. Its
+  // value only matters after the first read, when it is always known.
+  always_ff @(posedge i_clk) begin
+    read_pending_r <= i_en && !i_we;
+    if (read_pending_r) begin
+      rdata_r <= read_word;
+    end
+  end
+
+  assign o_rdata = rdata_r;
+
+  // ---------------------------------------------------------------------------
+  // Parameter checks
+  // ---------------------------------------------------------------------------
+
+  if (DEPTH < 2) begin : g_depth_check
+    $error("pk_ram_sp needs a depth of at least two words");
+  end
+
+endmodule

@@ -1,0 +1,3 @@
+-f rtl/pk_fic.f
+-GTOPOLOGY=0
+-GPROFILE=0

@@ -1,0 +1,3 @@
+-f rtl/pk_fic.f
+-GTOPOLOGY=1
+-GPROFILE=0
