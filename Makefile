@@ -54,7 +54,7 @@ test-top:
 	@$(MAKE) --no-print-directory -C dv/tb
 
 model:
-	@$(MAKE) --no-print-directory -C dv/model
+	@$(MAKE) --no-print-directory -C dv/model model
 
 clean:
 	rm -rf $(OUT)

@@ -574,6 +574,25 @@ package pk_pkg;
     logic                    status_off_sent;
   } voq_stats_t;
 
+  // Operations of the pk_voq credit-side pipeline
+  typedef enum logic [2:0] {
+    VOQ_OP_REPORT = 3'd0,
+    VOQ_OP_FLUSH  = 3'd1,
+    VOQ_OP_CREDIT = 3'd2,
+    VOQ_OP_WALK   = 3'd3,
+    VOQ_OP_IDLE   = 3'd4,
+    VOQ_OP_READ   = 3'd5
+  } voq_op_e;
+
+  typedef struct packed {
+    voq_op_e                 kind;
+    logic [VOQ_W-1:0]        voq;
+    logic [15:0]             pkts;
+    logic [BAL_W-1:0]        bytes;
+    logic [BAL_W-1:0]        amount;   // credit bytes or burst cost
+    logic [15:0]             snap;     // enqueued count, or state word
+  } voq_op_t;
+
   // Section pk_ing_sched
   typedef struct packed {
     logic                    burst_started;
@@ -593,6 +612,12 @@ package pk_pkg;
   } ftx_stats_t;
 
   // Section pk_frx
+  // Receive staging per link and for the loopback, in cells. The link
+  // credit registers must not exceed these, and pk_ftx starts the loopback
+  // with exactly these credits.
+  localparam int unsigned FRX_DATA_CELLS = 16;
+  localparam int unsigned FRX_CTRL_CELLS = 4;
+
   typedef struct packed {
     logic [MAX_LINKS-1:0]    cell_received;
     logic [MAX_LINKS-1:0]    crc_error;
@@ -607,6 +632,7 @@ package pk_pkg;
     logic                    drop_unsynced;
     logic [CLASSES-1:0]      loss_drop;
     logic                    pkt_released;
+    logic                    reset_drop;     // cell flushed by a peer reset
   } reo_stats_t;
 
   // Section pk_egr_sched
@@ -622,12 +648,14 @@ package pk_pkg;
     logic                    setup_refused;
     logic                    setup_timeout;
     logic                    sync_done;
+    logic                    protocol_error;
   } ctl_stats_t;
 
   // Section pk_egr_tx
   typedef struct packed {
     logic                    pkt_sent;
     logic                    drop_overflow;
+    logic                    pkt_aborted;     // open chain freed by a drop beat
   } egr_tx_stats_t;
 
 endpackage

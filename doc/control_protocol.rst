@@ -1,0 +1,507 @@
+================================
+Pukaki-FIC control protocol
+================================
+
+pk_ctl runs two handshakes with each peer device: the guaranteed-flow setup,
+which reserves a buffer minimum at the source and rate at the destination all
+or nothing, and Sync, which brings a pair of devices into a common session
+after either of them is reset. Both run over control messages that can be
+lost, delayed, duplicated (by retries) and reordered (by a change of the
+link set). The rules below are what pk_ctl must implement. Each was checked
+with the rumur models in ``dv/model``, and section 5 lists what the models
+cover.
+
+1. Control messages
+===================
+
+A control message is 8 bytes, and a control cell carries up to five of them.
+The following table gives the fields that the two handshakes use.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 20 68
+
+   * - Byte
+     - Field
+     - Use in the handshakes
+   * - 0
+     - type
+     - 3 Setup, 4 Accept, 5 Refuse, 6 Release, 7 Release ack, 8 Sync request,
+       9 Sync ack (1, 2 and 10 are flow status, credit and credit return)
+   * - 1
+     - egress port
+     - Setup: port of the reserved flow. Echoed in every answer.
+   * - 2
+     - class, ON
+     - Setup: class in bits [2:0]. Echoed in every answer.
+   * - 3
+     - tag
+     - Setup handshake: flow tag chosen by the source. Sync: retry count of
+       the request, echoed by the ack.
+   * - 4..7
+     - argument
+     - Setup: rate and buffer minimum. Sync ack: bits [1:0] hold the epoch
+       that the requester stamps on its cells (the answerer's new receive
+       epoch for it), bits [3:2] the answerer's new transmit epoch (the epoch
+       that the requester accepts). Zero in every other handshake message.
+
+A destination identifies a guaranteed flow by (source device, tag). Port and
+class identify the VOQ and are not used for matching.
+
+A message that the receiving state does not expect is dropped and counted as
+a protocol error. The tables in sections 2 and 3 mark these cases. With the
+timer rules of section 4 they cannot occur, so every test requires the
+counter to stay at zero.
+
+2. Guaranteed-flow setup
+========================
+
+2.1 Operation
+-------------
+
+Software asks the source for a reserved flow (VOQ, rate, buffer minimum). The
+source reserves the buffer minimum in pk_ing_rx, takes a free tag and sends
+Setup, or refuses at once when the minimum does not fit or no tag is free. It
+resends Setup at the setup retry interval until an answer arrives or the
+setup timeout expires. The destination reserves the rate and a token bucket
+if the port's unreserved rate allows, and answers Accept, or answers Refuse
+and holds nothing. On Accept the VOQ becomes a reserved flow.
+
+Every tag that the source closes is released. On Refuse, on the setup
+timeout and on a teardown by software, the source frees its buffer minimum at
+once and sends Release, and it resends Release at the release retry interval
+until the Release ack arrives. The destination frees the rate of a held tag,
+and answers every Release with a Release ack. Every Release leaves a
+tombstone for that (source, tag), held or not, so that a Setup that arrives
+late, after its own Release, is refused. After the Release ack the tag stays
+in quarantine before the source may use it again.
+
+2.2 Source
+----------
+
+The source keeps one entry per tag in the states given in the following
+table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 18 64
+
+   * - State
+     - Buffer minimum
+     - Meaning
+   * - FREE
+     - no
+     - tag unused, may be taken for a new request
+   * - WAIT
+     - held
+     - Setup sent, no answer yet
+   * - ACTIVE
+     - held
+     - reserved flow
+   * - RELEASING
+     - no
+     - Release sent, no Release ack yet
+   * - QUIET
+     - no
+     - quarantine after the Release ack
+
+The following table gives the action of the source on each event.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 21 21 21 21
+
+   * - Event
+     - WAIT
+     - ACTIVE
+     - RELEASING
+     - QUIET
+   * - Accept
+     - ACTIVE
+     - ignore (duplicate)
+     - ignore (the Release frees it)
+     - ignore
+   * - Refuse
+     - free minimum, send Release, RELEASING
+     - ignore (answer to a stale copy)
+     - ignore
+     - ignore
+   * - Release ack
+     - protocol error
+     - protocol error
+     - QUIET, start quarantine
+     - ignore (duplicate)
+   * - retry timer
+     - resend Setup
+     -
+     - resend Release
+     -
+   * - setup timeout
+     - free minimum, send Release, RELEASING
+     -
+     -
+     -
+   * - teardown
+     -
+     - free minimum, send Release, RELEASING
+     -
+     -
+   * - quarantine end
+     -
+     -
+     -
+     - FREE
+
+Any answer for a FREE tag is a protocol error.
+
+2.3 Destination
+---------------
+
+The destination keeps an entry per (source, tag) that is HELD (rate
+reserved) or a tombstone. A pair without an entry is free. The following
+table gives its action on each message.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 28 28
+
+   * - Message
+     - free
+     - HELD
+     - tombstone
+   * - Setup
+     - if the rate fits, reserve it, HELD, Accept. Otherwise Refuse and
+       create no entry.
+     - Accept again
+     - Refuse
+   * - Release
+     - tombstone, Release ack
+     - free the rate, tombstone, Release ack
+     - restart the tombstone, Release ack
+
+A tombstone expires at the guard time after the last Release that reached it.
+When the table has no room for a new tombstone, the Release is dropped
+without an ack. The source keeps resending it, so nothing is lost. A HELD
+entry turns into its tombstone in place.
+
+3. Peer sync
+============
+
+3.1 Operation
+-------------
+
+Each device keeps, per peer, a link state, a guard timer, a transmit epoch
+(stamped on its data cells to the peer) and a receive epoch (required on the
+peer's data cells). Both epochs of a pair are set by the device that answers
+the Sync that starts the session.
+
+A device leaving core reset holds off toward every peer for twice the guard
+time, and a peer that software enables later starts the same way. During the
+hold-off the device sends nothing to the peer and drops everything the peer
+sends. It then sends a Sync request with tag 0 and resends it at the
+sync retry interval, counting the tag up on each retry and saturating at 255,
+until a Sync ack arrives. It sends no data, credit or flow status to the peer
+before the ack.
+
+A synchronized device that receives a request outside its guard time treats
+the sender as reset. This is a full sync, in which the answerer:
+
+- drops the sender's reorder contexts and their buffered cells (counted),
+- clears the sender's active-source bits and its setup entries at this
+  destination (held flows and tombstones),
+- frees the buffer minimum of every setup entry of its own toward the sender
+  in WAIT or ACTIVE, moves it to RELEASING and tells software, so that a
+  Setup still in flight is released or refused at the sender,
+- restarts its own sequence numbers toward the sender,
+- returns the credit balance of its VOQs toward the sender and resends their
+  flow status,
+- advances both epochs by one,
+- answers with both epochs and the request's tag, and starts its guard time.
+
+The requester takes the ack, stamps the epoch in bits [1:0], accepts the
+epoch in bits [3:2], starts its sequence numbers and reorder contexts toward
+the answerer from zero, and starts its own guard time. The answerer sends
+data to the requester only against credit that the requester issued after it
+took the ack.
+
+A request that arrives within the guard time is a late retry. It is answered
+with the current epochs and the request's tag, resets nothing, and restarts
+the guard time. The hold-off, not the tag, keeps the first request of a new
+boot out of the peer's guard time, because a per-boot tag would need a value
+that survives the core reset.
+
+3.2 States
+----------
+
+The following table gives the per-peer states.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - State
+     - Meaning
+   * - HOLD
+     - after core reset, for twice the guard time. Epochs and traffic state
+       toward the peer are at their reset values (epochs 0).
+   * - REQUEST
+     - Sync request sent, waiting for the ack
+   * - SYNCED
+     - in a session. The guard timer runs after each sync and late retry.
+
+3.3 Actions
+-----------
+
+The following table gives the action of a device on each message from the
+peer. Crossed requests, when both devices are in REQUEST, are resolved by
+device id: the device with the lower id answers with a full sync (its epochs
+advance from the reset value 0 to 1) and the other drops the request.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 20 24 40
+
+   * - Message
+     - HOLD
+     - REQUEST
+     - SYNCED
+   * - Sync request
+     - drop
+     - lower id: full sync, SYNCED. Higher id: drop.
+     - within the guard time: ack with the current epochs, restart the guard
+       time. Otherwise full sync.
+   * - Sync ack
+     - drop (answer to the previous boot)
+     - tag above the own count: protocol error. Otherwise take the epochs,
+       SYNCED, start the guard time.
+     - drop (duplicate). Epochs other than the current ones are a protocol
+       error.
+   * - any other control message
+     - drop
+     - drop
+     - normal processing
+   * - data cell
+     - drop, count as unsynchronized source
+     - drop, count as unsynchronized source
+     - epoch other than the receive epoch: drop, count as stale epoch.
+       Otherwise to the reorder engine.
+
+A cell that a peer sent before it was reset is accepted until this device
+learns of the reset through its Sync request, because this device is still in
+the old session until then. It is never accepted after the full sync.
+
+4. Timers
+=========
+
+All handshake timers derive from one register, the guard time. Every rule is
+a lower bound, so a timer may expire late (for example on a common tick with
+a small age per entry) but never early. Two fabric bounds set the guard time:
+the largest delay of a control cell, and the largest time that a data cell
+can spend between pk_seg and the epoch check at the receiver. The following
+table gives the rules.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 30 44
+
+   * - Timer
+     - Length
+     - Reason
+   * - guard time
+     - register, above twice the largest control-cell delay and above the
+       largest data-cell lifetime
+     - late retries and crossed requests of an exchange arrive within it,
+       and a cell of an old session is gone before the next full sync
+   * - hold-off
+     - twice the guard time after core reset
+     - every message of the previous boot, and every answer to it, is gone,
+       and the peer's guard time has expired, so the first request is taken
+       for a reset
+   * - tombstone
+     - guard time after the last Release
+     - every Setup of the tag was sent before its first Release
+   * - tag quarantine
+     - twice the guard time after the Release ack
+     - every message of the previous use of the tag is gone and the tombstone
+       has expired
+   * - setup retry, setup timeout, release retry, sync retry
+     - free
+     - no safety rule depends on them. Retries must continue while the state
+       lasts.
+
+5. Model checking
+=================
+
+``make model`` runs both models with rumur and fails on any error, on a
+property that is not met and on a run that takes longer than five minutes.
+``make -C dv/model cex`` clears each rule switch of section 6 in turn and
+requires the model to fail. Time is abstract in the models. A timer may
+expire at any moment after the messages that its bound covers are gone, and
+ghost state marks the cells and acks of old sessions. Every message can be
+lost, duplicated and reordered.
+
+The following table gives what each model checks, at which size, and the
+states that were measured on 8 threads.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 44 28 16
+
+   * - Model
+     - Checks
+     - Size
+     - States
+   * - pk_setup
+     - buffer minimum and rate counted once per held tag, no rate held for a
+       tag that the source has closed, an ACTIVE flow always has its rate,
+       both ends agree once quiet, no unexpected message, quiet state always
+       reachable, no deadlock
+     - one source and one destination, two tags, three messages in flight
+       each way, buffer for two minimums, rate for one flow
+     - 34,844
+   * - pk_sync
+     - no stale cell accepted, no current cell dropped, both synchronized
+       ends in one session with equal epochs, receiver never ahead of the
+       sender, no unexpected message, both synchronized and quiet always
+       reachable, no deadlock
+     - two devices resetting at any time, two control messages in flight
+       each way, two data cells in flight, 2-bit epochs, two cells per
+       session, retry tags 0 and 1
+     - 569,039
+
+On 8 threads pk_setup finishes in seconds and pk_sync in about a minute and a
+half. pk_sync also passes with 1-bit epochs, so the 2-bit field has margin. The
+models leave out the following:
+
+- one source and one destination in pk_setup. Other sources appear only as a
+  destination that may refuse when rate is left.
+- device resets in pk_setup. The full sync of section 3.1 clears the setup
+  state toward a reset peer, and that step is not modelled.
+- table capacity. A full tombstone table behaves as a lost Release.
+- data in one direction only in pk_sync (A to B, with credits from B to A).
+  Either device can be requester, answerer or the lower id, so the other
+  direction differs only in the names.
+- sequence numbers beyond two cells per session. The reorder window is
+  reduced to accepting no cell behind the last accepted one.
+- flow status, reservations, active-source bits and VOQ flush in pk_sync,
+  apart from the credit balance.
+- three control messages in flight in pk_sync, which did not finish within
+  nine minutes.
+
+6. Counterexamples
+==================
+
+Each rule below was added because a model found the failing case, or was
+checked by clearing its switch. The top-level tests in the last column do not
+exist yet. The following table gives the cases for the setup handshake.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 22 18 30
+
+   * - Failing case found
+     - Rule
+     - Switch
+     - Top-level test needed
+   * - After a setup timeout the single Release is lost, and the destination
+       keeps the rate for ever.
+     - Release is resent until its ack
+     - RULE_RELEASE_RETRY
+     - drop the first Release after a setup timeout, check the destination's
+       reserved rate returns to zero
+   * - A Release overtakes its Setup. The destination acknowledges the
+       unknown tag, then reserves on the late Setup.
+     - Release of an unknown tag leaves a tombstone
+     - RULE_FREE_TOMBSTONE
+     - reorder a Setup behind its Release, check Refuse and no rate held
+   * - One copy of a retried Setup is refused and a later copy accepted. The
+       source closes on the Refuse without Release, and the rate stays held.
+     - every closed tag is released, also after Refuse
+     - RULE_REFUSE_RELEASE
+     - free port rate between two copies of one Setup, check no rate held
+       after the Refuse
+   * - A duplicate Setup arrives after the Release of a held flow and
+       reserves the rate again.
+     - Release of a held tag also leaves a tombstone
+     - RULE_HELD_TOMBSTONE
+     - deliver a Setup copy after the teardown Release, check Refuse
+   * - A tombstone expires while a Setup copy is still in flight, and the
+       copy reserves the rate.
+     - tombstone lasts the guard time
+     - RULE_TOMBSTONE_GUARD
+     - delay a Setup copy by the largest control-cell delay past its
+       Release, check Refuse
+   * - A tag is reused while an answer of its previous use is in flight. The
+       stale Accept completes the new Setup although the destination refused
+       it.
+     - tag quarantine of twice the guard time
+     - RULE_TAG_QUARANTINE
+     - rapid setup and teardown of one flow with delayed answers, check both
+       reservation tables agree
+
+The following table gives the cases for Sync. The first row is the second
+reset within the guard time, which the model confirmed in both of its forms.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 22 18 30
+
+   * - Failing case found
+     - Rule
+     - Switch
+     - Top-level test needed
+   * - A device reset twice sends its new request at once. Either the
+       peer's guard takes it for a late retry and resets nothing, or an ack
+       to the request of the previous boot is taken. The device restarts at
+       sequence 0 in a session that the peer did not restart. Credits sent
+       before the reset also reach the answerer after the full sync.
+     - hold-off of twice the guard time after reset
+     - RULE_HOLD_OFF
+     - reset one device twice within the guard time under traffic, check
+       in-order delivery and that the peer cleared its reservations and
+       active-source bits
+   * - A device in hold-off answers a request. Two full syncs started at
+       different times pass for one session.
+     - a device in hold-off drops requests
+     - RULE_HOLD_SILENT
+     - reset the second device during the first device's hold-off
+   * - Both devices reset together and request at once. Neither answers, and
+       the pair never synchronizes.
+     - the lower id answers while it requests
+     - RULE_ANSWER_IN_REQUEST
+     - reset both devices in the same cycle, check both synchronize
+   * - Both devices answer each other's request. With one ack lost, A ends on
+       epoch 2 and B on epoch 1.
+     - the higher id drops requests while it requests
+     - RULE_TIE_BREAK
+     - reset both devices in the same cycle and drop one Sync ack
+   * - A crossed request is still in flight when its receiver takes its ack,
+       and it causes a second full sync there.
+     - the guard time also starts when an ack is taken
+     - RULE_GUARD_AFTER_ACK
+     - reset both devices together with the lower id's request delayed
+   * - The guard time ends while a retry or an ack of the exchange is in
+       flight. The retry causes a second full sync, and the requester takes
+       the older ack.
+     - every request restarts the guard time, which exceeds twice the
+       largest control-cell delay
+     - RULE_GUARD_SPAN
+     - peer reset with a delayed Sync ack and a retried request
+   * - Retries spaced beyond the guard time cause four full syncs while one
+       old cell is in flight. The 2-bit epoch wraps and the cell is accepted.
+     - guard time exceeds the largest data-cell lifetime
+     - RULE_GUARD_DATA
+     - peer reset with Sync acks dropped repeatedly and one cell held at the
+       largest skew
+   * - The answerer keeps its epochs at a full sync. A cell of the old
+       session is accepted after the sync.
+     - every full sync advances both epochs
+     - RULE_EPOCH_ADVANCE
+     - peer reset under traffic with cells delayed across the sync, check the
+       stale-epoch counter and the scoreboard
+   * - The answerer keeps its credit at a full sync and sends a cell before
+       the requester has the ack. The cell is dropped as unsynchronized.
+     - a full sync returns the answerer's credit toward the requester
+     - RULE_CREDIT_RETURN
+     - peer reset while the answerer holds credit toward it, check no
+       unsynchronized-source drop after the sync
