@@ -271,7 +271,7 @@ package pk_pkg;
     logic [BEAT_W-1:0]      data;
     logic                   sop;
     logic                   eop;
-    logic                   abort;          // with eop: free the chain
+    logic                   discard;        // with eop: free the chain
   } buf_wr_t;
 
   // pk_buf to pk_ing_rx, chain of a finished packet
@@ -649,6 +649,7 @@ package pk_pkg;
     logic                    setup_timeout;
     logic                    sync_done;
     logic                    protocol_error;
+    logic                    no_route_drop;   // control cell with no usable link
   } ctl_stats_t;
 
   // Section pk_egr_tx

@@ -1,0 +1,949 @@
+// =============================================================================
+// tb_pk_reo.sv : pk_reo unit testbench with a sender model
+// =============================================================================
+
+module tb_pk_reo
+  import pk_pkg::*;
+#(
+  parameter profile_e PROFILE = PROFILE_REDUCED
+);
+
+  // ---------------------------------------------------------------------------
+  // Build and constants
+  // ---------------------------------------------------------------------------
+
+  localparam build_t BUILD       = make_build(TOPO_FABRIC, PROFILE);
+  localparam int     LINKS       = BUILD.links;
+  localparam int     WIRES       = LINKS + 1;
+  localparam int     LOOPBACK    = LINKS;
+  localparam int     DEVICES     = BUILD.devices;
+  localparam int     SLOTS       = BUILD.reo_slots;
+  localparam int     OWN_DEV     = 0;
+  localparam int     ID_MOD      = 1 << (PORT_W + SYSPORT_W);
+  localparam int     SEQ_MOD     = 1 << SEQ_W;
+  localparam int     IDLE_LIMIT  = 20000;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and DUT
+  // ---------------------------------------------------------------------------
+
+  logic                            clk = 1'b0;
+  logic                            rst_n = 1'b0;
+  regs_cfg_t                       cfg;
+  logic                            cell_valid;
+  logic                            cell_ready;
+  rx_cell_t                        in_cell;
+  logic                            beat_valid;
+  logic                            beat_ready;
+  egr_beat_t                       beat;
+  logic [DEVICES-1:0][EPOCH_W-1:0] rx_epoch;
+  logic [DEVICES-1:0]              peer_synced;
+  logic                            peer_reset_valid;
+  logic [DEV_W-1:0]                peer_reset_dev;
+  logic [SLOT_W:0]                 free_slots;
+  reo_stats_t                      stats;
+
+  always #1 clk = ~clk;
+
+  pk_reo #(
+    .BUILD (BUILD)
+  ) dut (
+    .i_clk              (clk),
+    .i_rst_n            (rst_n),
+    .i_cfg              (cfg),
+    .i_cell_valid       (cell_valid),
+    .o_cell_ready       (cell_ready),
+    .i_cell             (in_cell),
+    .o_beat_valid       (beat_valid),
+    .i_beat_ready       (beat_ready),
+    .o_beat             (beat),
+    .i_rx_epoch         (rx_epoch),
+    .i_peer_synced      (peer_synced),
+    .i_peer_reset_valid (peer_reset_valid),
+    .i_peer_reset_dev   (peer_reset_dev),
+    .o_free_slots       (free_slots),
+    .o_stats            (stats)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Random source
+  // ---------------------------------------------------------------------------
+
+  longint unsigned rng_state = 64'h9E3779B97F4A7C15;
+
+  function automatic int unsigned rnd();
+    rng_state = rng_state ^ (rng_state << 13);
+    rng_state = rng_state ^ (rng_state >> 7);
+    rng_state = rng_state ^ (rng_state << 17);
+    return rng_state[40:9];
+  endfunction
+
+  function automatic int rand_range(int low, int high);
+    return low + int'(rnd() % (high - low + 1));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Sender model
+  // ---------------------------------------------------------------------------
+
+  class packet_c;
+    int          ctx;
+    int          index;
+    int          id;
+    int          length;
+    bit          optional;
+    byte unsigned data[];
+    bit          dropped;
+    bit          may_open;
+    longint      start;
+    longint      stop;
+  endclass
+
+  typedef struct {
+    logic [CELL_W-1:0] data;
+    int                words;
+    int                lane;
+    int                headers;
+    longint            arrive;
+  } wire_cell_t;
+
+  class context_c;
+    int           ctx;
+    int           dev;
+    int           tc;
+    int           seq;
+    int           epoch;
+    int           pkt_index;
+    int           next_id;
+    longint       hold_until;
+    byte unsigned stream[$];
+    longint       base;
+    longint       hdr_pos[$];
+    int           hdr_index[$];
+    packet_c      live[$];
+    packet_c      pending[$];
+    int           packets_left;
+    int           min_len;
+    int           max_len;
+    int           burst_max;
+    int           cells_sent;
+    int           last_seq;
+    int           wire_rr;
+    wire_cell_t   ready_cells[$];
+    bit           open;
+    packet_c      open_pkt;
+    int           open_off;
+    longint       first_after_loss;
+    longint       loss_stop;
+  endclass
+
+  context_c   ctxs[int];
+  int         ctx_order[$];
+  wire_cell_t wires[WIRES][$];
+  longint     wire_last[WIRES];
+  int         skew[WIRES];
+  bit         wire_down[WIRES];
+  longint     cycle;
+
+  // Test knobs
+  int         rate_permille;
+  int         ready_percent;
+  int         max_skew;
+  int         lose_ctx;
+  int         lose_seq;
+  int         fail_wire;
+  longint     fail_time;
+  int         fail_count;
+  longint     fail_first;
+
+  // Counts
+  int         errors;
+  int         delivered;
+  int         dropped_model [CLASSES];
+  int         loss_counted  [CLASSES];
+  int         window_counted;
+  int         epoch_counted;
+  int         unsynced_counted;
+  int         released_counted;
+  int         reset_counted;
+  int         window_expected;
+  int         epoch_expected;
+  int         unsynced_expected;
+  longint     beats_out;
+  longint     progress_in;
+  longint     progress_out;
+
+  function automatic void fail(string text);
+    if (errors < 10) begin
+      $display("  error at cycle %0d: %s", cycle, text);
+    end
+    errors++;
+  endfunction
+
+  function automatic context_c add_context(int dev, int tc, int packets, int min_len, int max_len,
+                                           int burst_max);
+    context_c c = new();
+    c.ctx          = dev * CLASSES + tc;
+    c.dev          = dev;
+    c.tc           = tc;
+    c.epoch        = int'(rx_epoch[dev]);
+    c.packets_left = packets;
+    c.min_len      = min_len;
+    c.max_len      = max_len;
+    c.burst_max    = burst_max;
+    c.wire_rr      = rand_range(0, LINKS - 1);
+    c.loss_stop    = -1;
+    c.first_after_loss = -1;
+    ctxs[c.ctx]    = c;
+    ctx_order.push_back(c.ctx);
+    return c;
+  endfunction
+
+  // Cell header and payload in the order pk_frx delivers them
+  function automatic logic [CELL_W-1:0] make_cell(int dev, int tc, int seq, int epoch, int first_offset,
+                                                  int pkt_index, byte unsigned payload[$],
+                                                  output int words);
+    logic [CELL_W-1:0] data;
+    int                total;
+    total = CELL_HDR_BYTES + payload.size() + CRC_BYTES;
+    words = (total + WORD_BYTES - 1) / WORD_BYTES;
+    if (words < CELL_MIN_WORDS) begin
+      words = CELL_MIN_WORDS;
+    end
+    data          = '0;
+    data[7:0]     = CELL_DATA;
+    data[15:8]    = 8'(words);
+    data[23:16]   = 8'(dev);
+    data[31:24]   = 8'(OWN_DEV);
+    data[39:32]   = 8'(tc);
+    data[53:40]   = SEQ_W'(seq);
+    data[55:54]   = EPOCH_W'(epoch);
+    data[63:56]   = 8'(first_offset);
+    data[79:64]   = 16'(pkt_index);
+    data[95:88]   = 8'(payload.size());
+    for (int index = 0; index < payload.size(); index++) begin
+      data[8*(CELL_HDR_BYTES+index)+:8] = payload[index];
+    end
+    return data;
+  endfunction
+
+  // A burst of packets is packed into full cells. The last cell of a burst
+  // is closed short when no further burst follows at once.
+  function automatic void make_burst(context_c c);
+    int count;
+    count = rand_range(1, c.burst_max);
+    for (int n = 0; n < count && c.packets_left > 0; n++) begin
+      packet_c p = new();
+      int      id;
+      p.ctx    = c.ctx;
+      p.index  = c.pkt_index;
+      p.id     = c.next_id;
+      c.next_id = (c.next_id + 1) % ID_MOD;
+      p.length = rand_range(c.min_len, c.max_len);
+      p.data   = new[p.length];
+      p.start  = c.base + c.stream.size();
+      p.stop   = p.start + PKT_HDR_BYTES + p.length;
+      id       = p.id;
+      c.hdr_pos.push_back(p.start);
+      c.hdr_index.push_back(p.index);
+      c.stream.push_back(8'(p.length));
+      c.stream.push_back(8'(p.length >> 8));
+      c.stream.push_back(8'(id % EGR_PORTS));
+      c.stream.push_back(8'(id / EGR_PORTS));
+      c.stream.push_back(8'((id / EGR_PORTS) >> 8));
+      c.stream.push_back(8'h00);
+      c.stream.push_back(8'h00);
+      c.stream.push_back(8'h00);
+      for (int b = 0; b < p.length; b++) begin
+        p.data[b] = 8'(rnd());
+        c.stream.push_back(p.data[b]);
+      end
+      c.live.push_back(p);
+      c.pending.push_back(p);
+      c.pkt_index = (c.pkt_index + 1) % (1 << PKT_INDEX_W);
+      c.packets_left--;
+    end
+    while (c.stream.size() >= CELL_MAX_PAYLOAD) begin
+      cut_cell(c, CELL_MAX_PAYLOAD);
+    end
+    if ((c.stream.size() > 0) && ((c.packets_left == 0) || (rnd() % 4 != 0))) begin
+      cut_cell(c, c.stream.size());
+    end
+  endfunction
+
+  function automatic void cut_cell(context_c c, int bytes);
+    byte unsigned payload[$];
+    int           first_offset;
+    int           pkt_index;
+    int           words;
+    wire_cell_t   wc;
+    longint       low;
+    longint       high;
+    low          = c.base;
+    high         = c.base + bytes;
+    first_offset = NO_FIRST_HEADER;
+    pkt_index    = c.pkt_index;
+    wc.headers   = 0;
+    while ((c.hdr_pos.size() > 0) && (c.hdr_pos[0] < high)) begin
+      wc.headers++;
+      if (first_offset == NO_FIRST_HEADER) begin
+        first_offset = int'(c.hdr_pos[0] - low);
+        pkt_index    = c.hdr_index[0];
+      end
+      void'(c.hdr_pos.pop_front());
+      void'(c.hdr_index.pop_front());
+    end
+    for (int b = 0; b < bytes; b++) begin
+      payload.push_back(c.stream.pop_front());
+    end
+    c.base = high;
+    wc.data  = make_cell(c.dev, c.tc, c.seq, c.epoch, first_offset, pkt_index, payload, words);
+    wc.words = words;
+    wc.lane  = -1;
+    c.ready_cells.push_back(wc);
+    c.seq = (c.seq + 1) % SEQ_MOD;
+  endfunction
+
+  // Packets with any byte in a lost cell are lost. One that began before
+  // the cell may already be open at egress.
+  function automatic void mark_lost(context_c c, longint low, longint high);
+    foreach (c.live[index]) begin
+      packet_c p = c.live[index];
+      if ((p.start < high) && (p.stop > low)) begin
+        if (!p.dropped) begin
+          p.may_open = (p.start + PKT_HDR_BYTES <= low);
+          p.dropped  = 1'b1;
+          dropped_model[c.tc]++;
+        end
+      end
+    end
+    if (high > c.loss_stop) begin
+      c.loss_stop = high;
+    end
+  endfunction
+
+  // Send the next cell of a context over a link or the loopback
+  function automatic bit send_cell(context_c c);
+    wire_cell_t wc;
+    int         lane;
+    longint     high;
+    longint     low;
+    int         payload;
+    int         seq;
+    if (cycle < c.hold_until) begin
+      return 1'b0;
+    end
+    if (c.ready_cells.size() == 0) begin
+      if (c.packets_left == 0) begin
+        if (c.stream.size() > 0) begin
+          cut_cell(c, c.stream.size());
+        end else begin
+          return 1'b0;
+        end
+      end else begin
+        make_burst(c);
+        if (c.ready_cells.size() == 0) begin
+          return 1'b0;
+        end
+      end
+    end
+    wc      = c.ready_cells.pop_front();
+    payload = int'(wc.data[95:88]);
+    seq     = int'(wc.data[53:40]);
+    high    = cell_end(c, wc);
+    low     = high - payload;
+    if (c.dev == OWN_DEV) begin
+      lane = LOOPBACK;
+    end else begin
+      lane = c.wire_rr;
+      for (int step = 0; step < LINKS; step++) begin
+        if (!wire_down[(c.wire_rr + step) % LINKS]) begin
+          lane = (c.wire_rr + step) % LINKS;
+          break;
+        end
+      end
+      c.wire_rr = (lane + 1) % LINKS;
+    end
+    c.cells_sent++;
+    c.last_seq = seq;
+    wc.lane = lane;
+    if ((c.ctx == lose_ctx) && (seq >= lose_seq) && (wc.headers >= 3)) begin
+      mark_lost(c, low, high);
+      lose_ctx = -1;
+      return 1'b1;
+    end
+    if ((lane == fail_wire) && (cycle >= fail_time) && (fail_count > 0)) begin
+      mark_lost(c, low, high);
+      if (fail_first < 0) begin
+        fail_first = cycle;
+      end
+      fail_count--;
+      if (fail_count == 0) begin
+        wire_down[lane] = 1'b1;
+      end
+      return 1'b1;
+    end
+    wc.arrive = cycle + skew[lane];
+    if (wc.arrive <= wire_last[lane]) begin
+      wc.arrive = wire_last[lane] + 1;
+    end
+    wire_last[lane] = wc.arrive;
+    wires[lane].push_back(wc);
+    return 1'b1;
+  endfunction
+
+  // Cells leave the model in stream order, so the end of each cell is the
+  // running sum of payloads sent so far
+  longint sent_end [int];
+
+  function automatic longint cell_end(context_c c, wire_cell_t wc);
+    if (!sent_end.exists(c.ctx)) begin
+      sent_end[c.ctx] = 0;
+    end
+    sent_end[c.ctx] += longint'(wc.data[95:88]);
+    // Packets fully before this point can no longer be hit by a loss
+    while ((c.live.size() > 0) && (c.live[0].stop <= sent_end[c.ctx] - longint'(wc.data[95:88]))) begin
+      void'(c.live.pop_front());
+    end
+    return sent_end[c.ctx];
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Cell injection outside the model stream
+  // ---------------------------------------------------------------------------
+
+  function automatic void inject(int dev, int tc, int seq, int epoch, int lane);
+    wire_cell_t   wc;
+    byte unsigned payload[$];
+    int           words;
+    for (int b = 0; b < 40; b++) begin
+      payload.push_back(8'(rnd()));
+    end
+    wc.data   = make_cell(dev, tc, seq, epoch, 0, 0, payload, words);
+    wc.words  = words;
+    wc.lane   = lane;
+    wc.arrive = cycle;
+    if (wc.arrive <= wire_last[lane]) begin
+      wc.arrive = wire_last[lane] + 1;
+    end
+    wire_last[lane] = wc.arrive;
+    wires[lane].push_back(wc);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Link driver
+  // ---------------------------------------------------------------------------
+
+  int     drive_rr;
+  bit     generating;
+  longint cells_in;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (!rst_n) begin
+      cell_valid <= 1'b0;
+    end else begin
+      bit taken;
+      taken = cell_valid && cell_ready;
+      if (taken) begin
+        cells_in    <= cells_in + 1;
+        progress_in <= cycle;
+      end
+      if (!cell_valid || taken) begin
+        cell_valid <= 1'b0;
+        for (int step = 0; step < WIRES; step++) begin
+          int lane;
+          lane = (drive_rr + step) % WIRES;
+          if ((wires[lane].size() > 0) && (wires[lane][0].arrive <= cycle)) begin
+            wire_cell_t wc;
+            wc = wires[lane].pop_front();
+            cell_valid <= 1'b1;
+            in_cell.data  <= wc.data;
+            in_cell.words <= CELL_WORDS_W'(wc.words);
+            in_cell.link  <= (lane == LOOPBACK) ? LOOPBACK_LINK : LINK_W'(lane);
+            drive_rr   <= (lane + 1) % WIRES;
+            break;
+          end
+        end
+      end
+    end
+  end
+
+  // Sender pacing
+  always @(posedge clk) begin
+    if (rst_n && generating && ((rnd() % 1000) < rate_permille) && (ctx_order.size() > 0)) begin
+      int start;
+      start = rand_range(0, ctx_order.size() - 1);
+      for (int step = 0; step < ctx_order.size(); step++) begin
+        if (send_cell(ctxs[ctx_order[(start + step) % ctx_order.size()]])) begin
+          break;
+        end
+      end
+    end
+    if (rst_n && (cycle % 2000 == 0)) begin
+      for (int lane = 0; lane < LINKS; lane++) begin
+        skew[lane] = rand_range(0, max_skew);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Egress scoreboard
+  // ---------------------------------------------------------------------------
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      beat_ready <= ((rnd() % 100) < ready_percent);
+    end else begin
+      beat_ready <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && beat_valid && beat_ready) begin
+      check_beat(beat);
+      beats_out    <= beats_out + 1;
+      progress_out <= cycle;
+    end
+    if (rst_n) begin
+      for (int tc = 0; tc < CLASSES; tc++) begin
+        loss_counted[tc] += int'(stats.loss_drop[tc]);
+      end
+      window_counted   += int'(stats.drop_window);
+      epoch_counted    += int'(stats.drop_epoch);
+      unsynced_counted += int'(stats.drop_unsynced);
+      released_counted += int'(stats.pkt_released);
+      reset_counted    += int'(stats.reset_drop);
+    end
+  end
+
+  function automatic void check_beat(egr_beat_t b);
+    context_c c;
+    int       id;
+    int       count;
+    if (!ctxs.exists(int'(b.ctx))) begin
+      fail($sformatf("beat for unknown context %0d", b.ctx));
+      return;
+    end
+    c = ctxs[int'(b.ctx)];
+    if (b.tc != TC_W'(c.tc)) begin
+      fail("beat class does not match its context");
+    end
+    if (b.drop) begin
+      if (!b.eop) begin
+        fail("drop without eop");
+      end
+      if (!c.open) begin
+        fail($sformatf("ctx %0d drop with no packet open", c.ctx));
+      end else if (!(c.open_pkt.dropped && c.open_pkt.may_open) && !c.open_pkt.optional) begin
+        fail($sformatf("ctx %0d packet %0d dropped but sent whole by the model", c.ctx, c.open_pkt.index));
+      end else begin
+        void'(c.pending.pop_front());
+      end
+      c.open = 1'b0;
+      return;
+    end
+    if (b.sop) begin
+      if (c.open) begin
+        fail($sformatf("ctx %0d sop inside packet %0d", c.ctx, c.open_pkt.index));
+      end
+      id = int'({b.src_sysport, b.egr_port});
+      while ((c.pending.size() > 0) && (c.pending[0].id != id)) begin
+        if (!c.pending[0].dropped && !c.pending[0].optional) begin
+          fail($sformatf("ctx %0d packet %0d missing, got %0d", c.ctx, c.pending[0].index, id));
+        end
+        void'(c.pending.pop_front());
+      end
+      if (c.pending.size() == 0) begin
+        fail($sformatf("ctx %0d unexpected packet id %0d", c.ctx, id));
+        return;
+      end
+      if (c.pending[0].dropped && !c.pending[0].may_open && !c.pending[0].optional) begin
+        fail($sformatf("ctx %0d packet %0d started although its header was lost", c.ctx, c.pending[0].index));
+      end
+      if (int'(b.length) != c.pending[0].length) begin
+        fail($sformatf("ctx %0d packet %0d length %0d, expected %0d", c.ctx, c.pending[0].index,
+                       b.length, c.pending[0].length));
+      end
+      c.open     = 1'b1;
+      c.open_pkt = c.pending[0];
+      c.open_off = 0;
+      if ((c.loss_stop >= 0) && (c.open_pkt.start >= c.loss_stop) && (c.first_after_loss < 0)) begin
+        c.first_after_loss = cycle;
+      end
+    end
+    if (!c.open) begin
+      fail($sformatf("ctx %0d data beat with no packet open", c.ctx));
+      return;
+    end
+    count = int'(b.bytes);
+    if (!b.eop && (count != BEAT_BYTES)) begin
+      fail("short beat before the end of a packet");
+    end
+    if (c.open_off + count > c.open_pkt.length) begin
+      fail($sformatf("ctx %0d packet %0d longer than sent", c.ctx, c.open_pkt.index));
+      count = c.open_pkt.length - c.open_off;
+    end
+    for (int index = 0; index < count; index++) begin
+      if (b.data[8*index+:8] != c.open_pkt.data[c.open_off+index]) begin
+        fail($sformatf("ctx %0d packet %0d byte %0d differs", c.ctx, c.open_pkt.index,
+                       c.open_off + index));
+        break;
+      end
+    end
+    c.open_off += count;
+    if (b.eop) begin
+      if (c.open_off != c.open_pkt.length) begin
+        fail($sformatf("ctx %0d packet %0d ended at %0d of %0d", c.ctx, c.open_pkt.index,
+                       c.open_off, c.open_pkt.length));
+      end
+      if (c.open_pkt.dropped && !c.open_pkt.optional) begin
+        fail($sformatf("ctx %0d packet %0d delivered although a cell of it was lost", c.ctx,
+                       c.open_pkt.index));
+      end
+      void'(c.pending.pop_front());
+      c.open = 1'b0;
+      delivered++;
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Test control
+  // ---------------------------------------------------------------------------
+
+  function automatic bit model_idle();
+    for (int lane = 0; lane < WIRES; lane++) begin
+      if (wires[lane].size() > 0) begin
+        return 1'b0;
+      end
+    end
+    foreach (ctxs[key]) begin
+      if ((ctxs[key].packets_left > 0) || (ctxs[key].ready_cells.size() > 0) ||
+          (ctxs[key].stream.size() > 0)) begin
+        return 1'b0;
+      end
+    end
+    return !cell_valid;
+  endfunction
+
+  function automatic bit all_accounted();
+    foreach (ctxs[key]) begin
+      if (ctxs[key].open) begin
+        return 1'b0;
+      end
+      foreach (ctxs[key].pending[index]) begin
+        if (!ctxs[key].pending[index].dropped && !ctxs[key].pending[index].optional) begin
+          return 1'b0;
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic bit losses_settled();
+    for (int tc = 0; tc < CLASSES; tc++) begin
+      if (loss_counted[tc] != dropped_model[tc]) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic reset_dut();
+    rst_n            = 1'b0;
+    peer_reset_valid = 1'b0;
+    peer_reset_dev   = '0;
+    repeat (4) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  task automatic wait_done(string name, int extra_wait);
+    longint start;
+    longint last;
+    start = cycle;
+    while (!model_idle() || !all_accounted() || !losses_settled() || (free_slots != (SLOT_W + 1)'(SLOTS))) begin
+      @(posedge clk);
+      last = (progress_in > progress_out) ? progress_in : progress_out;
+      last = (last > start) ? last : start;
+      if (cycle - last > IDLE_LIMIT) begin
+        fail("no progress");
+        break;
+      end
+    end
+    repeat (extra_wait) @(posedge clk);
+  endtask
+
+  task automatic finish_test(string name);
+    foreach (ctxs[key]) begin
+      context_c c = ctxs[key];
+      if (c.open) begin
+        fail($sformatf("ctx %0d packet %0d left open", c.ctx, c.open_pkt.index));
+      end
+      foreach (c.pending[index]) begin
+        if (!c.pending[index].dropped && !c.pending[index].optional) begin
+          fail($sformatf("ctx %0d packet %0d never delivered", c.ctx, c.pending[index].index));
+          break;
+        end
+      end
+    end
+    for (int tc = 0; tc < CLASSES; tc++) begin
+      if (loss_counted[tc] != dropped_model[tc]) begin
+        fail($sformatf("class %0d loss drops %0d, expected %0d", tc, loss_counted[tc], dropped_model[tc]));
+      end
+    end
+    if (window_counted != window_expected) begin
+      fail($sformatf("window drops %0d, expected %0d", window_counted, window_expected));
+    end
+    if ((epoch_expected >= 0) && (epoch_counted != epoch_expected)) begin
+      fail($sformatf("epoch drops %0d, expected %0d", epoch_counted, epoch_expected));
+    end
+    if (unsynced_counted != unsynced_expected) begin
+      fail($sformatf("unsynced drops %0d, expected %0d", unsynced_counted, unsynced_expected));
+    end
+    if (released_counted != delivered) begin
+      fail($sformatf("released count %0d, delivered %0d", released_counted, delivered));
+    end
+    if (free_slots != (SLOT_W + 1)'(SLOTS)) begin
+      fail($sformatf("%0d slots free at the end of %0d", free_slots, SLOTS));
+    end
+    if (errors == 0) begin
+      $display("PASS %s (%0d packets delivered, %0d lost, %0d cycles)", name, delivered,
+               dropped_model[0] + dropped_model[1] + dropped_model[2] + dropped_model[3] +
+               dropped_model[4] + dropped_model[5] + dropped_model[6] + dropped_model[7], cycle);
+    end else begin
+      $display("FAIL %s: %0d errors", name, errors);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------
+
+  task automatic test_basic();
+    int devices[3] = '{OWN_DEV, 3, 9};
+    max_skew      = 600;
+    rate_permille = 450;
+    ready_percent = 70;
+    foreach (devices[index]) begin
+      for (int tc = 0; tc < 4; tc++) begin
+        void'(add_context(devices[index], (tc * 3 + index) % CLASSES, 25, 1, MAX_PKT_BYTES, 4));
+      end
+    end
+    generating = 1'b1;
+    wait_done("basic", 100);
+    finish_test("basic");
+  endtask
+
+  // Mostly small packets so that lost cells hold many packet ends and starts
+  task automatic test_loss();
+    context_c c;
+    max_skew      = 300;
+    rate_permille = 400;
+    ready_percent = 80;
+    c = add_context(5, 2, 400, 1, 60, 8);
+    void'(add_context(7, 6, 100, 1, 400, 4));
+    lose_ctx  = c.ctx;
+    lose_seq  = 37;
+    generating = 1'b1;
+    wait_done("loss", 100);
+    if (dropped_model[2] < 3) begin
+      fail($sformatf("lost cell held only %0d packets", dropped_model[2]));
+    end
+    finish_test("loss");
+  endtask
+
+  // A link fails with eight of its cells in flight. Every gap must be
+  // skipped within about one timeout of the first.
+  task automatic test_link_fail();
+    context_c c;
+    longint   recovery;
+    max_skew      = 100;
+    rate_permille = 330;
+    ready_percent = 100;
+    c = add_context(4, 1, 600, 2000, MAX_PKT_BYTES, 2);
+    fail_wire  = 1;
+    fail_time  = 3000;
+    fail_count = 8;
+    generating = 1'b1;
+    wait_done("link_fail", 100);
+    recovery = c.first_after_loss - fail_first;
+    $display("  link failure: first loss at cycle %0d, first packet after the last gap at %0d (%0d cycles)",
+             fail_first, c.first_after_loss, recovery);
+    if ((c.first_after_loss < 0) || (recovery > longint'(cfg.loss_timeout) + 4 * longint'(cfg.loss_tick) + 1000)) begin
+      fail($sformatf("recovery took %0d cycles", recovery));
+    end
+    finish_test("link_fail");
+  endtask
+
+  // More than 2^14 cells on one context while skew keeps the buffer full
+  task automatic test_wrap();
+    max_skew      = 600;
+    rate_permille = 450;
+    ready_percent = 100;
+    void'(add_context(2, 3, 3000, 600, 2400, 6));
+    generating = 1'b1;
+    wait_done("wrap", 100);
+    if (ctxs[2 * CLASSES + 3].cells_sent <= SEQ_MOD) begin
+      fail($sformatf("only %0d cells sent, no sequence wrap", ctxs[2 * CLASSES + 3].cells_sent));
+    end
+    finish_test("wrap");
+  endtask
+
+  // Stale epoch, unsynced source and out-of-window cells among good traffic
+  task automatic test_drops();
+    context_c c;
+    max_skew      = 300;
+    rate_permille = 300;
+    ready_percent = 60;
+    c = add_context(6, 4, 120, 1, 3000, 3);
+    void'(add_context(OWN_DEV, 5, 60, 1, 3000, 3));
+    peer_synced[11] = 1'b0;
+    generating = 1'b1;
+    repeat (3000) @(posedge clk);
+    for (int n = 0; n < 5; n++) begin
+      inject(6, 4, c.last_seq, int'(rx_epoch[6]) ^ 1, 0);
+      epoch_expected++;
+      inject(11, 0, 0, int'(rx_epoch[11]), 1);
+      unsynced_expected++;
+      inject(6, 4, (c.last_seq + SEQ_MOD - 3000) % SEQ_MOD, int'(rx_epoch[6]), 2);
+      window_expected++;
+      repeat (300) @(posedge clk);
+    end
+    wait_done("drops", 100);
+    finish_test("drops");
+  endtask
+
+  // One context at full rate, measured at the egress
+  task automatic test_throughput();
+    longint beats_start;
+    longint cycle_start;
+    real    rate;
+    max_skew      = 0;
+    rate_permille = 1000;
+    ready_percent = 100;
+    void'(add_context(8, 0, 250, MAX_PKT_BYTES - 1000, MAX_PKT_BYTES, 8));
+    generating = 1'b1;
+    repeat (2000) @(posedge clk);
+    beats_start = beats_out;
+    cycle_start = cycle;
+    repeat (8000) @(posedge clk);
+    rate = real'(beats_out - beats_start) / real'(cycle - cycle_start);
+    $display("  throughput: %0.3f beats per cycle, %0.1f Gb/s at 600 MHz", rate,
+             rate * BEAT_BYTES * 8.0 * 0.6);
+    if (rate * BEAT_BYTES * 8.0 * 0.6 < 400.0) begin
+      fail("one context below 400 Gb/s");
+    end
+    wait_done("throughput", 100);
+    finish_test("throughput");
+  endtask
+
+  // A peer resets in mid-traffic. Its old packets may still complete or be
+  // dropped, its stale cells are dropped, and its new traffic is exact.
+  function automatic void restart(context_c c, int epoch, int packets, longint hold);
+    foreach (c.pending[index]) begin
+      c.pending[index].optional = 1'b1;
+    end
+    c.ready_cells.delete();
+    c.stream.delete();
+    c.hdr_pos.delete();
+    c.hdr_index.delete();
+    c.live.delete();
+    c.seq          = 0;
+    c.pkt_index    = 0;
+    c.epoch        = epoch;
+    c.packets_left = packets;
+    c.hold_until   = hold;
+    sent_end[c.ctx] = c.base;
+  endfunction
+
+  task automatic test_reset();
+    context_c first;
+    context_c second;
+    int       epoch;
+    max_skew      = 300;
+    rate_permille = 450;
+    ready_percent = 70;
+    first  = add_context(5, 0, 60, 1, 5000, 3);
+    second = add_context(5, 6, 60, 1, 5000, 3);
+    void'(add_context(7, 2, 80, 1, 5000, 3));
+    generating = 1'b1;
+    repeat (3000) @(posedge clk);
+    @(negedge clk);
+    epoch            = (int'(rx_epoch[5]) + 1) % 4;
+    rx_epoch[5]      = EPOCH_W'(epoch);
+    peer_reset_valid = 1'b1;
+    peer_reset_dev   = DEV_W'(5);
+    restart(first, epoch, 40, cycle + 600);
+    restart(second, epoch, 40, cycle + 600);
+    @(negedge clk);
+    peer_reset_valid = 1'b0;
+    epoch_expected   = -1;
+    wait_done("reset", 100);
+    if (epoch_counted + reset_counted == 0) begin
+      fail("peer reset dropped nothing");
+    end
+    $display("  peer reset: %0d stale cells dropped at the input, %0d cells flushed",
+             epoch_counted, reset_counted);
+    finish_test("reset");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    string       name;
+    int unsigned seed;
+    if (!$value$plusargs("test=%s", name)) begin
+      name = "basic";
+    end
+    if ($value$plusargs("seed=%d", seed)) begin
+      rng_state = rng_state ^ (longint'(seed) * 64'h2545F4914F6CDD1D);
+    end
+    cfg              = '0;
+    cfg.loss_timeout = LOSS_TIMEOUT_RESET;
+    cfg.loss_tick    = LOSS_TICK_RESET;
+    cfg.reo_quota    = REO_QUOTA_RESET;
+    for (int dev = 0; dev < DEVICES; dev++) begin
+      rx_epoch[dev] = EPOCH_W'(dev % 4);
+    end
+    peer_synced   = '1;
+    cycle         = 0;
+    progress_in   = 0;
+    progress_out  = 0;
+    lose_ctx      = -1;
+    fail_wire     = -1;
+    fail_count    = 0;
+    fail_first    = -1;
+    generating    = 1'b0;
+    cell_valid    = 1'b0;
+    for (int lane = 0; lane < WIRES; lane++) begin
+      skew[lane]      = 0;
+      wire_last[lane] = 0;
+      wire_down[lane] = 1'b0;
+    end
+    reset_dut();
+    case (name)
+      "basic":      test_basic();
+      "loss":       test_loss();
+      "link_fail":  test_link_fail();
+      "wrap":       test_wrap();
+      "drops":      test_drops();
+      "throughput": test_throughput();
+      "reset":      test_reset();
+      default: begin
+        $display("FAIL %s: unknown test", name);
+        errors++;
+      end
+    endcase
+    $finish;
+  end
+
+  final begin
+    if (errors != 0) begin
+      $fatal(1, "tb_pk_reo: %0d errors", errors);
+    end
+  end
+
+endmodule

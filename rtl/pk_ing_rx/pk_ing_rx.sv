@@ -1,0 +1,540 @@
+// =============================================================================
+// pk_ing_rx.sv : host stream receive, mapping and admission
+// =============================================================================
+
+module pk_ing_rx
+  import pk_pkg::*;
+#(
+  parameter build_t BUILD = BUILD_DEFAULT
+) (
+  input logic      i_clk,
+  input logic      i_rst_n,
+  input regs_cfg_t i_cfg,
+
+  // Tables
+  input  logic     i_tbl_valid,
+  input  tbl_req_t i_tbl_req,
+  output tbl_rsp_t o_tbl_rsp,
+
+  // Host stream
+  input  logic                   i_tvalid,
+  output logic                   o_tready,
+  input  logic [     BEAT_W-1:0] i_tdata,
+  input  logic [ BEAT_BYTES-1:0] i_tkeep,
+  input  logic                   i_tlast,
+  input  logic [ING_TUSER_W-1:0] i_tuser,
+
+  // Buffer writes
+  output logic                    o_buf_wr_valid,
+  input  logic                    i_buf_wr_ready,
+  output buf_wr_t                 o_buf_wr,
+  input  logic                    i_buf_wr_done_valid,
+  input  buf_wr_done_t            i_buf_wr_done,
+  input  logic         [PAGE_W:0] i_free_pages,
+  input  logic         [DESC_W:0] i_free_descs,
+  input  logic                    i_page_rel_valid,
+  input  page_rel_t               i_page_rel,
+
+  // Enqueue requests
+  output logic     o_enq_valid,
+  input  logic     i_enq_ready,
+  output enq_req_t o_enq,
+
+  // Reservations
+  input  logic     i_rsv_valid,
+  input  rsv_req_t i_rsv,
+  output logic     o_rsv_rsp_valid,
+  output rsv_rsp_t o_rsv_rsp,
+
+  output ing_rx_stats_t o_stats
+);
+
+  // ---------------------------------------------------------------------------
+  // Sizes
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned VOQS = BUILD.voqs;
+  localparam int unsigned SYSPORTS = BUILD.devices * EGR_PORTS;
+  localparam int unsigned GROUPS = BUILD.mc_groups;
+  localparam int unsigned SLOTS = BUILD.rsv_flows;
+  localparam int unsigned VOQ_AW = $clog2(VOQS);
+  localparam int unsigned MEMBERS = BUILD.mc_members;
+
+  function automatic int unsigned max2(int unsigned a, int unsigned b);
+    return (a > b) ? a : b;
+  endfunction
+
+  // The clear lasts as long as pk_voq's, which holds the member table, so
+  // that both units release a held table request in the same cycle
+  localparam int unsigned INIT_DEPTH = max2(max2(VOQS, MEMBERS), max2(SYSPORTS, GROUPS));
+  localparam int unsigned INIT_AW = $clog2(INIT_DEPTH);
+
+  // A beat waits in the data FIFO for the seven cycles its decision takes
+  localparam int unsigned DATA_DEPTH = 8;
+
+  // Packets between acceptance and enqueue, enough for the lookup pipeline
+  // and pk_buf's answer at one packet per cycle
+  localparam int unsigned REC_DEPTH = 32;
+  localparam int unsigned OUT_W = $clog2(REC_DEPTH + 1);
+
+  typedef struct packed {
+    logic send;
+    logic sop;
+    logic eop;
+    logic abort_pkt;
+    logic page;
+  } dec_t;
+
+  typedef struct packed {
+    enq_req_t             enq;
+    logic [MC_REFS_W-1:0] need;
+    logic                 aborted;
+  } rec_t;
+
+  typedef struct packed {
+    enq_req_t             enq;
+    logic [MC_REFS_W-1:0] need;
+  } enq_entry_t;
+
+  // ---------------------------------------------------------------------------
+  // Table clear after reset
+  // ---------------------------------------------------------------------------
+
+  logic               init_r;
+  logic [INIT_AW-1:0] init_addr_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      init_r      <= 1'b1;
+      init_addr_r <= '0;
+    end else if (init_r) begin
+      init_addr_r <= init_addr_r + 1'b1;
+      if (init_addr_r == INIT_AW'(INIT_DEPTH - 1)) begin
+        init_r <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Table requests
+  // ---------------------------------------------------------------------------
+
+  // A request is held until the clear has ended. A mapping read waits for a
+  // cycle with no beat entering the lookup, which the input makes by dropping
+  // tready for one cycle.
+  logic            hold_valid_r;
+  tbl_req_t        hold_r;
+  logic            hold_map;
+  logic            hold_min;
+  logic            hold_group;
+  logic            hold_map_rd;
+  logic            issue;
+  logic            map_wr;
+  logic            map_rd;
+  logic            group_wr;
+  logic            min_valid;
+  logic            map_wr_rsp_r;
+  logic            map_rd_valid;
+  logic     [31:0] map_rd_data;
+  tbl_rsp_t        min_rsp;
+  logic            beat_taken_r;
+
+  assign hold_map    = (hold_r.table_id == TBL_MAP);
+  assign hold_min    = (hold_r.table_id == TBL_VOQ_MIN);
+  assign hold_group  = (hold_r.table_id == TBL_MC_GROUP);
+  assign hold_map_rd = hold_valid_r && hold_map && !hold_r.write;
+  assign issue       = hold_valid_r && !init_r && !(hold_map_rd && beat_taken_r);
+
+  assign map_wr      = issue && hold_map && hold_r.write;
+  assign map_rd      = issue && hold_map && !hold_r.write;
+  assign group_wr    = issue && hold_group && hold_r.write;
+  assign min_valid   = issue && hold_min;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_valid_r <= 1'b0;
+      map_wr_rsp_r <= 1'b0;
+    end else begin
+      if (issue) begin
+        hold_valid_r <= 1'b0;
+      end
+      if (i_tbl_valid && (i_tbl_req.table_id inside {TBL_MAP, TBL_VOQ_MIN, TBL_MC_GROUP})) begin
+        hold_valid_r <= 1'b1;
+      end
+      map_wr_rsp_r <= map_wr;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_tbl_valid && (i_tbl_req.table_id inside {TBL_MAP, TBL_VOQ_MIN, TBL_MC_GROUP})) begin
+      hold_r <= i_tbl_req;
+    end
+  end
+
+  // pk_voq answers the group table
+  always_comb begin
+    o_tbl_rsp       = min_rsp;
+    o_tbl_rsp.valid = min_rsp.valid || map_rd_valid || map_wr_rsp_r;
+    if (map_rd_valid) begin
+      o_tbl_rsp.rdata = map_rd_data;
+    end
+    if (!i_rst_n) begin
+      o_tbl_rsp = '0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Host stream input
+  // ---------------------------------------------------------------------------
+
+  logic                   in_packet_r;
+  logic       [OUT_W-1:0] outstanding_r;
+  logic                   data_ready;
+  logic                   handshake;
+  logic                   beat_sop;
+  ing_tuser_t             tuser;
+
+  assign tuser = ing_tuser_t'(i_tuser);
+  assign o_tready  = i_rst_n && !init_r && data_ready && !hold_map_rd
+                  && (in_packet_r || (outstanding_r < OUT_W'(REC_DEPTH)));
+  assign handshake = i_tvalid && o_tready;
+  assign beat_sop = !in_packet_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_packet_r  <= 1'b0;
+      beat_taken_r <= 1'b0;
+    end else begin
+      beat_taken_r <= handshake;
+      if (handshake) begin
+        in_packet_r <= !i_tlast;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Lookup, admission, releases and the shared pool
+  // ---------------------------------------------------------------------------
+
+  logic                                       dec_valid;
+  dec_t                                       dec_in;
+  logic                                       rec_valid;
+  rec_t                                       rec_in;
+  logic          [  MC_REFS_W-1:0]            max_group;
+  logic          [    CLASSES-1:0][ PAGE_W:0] thr;
+  logic signed   [     DESC_W+1:0]            desc_base;
+  logic          [      SLOTS-1:0]            slot_valid;
+  logic          [      SLOTS-1:0][VOQ_W-1:0] slot_voq;
+  logic          [      SLOTS-1:0][ PAGE_W:0] slot_min;
+  logic          [      SLOTS-1:0]            slot_changed;
+  logic                                       copy_wr_en;
+  logic          [     VOQ_AW-1:0]            copy_wr_addr;
+  logic          [       PAGE_W:0]            copy_wr_data;
+  logic                                       mc_rel_valid;
+  logic          [       TC_W-1:0]            mc_rel_tc;
+  logic          [PKT_PAGES_W-1:0]            mc_rel_pages;
+  logic          [    MC_REFS_W:0]            owed_dec_r;
+  logic                                       page_inc;
+  logic                                       page_dec;
+  logic                                       adm_slot_upd;
+  logic          [      SLOTS-1:0]            adm_slot_oh;
+  logic signed   [            7:0]            adm_slot_delta;
+  logic                                       rel_slot_upd;
+  logic          [      SLOTS-1:0]            rel_slot_oh;
+  logic          [PKT_PAGES_W-1:0]            rel_slot_pages;
+  logic                                       refused;
+  ing_rx_stats_t                              drops;
+
+  pk_ing_rx_adm #(
+    .BUILD  (BUILD),
+    .INIT_AW(INIT_AW)
+  ) u_adm (
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_cfg         (i_cfg),
+    .i_init_valid  (init_r),
+    .i_init_addr   (init_addr_r),
+    .i_map_wr      (map_wr),
+    .i_map_rd      (map_rd),
+    .i_group_wr    (group_wr),
+    .i_tbl_addr    (hold_r.addr),
+    .i_tbl_wdata   (hold_r.wdata),
+    .o_map_rd_valid(map_rd_valid),
+    .o_map_rd_data (map_rd_data),
+    .o_max_group   (max_group),
+    .i_beat_valid  (handshake),
+    .i_beat_sop    (beat_sop),
+    .i_beat_last   (i_tlast),
+    .i_beat_user   (tuser),
+    .i_beat_keep   (i_tkeep),
+    .i_thr         (thr),
+    .i_desc_base   (desc_base),
+    .i_slot_valid  (slot_valid),
+    .i_slot_voq    (slot_voq),
+    .i_slot_min    (slot_min),
+    .i_slot_changed(slot_changed),
+    .i_copy_wr_en  (copy_wr_en),
+    .i_copy_wr_addr(copy_wr_addr),
+    .i_copy_wr_data(copy_wr_data),
+    .i_mc_rel_valid(mc_rel_valid),
+    .i_mc_rel_tc   (mc_rel_tc),
+    .i_mc_rel_pages(mc_rel_pages),
+    .i_owed_dec    (owed_dec_r),
+    .o_dec_valid   (dec_valid),
+    .o_dec_send    (dec_in.send),
+    .o_dec_sop     (dec_in.sop),
+    .o_dec_eop     (dec_in.eop),
+    .o_dec_abort   (dec_in.abort_pkt),
+    .o_dec_page    (dec_in.page),
+    .o_rec_valid   (rec_valid),
+    .o_rec         (rec_in.enq),
+    .o_rec_need    (rec_in.need),
+    .o_rec_aborted (rec_in.aborted),
+    .o_page_inc    (page_inc),
+    .o_slot_upd    (adm_slot_upd),
+    .o_slot_oh     (adm_slot_oh),
+    .o_slot_delta  (adm_slot_delta),
+    .o_refused     (refused),
+    .o_drops       (drops)
+  );
+
+  pk_ing_rx_rel #(
+    .BUILD  (BUILD),
+    .INIT_AW(INIT_AW)
+  ) u_rel (
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_init_valid    (init_r),
+    .i_init_addr     (init_addr_r),
+    .i_page_rel_valid(i_page_rel_valid),
+    .i_page_rel      (i_page_rel),
+    .i_slot_valid    (slot_valid),
+    .i_slot_voq      (slot_voq),
+    .o_slot_upd      (rel_slot_upd),
+    .o_slot_oh       (rel_slot_oh),
+    .o_slot_pages    (rel_slot_pages),
+    .o_copy_wr_en    (copy_wr_en),
+    .o_copy_wr_addr  (copy_wr_addr),
+    .o_copy_wr_data  (copy_wr_data),
+    .o_mc_rel_valid  (mc_rel_valid),
+    .o_mc_rel_tc     (mc_rel_tc),
+    .o_mc_rel_pages  (mc_rel_pages)
+  );
+
+  pk_ing_rx_pool #(
+    .BUILD(BUILD)
+  ) u_pool (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_cfg          (i_cfg),
+    .i_free_pages   (i_free_pages),
+    .i_free_descs   (i_free_descs),
+    .i_max_group    (max_group),
+    .i_page_inc     (page_inc),
+    .i_page_dec     (page_dec),
+    .i_adm_valid    (adm_slot_upd),
+    .i_adm_slot     (adm_slot_oh),
+    .i_adm_delta    (adm_slot_delta),
+    .i_rel_valid    (rel_slot_upd),
+    .i_rel_slot     (rel_slot_oh),
+    .i_rel_pages    (rel_slot_pages),
+    .o_slot_valid   (slot_valid),
+    .o_slot_voq     (slot_voq),
+    .o_slot_min     (slot_min),
+    .o_slot_changed (slot_changed),
+    .o_thr          (thr),
+    .o_desc_base    (desc_base),
+    .i_rsv_valid    (i_rsv_valid),
+    .i_rsv          (i_rsv),
+    .o_rsv_rsp_valid(o_rsv_rsp_valid),
+    .o_rsv_rsp      (o_rsv_rsp),
+    .i_tbl_valid    (min_valid),
+    .i_tbl_req      (hold_r),
+    .o_tbl_rsp      (min_rsp)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Beats to pk_buf
+  // ---------------------------------------------------------------------------
+
+  logic                              data_valid;
+  // FIFO counts are not needed: space is checked through o_ready, and the
+  // outstanding packet count bounds the record and enqueue FIFOs
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [$clog2(DATA_DEPTH + 1)-1:0] data_count;
+  logic [$clog2(DATA_DEPTH + 1)-1:0] dec_count;
+  logic [ $clog2(REC_DEPTH + 1)-1:0] rec_count;
+  logic [ $clog2(REC_DEPTH + 1)-1:0] enq_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [                BEAT_W-1:0] data_head;
+  logic                              dec_ready;
+  logic                              dec_head_valid;
+  dec_t                              dec_head;
+  logic                              out_avail;
+  logic                              out_pop;
+
+  pk_fifo #(
+    .WIDTH(BEAT_W),
+    .DEPTH(DATA_DEPTH)
+  ) u_data (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_valid(handshake),
+    .o_ready(data_ready),
+    .i_data (i_tdata),
+    .o_valid(data_valid),
+    .i_ready(out_pop),
+    .o_data (data_head),
+    .o_count(data_count)
+  );
+
+  pk_fifo #(
+    .WIDTH($bits(dec_t)),
+    .DEPTH(DATA_DEPTH)
+  ) u_dec (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_valid(dec_valid),
+    .o_ready(dec_ready),
+    .i_data (dec_in),
+    .o_valid(dec_head_valid),
+    .i_ready(out_pop),
+    .o_data (dec_head),
+    .o_count(dec_count)
+  );
+
+  // Refused beats leave without waiting for pk_buf
+  assign out_avail      = data_valid && dec_head_valid;
+  assign out_pop        = out_avail && (!dec_head.send || i_buf_wr_ready);
+  assign o_buf_wr_valid = i_rst_n && out_avail && dec_head.send;
+  assign o_buf_wr.data  = data_head;
+  assign o_buf_wr.sop   = dec_head.sop;
+  assign o_buf_wr.eop   = dec_head.eop;
+  assign o_buf_wr.discard = dec_head.abort_pkt;
+  assign page_dec       = out_pop && dec_head.send && dec_head.page;
+
+  // ---------------------------------------------------------------------------
+  // Packet records and enqueue requests
+  // ---------------------------------------------------------------------------
+
+  logic       rec_ready;
+  logic       rec_head_valid;
+  rec_t       rec_head;
+  logic       enq_push;
+  enq_entry_t enq_in;
+  logic       enq_in_ready;
+  logic       enq_head_valid;
+  enq_entry_t enq_head;
+  logic       enq_taken;
+  logic       done_aborted;
+
+  pk_fifo #(
+    .WIDTH($bits(rec_t)),
+    .DEPTH(REC_DEPTH)
+  ) u_rec (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_valid(rec_valid),
+    .o_ready(rec_ready),
+    .i_data (rec_in),
+    .o_valid(rec_head_valid),
+    .i_ready(i_buf_wr_done_valid),
+    .o_data (rec_head),
+    .o_count(rec_count)
+  );
+
+  always_comb begin
+    enq_in                = '0;
+    enq_in.enq            = rec_head.enq;
+    enq_in.enq.first_page = i_buf_wr_done.first_page;
+    enq_in.enq.pages      = i_buf_wr_done.pages;
+    enq_in.need           = rec_head.need;
+  end
+
+  assign done_aborted = i_buf_wr_done_valid && rec_head.aborted;
+  assign enq_push     = i_buf_wr_done_valid && !rec_head.aborted;
+
+  pk_fifo #(
+    .WIDTH($bits(enq_entry_t)),
+    .DEPTH(REC_DEPTH)
+  ) u_enq (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_valid(enq_push),
+    .o_ready(enq_in_ready),
+    .i_data (enq_in),
+    .o_valid(enq_head_valid),
+    .i_ready(i_enq_ready),
+    .o_data (enq_head),
+    .o_count(enq_count)
+  );
+
+  assign o_enq_valid = i_rst_n && enq_head_valid;
+  assign o_enq       = enq_head.enq;
+  assign enq_taken   = o_enq_valid && i_enq_ready;
+
+  // Every packet started counts until it is refused, aborted or enqueued,
+  // which bounds both FIFOs above
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      outstanding_r <= '0;
+      owed_dec_r    <= '0;
+    end else begin
+      outstanding_r <= outstanding_r + OUT_W'(handshake && beat_sop)
+                     - OUT_W'(refused) - OUT_W'(done_aborted) - OUT_W'(enq_taken);
+      owed_dec_r    <= (enq_taken ? (MC_REFS_W + 1)'(enq_head.need) : '0)
+                     + (done_aborted ? (MC_REFS_W + 1)'(rec_head.need) : '0);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_stats <= '0;
+    end else begin
+      o_stats              <= drops;
+      o_stats.pkt_accepted <= enq_taken;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  a_tvalid_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_tvalid && !o_tready) |=> i_tvalid);
+
+  a_dec_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) dec_valid |-> dec_ready);
+
+  a_rec_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rec_valid |-> rec_ready);
+
+  a_enq_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) enq_push |-> enq_in_ready);
+
+  a_done_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_buf_wr_done_valid |-> rec_head_valid);
+
+  a_done_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_buf_wr_done_valid |-> (i_buf_wr_done.aborted == rec_head.aborted));
+
+  a_buf_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_buf_wr_valid && !i_buf_wr_ready) |=> (o_buf_wr_valid && $stable(
+    o_buf_wr
+  )));
+
+  a_enq_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_enq_valid && !i_enq_ready) |=> (o_enq_valid && $stable(
+    o_enq
+  )));
+
+  a_one_table_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_tbl_valid && (i_tbl_req.table_id inside {TBL_MAP, TBL_VOQ_MIN, TBL_MC_GROUP})) |-> !hold_valid_r);
+`endif
+
+endmodule

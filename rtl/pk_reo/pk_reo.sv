@@ -1,0 +1,564 @@
+// =============================================================================
+// pk_reo.sv : reorder, loss timeout and reassembly
+// =============================================================================
+
+module pk_reo
+  import pk_pkg::*;
+  import pk_reo_pkg::*;
+#(
+  parameter  build_t      BUILD   = BUILD_DEFAULT,
+  localparam int unsigned DEVICES = BUILD.devices
+) (
+  input  logic                            i_clk,
+  input  logic                            i_rst_n,
+  input  regs_cfg_t                       i_cfg,
+
+  // Cells from pk_frx
+  input  logic                            i_cell_valid,
+  output logic                            o_cell_ready,
+  input  rx_cell_t                        i_cell,
+
+  // Beats to pk_egr_tx
+  output logic                            o_beat_valid,
+  input  logic                            i_beat_ready,
+  output egr_beat_t                       o_beat,
+
+  // Peer state from pk_ctl
+  input  logic [DEVICES-1:0][EPOCH_W-1:0] i_rx_epoch,
+  input  logic [DEVICES-1:0]              i_peer_synced,
+  input  logic                            i_peer_reset_valid,
+  input  logic [DEV_W-1:0]                i_peer_reset_dev,
+
+  output logic [SLOT_W:0]                 o_free_slots,
+  output reo_stats_t                      o_stats
+);
+
+  localparam int unsigned LINKS       = BUILD.links;
+  localparam int unsigned LISTS       = LINKS + 1;
+  localparam int unsigned DEV_INDEX_W = $clog2(DEVICES);
+  localparam int unsigned WINDOW_W    = 4;
+
+  // ---------------------------------------------------------------------------
+  // Peer state
+  // ---------------------------------------------------------------------------
+
+  // Registered so that the cell ready does not depend on pk_ctl outputs. The
+  // reset pulse takes the same delay, which keeps it in step with the epoch.
+  logic [DEVICES-1:0][EPOCH_W-1:0] epoch_r;
+  logic [DEVICES-1:0]              synced_r;
+  logic                            peer_reset_r;
+  logic [DEV_INDEX_W-1:0]          peer_reset_dev_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      synced_r     <= '0;
+      peer_reset_r <= 1'b0;
+    end else begin
+      synced_r     <= i_peer_synced;
+      peer_reset_r <= i_peer_reset_valid && ((DEV_W + 1)'(i_peer_reset_dev) < (DEV_W + 1)'(DEVICES));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    epoch_r          <= i_rx_epoch;
+    peer_reset_dev_r <= i_peer_reset_dev[DEV_INDEX_W-1:0];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Peer reset flush
+  // ---------------------------------------------------------------------------
+
+  // The eight contexts of a reset peer are flushed one after another. Cells
+  // from that peer wait at the input until every one of them is clean.
+  logic [DEVICES-1:0]     flush_pending_r;
+  logic                   flush_active_r;
+  logic [DEV_INDEX_W-1:0] flush_dev_r;
+  logic [TC_W-1:0]        flush_class_r;
+  logic                   flush_take;
+  logic [CTX_W-1:0]       flush_ctx;
+  logic                   flush_any;
+  logic [DEV_INDEX_W-1:0] flush_next;
+
+  always_comb begin
+    flush_ctx                    = '0;
+    flush_ctx[TC_W-1:0]          = flush_class_r;
+    flush_ctx[TC_W+:DEV_INDEX_W] = flush_dev_r;
+  end
+
+  always_comb begin
+    flush_any  = |flush_pending_r;
+    flush_next = '0;
+    for (int unsigned dev = DEVICES; dev > 0; dev--) begin
+      if (flush_pending_r[dev-1]) begin
+        flush_next = DEV_INDEX_W'(dev - 1);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flush_pending_r <= '0;
+      flush_active_r  <= 1'b0;
+      flush_dev_r     <= '0;
+      flush_class_r   <= '0;
+    end else begin
+      if (!flush_active_r) begin
+        if (flush_any) begin
+          flush_active_r <= 1'b1;
+          flush_dev_r    <= flush_next;
+          flush_class_r  <= '0;
+        end
+      end else if (flush_take) begin
+        flush_class_r <= flush_class_r + 1'b1;
+        if (flush_class_r == TC_W'(CLASSES - 1)) begin
+          flush_active_r               <= 1'b0;
+          flush_pending_r[flush_dev_r] <= 1'b0;
+        end
+      end
+      if (peer_reset_r) begin
+        flush_pending_r[peer_reset_dev_r] <= 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Input stage
+  // ---------------------------------------------------------------------------
+
+  logic                   a0_valid_r;
+  // verilator lint_off UNUSEDSIGNAL
+  // The cell length and several header fields are not needed here, because
+  // payload_bytes bounds the stored bytes and pk_frx has checked the rest.
+  rx_cell_t               a0_cell_r;
+  cell_hdr_t              a0_header;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [DEV_INDEX_W-1:0] a0_dev;
+  logic                   a0_synced;
+  logic                   a0_drop_unsynced;
+  logic                   a0_drop_epoch;
+  logic                   a0_two;
+  logic                   a0_busy;
+  logic                   a0_drop;
+  logic                   a0_store;
+  logic                   a0_advance;
+  logic                   init_done;
+  logic                   ctx_init_done;
+  logic                   fetch_init_done;
+  logic                   busy_dev;
+
+  logic                   alloc_ok;
+  cell_ref_t              alloc_cell;
+  logic                   arrival_ready;
+  logic [STAMP_W-1:0]     now;
+
+  assign init_done        = ctx_init_done && fetch_init_done;
+  assign a0_header        = cell_hdr_t'(a0_cell_r.data[WORD_W-1:0]);
+  assign a0_dev           = a0_header.src_dev[DEV_INDEX_W-1:0];
+  assign a0_synced        = ((DEV_W + 1)'(a0_header.src_dev) < (DEV_W + 1)'(DEVICES)) && synced_r[a0_dev];
+  assign a0_drop_unsynced = !a0_synced;
+  assign a0_drop_epoch    = a0_synced && (epoch_r[a0_dev] != a0_header.epoch);
+  assign a0_two           = (a0_header.payload_bytes > 8'(REO_SLOT_BYTES));
+  assign a0_busy          = flush_pending_r[a0_dev] || busy_dev;
+  assign a0_drop          = a0_valid_r && (a0_drop_unsynced || a0_drop_epoch);
+  assign a0_store         = a0_valid_r && !a0_drop_unsynced && !a0_drop_epoch && !a0_busy &&
+                            alloc_ok && arrival_ready;
+  assign a0_advance       = a0_drop || a0_store;
+  // Gated by the reset input as well, because registers hold no defined
+  // value before the first clock edge of reset.
+  assign o_cell_ready     = i_rst_n && init_done && (!a0_valid_r || a0_advance);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      a0_valid_r <= 1'b0;
+    end else if (o_cell_ready) begin
+      a0_valid_r <= i_cell_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (o_cell_ready && i_cell_valid) begin
+      a0_cell_r <= i_cell;
+    end
+  end
+
+  logic [CTX_W-1:0]  a0_ctx;
+  logic [LINK_W-1:0] a0_list;
+  link_t             a0_link;
+  cell_info_t        a0_info;
+
+  assign a0_ctx          = {a0_header.src_dev, a0_header.tc};
+  assign a0_list         = (a0_cell_r.link >= LINK_W'(LINKS)) ? LINK_W'(LINKS) : a0_cell_r.link;
+  assign a0_link.location    = alloc_cell;
+  assign a0_link.seq     = a0_header.seq;
+  assign a0_link.stamp   = now;
+  assign a0_info.payload_bytes = a0_header.payload_bytes;
+  assign a0_info.first_offset  = a0_header.first_offset;
+  assign a0_info.pkt_index     = a0_header.pkt_index;
+
+  // ---------------------------------------------------------------------------
+  // Slot memory
+  // ---------------------------------------------------------------------------
+
+  logic              rd_valid;
+  logic [SLOT_W-1:0] rd_slot;
+  logic [BEAT_W-1:0] rd_data;
+  logic              drop_valid;
+  cell_ref_t         drop_cell;
+  logic              parse_free_valid;
+  cell_ref_t         parse_free_cell;
+
+  pk_reo_slots #(
+    .BUILD (BUILD)
+  ) u_slots (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_alloc_two  (a0_two),
+    .o_alloc_ok   (alloc_ok),
+    .i_alloc_take (a0_store),
+    .o_alloc_cell (alloc_cell),
+    .i_wr_first   (a0_cell_r.data[WORD_W+:BEAT_W]),
+    .i_wr_second  (BEAT_W'(a0_cell_r.data[CELL_W-1:WORD_W+BEAT_W])),
+    .i_rd_valid   (rd_valid),
+    .i_rd_slot    (rd_slot),
+    .o_rd_data    (rd_data),
+    .i_free_valid (drop_valid || parse_free_valid),
+    .i_free_cell  (drop_valid ? drop_cell : parse_free_cell),
+    .o_free_slots (o_free_slots)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Context table
+  // ---------------------------------------------------------------------------
+
+  logic               age_arrive_valid;
+  logic [CTX_W-1:0]   age_arrive_ctx;
+  logic               age_arrive_in_order;
+  logic [STAMP_W-1:0] age_arrive_stamp;
+  logic               age_load_valid;
+  logic [CTX_W-1:0]   age_load_ctx;
+  logic               age_load_from_ready;
+  logic               age_store_valid;
+  logic [CTX_W-1:0]   age_store_ctx;
+  logic               age_store_requeue;
+  logic               age_store_held;
+  logic [STAMP_W-1:0] age_store_oldest;
+  logic               expired_valid;
+  logic [CTX_W-1:0]   expired_ctx;
+  logic               expired_take;
+  logic               ready_valid;
+  logic [CTX_W-1:0]   ready_ctx;
+  logic               ready_pop;
+  logic               hold_valid;
+  logic               hold_ready;
+  logic [CTX_W-1:0]   hold_ctx;
+  logic               hold_owned;
+
+  logic               walk_valid;
+  logic [ENTRY_W-1:0] walk_entry;
+  logic [CTX_W-1:0]   walk_ctx;
+  turn_e              walk_turn;
+  list_t [LISTS-1:0]  walk_lists;
+  logic [SEQ_W-1:0]   walk_rel_seq;
+  logic               others_waiting;
+  logic               pop_valid;
+  logic [LINK_W-1:0]  pop_list;
+  logic               pop_last;
+  logic               refill_valid;
+  logic [LINK_W-1:0]  refill_list;
+  link_t              refill_link;
+  logic               rel_seq_valid;
+  logic [SEQ_W-1:0]   rel_seq;
+  logic               end_valid;
+  logic               scan_valid;
+  logic [ENTRY_W-1:0] scan_entry;
+  logic               scan_held;
+  logic [STAMP_W-1:0] scan_oldest;
+  logic               scan_ready;
+  logic               link_rd_en;
+  logic [SLOT_W-1:0]  link_rd_slot;
+  link_t              link_rd_data;
+
+  pk_reo_ctx #(
+    .BUILD (BUILD)
+  ) u_ctx (
+    .i_clk                 (i_clk),
+    .i_rst_n               (i_rst_n),
+    .i_arrival_valid       (a0_valid_r && !a0_drop_unsynced && !a0_drop_epoch && !a0_busy &&
+                            alloc_ok),
+    .o_arrival_ready       (arrival_ready),
+    .i_arrival_ctx         (a0_ctx),
+    .i_arrival_list        (a0_list),
+    .i_arrival_link        (a0_link),
+    .o_drop_valid          (drop_valid),
+    .o_drop_cell           (drop_cell),
+    .o_age_arrive_valid    (age_arrive_valid),
+    .o_age_arrive_ctx      (age_arrive_ctx),
+    .o_age_arrive_in_order (age_arrive_in_order),
+    .o_age_arrive_stamp    (age_arrive_stamp),
+    .o_age_load_valid      (age_load_valid),
+    .o_age_load_ctx        (age_load_ctx),
+    .o_age_load_from_ready (age_load_from_ready),
+    .o_age_store_valid     (age_store_valid),
+    .o_age_store_ctx       (age_store_ctx),
+    .o_age_store_requeue   (age_store_requeue),
+    .o_age_store_held      (age_store_held),
+    .o_age_store_oldest    (age_store_oldest),
+    .i_flush_valid         (flush_active_r),
+    .i_flush_ctx           (flush_ctx),
+    .o_flush_take          (flush_take),
+    .i_expired_valid       (expired_valid),
+    .i_expired_ctx         (expired_ctx),
+    .o_expired_take        (expired_take),
+    .i_ready_valid         (ready_valid),
+    .i_ready_ctx           (ready_ctx),
+    .o_ready_pop           (ready_pop),
+    .i_query_ctx           (hold_ctx),
+    .o_query_owned         (hold_owned),
+    .i_busy_dev            (a0_header.src_dev),
+    .o_busy_dev            (busy_dev),
+    .o_walk_valid          (walk_valid),
+    .o_walk_entry          (walk_entry),
+    .o_walk_ctx            (walk_ctx),
+    .o_walk_turn           (walk_turn),
+    .o_walk_lists          (walk_lists),
+    .o_walk_rel_seq        (walk_rel_seq),
+    .o_others_waiting      (others_waiting),
+    .i_pop_valid           (pop_valid),
+    .i_pop_list            (pop_list),
+    .i_pop_last            (pop_last),
+    .i_refill_valid        (refill_valid),
+    .i_refill_list         (refill_list),
+    .i_refill_link         (refill_link),
+    .i_rel_seq_valid       (rel_seq_valid),
+    .i_rel_seq             (rel_seq),
+    .i_end_valid           (end_valid),
+    .i_scan_valid          (scan_valid),
+    .i_scan_entry          (scan_entry),
+    .i_scan_held           (scan_held),
+    .i_scan_oldest         (scan_oldest),
+    .i_scan_ready          (scan_ready),
+    .i_link_rd_en          (link_rd_en),
+    .i_link_rd_slot        (link_rd_slot),
+    .o_link_rd_data        (link_rd_data),
+    .o_init_done           (ctx_init_done)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Ages and ready queue
+  // ---------------------------------------------------------------------------
+
+  pk_reo_age #(
+    .BUILD (BUILD)
+  ) u_age (
+    .i_clk             (i_clk),
+    .i_rst_n           (i_rst_n),
+    .i_cfg             (i_cfg),
+    .o_now             (now),
+    .i_arrive_valid    (age_arrive_valid),
+    .i_arrive_ctx      (age_arrive_ctx),
+    .i_arrive_in_order (age_arrive_in_order),
+    .i_arrive_stamp    (age_arrive_stamp),
+    .i_load_valid      (age_load_valid),
+    .i_load_ctx        (age_load_ctx),
+    .i_load_from_ready (age_load_from_ready),
+    .i_store_valid     (age_store_valid),
+    .i_store_ctx       (age_store_ctx),
+    .i_store_requeue   (age_store_requeue),
+    .i_store_held      (age_store_held),
+    .i_store_oldest    (age_store_oldest),
+    .i_hold_valid      (hold_valid),
+    .o_hold_ready      (hold_ready),
+    .i_hold_ctx        (hold_ctx),
+    .i_hold_owned      (hold_owned),
+    .o_ready_valid     (ready_valid),
+    .o_ready_ctx       (ready_ctx),
+    .i_ready_pop       (ready_pop),
+    .o_expired_valid   (expired_valid),
+    .o_expired_ctx     (expired_ctx),
+    .i_expired_take    (expired_take)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Walker
+  // ---------------------------------------------------------------------------
+
+  logic   token_valid;
+  logic   token_ready;
+  token_t token;
+
+  pk_reo_walk #(
+    .BUILD (BUILD)
+  ) u_walk (
+    .i_clk            (i_clk),
+    .i_rst_n          (i_rst_n),
+    .i_cfg            (i_cfg),
+    .i_now            (now),
+    .i_walk_valid     (walk_valid),
+    .i_walk_entry     (walk_entry),
+    .i_walk_ctx       (walk_ctx),
+    .i_walk_turn      (walk_turn),
+    .i_walk_lists     (walk_lists),
+    .i_walk_rel_seq   (walk_rel_seq),
+    .i_others_waiting (others_waiting),
+    .o_pop_valid      (pop_valid),
+    .o_pop_list       (pop_list),
+    .o_pop_last       (pop_last),
+    .o_refill_valid   (refill_valid),
+    .o_refill_list    (refill_list),
+    .o_refill_link    (refill_link),
+    .o_rel_seq_valid  (rel_seq_valid),
+    .o_rel_seq        (rel_seq),
+    .o_end_valid      (end_valid),
+    .o_scan_valid     (scan_valid),
+    .o_scan_entry     (scan_entry),
+    .o_scan_held      (scan_held),
+    .o_scan_oldest    (scan_oldest),
+    .o_scan_ready     (scan_ready),
+    .o_link_rd_en     (link_rd_en),
+    .o_link_rd_slot   (link_rd_slot),
+    .i_link_rd_data   (link_rd_data),
+    .o_token_valid    (token_valid),
+    .i_token_ready    (token_ready),
+    .o_token          (token)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Read side
+  // ---------------------------------------------------------------------------
+
+  logic              str_wr_valid;
+  logic [CTX_W-1:0]  str_wr_ctx;
+  stream_t           str_wr_data;
+  logic              item_valid;
+  logic              item_ready;
+  item_t             item;
+  cell_info_t        item_info;
+  logic [BEAT_W-1:0] item_data;
+
+  pk_reo_fetch #(
+    .BUILD (BUILD)
+  ) u_fetch (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_token_valid  (token_valid),
+    .o_token_ready  (token_ready),
+    .i_token        (token),
+    .i_info_wr_en   (a0_store),
+    .i_info_wr_slot (alloc_cell.slot),
+    .i_info_wr_data (a0_info),
+    .o_rd_valid     (rd_valid),
+    .o_rd_slot      (rd_slot),
+    .i_rd_data      (rd_data),
+    .i_str_wr_valid (str_wr_valid),
+    .i_str_wr_ctx   (str_wr_ctx),
+    .i_str_wr_data  (str_wr_data),
+    .o_item_valid   (item_valid),
+    .i_item_ready   (item_ready),
+    .o_item         (item),
+    .o_item_info    (item_info),
+    .o_item_data    (item_data),
+    .o_init_done    (fetch_init_done)
+  );
+
+  logic               chunk_valid;
+  logic               chunk_ready;
+  chunk_t             chunk;
+  logic [CLASSES-1:0] loss_drop;
+  logic               reset_drop;
+  logic               stale_drop;
+
+  pk_reo_parse u_parse (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_item_valid   (item_valid),
+    .o_item_ready   (item_ready),
+    .i_item         (item),
+    .i_item_info    (item_info),
+    .i_item_data    (item_data),
+    .o_chunk_valid  (chunk_valid),
+    .i_chunk_ready  (chunk_ready),
+    .o_chunk        (chunk),
+    .o_free_valid   (parse_free_valid),
+    .i_free_ready   (!drop_valid),
+    .o_free_cell    (parse_free_cell),
+    .o_str_wr_valid (str_wr_valid),
+    .o_str_wr_ctx   (str_wr_ctx),
+    .o_str_wr_data  (str_wr_data),
+    .o_hold_valid   (hold_valid),
+    .i_hold_ready   (hold_ready),
+    .o_hold_ctx     (hold_ctx),
+    .o_loss_drop    (loss_drop),
+    .o_reset_drop   (reset_drop),
+    .o_stale_drop   (stale_drop)
+  );
+
+  logic      pkt_released;
+  logic      beat_valid;
+  egr_beat_t beat;
+
+  pk_reo_align u_align (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_chunk_valid  (chunk_valid),
+    .o_chunk_ready  (chunk_ready),
+    .i_chunk        (chunk),
+    .o_beat_valid   (beat_valid),
+    .i_beat_ready   (i_beat_ready && i_rst_n),
+    .o_beat         (beat),
+    .o_pkt_released (pkt_released)
+  );
+
+  assign o_beat_valid = beat_valid && i_rst_n;
+  assign o_beat       = beat;
+
+  // ---------------------------------------------------------------------------
+  // Statistics
+  // ---------------------------------------------------------------------------
+
+  // Window drops come from the input and from the walk in one cycle, so
+  // they are counted out one per cycle.
+  logic [WINDOW_W-1:0] window_pending_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      window_pending_r <= '0;
+    end else begin
+      window_pending_r <= window_pending_r - WINDOW_W'(window_pending_r != '0) +
+                          WINDOW_W'(drop_valid) + WINDOW_W'(stale_drop);
+    end
+  end
+
+  always_comb begin
+    o_stats               = '0;
+    o_stats.drop_window   = (window_pending_r != '0);
+    o_stats.drop_epoch    = a0_drop && a0_drop_epoch;
+    o_stats.drop_unsynced = a0_drop && a0_drop_unsynced;
+    o_stats.loss_drop     = loss_drop;
+    o_stats.pkt_released  = pkt_released;
+    o_stats.reset_drop    = reset_drop;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  a_no_ready_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> (!o_cell_ready && !o_beat_valid))
+  else $error("pk_reo: handshake active during reset");
+
+  a_beat_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_beat_valid && !i_beat_ready) |=> (o_beat_valid && $stable(o_beat)))
+  else $error("pk_reo: beat changed while stalled");
+
+  a_window_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) window_pending_r != '1)
+  else $error("pk_reo: window drop count overflow");
+
+  a_free_slots_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_free_slots <= (SLOT_W + 1)'(BUILD.reo_slots))
+  else $error("pk_reo: free slot count above the buffer size");
+`endif
+
+endmodule

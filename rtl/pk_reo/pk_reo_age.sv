@@ -1,0 +1,342 @@
+// =============================================================================
+// pk_reo_age.sv : context ages, loss timers and ready queue
+// =============================================================================
+
+module pk_reo_age
+  import pk_pkg::*;
+  import pk_reo_pkg::*;
+#(
+  parameter build_t BUILD = BUILD_DEFAULT
+) (
+  input  logic               i_clk,
+  input  logic               i_rst_n,
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the loss timer fields are read here
+  input  regs_cfg_t          i_cfg,
+  // verilator lint_on UNUSEDSIGNAL
+
+  output logic [STAMP_W-1:0] o_now,
+
+  // Arrival or load, from the last context pipeline stage
+  input  logic               i_arrive_valid,
+  input  logic [CTX_W-1:0]   i_arrive_ctx,
+  input  logic               i_arrive_in_order,
+  input  logic [STAMP_W-1:0] i_arrive_stamp,
+  input  logic               i_load_valid,
+  input  logic [CTX_W-1:0]   i_load_ctx,
+  input  logic               i_load_from_ready,
+
+  // Context write-back
+  input  logic               i_store_valid,
+  input  logic [CTX_W-1:0]   i_store_ctx,
+  input  logic               i_store_requeue,
+  input  logic               i_store_held,
+  input  logic [STAMP_W-1:0] i_store_oldest,
+
+  // Resume cell left by a turn
+  input  logic               i_hold_valid,
+  output logic               o_hold_ready,
+  input  logic [CTX_W-1:0]   i_hold_ctx,
+  input  logic               i_hold_owned,
+
+  // Ready contexts
+  output logic               o_ready_valid,
+  output logic [CTX_W-1:0]   o_ready_ctx,
+  input  logic               i_ready_pop,
+
+  // Contexts past the loss timeout
+  output logic               o_expired_valid,
+  output logic [CTX_W-1:0]   o_expired_ctx,
+  input  logic               i_expired_take
+);
+
+  localparam int unsigned CONTEXTS    = BUILD.reo_contexts;
+  localparam int unsigned CTX_INDEX_W = $clog2(CONTEXTS);
+  localparam int unsigned TIMER_W     = 17;
+
+  // Stamps are compared modulo 2^STAMP_W, so ages must stay within half of it
+  localparam logic [STAMP_W-1:0] AGE_LIMIT = STAMP_W'(1 << (STAMP_W - 1));
+
+  // ---------------------------------------------------------------------------
+  // Tick generators
+  // ---------------------------------------------------------------------------
+
+  // The tick is at least an eighth of the timeout, which keeps the age of a
+  // waiting cell well inside the stamp range at any setting.
+  logic [TIMER_W-1:0] tick_period;
+  logic [TIMER_W-1:0] timeout_floor;
+
+  assign timeout_floor = TIMER_W'(i_cfg.loss_timeout >> 3) + 1'b1;
+  assign tick_period   = (TIMER_W'(i_cfg.loss_tick) > timeout_floor) ?
+                         TIMER_W'(i_cfg.loss_tick) : timeout_floor;
+
+  // The expiry generator repeats the stamp generator one timeout later, so a
+  // stamp below its count marks a cell that has waited the whole timeout.
+  logic [15:0]        timeout_seen_r;
+  logic [15:0]        tick_seen_r;
+  logic               restart;
+  logic [TIMER_W-1:0] tick_count_r;
+  logic [STAMP_W-1:0] now_r;
+  logic [TIMER_W-1:0] delay_count_r;
+  logic               expiry_run_r;
+  logic [STAMP_W-1:0] expiry_start_r;
+  logic [TIMER_W-1:0] expiry_count_r;
+  logic [STAMP_W-1:0] expiry_now_r;
+  logic               expiry_tick;
+
+  assign restart     = (timeout_seen_r != i_cfg.loss_timeout) || (tick_seen_r != i_cfg.loss_tick);
+  assign expiry_tick = expiry_run_r && (expiry_count_r == tick_period - 1'b1);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      timeout_seen_r <= LOSS_TIMEOUT_RESET;
+      tick_seen_r    <= LOSS_TICK_RESET;
+      tick_count_r   <= '0;
+      now_r          <= '0;
+      delay_count_r  <= '0;
+      expiry_run_r   <= 1'b0;
+      expiry_start_r <= '0;
+      expiry_count_r <= '0;
+      expiry_now_r   <= '0;
+    end else begin
+      timeout_seen_r <= i_cfg.loss_timeout;
+      tick_seen_r    <= i_cfg.loss_tick;
+
+      if (restart) begin
+        tick_count_r   <= '0;
+        delay_count_r  <= '0;
+        expiry_run_r   <= 1'b0;
+        expiry_start_r <= now_r;
+      end else begin
+        if (tick_count_r >= tick_period - 1'b1) begin
+          tick_count_r <= '0;
+          now_r        <= now_r + 1'b1;
+        end else begin
+          tick_count_r <= tick_count_r + 1'b1;
+        end
+
+        if (!expiry_run_r) begin
+          if (delay_count_r >= TIMER_W'(i_cfg.loss_timeout)) begin
+            expiry_run_r   <= 1'b1;
+            expiry_count_r <= '0;
+            expiry_now_r   <= expiry_start_r;
+          end else begin
+            delay_count_r <= delay_count_r + 1'b1;
+          end
+        end else if (expiry_count_r >= tick_period - 1'b1) begin
+          expiry_count_r <= '0;
+          expiry_now_r   <= expiry_now_r + 1'b1;
+        end else begin
+          expiry_count_r <= expiry_count_r + 1'b1;
+        end
+      end
+    end
+  end
+
+  assign o_now = now_r;
+
+  // ---------------------------------------------------------------------------
+  // Per-context flags
+  // ---------------------------------------------------------------------------
+
+  logic [CONTEXTS-1:0]              queued_r;
+  logic [CONTEXTS-1:0]              hold_r;
+  logic [CONTEXTS-1:0]              expired_r;
+  logic [CONTEXTS-1:0][STAMP_W-1:0] oldest_r;
+
+  logic [CTX_INDEX_W-1:0] arrive_index;
+  logic [CTX_INDEX_W-1:0] load_index;
+  logic [CTX_INDEX_W-1:0] store_index;
+  logic [CTX_INDEX_W-1:0] hold_index;
+  logic                   store_late;
+  logic                   hold_take;
+  logic                   push;
+  logic [CTX_INDEX_W-1:0] push_index;
+
+  assign arrive_index = i_arrive_ctx[CTX_INDEX_W-1:0];
+  assign load_index   = i_load_ctx[CTX_INDEX_W-1:0];
+  assign store_index  = i_store_ctx[CTX_INDEX_W-1:0];
+  assign hold_index   = i_hold_ctx[CTX_INDEX_W-1:0];
+
+  // A stored context whose oldest cell is already past the timeout expires
+  // at once instead of waiting for its stamp to come round.
+  logic [STAMP_W-1:0] store_age;
+
+  assign store_age  = expiry_now_r - i_store_oldest;
+  assign store_late = expiry_run_r && i_store_held && (store_age != '0) && (store_age < AGE_LIMIT);
+
+  assign o_hold_ready = !(i_arrive_valid && (i_arrive_ctx == i_hold_ctx)) &&
+                        !(i_load_valid && (i_load_ctx == i_hold_ctx)) &&
+                        !(i_store_valid && (i_store_ctx == i_hold_ctx));
+  assign hold_take    = i_hold_valid && o_hold_ready && !i_hold_owned &&
+                        !queued_r[hold_index] && !hold_r[hold_index];
+
+  always_comb begin
+    push       = 1'b0;
+    push_index = store_index;
+    if (i_arrive_valid && i_arrive_in_order && !queued_r[arrive_index]) begin
+      push       = 1'b1;
+      push_index = arrive_index;
+    end
+    if (i_store_valid && i_store_requeue && !queued_r[store_index]) begin
+      push       = 1'b1;
+      push_index = store_index;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      queued_r  <= '0;
+      hold_r    <= '0;
+      expired_r <= '0;
+      oldest_r  <= '0;
+    end else begin
+      if (expiry_tick) begin
+        for (int unsigned index = 0; index < CONTEXTS; index++) begin
+          if (hold_r[index] && (oldest_r[index] == expiry_now_r)) begin
+            expired_r[index] <= 1'b1;
+          end
+        end
+      end
+
+      if (i_arrive_valid) begin
+        if (i_arrive_in_order) begin
+          queued_r[arrive_index]  <= 1'b1;
+          hold_r[arrive_index]    <= 1'b0;
+          expired_r[arrive_index] <= 1'b0;
+        end else if (!queued_r[arrive_index] && !hold_r[arrive_index]) begin
+          hold_r[arrive_index]   <= 1'b1;
+          oldest_r[arrive_index] <= i_arrive_stamp;
+        end
+      end
+
+      if (i_load_valid) begin
+        if (i_load_from_ready) begin
+          queued_r[load_index] <= 1'b0;
+        end
+        hold_r[load_index]    <= 1'b0;
+        expired_r[load_index] <= 1'b0;
+      end
+
+      if (i_store_valid) begin
+        if (i_store_requeue) begin
+          queued_r[store_index]  <= 1'b1;
+          hold_r[store_index]    <= 1'b0;
+          expired_r[store_index] <= 1'b0;
+        end else begin
+          hold_r[store_index]    <= i_store_held;
+          oldest_r[store_index]  <= i_store_oldest;
+          expired_r[store_index] <= store_late;
+        end
+      end
+
+      if (hold_take) begin
+        hold_r[hold_index]    <= 1'b1;
+        oldest_r[hold_index]  <= now_r;
+        expired_r[hold_index] <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Ready queue
+  // ---------------------------------------------------------------------------
+
+  // Each context is queued at most once, so the queue never fills
+  logic                   ready_push_ready;
+  logic [CTX_INDEX_W-1:0] ready_index;
+  logic [CTX_INDEX_W:0]   ready_count;
+
+  pk_fifo_ram #(
+    .WIDTH (CTX_INDEX_W),
+    .DEPTH (CONTEXTS)
+  ) u_ready (
+    .i_clk   (i_clk),
+    .i_rst_n (i_rst_n),
+    .i_valid (push),
+    .o_ready (ready_push_ready),
+    .i_data  (push_index),
+    .o_valid (o_ready_valid),
+    .i_ready (i_ready_pop),
+    .o_data  (ready_index),
+    .o_count (ready_count)
+  );
+
+  always_comb begin
+    o_ready_ctx                  = '0;
+    o_ready_ctx[CTX_INDEX_W-1:0] = ready_index;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Expired search
+  // ---------------------------------------------------------------------------
+
+  logic [CTX_INDEX_W-1:0] search_start_r;
+  logic                   search_valid;
+  logic                   search_found;
+  logic [CTX_INDEX_W-1:0] search_index;
+
+  pk_find_next #(
+    .N        (CONTEXTS),
+    .PIPELINE (1)
+  ) u_search (
+    .i_clk   (i_clk),
+    .i_rst_n (i_rst_n),
+    .i_valid (1'b1),
+    .i_vec   (expired_r),
+    .i_start (search_start_r),
+    .o_valid (search_valid),
+    .o_found (search_found),
+    .o_index (search_index)
+  );
+
+  // The search result is one cycle old, so the flag is checked again
+  assign o_expired_valid = search_valid && search_found && expired_r[search_index];
+
+  always_comb begin
+    o_expired_ctx                  = '0;
+    o_expired_ctx[CTX_INDEX_W-1:0] = search_index;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      search_start_r <= '0;
+    end else if (i_expired_take) begin
+      search_start_r <= search_index + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  a_ready_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> ready_push_ready)
+  else $error("pk_reo_age: ready queue overflow");
+
+  a_one_push :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(i_arrive_valid && i_arrive_in_order && i_store_valid && i_store_requeue))
+  else $error("pk_reo_age: two ready pushes in one cycle");
+
+  a_queue_matches_flags :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $countones(queued_r) >= int'(ready_count))
+  else $error("pk_reo_age: ready queue holds a context not marked queued");
+
+  a_ports_distinct :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_store_valid && i_arrive_valid) |-> (i_store_ctx != i_arrive_ctx))
+  else $error("pk_reo_age: store and arrival on one context");
+
+  a_expired_has_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (expired_r & ~hold_r) == '0)
+  else $error("pk_reo_age: expired context that holds nothing");
+
+  a_take_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_expired_take |-> o_expired_valid)
+  else $error("pk_reo_age: expired take without a candidate");
+`endif
+
+endmodule

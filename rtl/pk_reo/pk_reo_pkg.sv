@@ -1,0 +1,152 @@
+// =============================================================================
+// pk_reo_pkg.sv : reorder unit internal types
+// =============================================================================
+
+package pk_reo_pkg;
+
+  import pk_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Sizes
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned REO_BANKS     = 4;
+  localparam int unsigned REO_BANK_W    = 2;
+  localparam int unsigned STAMP_W       = 6;
+  localparam int unsigned REO_ENTRIES   = 6;
+  localparam int unsigned ENTRY_W       = 3;
+  localparam int unsigned SLOT_OFFSET_W = 7;
+  localparam int unsigned CELL_OFFSET_W = 8;
+  localparam int unsigned HELD_W        = 7;
+  localparam int unsigned HEADER_W      = 8 * PKT_HDR_BYTES;
+
+  // Slot reads counted against the turn quota are 128 bytes each
+  localparam int unsigned SLOT_SHIFT    = 7;
+
+  // ---------------------------------------------------------------------------
+  // Cells and lists
+  // ---------------------------------------------------------------------------
+
+  // A stored cell: payload bytes 0..127 in the first slot, 128.. in the second
+  typedef struct packed {
+    logic [SLOT_W-1:0]  slot;
+    logic [SLOT_W-1:0]  second;
+    logic               two;
+  } cell_ref_t;
+
+  // Head of a list, and the successor word of the link table
+  typedef struct packed {
+    cell_ref_t          location;
+    logic [SEQ_W-1:0]   seq;
+    logic [STAMP_W-1:0] stamp;
+  } link_t;
+
+  // One (context, receive link) list
+  typedef struct packed {
+    logic               busy;
+    link_t              head;
+    logic [SLOT_W-1:0]  tail;
+  } list_t;
+
+  // Cell header fields kept per first slot
+  typedef struct packed {
+    logic [7:0]             payload_bytes;
+    logic [7:0]             first_offset;
+    logic [PKT_INDEX_W-1:0] pkt_index;
+  } cell_info_t;
+
+  // Byte stream position of a context, owned by the read side
+  typedef struct packed {
+    logic                     resume;
+    cell_ref_t                resume_cell;
+    logic [CELL_OFFSET_W-1:0] resume_offset;
+    logic                     hunting;
+    logic                     fresh;
+    logic                     open;
+    logic                     sop_pending;
+    logic [LEN_W-1:0]         remaining;
+    logic [3:0]               header_count;
+    logic [HEADER_W-1:0]      header;
+    logic [PKT_INDEX_W-1:0]   pkt_next;
+  } stream_t;
+
+  // ---------------------------------------------------------------------------
+  // Turn tokens and read items
+  // ---------------------------------------------------------------------------
+
+  typedef enum logic [1:0] {
+    TURN_NORMAL = 2'd0,
+    TURN_LOSS   = 2'd1,
+    TURN_FLUSH  = 2'd2
+  } turn_e;
+
+  typedef enum logic [1:0] {
+    TOKEN_CELL = 2'd0,
+    TOKEN_FREE = 2'd1,
+    TOKEN_MARK = 2'd2,
+    TOKEN_END  = 2'd3
+  } token_e;
+
+  // Walker to fetch, one per released or discarded cell
+  typedef struct packed {
+    token_e             kind;
+    turn_e              turn;
+    logic               first;
+    logic               last;
+    logic               stale;
+    logic [CTX_W-1:0]   ctx;
+    cell_ref_t          location;
+  } token_t;
+
+  typedef enum logic [1:0] {
+    ITEM_SLOT = 2'd0,
+    ITEM_FREE = 2'd1,
+    ITEM_MARK = 2'd2,
+    ITEM_END  = 2'd3
+  } item_e;
+
+  // Fetch to parser, one per slot read or control step
+  typedef struct packed {
+    item_e                    kind;
+    turn_e                    turn;
+    logic                     first;
+    logic                     last;
+    logic                     stale;
+    logic [CTX_W-1:0]         ctx;
+    cell_ref_t                location;
+    logic                     cell_first;
+    logic                     second;
+    logic                     resume;
+    logic [SLOT_OFFSET_W-1:0] start;
+    stream_t                  stream;
+  } item_t;
+
+  // Parser to aligner, a byte run of one packet
+  typedef struct packed {
+    logic [BEAT_W-1:0]        data;
+    logic [SLOT_OFFSET_W-1:0] offset;
+    logic [BEAT_CNT_W-1:0]    bytes;
+    logic [HELD_W-1:0]        held;
+    logic                     sop;
+    logic                     eop;
+    logic                     drop;
+    logic [CTX_W-1:0]         ctx;
+    logic [PORT_W-1:0]        egr_port;
+    logic [SYSPORT_W-1:0]     src_sysport;
+    logic [LEN_W-1:0]         length;
+  } chunk_t;
+
+  // ---------------------------------------------------------------------------
+  // Helpers
+  // ---------------------------------------------------------------------------
+
+  // A new or reset context waits for its first packet header
+  function automatic stream_t fresh_stream();
+    stream_t stream;
+    stream         = '0;
+    stream.hunting = 1'b1;
+    stream.fresh   = 1'b1;
+    return stream;
+  endfunction
+
+endpackage
