@@ -23,7 +23,7 @@ SLANG_WAIVERS = -Wno-unused-def -Wno-unused-but-set-variable -Wno-unused-param \
                 -Wno-unused-typedef -Wno-unused-import
 
 # Yosys elaboration: no latch, no loop, no undriven or multiply driven net
-ELAB_SCRIPT = read_slang -DSYNTHESIS -f rtl/pk_fic_$(1).f --top pk_fic; \
+ELAB_SCRIPT = read_slang -DSYNTHESIS -f syn/asap7/macro_models.f -f rtl/pk_fic_$(1).f --top pk_fic; \
   hierarchy -top pk_fic; proc; flatten; opt_clean; check -assert; \
   select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr
 

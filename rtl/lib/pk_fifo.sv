@@ -19,7 +19,9 @@ module pk_fifo #(
 );
 
   localparam int PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
-  localparam int LAST = DEPTH - 1;
+
+  localparam logic [PTR_W-1:0]   LAST_PTR = PTR_W'(DEPTH - 1);
+  localparam logic [COUNT_W-1:0] FULL     = COUNT_W'(DEPTH);
 
   logic [  WIDTH-1:0] mem_r      [DEPTH];
   logic [  PTR_W-1:0] wr_ptr_r;
@@ -35,7 +37,7 @@ module pk_fifo #(
   // Handshakes
   // ---------------------------------------------------------------------------
 
-  assign o_ready = (count_r != COUNT_W'(DEPTH));
+  assign o_ready = (count_r != FULL);
   assign o_valid = (count_r != '0);
   assign push    = i_valid && o_ready;
   assign pop     = o_valid && i_ready;
@@ -52,10 +54,10 @@ module pk_fifo #(
     count_nxt  = count_r;
 
     if (push) begin
-      wr_ptr_nxt = (wr_ptr_r == PTR_W'(LAST)) ? '0 : wr_ptr_r + 1'b1;
+      wr_ptr_nxt = (wr_ptr_r == LAST_PTR) ? '0 : wr_ptr_r + 1'b1;
     end
     if (pop) begin
-      rd_ptr_nxt = (rd_ptr_r == PTR_W'(LAST)) ? '0 : rd_ptr_r + 1'b1;
+      rd_ptr_nxt = (rd_ptr_r == LAST_PTR) ? '0 : rd_ptr_r + 1'b1;
     end
     if (push && !pop) begin
       count_nxt = count_r + 1'b1;
@@ -92,16 +94,19 @@ module pk_fifo #(
 
 `ifndef SYNTHESIS
   a_no_push_when_full :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> (count_r < COUNT_W'(DEPTH)))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> (count_r < FULL))
   else $error("pk_fifo: push when full");
 
   a_no_pop_when_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pop |-> (count_r != '0))
   else $error("pk_fifo: pop when empty");
 
-  a_count_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= COUNT_W'(DEPTH))
-  else $error("pk_fifo: count out of range");
+  // Only depths that leave count codes unused can go out of range
+  if ((1 << COUNT_W) - 1 != DEPTH) begin : g_count_check
+    a_count_in_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= FULL)
+    else $error("pk_fifo: count out of range");
+  end
 `endif
 
 endmodule

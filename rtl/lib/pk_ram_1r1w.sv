@@ -35,47 +35,49 @@ module pk_ram_1r1w #(
   localparam bit USE_MACROS = MACROS_ENABLED && (WIDTH * DEPTH > FLOP_LIMIT_BITS);
 
   // ASAP7 fakeregfile macros: words, bits, and LEF size in units of 10 nm
-  localparam int MACRO_KINDS = 3;
+  localparam int KINDS          = 3;
   localparam int REGFILE_128X64 = 0;
-  localparam int REGFILE_64X64 = 1;
-  localparam int REGFILE_32X46 = 2;
+  localparam int REGFILE_64X64  = 1;
+  localparam int REGFILE_32X46  = 2;
 
-  localparam int KIND_DEPTH[MACRO_KINDS] = '{128, 64, 32};
-  localparam int KIND_WIDTH[MACRO_KINDS] = '{64, 64, 46};
-  localparam int KIND_SIZE_X[MACRO_KINDS] = '{836, 836, 608};
-  localparam int KIND_SIZE_Y[MACRO_KINDS] = '{3360, 2800, 1680};
+  // Columns follow the kind numbers above
+  localparam int KIND_DEPTH [KINDS] = '{ 128,   64,   32};
+  localparam int KIND_WIDTH [KINDS] = '{  64,   64,   46};
+  localparam int KIND_SIZE_X[KINDS] = '{ 836,  836,  608};
+  localparam int KIND_SIZE_Y[KINDS] = '{3360, 2800, 1680};
 
-  // Placement halo on each side of a macro, in units of 10 nm
-  localparam int HALO = 200;
+  // Keep-out on each side of a macro in units of 10 nm: the 2 um placement
+  // halo plus 1 um for pin access
+  localparam longint HALO = 300;
 
   // Smallest tiled footprint including halos
   function automatic int best_kind();
-    longint best_cost;
-    longint cost;
-    int     best;
-    int     tiles;
-    best      = 0;
-    best_cost = -1;
-    for (int kind = 0; kind < MACRO_KINDS; kind++) begin
-      tiles = ((WIDTH + KIND_WIDTH[kind] - 1) / KIND_WIDTH[kind]) *
-              ((DEPTH + KIND_DEPTH[kind] - 1) / KIND_DEPTH[kind]);
-      cost  = longint'(tiles) * longint'(KIND_SIZE_X[kind] + 2 * HALO) *
-              longint'(KIND_SIZE_Y[kind] + 2 * HALO);
-      if (best_cost < 0 || cost < best_cost) begin
-        best      = kind;
-        best_cost = cost;
+    longint lowest_cost;
+    longint kind_cost;
+    int     best_index;
+    int     kind_tiles;
+    best_index  = 0;
+    lowest_cost = -1;
+    for (int kind = 0; kind < KINDS; kind++) begin
+      kind_tiles = ((WIDTH + KIND_WIDTH[kind] - 1) / KIND_WIDTH[kind]) *
+                   ((DEPTH + KIND_DEPTH[kind] - 1) / KIND_DEPTH[kind]);
+      kind_cost  = longint'(kind_tiles) * (longint'(KIND_SIZE_X[kind]) + 2 * HALO) *
+                   (longint'(KIND_SIZE_Y[kind]) + 2 * HALO);
+      if (lowest_cost < 0 || kind_cost < lowest_cost) begin
+        best_index  = kind;
+        lowest_cost = kind_cost;
       end
     end
-    return best;
+    return best_index;
   endfunction
 
-  localparam int KIND = best_kind();
-  localparam int MACRO_DEPTH = KIND_DEPTH[KIND];
-  localparam int MACRO_WIDTH = KIND_WIDTH[KIND];
+  localparam int KIND         = best_kind();
+  localparam int MACRO_DEPTH  = KIND_DEPTH[KIND];
+  localparam int MACRO_WIDTH  = KIND_WIDTH[KIND];
   localparam int MACRO_ADDR_W = $clog2(MACRO_DEPTH);
-  localparam int ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
-  localparam int COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
-  localparam int ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam int ROWS         = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
+  localparam int COLS         = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+  localparam int ROW_W        = (ROWS > 1) ? $clog2(ROWS) : 1;
 
   // ---------------------------------------------------------------------------
   // Storage
@@ -120,7 +122,11 @@ module pk_ram_1r1w #(
       rd_row_enable[rd_row] = i_rd_en;
     end
 
-    assign wr_data_padded = (COLS * MACRO_WIDTH)'(i_wr_data);
+    if (COLS * MACRO_WIDTH > WIDTH) begin : g_pad
+      assign wr_data_padded = {{(COLS * MACRO_WIDTH - WIDTH) {1'b0}}, i_wr_data};
+    end else begin : g_no_pad
+      assign wr_data_padded = i_wr_data;
+    end
 
     always_ff @(posedge i_clk) begin
       if (i_rd_en) begin
@@ -159,7 +165,7 @@ module pk_ram_1r1w #(
             .wmask_in ({MACRO_WIDTH{1'b1}}),
             .rdata_out(row_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH])
           );
-        end else begin : g_kind
+        end else if (KIND == REGFILE_32X46) begin : g_kind
           fakeregfile_32x46 u_macro (
             .rclk     (i_clk),
             .wclk     (i_clk),

@@ -34,54 +34,56 @@ module pk_ram_sp #(
   localparam bit USE_MACROS = MACROS_ENABLED && (WIDTH * DEPTH > FLOP_LIMIT_BITS);
 
   // ASAP7 one-port fakeram macros: words, bits, and LEF size in units of 10 nm
-  localparam int MACRO_KINDS = 9;
+  localparam int KINDS        = 9;
   localparam int RAM7_256X256 = 0;
-  localparam int RAM7_64X256 = 1;
+  localparam int RAM7_64X256  = 1;
   localparam int RAM7_2048X39 = 2;
-  localparam int RAM7_256X32 = 3;
-  localparam int RAM7_256X34 = 4;
-  localparam int RAM7_128X64 = 5;
-  localparam int RAM7_64X21 = 6;
-  localparam int RAM7_64X25 = 7;
-  localparam int RAM7_64X28 = 8;
+  localparam int RAM7_256X32  = 3;
+  localparam int RAM7_256X34  = 4;
+  localparam int RAM7_128X64  = 5;
+  localparam int RAM7_64X21   = 6;
+  localparam int RAM7_64X25   = 7;
+  localparam int RAM7_64X28   = 8;
 
-  localparam int KIND_DEPTH[MACRO_KINDS] = '{256, 64, 2048, 256, 256, 128, 64, 64, 64};
-  localparam int KIND_WIDTH[MACRO_KINDS] = '{256, 256, 39, 32, 34, 64, 21, 25, 28};
-  localparam int KIND_SIZE_X[MACRO_KINDS] = '{3325, 3325, 2033, 836, 893, 1672, 551, 1311, 1463};
-  localparam int KIND_SIZE_Y[MACRO_KINDS] = '{8400, 4680, 16660, 4200, 4200, 2160, 1120, 600, 600};
+  // Columns follow the kind numbers above
+  localparam int KIND_DEPTH [KINDS] = '{ 256,   64,  2048,  256,  256,  128,   64,   64,   64};
+  localparam int KIND_WIDTH [KINDS] = '{ 256,  256,    39,   32,   34,   64,   21,   25,   28};
+  localparam int KIND_SIZE_X[KINDS] = '{3325, 3325,  2033,  836,  893, 1672,  551, 1311, 1463};
+  localparam int KIND_SIZE_Y[KINDS] = '{8400, 4680, 16660, 4200, 4200, 2160, 1120,  600,  600};
 
-  // Placement halo on each side of a macro, in units of 10 nm
-  localparam int HALO = 200;
+  // Keep-out on each side of a macro in units of 10 nm: the 2 um placement
+  // halo plus 1 um for pin access
+  localparam longint HALO = 300;
 
   // Pick the macro whose tiling has the smallest footprint including halos.
   // Halos make many small macros cost more than a few large ones.
   function automatic int best_kind();
-    longint best_cost;
-    longint cost;
-    int     best;
-    int     tiles;
-    best      = 0;
-    best_cost = -1;
-    for (int kind = 0; kind < MACRO_KINDS; kind++) begin
-      tiles = ((WIDTH + KIND_WIDTH[kind] - 1) / KIND_WIDTH[kind]) *
-              ((DEPTH + KIND_DEPTH[kind] - 1) / KIND_DEPTH[kind]);
-      cost  = longint'(tiles) * longint'(KIND_SIZE_X[kind] + 2 * HALO) *
-              longint'(KIND_SIZE_Y[kind] + 2 * HALO);
-      if (best_cost < 0 || cost < best_cost) begin
-        best      = kind;
-        best_cost = cost;
+    longint lowest_cost;
+    longint kind_cost;
+    int     best_index;
+    int     kind_tiles;
+    best_index  = 0;
+    lowest_cost = -1;
+    for (int kind = 0; kind < KINDS; kind++) begin
+      kind_tiles = ((WIDTH + KIND_WIDTH[kind] - 1) / KIND_WIDTH[kind]) *
+                   ((DEPTH + KIND_DEPTH[kind] - 1) / KIND_DEPTH[kind]);
+      kind_cost  = longint'(kind_tiles) * (longint'(KIND_SIZE_X[kind]) + 2 * HALO) *
+                   (longint'(KIND_SIZE_Y[kind]) + 2 * HALO);
+      if (lowest_cost < 0 || kind_cost < lowest_cost) begin
+        best_index  = kind;
+        lowest_cost = kind_cost;
       end
     end
-    return best;
+    return best_index;
   endfunction
 
-  localparam int KIND = best_kind();
-  localparam int MACRO_DEPTH = KIND_DEPTH[KIND];
-  localparam int MACRO_WIDTH = KIND_WIDTH[KIND];
+  localparam int KIND         = best_kind();
+  localparam int MACRO_DEPTH  = KIND_DEPTH[KIND];
+  localparam int MACRO_WIDTH  = KIND_WIDTH[KIND];
   localparam int MACRO_ADDR_W = $clog2(MACRO_DEPTH);
-  localparam int ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
-  localparam int COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
-  localparam int ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam int ROWS         = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
+  localparam int COLS         = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+  localparam int ROW_W        = (ROWS > 1) ? $clog2(ROWS) : 1;
 
   // ---------------------------------------------------------------------------
   // Storage
@@ -97,7 +99,7 @@ module pk_ram_sp #(
     logic [           ROW_W-1:0] read_row_r;
     logic [    MACRO_ADDR_W-1:0] macro_addr;
     logic [COLS*MACRO_WIDTH-1:0] wdata_padded;
-    logic [COLS*MACRO_WIDTH-1:0] row_rdata   [ROWS];
+    logic [COLS*MACRO_WIDTH-1:0] row_rdata    [ROWS];
 
     if (ROWS > 1) begin : g_rows
       assign row = i_addr[ADDR_W-1:MACRO_ADDR_W];
@@ -115,7 +117,11 @@ module pk_ram_sp #(
       row_enable[row] = i_en;
     end
 
-    assign wdata_padded = (COLS * MACRO_WIDTH)'(i_wdata);
+    if (COLS * MACRO_WIDTH > WIDTH) begin : g_pad
+      assign wdata_padded = {{(COLS * MACRO_WIDTH - WIDTH) {1'b0}}, i_wdata};
+    end else begin : g_no_pad
+      assign wdata_padded = i_wdata;
+    end
 
     always_ff @(posedge i_clk) begin
       if (i_en && !i_we) begin
@@ -200,7 +206,7 @@ module pk_ram_sp #(
             .wd_in  (wdata_padded[c*MACRO_WIDTH+:MACRO_WIDTH]),
             .rd_out (row_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH])
           );
-        end else begin : g_kind
+        end else if (KIND == RAM7_64X28) begin : g_kind
           fakeram7_64x28 u_macro (
             .clk    (i_clk),
             .ce_in  (row_enable[r]),

@@ -15,7 +15,7 @@ module pk_sync #(
 
   // Each bit is synchronized on its own, so a multi-bit input must be a
   // Gray code or held stable for longer than the chain.
-  logic [WIDTH-1:0] chain_r [STAGES];
+  logic [WIDTH-1:0] chain_r[STAGES];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -17,15 +17,16 @@ module pk_fakeram_model #(
 
   logic [WIDTH-1:0] mem_r[DEPTH];
 
-  // The read port is left unchanged by a write, which the real macro does not
-  // promise. The wrappers never sample it after a write.
+  // The macro promises nothing on its read port after a write or an idle
+  // cycle, so the model makes it unknown there
   always_ff @(posedge clk) begin
-    if (ce_in) begin
-      if (we_in) begin
-        mem_r[addr_in] <= wd_in;
-      end else begin
-        rd_out <= mem_r[addr_in];
-      end
+    if (ce_in && we_in) begin
+      mem_r[addr_in] <= wd_in;
+    end
+    if (ce_in && !we_in) begin
+      rd_out <= mem_r[addr_in];
+    end else begin
+      rd_out <= 'x;
     end
   end
 

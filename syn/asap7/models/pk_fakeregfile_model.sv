@@ -20,10 +20,13 @@ module pk_fakeregfile_model #(
 
   logic [WIDTH-1:0] mem_r[DEPTH];
 
-  // Read before write when both clocks are the same edge
+  // Read before write when both clocks are the same edge. The read port is
+  // unknown after a cycle without a read.
   always_ff @(posedge rclk) begin
     if (ren_in) begin
       rdata_out <= mem_r[raddr_in];
+    end else begin
+      rdata_out <= 'x;
     end
   end
 

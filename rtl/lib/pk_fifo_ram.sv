@@ -1,0 +1,219 @@
+// =============================================================================
+// pk_fifo_ram.sv : RAM-based show-ahead FIFO with output prefetch
+// =============================================================================
+
+module pk_fifo_ram #(
+  parameter  int WIDTH   = 32,
+  parameter  int DEPTH   = 64,
+  localparam int COUNT_W = $clog2(DEPTH + 1)
+) (
+  input  logic               i_clk,
+  input  logic               i_rst_n,
+  input  logic               i_valid,
+  output logic               o_ready,
+  input  logic [  WIDTH-1:0] i_data,
+  output logic               o_valid,
+  input  logic               i_ready,
+  output logic [  WIDTH-1:0] o_data,
+  output logic [COUNT_W-1:0] o_count
+);
+
+  // Four prefetch slots cover the two-cycle RAM read plus one word, so a pop
+  // every cycle finds a word ready.
+  localparam int PREFETCH = 4;
+  localparam int SLOT_W   = $clog2(PREFETCH);
+  localparam int USED_W   = $clog2(PREFETCH + 1);
+  localparam int ADDR_W   = $clog2(DEPTH);
+
+  localparam logic [ADDR_W-1:0]  LAST_ADDR = ADDR_W'(DEPTH - 1);
+  localparam logic [COUNT_W-1:0] FULL      = COUNT_W'(DEPTH);
+  localparam logic [USED_W-1:0]  ALL_SLOTS = USED_W'(PREFETCH);
+
+  logic [  ADDR_W-1:0] wr_ptr_r;
+  logic [  ADDR_W-1:0] wr_ptr_nxt;
+  logic [  ADDR_W-1:0] rd_ptr_r;
+  logic [  ADDR_W-1:0] rd_ptr_nxt;
+  logic [ COUNT_W-1:0] ram_count_r;
+  logic [ COUNT_W-1:0] ram_count_nxt;
+  logic [ COUNT_W-1:0] count_r;
+  logic [ COUNT_W-1:0] count_nxt;
+  logic                push;
+  logic                pop;
+  logic                bypass;
+  logic                ram_write;
+  logic                ram_read;
+  logic [   WIDTH-1:0] ram_rd_data;
+
+  // Prefetch ring. A RAM read takes its slot when it is issued, so a word
+  // pushed later can bypass the RAM and still land behind it.
+  logic [   WIDTH-1:0] slot_data_r    [PREFETCH];
+  logic [PREFETCH-1:0] slot_full_r;
+  logic [PREFETCH-1:0] slot_full_nxt;
+  logic [  SLOT_W-1:0] head_r;
+  logic [  SLOT_W-1:0] head_nxt;
+  logic [  SLOT_W-1:0] tail_r;
+  logic [  SLOT_W-1:0] tail_nxt;
+  logic [  USED_W-1:0] used_r;
+  logic [  USED_W-1:0] used_nxt;
+  logic                read_d1_r;
+  logic                read_d2_r;
+  logic [  SLOT_W-1:0] read_slot_d1_r;
+  logic [  SLOT_W-1:0] read_slot_d2_r;
+  logic                slot_free;
+
+  // ---------------------------------------------------------------------------
+  // Handshakes
+  // ---------------------------------------------------------------------------
+
+  assign o_ready   = (count_r != FULL);
+  assign push      = i_valid && o_ready;
+  assign o_count   = count_r;
+
+  assign o_valid   = slot_full_r[head_r];
+  assign o_data    = slot_data_r[head_r];
+  assign pop       = o_valid && i_ready;
+
+  // A word goes to the RAM only while older words wait there or every slot
+  // is taken
+  assign slot_free = (used_r != ALL_SLOTS);
+  assign bypass    = (ram_count_r == '0) && slot_free;
+  assign ram_write = push && !bypass;
+  assign ram_read  = (ram_count_r != '0) && slot_free;
+
+  // ---------------------------------------------------------------------------
+  // Pointers and counts
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    wr_ptr_nxt    = wr_ptr_r;
+    rd_ptr_nxt    = rd_ptr_r;
+    ram_count_nxt = ram_count_r;
+    count_nxt     = count_r;
+    head_nxt      = head_r;
+    tail_nxt      = tail_r;
+    used_nxt      = used_r;
+    slot_full_nxt = slot_full_r;
+
+    if (ram_write) begin
+      wr_ptr_nxt = (wr_ptr_r == LAST_ADDR) ? '0 : wr_ptr_r + 1'b1;
+    end
+    if (ram_read) begin
+      rd_ptr_nxt = (rd_ptr_r == LAST_ADDR) ? '0 : rd_ptr_r + 1'b1;
+    end
+    if (ram_write && !ram_read) begin
+      ram_count_nxt = ram_count_r + 1'b1;
+    end else if (ram_read && !ram_write) begin
+      ram_count_nxt = ram_count_r - 1'b1;
+    end
+    if (push && !pop) begin
+      count_nxt = count_r + 1'b1;
+    end else if (pop && !push) begin
+      count_nxt = count_r - 1'b1;
+    end
+
+    // Slots: taken at the tail by a read or a bypass, filled, freed at the head
+    if (ram_read || (push && bypass)) begin
+      tail_nxt = tail_r + 1'b1;
+    end
+    if ((ram_read || (push && bypass)) && !pop) begin
+      used_nxt = used_r + 1'b1;
+    end else if (pop && !(ram_read || (push && bypass))) begin
+      used_nxt = used_r - 1'b1;
+    end
+    if (pop) begin
+      head_nxt              = head_r + 1'b1;
+      slot_full_nxt[head_r] = 1'b0;
+    end
+    if (push && bypass) begin
+      slot_full_nxt[tail_r] = 1'b1;
+    end
+    if (read_d2_r) begin
+      slot_full_nxt[read_slot_d2_r] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_ptr_r    <= '0;
+      rd_ptr_r    <= '0;
+      ram_count_r <= '0;
+      count_r     <= '0;
+      head_r      <= '0;
+      tail_r      <= '0;
+      used_r      <= '0;
+      slot_full_r <= '0;
+      read_d1_r   <= 1'b0;
+      read_d2_r   <= 1'b0;
+    end else begin
+      wr_ptr_r    <= wr_ptr_nxt;
+      rd_ptr_r    <= rd_ptr_nxt;
+      ram_count_r <= ram_count_nxt;
+      count_r     <= count_nxt;
+      head_r      <= head_nxt;
+      tail_r      <= tail_nxt;
+      used_r      <= used_nxt;
+      slot_full_r <= slot_full_nxt;
+      read_d1_r   <= ram_read;
+      read_d2_r   <= read_d1_r;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Storage
+  // ---------------------------------------------------------------------------
+
+  pk_ram_1r1w #(
+    .WIDTH(WIDTH),
+    .DEPTH(DEPTH)
+  ) u_ram (
+    .i_clk    (i_clk),
+    .i_wr_en  (ram_write),
+    .i_wr_addr(wr_ptr_r),
+    .i_wr_data(i_data),
+    .i_rd_en  (ram_read),
+    .i_rd_addr(rd_ptr_r),
+    .o_rd_data(ram_rd_data)
+  );
+
+  always_ff @(posedge i_clk) begin
+    read_slot_d1_r <= tail_r;
+    read_slot_d2_r <= read_slot_d1_r;
+    if (push && bypass) begin
+      slot_data_r[tail_r] <= i_data;
+    end
+    if (read_d2_r) begin
+      slot_data_r[read_slot_d2_r] <= ram_rd_data;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  a_no_push_when_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> (count_r < FULL))
+  else $error("pk_fifo_ram: push when full");
+
+  a_no_pop_when_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop |-> (count_r != '0))
+  else $error("pk_fifo_ram: pop when empty");
+
+  // The prefetch never runs dry while words are stored, so the FIFO shows a
+  // word whenever it holds one
+  a_valid_when_stored :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid == (count_r != '0))
+  else $error("pk_fifo_ram: stored word not shown");
+
+  a_landing_slot_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    read_d2_r |-> !slot_full_r[read_slot_d2_r])
+  else $error("pk_fifo_ram: RAM data lands on a full slot");
+
+  a_count_consistent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    count_r == ram_count_r + COUNT_W'(used_r))
+  else $error("pk_fifo_ram: count does not match RAM and prefetch contents");
+`endif
+
+endmodule

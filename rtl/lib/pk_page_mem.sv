@@ -1,0 +1,529 @@
+// =============================================================================
+// pk_page_mem.sv : banked two-beat page memory with allocator
+// =============================================================================
+
+module pk_page_mem #(
+  parameter  int PAGES  = 1024,
+  parameter  int BEAT_W = 1024,
+  parameter  int BANKS  = 4,
+  parameter  int SKID   = 4,
+  localparam int PAGE_W = $clog2(PAGES),
+  localparam int BANK_W = $clog2(BANKS)
+) (
+  input  logic              i_clk,
+  input  logic              i_rst_n,
+  // Allocation
+  output logic              o_alloc_valid,
+  output logic [PAGE_W-1:0] o_alloc_page,
+  input  logic              i_alloc_take,
+  // Write
+  input  logic              i_wr_valid,
+  output logic              o_wr_ready,
+  input  logic [PAGE_W-1:0] i_wr_page,
+  input  logic              i_wr_beat,
+  input  logic [BEAT_W-1:0] i_wr_data,
+  // Read
+  input  logic              i_rd_valid,
+  input  logic [PAGE_W-1:0] i_rd_page,
+  input  logic              i_rd_beat,
+  input  logic              i_rd_next_bank_valid,
+  input  logic [BANK_W-1:0] i_rd_next_bank,
+  output logic              o_rd_valid,
+  output logic [BEAT_W-1:0] o_rd_data,
+  // Free
+  input  logic              i_free_valid,
+  input  logic [PAGE_W-1:0] i_free_page,
+  output logic [  PAGE_W:0] o_free_pages
+);
+
+  // Read data appears four cycles after the request: input register, two
+  // cycles of RAM, and the bank and forward select register.
+  localparam int RD_LATENCY = 4;
+
+  localparam int ROWS         = PAGES / BANKS;
+  localparam int ROW_W        = $clog2(ROWS);
+  localparam int FRESH_W      = ROW_W + 1;
+  localparam int BANK_DEPTH   = 2 * ROWS;
+  localparam int BANK_ADDR_W  = ROW_W + 1;
+  localparam int SLOT_W       = (SKID > 1) ? $clog2(SKID) : 1;
+  localparam int SKID_COUNT_W = $clog2(SKID + 1);
+
+  localparam logic [SKID_COUNT_W-1:0] SKID_FULL  = SKID_COUNT_W'(SKID);
+  localparam logic [FRESH_W-1:0]      ALL_ROWS   = FRESH_W'(ROWS);
+  localparam logic [PAGE_W:0]         PAGE_COUNT = (PAGE_W + 1)'(PAGES);
+
+  // A beat is named by its page and beat number. The bank is the low page bits.
+  typedef struct packed {
+    logic [ROW_W-1:0]  row;
+    logic [BANK_W-1:0] bank;
+    logic              beat;
+  } key_t;
+
+  // ---------------------------------------------------------------------------
+  // Request registers
+  // ---------------------------------------------------------------------------
+
+  logic              rd_valid_r;
+  key_t              rd_key_r;
+  logic              wr_valid_r;
+  key_t              wr_key_r;
+  logic [BEAT_W-1:0] wr_data_r;
+  logic              wr_take;
+
+  assign wr_take = i_wr_valid && o_wr_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_valid_r <= 1'b0;
+      wr_valid_r <= 1'b0;
+    end else begin
+      rd_valid_r <= i_rd_valid;
+      wr_valid_r <= wr_take;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rd_valid) begin
+      rd_key_r <= {i_rd_page, i_rd_beat};
+    end
+    if (wr_take) begin
+      wr_key_r  <= {i_wr_page, i_wr_beat};
+      wr_data_r <= i_wr_data;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Skid buffer
+  // ---------------------------------------------------------------------------
+
+  // older_r[i][j] is set when slot i was filled before slot j. Each bank
+  // drains its oldest slot first, and a read takes its youngest match.
+  logic [        SKID-1:0] skid_valid_r;
+  logic [        SKID-1:0] skid_valid_nxt;
+  key_t                    skid_key_r     [SKID];
+  logic [      BEAT_W-1:0] skid_data_r    [SKID];
+  logic [        SKID-1:0] older_r        [SKID];
+  logic [        SKID-1:0] older_nxt      [SKID];
+  logic [SKID_COUNT_W-1:0] skid_count;
+
+  logic [       BANKS-1:0] bank_read;
+  logic [       BANKS-1:0] bank_skid_busy;
+  logic [        SKID-1:0] drain;
+  logic                    wr_direct;
+  logic                    wr_to_skid;
+  logic [      SLOT_W-1:0] insert_slot;
+  logic                    slot_free;
+
+  always_comb begin
+    bank_read = '0;
+    bank_read[rd_key_r.bank] = rd_valid_r;
+
+    bank_skid_busy = '0;
+    for (int slot = 0; slot < SKID; slot++) begin
+      if (skid_valid_r[slot]) begin
+        bank_skid_busy[skid_key_r[slot].bank] = 1'b1;
+      end
+    end
+
+    // Oldest slot of each bank whose bank has no read this cycle
+    for (int slot = 0; slot < SKID; slot++) begin
+      drain[slot] = skid_valid_r[slot] && !bank_read[skid_key_r[slot].bank];
+      for (int other = 0; other < SKID; other++) begin
+        if (skid_valid_r[other] && older_r[other][slot] &&
+            (skid_key_r[other].bank == skid_key_r[slot].bank)) begin
+          drain[slot] = 1'b0;
+        end
+      end
+    end
+
+    // A staged write goes behind any slot of its own bank
+    wr_direct   = wr_valid_r && !bank_read[wr_key_r.bank] && !bank_skid_busy[wr_key_r.bank];
+    wr_to_skid  = wr_valid_r && !wr_direct;
+
+    insert_slot = '0;
+    slot_free   = 1'b0;
+    for (int slot = SKID - 1; slot >= 0; slot--) begin
+      if (!skid_valid_r[slot]) begin
+        insert_slot = SLOT_W'(unsigned'(slot));
+        slot_free   = 1'b1;
+      end
+    end
+
+    skid_count = '0;
+    for (int slot = 0; slot < SKID; slot++) begin
+      skid_count = skid_count + SKID_COUNT_W'(skid_valid_r[slot]);
+    end
+
+    skid_valid_nxt = skid_valid_r & ~drain;
+    older_nxt      = older_r;
+    if (wr_to_skid) begin
+      skid_valid_nxt[insert_slot] = 1'b1;
+      for (int slot = 0; slot < SKID; slot++) begin
+        older_nxt[insert_slot][slot] = 1'b0;
+        older_nxt[slot][insert_slot] = (slot != int'(insert_slot));
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      skid_valid_r <= '0;
+      for (int slot = 0; slot < SKID; slot++) begin
+        older_r[slot] <= '0;
+      end
+    end else begin
+      skid_valid_r <= skid_valid_nxt;
+      older_r      <= older_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (wr_to_skid) begin
+      skid_key_r[insert_slot]  <= wr_key_r;
+      skid_data_r[insert_slot] <= wr_data_r;
+    end
+  end
+
+  // The staged request may still need a slot, so it counts against the space
+  assign o_wr_ready = (skid_count + SKID_COUNT_W'(wr_valid_r)) < SKID_FULL;
+
+  // ---------------------------------------------------------------------------
+  // Banks
+  // ---------------------------------------------------------------------------
+
+  logic [BEAT_W-1:0] bank_rdata[BANKS];
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+    logic                   write;
+    logic [BANK_ADDR_W-1:0] write_addr;
+    logic [     BEAT_W-1:0] write_data;
+
+    always_comb begin
+      write      = 1'b0;
+      write_addr = '0;
+      write_data = '0;
+      if (wr_direct && (int'(wr_key_r.bank) == bank)) begin
+        write      = 1'b1;
+        write_addr = {wr_key_r.row, wr_key_r.beat};
+        write_data = wr_data_r;
+      end
+      for (int slot = 0; slot < SKID; slot++) begin
+        if (drain[slot] && (int'(skid_key_r[slot].bank) == bank)) begin
+          write      = 1'b1;
+          write_addr = {skid_key_r[slot].row, skid_key_r[slot].beat};
+          write_data = skid_data_r[slot];
+        end
+      end
+    end
+
+    pk_ram_sp #(
+      .WIDTH(BEAT_W),
+      .DEPTH(BANK_DEPTH)
+    ) u_ram (
+      .i_clk  (i_clk),
+      .i_en   (bank_read[bank] || write),
+      .i_we   (!bank_read[bank]),
+      .i_addr (bank_read[bank] ? {rd_key_r.row, rd_key_r.beat} : write_addr),
+      .i_wdata(write_data),
+      .o_rdata(bank_rdata[bank])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Read pipeline and forwarding
+  // ---------------------------------------------------------------------------
+
+  // A read that finds its beat in the skid, or in the staged write, takes the
+  // youngest copy. The matched slot cannot drain in the read cycle, because
+  // its bank is busy, and it is not refilled before the select stage.
+  logic              forward_hit;
+  logic [SLOT_W-1:0] forward_slot;
+
+  always_comb begin
+    forward_hit  = 1'b0;
+    forward_slot = '0;
+    for (int slot = 0; slot < SKID; slot++) begin
+      if (skid_valid_r[slot] && (skid_key_r[slot] == rd_key_r)) begin
+        if (!forward_hit || older_r[forward_slot][slot]) begin
+          forward_slot = SLOT_W'(unsigned'(slot));
+        end
+        forward_hit = 1'b1;
+      end
+    end
+    if (wr_valid_r && (wr_key_r == rd_key_r)) begin
+      forward_hit  = 1'b1;
+      forward_slot = insert_slot;
+    end
+  end
+
+  logic              read_s2_r;
+  logic              read_s3_r;
+  logic [BANK_W-1:0] bank_s2_r;
+  logic [BANK_W-1:0] bank_s3_r;
+  logic              forward_s2_r;
+  logic              forward_s3_r;
+  logic [SLOT_W-1:0] slot_s2_r;
+  logic [SLOT_W-1:0] slot_s3_r;
+  logic              out_valid_r;
+  logic [BEAT_W-1:0] out_data_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_s2_r   <= 1'b0;
+      read_s3_r   <= 1'b0;
+      out_valid_r <= 1'b0;
+    end else begin
+      read_s2_r   <= rd_valid_r;
+      read_s3_r   <= read_s2_r;
+      out_valid_r <= read_s3_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    bank_s2_r    <= rd_key_r.bank;
+    bank_s3_r    <= bank_s2_r;
+    forward_s2_r <= rd_valid_r && forward_hit;
+    forward_s3_r <= forward_s2_r;
+    slot_s2_r    <= forward_slot;
+    slot_s3_r    <= slot_s2_r;
+    if (read_s3_r) begin
+      out_data_r <= forward_s3_r ? skid_data_r[slot_s3_r] : bank_rdata[bank_s3_r];
+    end
+  end
+
+  assign o_rd_valid = out_valid_r;
+  assign o_rd_data  = out_data_r;
+
+  // ---------------------------------------------------------------------------
+  // Allocator
+  // ---------------------------------------------------------------------------
+
+  // Each bank hands out its never-used rows in order before its free list,
+  // so no initialization walk is needed after reset.
+  logic [  BANKS-1:0] candidate;
+  logic [  ROW_W-1:0] candidate_row   [BANKS];
+  logic [  BANKS-1:0] read_near;
+  logic [  BANKS-1:0] eligible;
+  logic [ BANK_W-1:0] alloc_bank;
+  logic [  BANKS-1:0] alloc_grant;
+  logic [  BANKS-1:0] fresh_left;
+  logic [  BANKS-1:0] free_list_valid;
+  logic [  ROW_W-1:0] free_list_row   [BANKS];
+  logic [    ROW_W:0] free_list_count [BANKS];
+  logic [FRESH_W-1:0] fresh_r         [BANKS];
+  logic [   PAGE_W:0] free_pages_r;
+  logic [   PAGE_W:0] free_pages_nxt;
+
+  always_comb begin
+    read_near = '0;
+    if (i_rd_valid) begin
+      read_near[i_rd_page[BANK_W-1:0]] = 1'b1;
+    end
+    if (i_rd_next_bank_valid) begin
+      read_near[i_rd_next_bank] = 1'b1;
+    end
+
+    for (int bank = 0; bank < BANKS; bank++) begin
+      fresh_left[bank]    = (fresh_r[bank] != ALL_ROWS);
+      candidate[bank]     = fresh_left[bank] || free_list_valid[bank];
+      candidate_row[bank] = fresh_left[bank] ? fresh_r[bank][ROW_W-1:0] : free_list_row[bank];
+    end
+  end
+
+  assign eligible = candidate & ~read_near;
+
+  pk_rr_arb #(
+    .N(BANKS)
+  ) u_bank_arb (
+    .i_clk    (i_clk),
+    .i_rst_n  (i_rst_n),
+    .i_req    (eligible),
+    .i_advance(i_alloc_take),
+    .o_valid  (o_alloc_valid),
+    .o_grant  (alloc_grant),
+    .o_index  (alloc_bank)
+  );
+
+  assign o_alloc_page = {candidate_row[alloc_bank], alloc_bank};
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_free_list
+    logic take_fresh;
+    logic take_listed;
+    logic push;
+    logic push_ready;
+
+    assign take_fresh  = i_alloc_take && alloc_grant[bank] && fresh_left[bank];
+    assign take_listed = i_alloc_take && alloc_grant[bank] && !fresh_left[bank];
+    assign push        = i_free_valid && (int'(i_free_page[BANK_W-1:0]) == bank);
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        fresh_r[bank] <= '0;
+      end else if (take_fresh) begin
+        fresh_r[bank] <= fresh_r[bank] + 1'b1;
+      end
+    end
+
+    pk_fifo_ram #(
+      .WIDTH(ROW_W),
+      .DEPTH(ROWS)
+    ) u_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(push),
+      .o_ready(push_ready),
+      .i_data (i_free_page[PAGE_W-1:BANK_W]),
+      .o_valid(free_list_valid[bank]),
+      .i_ready(take_listed),
+      .o_data (free_list_row[bank]),
+      .o_count(free_list_count[bank])
+    );
+
+`ifndef SYNTHESIS
+    a_free_list_room :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> push_ready)
+    else $error("pk_page_mem: free list of bank %0d overflows", bank);
+`endif
+  end
+
+  always_comb begin
+    free_pages_nxt = free_pages_r;
+    if (i_alloc_take && !i_free_valid) begin
+      free_pages_nxt = free_pages_r - 1'b1;
+    end else if (i_free_valid && !i_alloc_take) begin
+      free_pages_nxt = free_pages_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      free_pages_r <= PAGE_COUNT;
+    end else begin
+      free_pages_r <= free_pages_nxt;
+    end
+  end
+
+  assign o_free_pages = free_pages_r;
+
+  // ---------------------------------------------------------------------------
+  // Parameter checks
+  // ---------------------------------------------------------------------------
+
+  if (BANKS < 2 || (1 << BANK_W) != BANKS) begin : g_banks_check
+    $error("pk_page_mem needs a power-of-two number of banks");
+  end
+
+  if (PAGES < 2 * BANKS || (1 << PAGE_W) != PAGES) begin : g_pages_check
+    $error("pk_page_mem needs a power-of-two page count of at least two per bank");
+  end
+
+  if (SKID < 2 || SKID > 4) begin : g_skid_check
+    $error("pk_page_mem takes a skid of two to four entries");
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  localparam logic [1:0] PAGE_UNUSED    = 2'd0;
+  localparam logic [1:0] PAGE_ALLOCATED = 2'd1;
+  localparam logic [1:0] PAGE_FREED     = 2'd2;
+
+  // Page ownership and allocated count, for checks only
+  logic [1:0] page_state_r[PAGES];
+  logic [PAGE_W:0] allocated_r;
+  logic [PAGE_W:0] listed_pages;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int page = 0; page < PAGES; page++) begin
+        page_state_r[page] <= PAGE_UNUSED;
+      end
+      allocated_r <= '0;
+    end else begin
+      if (i_free_valid) begin
+        page_state_r[i_free_page] <= PAGE_FREED;
+      end
+      if (i_alloc_take) begin
+        page_state_r[o_alloc_page] <= PAGE_ALLOCATED;
+      end
+      allocated_r <= allocated_r + (PAGE_W + 1)'(i_alloc_take) - (PAGE_W + 1)'(i_free_valid);
+    end
+  end
+
+  always_comb begin
+    listed_pages = '0;
+    for (int bank = 0; bank < BANKS; bank++) begin
+      listed_pages = listed_pages + (PAGE_W + 1)'(ALL_ROWS - fresh_r[bank]) +
+                     (PAGE_W + 1)'(free_list_count[bank]);
+    end
+  end
+
+  a_pages_conserved :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (free_pages_r + allocated_r == PAGE_COUNT) && (listed_pages == free_pages_r))
+  else $error("pk_page_mem: pages not conserved");
+
+  a_take_needs_offer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_take |-> o_alloc_valid)
+  else $error("pk_page_mem: page taken with none offered");
+
+  a_offer_away_from_reads :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_alloc_valid |-> !read_near[alloc_bank])
+  else $error("pk_page_mem: page offered in a bank the read port is using");
+
+  a_offer_is_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_alloc_valid |-> (page_state_r[o_alloc_page] != PAGE_ALLOCATED))
+  else $error("pk_page_mem: page offered while allocated");
+
+  a_free_not_twice :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_free_valid |-> (page_state_r[i_free_page] != PAGE_FREED))
+  else $error("pk_page_mem: page %0d freed twice", i_free_page);
+
+  a_free_allocated :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_free_valid |-> (page_state_r[i_free_page] != PAGE_UNUSED))
+  else $error("pk_page_mem: page %0d freed but never allocated", i_free_page);
+
+  a_write_allocated :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    wr_take |-> ((page_state_r[i_wr_page] == PAGE_ALLOCATED) ||
+                 (i_alloc_take && (o_alloc_page == i_wr_page))))
+  else $error("pk_page_mem: write to page %0d, which is not allocated", i_wr_page);
+
+  a_read_allocated :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rd_valid |-> (page_state_r[i_rd_page] == PAGE_ALLOCATED))
+  else $error("pk_page_mem: read of page %0d, which is not allocated", i_rd_page);
+
+  a_read_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_valid |-> ##RD_LATENCY o_rd_valid)
+  else $error("pk_page_mem: read data late");
+
+  a_skid_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_to_skid |-> slot_free)
+  else $error("pk_page_mem: skid overflow");
+
+  // One access per bank and cycle
+  logic [BANKS-1:0] bank_overbooked;
+
+  always_comb begin
+    for (int bank = 0; bank < BANKS; bank++) begin
+      int accesses;
+      accesses = int'(bank_read[bank]) + int'(wr_direct && (int'(wr_key_r.bank) == bank));
+      for (int slot = 0; slot < SKID; slot++) begin
+        accesses += int'(drain[slot] && (int'(skid_key_r[slot].bank) == bank));
+      end
+      bank_overbooked[bank] = (accesses > 1);
+    end
+  end
+
+  a_one_access_per_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) bank_overbooked == '0)
+  else $error("pk_page_mem: two accesses to one bank in a cycle");
+`endif
+
+endmodule
