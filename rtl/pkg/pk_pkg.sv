@@ -298,6 +298,7 @@ package pk_pkg;
     logic [PAGE_W-1:0]      first_page;
     logic [LEN_W-1:0]       length;
     logic [PKT_PAGES_W-1:0] pages;
+    logic [MC_REFS_W-1:0]   refs;           // replicas charged at admission, 1 unicast
   } enq_req_t;
 
   // pk_voq to pk_buf, one descriptor per unicast packet or multicast replica

@@ -1,0 +1,264 @@
+========================================
+pk_ing_rx: Host Receive and Admission
+========================================
+
+1 Function
+==========
+
+pk_ing_rx takes packets from the host AXI4-Stream, looks up each packet's VOQ at its
+first beat, decides admission once per packet, and hands the beats of admitted
+packets to pk_buf. When pk_buf reports the page chain of a finished packet, the unit
+sends the enqueue request to pk_voq. Refused packets are consumed at full rate and
+never reach the buffer. The unit owns the mapping table, the per-VOQ admitted page
+counts, the reserved minimums and the multicast replica-count copy.
+
+The unit accepts one beat per cycle and one packet start per cycle. ``o_tready`` is
+low in reset, during the table clear that follows reset (section 8), and when the
+data FIFO or the packet record space is full.
+
+2 Ports
+=======
+
+The ports are those of the ``u_ing_rx`` instance in ``pk_fic``. The following table
+lists them.
+
+=========================  =====  ===================  ===========================================
+Port                       Dir    Type                 Function
+=========================  =====  ===================  ===========================================
+``i_cfg``                  in     ``regs_cfg_t``       ``alpha``, ``mc_page_limit``, ``mc_desc_limit``
+``i_tbl_valid/i_tbl_req``  in     ``tbl_req_t``        table access, one cycle
+``o_tbl_rsp``              out    ``tbl_rsp_t``        answers ``MAP`` and ``VOQ_MIN``, zero otherwise
+``i_tvalid`` .. ``i_tuser``  in   AXI4-Stream          host packets (interface specification 4.1)
+``o_buf_wr*``              out    ``buf_wr_t``         beats of admitted packets, valid/ready
+``i_buf_wr_done*``         in     ``buf_wr_done_t``    chain of each finished packet, in order
+``i_free_pages``           in     15 bits              free buffer pages
+``i_free_descs``           in     15 bits              free packet descriptors
+``i_page_rel*``            in     ``page_rel_t``       one per descriptor popped, no ready
+``o_enq*``                 out    ``enq_req_t``        enqueue request to pk_voq, valid/ready
+``i_rsv/o_rsv_rsp``        in/out ``rsv_req_t``        reserved minimum requests from pk_ctl
+``o_stats``                out    ``ing_rx_stats_t``   one-cycle event pulses
+=========================  =====  ===================  ===========================================
+
+3 Pipeline
+==========
+
+Every accepted beat enters the data FIFO (8 beats of 1,024 bits) and, in parallel,
+a lookup pipeline that never stalls. The decision for each beat is pushed into a
+decision FIFO of the same depth. A beat leaves when both heads are present: an
+admitted beat waits for ``i_buf_wr_ready``, and a refused beat is dropped at once.
+A beat takes seven cycles from acceptance to its decision, so eight data entries
+sustain one beat per cycle. The following table gives the lookup stages.
+
+=====  ==========================================================================
+Stage  Work
+=====  ==========================================================================
+C0     beat registered, beat index counted, mapping and group-count reads issued
+C1     byte count of ``tkeep``, first half
+C2     mapping data gives the VOQ, admitted-count and released-copy reads issued
+C3     reserved-slot match, packet length, forwarding matches for the count
+C4     forwarded admitted count, pages held = admitted - released, limits
+C5     decision, count update, page counting, record of a finished packet
+=====  ==========================================================================
+
+A VOQ's pages held is the difference of two wrapping totals of 15 bits: the
+admitted total, written by C5 at every page start of an admitted unicast packet,
+and the released total, written by the release pipeline for each ``i_page_rel``.
+Each side has its own one-read one-write table. Admission reads a copy of the
+released totals, which may lag by a few cycles and so can only overstate the pages
+held.
+
+At the end of each admitted packet a record (VOQ or group, length, source port,
+descriptor need) is queued. ``i_buf_wr_done`` completes the oldest record with the
+first page and page count, and the completed request waits in the enqueue FIFO
+for ``i_enq_ready``. Up to 32 packets may be between acceptance and enqueue. A new
+packet start waits while 32 are outstanding.
+
+4 Admission
+===========
+
+4.1 Unicast
+-----------
+
+A unicast packet is admitted at its first beat when its destination is mapped, a
+descriptor is available (section 4.4), and either condition below holds.
+
+- Its VOQ holds a reserved minimum and the VOQ's pages held are below it.
+- The VOQ's pages held are below the dynamic threshold, the shared free pages
+  shifted right by ``alpha`` of the packet's class.
+
+The shared free pages are computed every cycle as::
+
+    shared = free - pending - set_aside - 36 - 8
+
+``set_aside`` is the sum over the reserved slots (section 4.2), added four slots per
+stage (four cycles full, three reduced). ``free`` is ``i_free_pages`` delayed by the same
+number of cycles, so a release never shows in ``free`` before it shows in the
+set-aside. ``pending`` counts each page admitted at C5 until pk_buf has taken its
+first beat and four more cycles plus that delay have passed, so an allocation is
+counted once at least and never missed. 36 pages are the headroom of one maximum
+packet, and 8 pages cover the packets decided while the thresholds (two further
+stages) have not yet seen their pages. A threshold of zero or less admits nothing
+through the shared pool.
+
+Back-to-back packets to one VOQ see each other's pages. C5 keeps the running
+count of the packet just decided, and the admitted-count read is forwarded from the
+last three writes, so a packet decided one cycle after another on the same VOQ
+counts all of its pages.
+
+4.2 Reserved minimums
+---------------------
+
+A VOQ with a reserved minimum *m* sets aside, outside the shared pool, its minimum
+plus 35 pages less the pages it holds, and never less than zero::
+
+    set_aside(VOQ) = max(0, m + 35 - held)
+
+A packet admitted below the minimum holds at most *m* - 1 pages before it starts,
+and takes at most 36 pages, so it ends within *m* + 35 pages and uses only pages of
+its own set-aside. A packet admitted through the shared pool meets the headroom of
+section 4.1. Hence an admitted packet never finds the allocator empty.
+
+The review case of two flows A and B, each with a minimum of 36 pages and holding 35,
+runs as follows. Each sets aside 36 + 35 - 35 = 36 pages, 72 in all. The shared pool
+refuses best-effort packets once free pages fall to 72 + 44 or fewer. A 9,216-byte
+packet for A takes 36 pages from A's set-aside and one for B takes 36 from B's, and
+both complete. The bring-up testbench runs this case with the pool filled to its
+refusal point (90 pages free); both packets are admitted and 18 pages remain.
+
+The held pages of a slot count from the moment it was allocated and stop at zero,
+so pages the VOQ held before the reservation are never counted. The set-aside is
+then at least as large as the rule above requires.
+
+Minimums live in ``BUILD.rsv_flows`` slots (64 full, 16 reduced), one per VOQ. A
+request comes from pk_ctl on ``i_rsv`` or from software as a ``VOQ_MIN`` write, and
+both take the same path, one request at a time:
+
+1. A release, a minimum of zero, or a smaller minimum applies at once.
+2. A larger minimum is granted when the shared free pages cover the increase
+   (the new minimum less the old one, or the new minimum plus 35 for a new slot).
+   The increase is then held outside the set-aside sum until the sum includes it,
+   and the slot becomes usable for admission six cycles after the answer, when the
+   thresholds have seen it.
+3. A request that finds no free slot is refused.
+
+``o_rsv_rsp`` answers every ``i_rsv`` request with its flow number and ``granted``.
+
+4.3 Multicast
+-------------
+
+A multicast packet is admitted when its group has replicas, the class's multicast
+pages are below both ``mc_page_limit`` and the class's dynamic threshold, the class's
+multicast descriptors plus the replica count stay within ``mc_desc_limit``, and the
+descriptors are available (section 4.4). The replica count comes from this unit's
+copy of the group count, written together with pk_voq's group table. A group
+number at or above ``BUILD.mc_groups`` counts as an empty group. Multicast pages are
+counted per class and released when the last replica is read.
+
+4.4 Descriptors
+---------------
+
+A unicast packet needs one descriptor and a multicast packet one per replica. The
+unit counts the descriptors owed by packets admitted but not yet accepted by pk_voq,
+and admits a packet only when::
+
+    owed + need <= free_descs - (largest group + 32)
+
+The largest group is the largest replica count written since reset. This headroom
+covers one group being replicated inside pk_voq, the enqueue pipeline and the
+descriptor FIFO toward pk_buf, and pk_buf's lag in ``o_free_descs``.
+
+4.5 Oversize packets
+--------------------
+
+Beats 0 to 71 of a packet hold 9,216 bytes. When beat 71 is not the last, it is sent
+with ``eop`` and ``discard`` set, the rest of the packet is dropped, its 36 pages are
+taken off the counts at once, and ``drop_oversize`` is pulsed. pk_buf frees the chain
+and answers ``aborted``; no enqueue follows.
+
+4.6 Drop causes
+---------------
+
+Each refused packet pulses exactly one cause in ``o_stats``, checked in this order:
+unmapped destination (device out of range, invalid entry, or VOQ port at or above
+``BUILD.voq_ports``), empty group, no pages (``drop_admission``), no descriptor.
+``pkt_accepted`` pulses when the enqueue request is taken, so packets received equal
+accepted plus every drop.
+
+5 Tables
+========
+
+The following table gives the tables of this unit and their words. Reads answer
+within four cycles, writes the cycle after they are performed.
+
+=============  ===========  ===================================  =================================
+Table          Address      Word                                 Storage
+=============  ===========  ===================================  =================================
+``MAP``        system port  [15] valid, [9:0] VOQ port           one-read one-write RAM,
+                                                                 devices x 32 words of 11 bits
+``VOQ_MIN``    VOQ          write [14:0] minimum pages, 0        flop slots
+                            releases; read and write answer
+                            [31] in effect, [14:0] minimum
+``MC_GROUP``   group        [26:16] replica count, written       one-read one-write RAM,
+                            only; pk_voq answers                 groups x 11 bits
+=============  ===========  ===================================  =================================
+
+A ``MAP`` read borrows the lookup read port in a cycle with no beat in C0, which the
+input makes by holding ``o_tready`` low for one cycle. A write that meets a lookup of
+the same entry gives the lookup either the old or the new entry. Replica counts above
+1,024 are taken as 1,024, because a group names each VOQ port at most once.
+
+The per-VOQ counts use three tables of ``BUILD.voqs`` words of 15 bits: the admitted
+totals, the released totals and the copy of the released totals.
+
+6 Releases
+==========
+
+``i_page_rel`` carries one popped descriptor per cycle. For unicast, a release with
+non-zero pages goes through a three-stage read-modify-write of the released totals
+that takes missed writes from its own last three stages, and updates the matching
+reserved slot. For multicast it lowers the class's multicast descriptors by one and
+its multicast pages by the pages freed.
+
+7 Requests that meet
+====================
+
+- Two packets to one VOQ in consecutive cycles: the second sees the first's pages
+  (section 4.1).
+- An admission and a release on one VOQ in the same cycle: the admission may miss
+  the release and sees more pages held than there are.
+- A reservation change and an admission decided in the same cycles: the admission
+  uses the old minimum, and any change of a slot removes it from packets still in
+  the pipeline.
+- A table write and a lookup of the same entry: old or new entry, never a mix.
+- A ``VOQ_MIN`` write and a pk_ctl request: the table write goes first.
+
+8 Reset and table clear
+=======================
+
+After ``i_rst_n`` rises the unit writes zero into every table entry, one address per
+cycle, for as many cycles as the largest table of this unit or pk_voq (16,384 in the
+full profile, 1,024 reduced). Both units clear for the same number of cycles.
+``o_tready`` stays low meanwhile, and a table access that arrives is held and
+performed when the clear ends, so its answer may come up to that many cycles late.
+
+9 Assumptions on neighbours
+===========================
+
+- pk_buf shows an allocated page in ``o_free_pages`` within four cycles of taking the
+  page's first beat, and shows a freed page no earlier than the ``i_page_rel`` that
+  releases it.
+- pk_buf answers every ``eop`` with ``i_buf_wr_done`` in order. The discard beat is
+  beat 71, the second beat of the packet's 36th page, so it needs no new page.
+- pk_voq issues an accepted request's descriptors without queueing more than one
+  group beyond the 32 held back.
+- For a multicast request ``o_enq.refs`` carries the replica count that admission
+  charged, and ``o_enq.voq`` carries the class in bits [2:0].
+
+10 Assertions
+=============
+
+The unit checks, among others: an admitted page never finds ``i_free_pages`` at or
+below the pages handed over in the last four cycles; every ``i_buf_wr_done`` matches a
+record and its abort flag; no FIFO overflows; handshake payloads hold while stalled;
+``tkeep`` is all ones before the last beat and contiguous on it; one table request
+at a time.

@@ -1,0 +1,816 @@
+// =============================================================================
+// pk_ing_rx_adm.sv : ingress lookup and admission pipeline
+// =============================================================================
+
+module pk_ing_rx_adm
+  import pk_pkg::*;
+#(
+  parameter  build_t      BUILD   = BUILD_DEFAULT,
+  parameter  int unsigned INIT_AW = 13,
+  localparam int unsigned SLOTS   = BUILD.rsv_flows,
+  localparam int unsigned VOQ_AW  = $clog2(BUILD.voqs)
+) (
+  input logic      i_clk,
+  input logic      i_rst_n,
+  // The configuration and table words carry fields of other units and tables
+  /* verilator lint_off UNUSEDSIGNAL */
+  input regs_cfg_t i_cfg,
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Table clear and table access
+  input  logic                 i_init_valid,
+  input  logic [  INIT_AW-1:0] i_init_addr,
+  input  logic                 i_map_wr,
+  input  logic                 i_map_rd,
+  input  logic                 i_group_wr,
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  logic [         15:0] i_tbl_addr,
+  input  logic [         31:0] i_tbl_wdata,
+  /* verilator lint_on UNUSEDSIGNAL */
+  output logic                 o_map_rd_valid,
+  output logic [         31:0] o_map_rd_data,
+  output logic [MC_REFS_W-1:0] o_max_group,
+
+  // Accepted beats
+  input logic                        i_beat_valid,
+  input logic                        i_beat_sop,
+  input logic                        i_beat_last,
+  input ing_tuser_t                  i_beat_user,
+  input logic       [BEAT_BYTES-1:0] i_beat_keep,
+
+  // Pool state
+  input logic        [CLASSES-1:0][ PAGE_W:0] i_thr,
+  input logic signed [ DESC_W+1:0]            i_desc_base,
+  input logic        [  SLOTS-1:0]            i_slot_valid,
+  input logic        [  SLOTS-1:0][VOQ_W-1:0] i_slot_voq,
+  input logic        [  SLOTS-1:0][ PAGE_W:0] i_slot_min,
+  input logic        [  SLOTS-1:0]            i_slot_changed,
+
+  // Release side
+  input logic                   i_copy_wr_en,
+  input logic [     VOQ_AW-1:0] i_copy_wr_addr,
+  input logic [       PAGE_W:0] i_copy_wr_data,
+  input logic                   i_mc_rel_valid,
+  input logic [       TC_W-1:0] i_mc_rel_tc,
+  input logic [PKT_PAGES_W-1:0] i_mc_rel_pages,
+  input logic [    MC_REFS_W:0] i_owed_dec,
+
+  // Beat decisions, one per accepted beat in order
+  output logic o_dec_valid,
+  output logic o_dec_send,
+  output logic o_dec_sop,
+  output logic o_dec_eop,
+  output logic o_dec_abort,
+  output logic o_dec_page,
+
+  // Packet records, at the end of every admitted packet
+  output logic                     o_rec_valid,
+  output enq_req_t                 o_rec,
+  output logic     [MC_REFS_W-1:0] o_rec_need,
+  output logic                     o_rec_aborted,
+
+  // Pool updates
+  output logic                    o_page_inc,
+  output logic                    o_slot_upd,
+  output logic        [SLOTS-1:0] o_slot_oh,
+  output logic signed [      7:0] o_slot_delta,
+
+  // Packet outcomes
+  output logic          o_refused,
+  output ing_rx_stats_t o_drops
+);
+
+  // ---------------------------------------------------------------------------
+  // Sizes
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned VOQS = BUILD.voqs;
+  localparam int unsigned VOQ_PORTS = BUILD.voq_ports;
+  localparam int unsigned DEVICES = BUILD.devices;
+  localparam int unsigned SYSPORTS = DEVICES * EGR_PORTS;
+  localparam int unsigned GROUPS = BUILD.mc_groups;
+  localparam int unsigned SYS_AW = $clog2(SYSPORTS);
+  localparam int unsigned DEV_AW = $clog2(DEVICES);
+  localparam int unsigned GROUP_AW = $clog2(GROUPS);
+  localparam int unsigned CNT_W = PAGE_W + 1;
+  localparam int unsigned MAP_W = 1 + VOQ_PORT_W;
+  localparam int unsigned MAX_PKT_BEATS = MAX_PKT_BYTES / BEAT_BYTES;
+  localparam int unsigned IDX_W = $clog2(MAX_PKT_BEATS + 1);
+  localparam int unsigned OWED_W = DESC_W + 2;
+
+  // A group may name each VOQ port once
+  localparam int unsigned MAX_GROUP = 2 ** VOQ_PORT_W;
+
+  localparam logic signed [7:0] PAGE_UP = 8'sd1;
+  localparam logic signed [7:0] PAGES_DOWN = -8'sd36;
+
+  // Sideband kept after the mapping lookup
+  typedef struct packed {
+    logic [PORT_W-1:0]     src_port;
+    logic [MC_GROUP_W-1:0] mc_group;
+    logic                  mc;
+    logic [TC_W-1:0]       tc;
+  } user_t;
+
+  function automatic logic [3:0] ones8(logic [7:0] bits);
+    logic [3:0] sum;
+    sum = '0;
+    for (int unsigned b = 0; b < 8; b++) begin
+      sum = sum + 4'(bits[b]);
+    end
+    return sum;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Tables
+  // ---------------------------------------------------------------------------
+
+  logic                 map_wr_en;
+  logic [   SYS_AW-1:0] map_wr_addr;
+  logic [    MAP_W-1:0] map_wr_data;
+  logic                 map_rd_en;
+  logic [   SYS_AW-1:0] map_rd_addr;
+  logic [    MAP_W-1:0] map_rd_data;
+
+  logic                 group_wr_en;
+  logic [ GROUP_AW-1:0] group_wr_addr;
+  logic [MC_REFS_W-1:0] group_wr_data;
+  logic [MC_REFS_W-1:0] group_rd_data;
+  logic [MC_REFS_W-1:0] group_count_in;
+  logic [ GROUP_AW-1:0] c0_group_addr;
+
+  logic                 adm_wr_en;
+  logic [   VOQ_AW-1:0] adm_wr_addr;
+  logic [    CNT_W-1:0] adm_wr_data;
+  logic                 adm_rd_en;
+  logic [   VOQ_AW-1:0] adm_rd_addr;
+  logic [    CNT_W-1:0] adm_rd_data;
+
+  logic                 copy_wr_en;
+  logic [   VOQ_AW-1:0] copy_wr_addr;
+  logic [    CNT_W-1:0] copy_wr_data;
+  logic [    CNT_W-1:0] copy_rd_data;
+
+  assign group_count_in = (i_tbl_wdata[26:16] > MC_REFS_W'(MAX_GROUP)) ? MC_REFS_W'(MAX_GROUP) : i_tbl_wdata[26:16];
+
+  // The clear walk owns the write ports until it ends
+  always_comb begin
+    map_wr_en     = i_map_wr;
+    map_wr_addr   = i_tbl_addr[SYS_AW-1:0];
+    map_wr_data   = {i_tbl_wdata[15], i_tbl_wdata[VOQ_PORT_W-1:0]};
+    group_wr_en   = i_group_wr;
+    group_wr_addr = i_tbl_addr[GROUP_AW-1:0];
+    group_wr_data = group_count_in;
+    copy_wr_en    = i_copy_wr_en;
+    copy_wr_addr  = i_copy_wr_addr;
+    copy_wr_data  = i_copy_wr_data;
+    if (i_init_valid) begin
+      map_wr_en     = ({1'b0, i_init_addr} < (INIT_AW + 1)'(SYSPORTS));
+      map_wr_addr   = i_init_addr[SYS_AW-1:0];
+      map_wr_data   = '0;
+      group_wr_en   = ({1'b0, i_init_addr} < (INIT_AW + 1)'(GROUPS));
+      group_wr_addr = i_init_addr[GROUP_AW-1:0];
+      group_wr_data = '0;
+      copy_wr_en    = ({1'b0, i_init_addr} < (INIT_AW + 1)'(VOQS));
+      copy_wr_addr  = i_init_addr[VOQ_AW-1:0];
+      copy_wr_data  = '0;
+    end
+  end
+
+  pk_ram_1r1w #(
+    .WIDTH(MAP_W),
+    .DEPTH(SYSPORTS)
+  ) u_map (
+    .i_clk    (i_clk),
+    .i_wr_en  (map_wr_en),
+    .i_wr_addr(map_wr_addr),
+    .i_wr_data(map_wr_data),
+    .i_rd_en  (map_rd_en),
+    .i_rd_addr(map_rd_addr),
+    .o_rd_data(map_rd_data)
+  );
+
+  pk_ram_1r1w #(
+    .WIDTH(MC_REFS_W),
+    .DEPTH(GROUPS)
+  ) u_group (
+    .i_clk    (i_clk),
+    .i_wr_en  (group_wr_en),
+    .i_wr_addr(group_wr_addr),
+    .i_wr_data(group_wr_data),
+    .i_rd_en  (map_rd_en),
+    .i_rd_addr(c0_group_addr),
+    .o_rd_data(group_rd_data)
+  );
+
+  pk_ram_1r1w #(
+    .WIDTH(CNT_W),
+    .DEPTH(VOQS)
+  ) u_admitted (
+    .i_clk    (i_clk),
+    .i_wr_en  (adm_wr_en),
+    .i_wr_addr(adm_wr_addr),
+    .i_wr_data(adm_wr_data),
+    .i_rd_en  (adm_rd_en),
+    .i_rd_addr(adm_rd_addr),
+    .o_rd_data(adm_rd_data)
+  );
+
+  pk_ram_1r1w #(
+    .WIDTH(CNT_W),
+    .DEPTH(VOQS)
+  ) u_released_copy (
+    .i_clk    (i_clk),
+    .i_wr_en  (copy_wr_en),
+    .i_wr_addr(copy_wr_addr),
+    .i_wr_data(copy_wr_data),
+    .i_rd_en  (adm_rd_en),
+    .i_rd_addr(adm_rd_addr),
+    .o_rd_data(copy_rd_data)
+  );
+
+  // Largest group written since reset, for the descriptor headroom
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_max_group <= '0;
+    end else if (i_group_wr && (group_count_in > o_max_group)) begin
+      o_max_group <= group_count_in;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // C0: accepted beat, table reads
+  // ---------------------------------------------------------------------------
+
+  logic                        c0_valid;
+  logic                        c0_sop;
+  logic                        c0_last;
+  ing_tuser_t                  c0_user;
+  logic       [BEAT_BYTES-1:0] c0_keep;
+  logic       [     IDX_W-1:0] c0_idx;
+  logic       [     IDX_W-1:0] next_idx_r;
+  logic                        c0_dev_ok;
+  logic                        c0_group_ok;
+  logic       [    SYS_AW-1:0] c0_sys_addr;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      c0_valid   <= 1'b0;
+      next_idx_r <= '0;
+    end else begin
+      c0_valid <= i_beat_valid;
+      if (i_beat_valid) begin
+        if (i_beat_sop) begin
+          next_idx_r <= IDX_W'(1);
+        end else if (next_idx_r != '1) begin
+          next_idx_r <= next_idx_r + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_beat_valid) begin
+      c0_sop  <= i_beat_sop;
+      c0_last <= i_beat_last;
+      c0_user <= i_beat_user;
+      c0_keep <= i_beat_keep;
+      c0_idx  <= i_beat_sop ? '0 : next_idx_r;
+    end
+  end
+
+  assign c0_dev_ok = ({1'b0, c0_user.dst_sysport[SYSPORT_W-1:PORT_W]} < (DEV_W + 1)'(DEVICES));
+  assign c0_group_ok = ({1'b0, c0_user.mc_group} < (MC_GROUP_W + 1)'(GROUPS));
+  assign c0_sys_addr = {
+    c0_user.dst_sysport[PORT_W+DEV_AW-1:PORT_W], c0_user.dst_sysport[PORT_W-1:0]
+  };
+  assign c0_group_addr = c0_user.mc_group[GROUP_AW-1:0];
+
+  // A table read uses the port in a cycle with no beat in C0
+  assign map_rd_en = (c0_valid && c0_sop) || i_map_rd;
+  assign map_rd_addr = c0_valid ? c0_sys_addr : i_tbl_addr[SYS_AW-1:0];
+
+  // ---------------------------------------------------------------------------
+  // C1 and C2: keep count, mapping
+  // ---------------------------------------------------------------------------
+
+  logic                       c1_valid;
+  logic                       c1_sop;
+  logic                       c1_last;
+  user_t                      c1_user;
+  logic  [    IDX_W-1:0]      c1_idx;
+  logic                       c1_dev_ok;
+  logic                       c1_group_ok;
+  logic  [         15:0][3:0] c1_nibble;
+  logic                       c1_tbl_rd;
+  logic  [          7:0]      c1_bytes_sum;
+
+  logic                       c2_valid;
+  logic                       c2_sop;
+  logic                       c2_last;
+  user_t                      c2_user;
+  logic  [    IDX_W-1:0]      c2_idx;
+  logic                       c2_dev_ok;
+  logic                       c2_group_ok;
+  logic  [          7:0]      c2_bytes;
+  logic                       c2_tbl_rd;
+  logic                       c2_mapped;
+  logic  [    VOQ_W-1:0]      c2_voq;
+  logic  [MC_REFS_W-1:0]      c2_count;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      c1_valid  <= 1'b0;
+      c2_valid  <= 1'b0;
+      c1_tbl_rd <= 1'b0;
+      c2_tbl_rd <= 1'b0;
+    end else begin
+      c1_valid  <= c0_valid;
+      c2_valid  <= c1_valid;
+      c1_tbl_rd <= i_map_rd;
+      c2_tbl_rd <= c1_tbl_rd;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    c1_sop <= c0_sop;
+    c1_last <= c0_last;
+    c1_user <= '{
+      src_port: c0_user.src_port,
+      mc_group: c0_user.mc_group,
+      mc: c0_user.mc,
+      tc: c0_user.tc
+    };
+    c1_idx <= c0_idx;
+    c1_dev_ok <= c0_dev_ok;
+    c1_group_ok <= c0_group_ok;
+    for (int unsigned n = 0; n < 16; n++) begin
+      c1_nibble[n] <= ones8(c0_keep[8*n+:8]);
+    end
+
+    c2_sop      <= c1_sop;
+    c2_last     <= c1_last;
+    c2_user     <= c1_user;
+    c2_idx      <= c1_idx;
+    c2_dev_ok   <= c1_dev_ok;
+    c2_group_ok <= c1_group_ok;
+    c2_bytes    <= c1_bytes_sum;
+  end
+
+  always_comb begin
+    c1_bytes_sum = '0;
+    for (int unsigned n = 0; n < 16; n++) begin
+      c1_bytes_sum = c1_bytes_sum + 8'(c1_nibble[n]);
+    end
+  end
+
+  assign o_map_rd_valid = c2_tbl_rd;
+  assign o_map_rd_data = {16'd0, map_rd_data[MAP_W-1], 5'd0, map_rd_data[VOQ_PORT_W-1:0]};
+
+  assign c2_mapped = c2_dev_ok && map_rd_data[MAP_W-1]
+                  && ({1'b0, map_rd_data[VOQ_PORT_W-1:0]} < (VOQ_PORT_W + 1)'(VOQ_PORTS));
+  assign c2_voq = {map_rd_data[VOQ_PORT_W-1:0], c2_user.tc};
+  assign c2_count = c2_group_ok ? group_rd_data : '0;
+
+  assign adm_rd_en = c2_valid && c2_sop;
+  assign adm_rd_addr = c2_voq[VOQ_AW-1:0];
+
+  // ---------------------------------------------------------------------------
+  // C3: reserved slot and forwarding matches
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic              valid;
+    logic [VOQ_AW-1:0] voq;
+    logic [CNT_W-1:0]  count;
+  } wr_hist_t;
+
+  logic                     c3_valid;
+  logic                     c3_sop;
+  logic                     c3_last;
+  user_t                    c3_user;
+  logic     [    IDX_W-1:0] c3_idx;
+  logic     [    LEN_W-1:0] c3_len;
+  logic                     c3_mapped;
+  logic     [    VOQ_W-1:0] c3_voq;
+  logic     [MC_REFS_W-1:0] c3_count;
+  logic     [    SLOTS-1:0] c3_slot;
+  logic     [          2:0] c3_fwd;
+
+  // Write history of the admitted counts, newest first
+  wr_hist_t                 w1_r;
+  wr_hist_t                 w2_r;
+  logic                     w3_valid_r;
+  logic     [    CNT_W-1:0] w3_count_r;
+  wr_hist_t                 c5_wr;
+  logic     [   VOQ_AW-1:0] c5_wr_voq;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      c3_valid <= 1'b0;
+    end else begin
+      c3_valid <= c2_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    c3_sop    <= c2_sop;
+    c3_last   <= c2_last;
+    c3_user   <= c2_user;
+    c3_idx    <= c2_idx;
+    c3_len    <= {c2_idx, 7'd0} + LEN_W'(c2_bytes);
+    c3_mapped <= c2_mapped;
+    c3_voq    <= c2_voq;
+    c3_count  <= c2_count;
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int unsigned s = 0; s < SLOTS; s++) begin
+      c3_slot[s] <= i_slot_valid[s] && (i_slot_voq[s] == c2_voq);
+    end
+  end
+
+  // Matches against what W1..W3 will hold when the RAM data arrives
+  assign c3_fwd = {
+    w2_r.voq == c3_voq[VOQ_AW-1:0], w1_r.voq == c3_voq[VOQ_AW-1:0], c5_wr_voq == c3_voq[VOQ_AW-1:0]
+  };
+
+  // ---------------------------------------------------------------------------
+  // C4: count of the VOQ and the limits
+  // ---------------------------------------------------------------------------
+
+  logic                        c4_valid;
+  logic                        c4_sop;
+  logic                        c4_last;
+  user_t                       c4_user;
+  logic        [    IDX_W-1:0] c4_idx;
+  logic        [    LEN_W-1:0] c4_len;
+  logic                        c4_mapped;
+  logic        [    VOQ_W-1:0] c4_voq;
+  logic        [MC_REFS_W-1:0] c4_count;
+  logic        [    SLOTS-1:0] c4_slot;
+  logic        [    CNT_W-1:0] c4_slot_min;
+  logic        [          2:0] c4_fwd;
+  logic        [    CNT_W-1:0] c4_admitted;
+  logic                        c4_match_cur;
+  logic signed [   OWED_W-1:0] c4_desc_limit;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      c4_valid <= 1'b0;
+    end else begin
+      c4_valid <= c3_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    c4_sop      <= c3_sop;
+    c4_last     <= c3_last;
+    c4_user     <= c3_user;
+    c4_idx      <= c3_idx;
+    c4_len      <= c3_len;
+    c4_mapped   <= c3_mapped;
+    c4_voq      <= c3_voq;
+    c4_count    <= c3_count;
+    c4_slot     <= c3_slot & ~i_slot_changed;
+    c4_fwd      <= c3_fwd;
+    c4_slot_min <= '0;
+    for (int unsigned s = 0; s < SLOTS; s++) begin
+      if (c3_slot[s]) begin
+        c4_slot_min <= i_slot_min[s];
+      end
+    end
+  end
+
+  always_comb begin
+    c4_admitted = adm_rd_data;
+    if (c4_fwd[2] && w3_valid_r) begin
+      c4_admitted = w3_count_r;
+    end
+    if (c4_fwd[1] && w2_r.valid) begin
+      c4_admitted = w2_r.count;
+    end
+    if (c4_fwd[0] && w1_r.valid) begin
+      c4_admitted = w1_r.count;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // C5: decision
+  // ---------------------------------------------------------------------------
+
+  logic                                     c5_valid;
+  logic                                     c5_sop;
+  logic                                     c5_last;
+  user_t                                    c5_user;
+  logic        [     IDX_W-1:0]             c5_idx;
+  logic        [     LEN_W-1:0]             c5_len;
+  logic                                     c5_mapped;
+  logic        [     VOQ_W-1:0]             c5_voq;
+  logic        [ MC_REFS_W-1:0]             c5_count;
+  logic        [     SLOTS-1:0]             c5_slot;
+  logic        [     CNT_W-1:0]             c5_slot_min;
+  logic                                     c5_match_cur;
+  logic        [     CNT_W-1:0]             c5_admitted;
+  logic        [     CNT_W-1:0]             c5_held;
+  logic        [     CNT_W-1:0]             c5_thr;
+  logic signed [    OWED_W-1:0]             c5_lim_uc;
+  logic signed [    OWED_W-1:0]             c5_lim_mc;
+  logic signed [    OWED_W-1:0]             c5_lim_mc_desc;
+  logic        [     CNT_W-1:0]             c5_lim_mc_page;
+
+  // Current packet
+  logic                                     pkt_admit_r;
+  logic                                     pkt_mc_r;
+  logic                                     pkt_trunc_r;
+  logic        [      TC_W-1:0]             pkt_tc_r;
+  logic        [ MC_REFS_W-1:0]             pkt_count_r;
+  logic        [     SLOTS-1:0]             pkt_slot_r;
+  logic        [     VOQ_W-1:0]             pkt_voq_r;
+  logic        [MC_GROUP_W-1:0]             pkt_group_r;
+  logic        [    PORT_W-1:0]             pkt_src_r;
+
+  // Latest admitted count of the current unicast VOQ
+  logic                                     cur_valid_r;
+  logic        [    VOQ_AW-1:0]             cur_voq_r;
+  logic        [     CNT_W-1:0]             cur_admitted_r;
+  logic        [     CNT_W-1:0]             cur_held_r;
+
+  // Counters checked here
+  logic signed [    OWED_W-1:0]             owed_r;
+  logic        [   CLASSES-1:0][ CNT_W-1:0] mc_pages_r;
+  logic        [   CLASSES-1:0][OWED_W-1:0] mc_descs_r;
+  logic        [   CLASSES-1:0][ CNT_W-1:0] mc_pages_next;
+  logic        [   CLASSES-1:0][OWED_W-1:0] mc_descs_next;
+
+  // The packet ahead in C5 becomes the current one, so compare against it
+  logic                                     cur_valid_next;
+  logic        [    VOQ_AW-1:0]             cur_voq_next;
+
+  assign cur_valid_next = (c5_valid && c5_sop) ? (c5_mapped && !c5_user.mc) : cur_valid_r;
+  assign cur_voq_next   = (c5_valid && c5_sop) ? c5_voq[VOQ_AW-1:0] : cur_voq_r;
+  assign c4_match_cur   = cur_valid_next && (cur_voq_next == c4_voq[VOQ_AW-1:0]);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      c5_valid <= 1'b0;
+    end else begin
+      c5_valid <= c4_valid;
+    end
+  end
+
+  assign c4_desc_limit = $signed(OWED_W'(i_cfg.mc_desc_limit[c4_user.tc]));
+
+  always_ff @(posedge i_clk) begin
+    c5_sop <= c4_sop;
+    c5_last <= c4_last;
+    c5_user <= c4_user;
+    c5_idx <= c4_idx;
+    c5_len <= c4_len;
+    c5_mapped <= c4_mapped;
+    c5_voq <= c4_voq;
+    c5_count <= c4_count;
+    c5_slot <= c4_slot & ~i_slot_changed;
+    c5_slot_min <= c4_slot_min;
+    c5_match_cur <= c4_match_cur;
+    c5_admitted <= c4_admitted;
+    c5_held <= c4_admitted - copy_rd_data;
+    c5_thr <= i_thr[c4_user.tc];
+    c5_lim_uc <= i_desc_base - OWED_W'(1);
+    c5_lim_mc <= i_desc_base - $signed(OWED_W'(c4_count));
+    c5_lim_mc_desc <= c4_desc_limit - $signed(OWED_W'(c4_count));
+    c5_lim_mc_page <= (i_cfg.mc_page_limit[c4_user.tc] < i_thr[c4_user.tc])
+                    ? i_cfg.mc_page_limit[c4_user.tc] : i_thr[c4_user.tc];
+  end
+
+  // Packet start
+  logic                        sop;
+  logic                        uc_dest;
+  logic                        mc_dest;
+  logic        [    CNT_W-1:0] admitted;
+  logic        [    CNT_W-1:0] held;
+  logic                        rsv_hit;
+  logic                        page_ok;
+  logic                        desc_ok;
+  logic                        admit;
+  logic        [MC_REFS_W-1:0] need;
+
+  // Later beats
+  logic                        cont;
+  logic                        live;
+  logic                        abort_now;
+  logic                        send;
+  logic                        page;
+  logic                        eop;
+
+  // Count updates
+  logic                        uc_wr;
+  logic signed [          7:0] uc_delta;
+  logic                        mc_upd;
+  logic signed [          7:0] mc_page_delta;
+  logic signed [   OWED_W-1:0] mc_desc_delta;
+  logic signed [   OWED_W-1:0] owed_add;
+
+  assign sop      = c5_valid && c5_sop;
+  assign uc_dest  = c5_mapped && !c5_user.mc;
+  assign mc_dest  = c5_user.mc && (c5_count != '0);
+  assign admitted = c5_match_cur ? cur_admitted_r : c5_admitted;
+  assign held     = c5_match_cur ? cur_held_r : c5_held;
+  assign rsv_hit  = |(c5_slot & ~i_slot_changed);
+  assign need     = c5_user.mc ? c5_count : MC_REFS_W'(1);
+
+  always_comb begin
+    if (c5_user.mc) begin
+      page_ok = (mc_pages_r[c5_user.tc] < c5_lim_mc_page);
+      desc_ok = (owed_r <= c5_lim_mc) && ($signed(mc_descs_r[c5_user.tc]) <= c5_lim_mc_desc);
+    end else begin
+      page_ok = (rsv_hit && (held < c5_slot_min)) || (held < c5_thr);
+      desc_ok = (owed_r <= c5_lim_uc);
+    end
+  end
+
+  assign admit     = sop && (uc_dest || mc_dest) && page_ok && desc_ok;
+  assign cont      = c5_valid && !c5_sop;
+  assign live      = pkt_admit_r && !pkt_trunc_r;
+  assign abort_now = cont && live && (c5_idx == IDX_W'(MAX_PKT_BEATS - 1)) && !c5_last;
+  assign send      = admit || (cont && live);
+  assign page      = send && !c5_idx[0];
+  assign eop       = send && (c5_last || abort_now);
+
+  assign uc_wr     = (admit && !c5_user.mc) || (cont && live && !pkt_mc_r && (page || abort_now));
+  assign uc_delta  = abort_now ? PAGES_DOWN : PAGE_UP;
+  assign mc_upd    = (admit && c5_user.mc) || (cont && live && pkt_mc_r && (page || abort_now));
+
+  assign owed_add  = admit ? $signed(OWED_W'(need)) : $signed(OWED_W'(0));
+
+  always_comb begin
+    mc_page_delta = abort_now ? PAGES_DOWN : (page ? PAGE_UP : 8'sd0);
+    mc_desc_delta = '0;
+    if (admit) begin
+      mc_desc_delta = $signed(OWED_W'(c5_count));
+    end else if (abort_now) begin
+      mc_desc_delta = -$signed(OWED_W'(pkt_count_r));
+    end
+  end
+
+  assign c5_wr_voq   = c5_sop ? c5_voq[VOQ_AW-1:0] : cur_voq_r;
+  assign c5_wr.valid = uc_wr;
+  assign c5_wr.voq   = c5_wr_voq;
+  assign c5_wr.count = (sop ? admitted : cur_admitted_r) + $unsigned(CNT_W'(uc_delta));
+
+  assign adm_wr_en   = i_init_valid ? ({1'b0, i_init_addr} < (INIT_AW + 1)'(VOQS)) : w1_r.valid;
+  assign adm_wr_addr = i_init_valid ? i_init_addr[VOQ_AW-1:0] : w1_r.voq;
+  assign adm_wr_data = i_init_valid ? '0 : w1_r.count;
+
+  // Decisions go straight to the decision FIFO
+  assign o_dec_valid = c5_valid;
+  assign o_dec_send  = send;
+  assign o_dec_sop   = c5_sop;
+  assign o_dec_eop   = eop;
+  assign o_dec_abort = abort_now;
+  assign o_dec_page  = page;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      w1_r        <= '0;
+      w2_r        <= '0;
+      w3_valid_r  <= 1'b0;
+      cur_valid_r <= 1'b0;
+      pkt_admit_r <= 1'b0;
+      pkt_trunc_r <= 1'b0;
+      pkt_mc_r    <= 1'b0;
+      pkt_slot_r  <= '0;
+      owed_r      <= '0;
+      mc_pages_r  <= '0;
+      mc_descs_r  <= '0;
+    end else begin
+      w1_r <= c5_wr;
+      w2_r <= w1_r;
+      w3_valid_r <= w2_r.valid;
+
+      if (sop) begin
+        cur_valid_r    <= uc_dest;
+        cur_voq_r      <= c5_voq[VOQ_AW-1:0];
+        cur_admitted_r <= admit ? admitted + 1'b1 : admitted;
+        cur_held_r     <= admit ? held + 1'b1 : held;
+        pkt_admit_r    <= admit;
+        pkt_trunc_r    <= 1'b0;
+        pkt_mc_r       <= c5_user.mc;
+        pkt_slot_r     <= (admit && !c5_user.mc) ? (c5_slot & ~i_slot_changed) : '0;
+      end else begin
+        if (uc_wr) begin
+          cur_admitted_r <= cur_admitted_r + $unsigned(CNT_W'(uc_delta));
+          cur_held_r     <= cur_held_r + $unsigned(CNT_W'(uc_delta));
+        end
+        if (abort_now) begin
+          pkt_trunc_r <= 1'b1;
+        end
+        pkt_slot_r <= pkt_slot_r & ~i_slot_changed;
+      end
+
+      owed_r <= owed_r - $signed(OWED_W'(i_owed_dec)) + owed_add;
+
+      mc_pages_r <= mc_pages_next;
+      mc_descs_r <= mc_descs_next;
+    end
+  end
+
+  always_comb begin
+    mc_pages_next = mc_pages_r;
+    mc_descs_next = mc_descs_r;
+    for (int unsigned c = 0; c < CLASSES; c++) begin
+      if (mc_upd && ((sop ? c5_user.tc : pkt_tc_r) == TC_W'(c))) begin
+        mc_pages_next[c] = mc_pages_next[c] + $unsigned(CNT_W'(mc_page_delta));
+        mc_descs_next[c] = mc_descs_next[c] + $unsigned(mc_desc_delta);
+      end
+      if (i_mc_rel_valid && (i_mc_rel_tc == TC_W'(c))) begin
+        mc_pages_next[c] = mc_pages_next[c] - CNT_W'(i_mc_rel_pages);
+        mc_descs_next[c] = mc_descs_next[c] - OWED_W'(1'b1);
+      end
+    end
+  end
+
+  // Packet record fields
+  always_ff @(posedge i_clk) begin
+    w3_count_r <= w2_r.count;
+    if (sop) begin
+      pkt_tc_r    <= c5_user.tc;
+      pkt_count_r <= c5_count;
+      pkt_voq_r   <= c5_user.mc ? {VOQ_PORT_W'(0), c5_user.tc} : c5_voq;
+      pkt_group_r <= c5_user.mc_group;
+      pkt_src_r   <= c5_user.src_port;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_rec_valid <= 1'b0;
+      o_page_inc  <= 1'b0;
+      o_slot_upd  <= 1'b0;
+      o_refused   <= 1'b0;
+      o_drops     <= '0;
+    end else begin
+      o_rec_valid            <= eop;
+      o_page_inc             <= page;
+      o_slot_upd             <= uc_wr && (sop ? rsv_hit : |pkt_slot_r);
+      o_refused              <= sop && !admit;
+
+      o_drops                <= '0;
+      o_drops.drop_unmapped  <= sop && !c5_user.mc && !c5_mapped;
+      o_drops.drop_mc_empty  <= sop && c5_user.mc && (c5_count == '0);
+      o_drops.drop_admission <= sop && (uc_dest || mc_dest) && !page_ok;
+      o_drops.drop_no_desc   <= sop && (uc_dest || mc_dest) && page_ok && !desc_ok;
+      o_drops.drop_oversize  <= abort_now;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_slot_oh    <= sop ? (c5_slot & ~i_slot_changed) : (pkt_slot_r & ~i_slot_changed);
+    o_slot_delta <= uc_delta;
+
+    if (sop) begin
+      o_rec.mc       <= c5_user.mc;
+      o_rec.voq      <= c5_user.mc ? {VOQ_PORT_W'(0), c5_user.tc} : c5_voq;
+      o_rec.group    <= c5_user.mc_group;
+      o_rec.src_port <= c5_user.src_port;
+      o_rec.refs     <= need;
+      o_rec_need     <= need;
+    end else begin
+      o_rec.mc       <= pkt_mc_r;
+      o_rec.voq      <= pkt_voq_r;
+      o_rec.group    <= pkt_group_r;
+      o_rec.src_port <= pkt_src_r;
+      o_rec.refs     <= pkt_mc_r ? pkt_count_r : MC_REFS_W'(1);
+      o_rec_need     <= pkt_mc_r ? pkt_count_r : MC_REFS_W'(1);
+    end
+    o_rec.first_page <= '0;
+    o_rec.length     <= c5_len;
+    o_rec.pages      <= '0;
+    o_rec_aborted    <= abort_now;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  a_table_read_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_map_rd |-> !c0_valid);
+
+  a_owed_positive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) owed_r >= 0);
+
+  a_keep_contiguous :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (c0_valid && c0_last) |-> ((c0_keep & (c0_keep + 1'b1)) == '0) && (c0_keep != '0));
+
+  a_full_beat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (c0_valid && !c0_last) |-> (c0_keep == '1));
+`endif
+
+endmodule

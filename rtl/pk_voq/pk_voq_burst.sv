@@ -1,0 +1,468 @@
+// =============================================================================
+// pk_voq_burst.sv : burst and flush issue to pk_buf
+// =============================================================================
+
+module pk_voq_burst
+  import pk_pkg::*;
+#(
+  parameter  build_t      BUILD   = BUILD_DEFAULT,
+  parameter  int unsigned INIT_AW = 14,
+  localparam int unsigned DEVICES = BUILD.devices,
+  localparam int unsigned VOQ_AW  = $clog2(BUILD.voqs)
+) (
+  input logic i_clk,
+  input logic i_rst_n,
+
+  // Table clear and attribute table
+  input  logic                   i_init_valid,
+  input  logic     [INIT_AW-1:0] i_init_addr,
+  input  logic                   i_attr_wr,
+  input  logic                   i_attr_rd,
+  // Table words carry fields of other tables
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  logic     [       15:0] i_tbl_addr,
+  input  logic     [       31:0] i_tbl_wdata,
+  /* verilator lint_on UNUSEDSIGNAL */
+  output tbl_rsp_t               o_tbl_rsp,
+
+  // Requests
+  input  logic                     i_burst_req_valid,
+  output logic                     o_burst_req_ready,
+  // The request holds only a VOQ; its upper bits are zero in small builds
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  burst_req_t               i_burst_req,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  logic                     i_flush_valid,
+  input  logic       [  VOQ_W-1:0] i_flush_voq,
+  input  logic                     i_peer_reset_valid,
+  input  logic       [  DEV_W-1:0] i_peer_reset_dev,
+  input  logic       [DEVICES-1:0] i_peer_synced,
+
+  // Credit-side copy and its writes in flight (C3 to C6)
+  input logic                                 i_cred_wr_en,
+  input logic        [VOQ_AW-1:0]             i_cred_wr_addr,
+  input logic signed [ BAL_W-1:0]             i_cred_wr_bal,
+  input logic                                 i_cred_wr_done,
+  // C3 carries no values yet, and C6 is matched a cycle earlier as C5
+  /* verilator lint_off UNUSEDSIGNAL */
+  input logic        [       3:0]             i_cfwd_valid,
+  input logic        [       3:0][VOQ_AW-1:0] i_cfwd_voq,
+  input logic        [       3:0][ BAL_W-1:0] i_cfwd_bal,
+  input logic        [       3:0]             i_cfwd_done,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input logic                                 i_flush_done,
+
+  // Bursts to pk_buf
+  output logic   o_burst_valid,
+  input  logic   i_burst_ready,
+  output burst_t o_burst,
+
+  // Devices whose VOQs are being flushed after a peer reset
+  output logic [DEVICES-1:0] o_peer_resetting
+);
+
+  // ---------------------------------------------------------------------------
+  // Sizes
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned VOQS = BUILD.voqs;
+  localparam int unsigned VOQ_PORTS = BUILD.voq_ports;
+  localparam int unsigned VP_AW = $clog2(VOQ_PORTS);
+  localparam int unsigned DEV_AW = $clog2(DEVICES);
+  localparam int unsigned ATTR_W = DEV_W + PORT_W;
+  localparam int unsigned COPY_W = BAL_W + 1;
+  localparam int unsigned OUT_DEPTH = 4;
+  localparam int unsigned CNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int unsigned FQ_DEPTH = 4;
+  localparam int unsigned PEND_W = $clog2(VOQS + FQ_DEPTH + 1) + 1;
+
+  typedef enum logic [1:0] {
+    BOP_BURST,
+    BOP_FLUSH,
+    BOP_PEER,
+    BOP_READ
+  } bop_e;
+
+  function automatic logic [VOQ_W-1:0] full_voq(logic [VOQ_AW-1:0] voq);
+    full_voq             = '0;
+    full_voq[VOQ_AW-1:0] = voq;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Tables
+  // ---------------------------------------------------------------------------
+
+  logic              copy_wr_en;
+  logic [VOQ_AW-1:0] copy_wr_addr;
+  logic [COPY_W-1:0] copy_wr_data;
+  logic [COPY_W-1:0] copy_rd_data;
+
+  logic              issued_wr_en;
+  logic [VOQ_AW-1:0] issued_wr_addr;
+  logic              issued_wr_data;
+  logic              issued_rd_data;
+
+  logic              attr_wr_en;
+  logic [ VP_AW-1:0] attr_wr_addr;
+  logic [ATTR_W-1:0] attr_wr_data;
+  logic [ATTR_W-1:0] attr_rd_data;
+
+  logic              b0_valid;
+  logic              b1_valid;
+  logic              b2_valid;
+  logic              b3_valid;
+  bop_e              b0_kind;
+  logic [VOQ_AW-1:0] b0_voq;
+  logic              b3_issue;
+  logic [VOQ_AW-1:0] b3_voq;
+  logic              b3_issued;
+
+  always_comb begin
+    copy_wr_en     = i_cred_wr_en;
+    copy_wr_addr   = i_cred_wr_addr;
+    copy_wr_data   = {i_cred_wr_bal, i_cred_wr_done};
+    issued_wr_en   = b3_issue;
+    issued_wr_addr = b3_voq;
+    issued_wr_data = b3_issued;
+    attr_wr_en     = i_attr_wr;
+    attr_wr_addr   = i_tbl_addr[VP_AW-1:0];
+    attr_wr_data   = {i_tbl_wdata[8+:PORT_W], i_tbl_wdata[DEV_W-1:0]};
+    if (i_init_valid) begin
+      copy_wr_en     = ({1'b0, i_init_addr} < (INIT_AW + 1)'(VOQS));
+      copy_wr_addr   = i_init_addr[VOQ_AW-1:0];
+      copy_wr_data   = '0;
+      issued_wr_en   = copy_wr_en;
+      issued_wr_addr = i_init_addr[VOQ_AW-1:0];
+      issued_wr_data = 1'b0;
+      attr_wr_en     = ({1'b0, i_init_addr} < (INIT_AW + 1)'(VOQ_PORTS));
+      attr_wr_addr   = i_init_addr[VP_AW-1:0];
+      attr_wr_data   = '0;
+    end
+  end
+
+  pk_ram_1r1w #(
+    .WIDTH(COPY_W),
+    .DEPTH(VOQS)
+  ) u_credit_copy (
+    .i_clk    (i_clk),
+    .i_wr_en  (copy_wr_en),
+    .i_wr_addr(copy_wr_addr),
+    .i_wr_data(copy_wr_data),
+    .i_rd_en  (b0_valid),
+    .i_rd_addr(b0_voq),
+    .o_rd_data(copy_rd_data)
+  );
+
+  pk_ram_1r1w #(
+    .WIDTH(1),
+    .DEPTH(VOQS)
+  ) u_flush_issued (
+    .i_clk    (i_clk),
+    .i_wr_en  (issued_wr_en),
+    .i_wr_addr(issued_wr_addr),
+    .i_wr_data(issued_wr_data),
+    .i_rd_en  (b0_valid),
+    .i_rd_addr(b0_voq),
+    .o_rd_data(issued_rd_data)
+  );
+
+  pk_ram_1r1w #(
+    .WIDTH(ATTR_W),
+    .DEPTH(VOQ_PORTS)
+  ) u_attr (
+    .i_clk    (i_clk),
+    .i_wr_en  (attr_wr_en),
+    .i_wr_addr(attr_wr_addr),
+    .i_wr_data(attr_wr_data),
+    .i_rd_en  (b0_valid),
+    .i_rd_addr((b0_kind == BOP_READ) ? i_tbl_addr[VP_AW-1:0] : b0_voq[VOQ_AW-1:TC_W]),
+    .o_rd_data(attr_rd_data)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Sources
+  // ---------------------------------------------------------------------------
+
+  // Register flushes queue here. A peer reset adds its device to the walk set
+  // and restarts a full pass over the VOQs, which flushes every VOQ whose
+  // destination is in the set. The set clears once a pass has ended and every
+  // flush has been reported.
+  logic                            fq_in_ready;
+  logic                            fq_valid;
+  logic                            fq_pop;
+  // Register flush VOQs above the build's range are not expected
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [               VOQ_W-1:0] fq_head;
+  // Register flushes arrive far apart
+  logic [$clog2(FQ_DEPTH + 1)-1:0] fq_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                            read_pending_r;
+  logic [             DEVICES-1:0] walk_set_r;
+  logic [                VOQ_AW:0] walk_left_r;
+  logic [              VOQ_AW-1:0] walk_voq_r;
+  logic                            walk_turn_r;
+  logic [              PEND_W-1:0] flushes_r;
+  logic [               CNT_W-1:0] out_count;
+  logic [               CNT_W-1:0] inflight;
+  logic                            room;
+  logic                            take_read;
+  logic                            take_flush;
+  logic                            take_burst;
+  logic                            take_walk;
+
+  pk_fifo #(
+    .WIDTH(VOQ_W),
+    .DEPTH(FQ_DEPTH)
+  ) u_flush_q (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_valid(i_flush_valid && !i_init_valid),
+    .o_ready(fq_in_ready),
+    .i_data (i_flush_voq),
+    .o_valid(fq_valid),
+    .i_ready(fq_pop),
+    .o_data (fq_head),
+    .o_count(fq_count)
+  );
+
+  assign inflight = CNT_W'(b0_valid) + CNT_W'(b1_valid) + CNT_W'(b2_valid) + CNT_W'(b3_valid);
+  assign room = (out_count + inflight) < CNT_W'(OUT_DEPTH);
+
+  // Reads first, then register flushes, then requests and the walk in turn
+  assign take_read = !i_init_valid && read_pending_r;
+  assign take_flush = !i_init_valid && !take_read && room && fq_valid;
+  assign o_burst_req_ready = i_rst_n && !i_init_valid && !take_read && room && !fq_valid
+                          && !((walk_left_r != '0) && walk_turn_r);
+  assign take_burst = i_burst_req_valid && o_burst_req_ready;
+  assign take_walk  = !i_init_valid && !take_read && room && !fq_valid && (walk_left_r != '0)
+                   && (walk_turn_r || !i_burst_req_valid);
+  assign fq_pop = take_flush;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_pending_r <= 1'b0;
+      walk_set_r     <= '0;
+      walk_left_r    <= '0;
+      walk_voq_r     <= '0;
+      walk_turn_r    <= 1'b0;
+      flushes_r      <= '0;
+    end else begin
+      if (take_read) begin
+        read_pending_r <= 1'b0;
+      end
+      if (i_attr_rd) begin
+        read_pending_r <= 1'b1;
+      end
+
+      if (walk_left_r != '0) begin
+        walk_turn_r <= !walk_turn_r;
+      end
+      if (take_walk) begin
+        walk_voq_r  <= walk_voq_r + 1'b1;
+        walk_left_r <= walk_left_r - 1'b1;
+      end
+
+      flushes_r <= flushes_r + PEND_W'(b3_issue) - PEND_W'(i_flush_done);
+
+      if ((walk_left_r == '0) && (flushes_r == '0)) begin
+        walk_set_r <= '0;
+      end
+      if (i_peer_reset_valid && ({1'b0, i_peer_reset_dev} < (DEV_W + 1)'(DEVICES))) begin
+        walk_set_r[i_peer_reset_dev[DEV_AW-1:0]] <= 1'b1;
+        walk_left_r <= (VOQ_AW + 1)'(VOQS);
+      end
+    end
+  end
+
+  assign o_peer_resetting = walk_set_r;
+
+  // ---------------------------------------------------------------------------
+  // B0 to B3
+  // ---------------------------------------------------------------------------
+
+  bop_e                     b1_kind;
+  bop_e                     b2_kind;
+  bop_e                     b3_kind;
+  logic        [VOQ_AW-1:0] b1_voq;
+  logic        [VOQ_AW-1:0] b2_voq;
+  logic        [       2:0] b2_cred_fwd;
+  logic        [       2:0] b2_own_fwd;
+  logic signed [ BAL_W-1:0] b2_bal;
+  logic                     b2_done;
+  logic                     b2_issued;
+  logic                     b2_pending;
+  logic        [ DEV_W-1:0] b2_dev;
+  logic                     b2_walk_hit;
+  logic        [VOQ_AW-1:0] b4_voq;
+  logic                     b4_issue;
+  logic                     b4_issued;
+  logic                     b5_issue;
+  logic                     b5_issued;
+  burst_t                   b3_burst;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      b0_valid <= 1'b0;
+      b1_valid <= 1'b0;
+      b2_valid <= 1'b0;
+      b3_valid <= 1'b0;
+      b4_issue <= 1'b0;
+      b5_issue <= 1'b0;
+    end else begin
+      b0_valid <= take_read || take_flush || take_burst || take_walk;
+      b1_valid <= b0_valid;
+      b2_valid <= b1_valid;
+      b3_valid <= b2_valid;
+      b4_issue <= b3_issue;
+      b5_issue <= b4_issue;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (take_read) begin
+      b0_kind <= BOP_READ;
+    end else if (take_flush) begin
+      b0_kind <= BOP_FLUSH;
+      b0_voq  <= fq_head[VOQ_AW-1:0];
+    end else if (take_burst) begin
+      b0_kind <= BOP_BURST;
+      b0_voq  <= i_burst_req.voq[VOQ_AW-1:0];
+    end else begin
+      b0_kind <= BOP_PEER;
+      b0_voq  <= walk_voq_r;
+    end
+
+    b1_kind <= b0_kind;
+    b1_voq <= b0_voq;
+    b2_kind <= b1_kind;
+    b2_voq <= b1_voq;
+    b3_kind <= b2_kind;
+    b3_voq <= b2_voq;
+    b4_voq <= b3_voq;
+    b4_issued <= b3_issued;
+    b5_issued <= b4_issued;
+
+    b2_cred_fwd <= {
+      i_cfwd_valid[2] && (i_cfwd_voq[2] == b1_voq),
+      i_cfwd_valid[1] && (i_cfwd_voq[1] == b1_voq),
+      i_cfwd_valid[0] && (i_cfwd_voq[0] == b1_voq)
+    };
+    b2_own_fwd <= {b4_voq == b1_voq, b3_voq == b1_voq, b2_voq == b1_voq};
+  end
+
+  // Credit-side writes the read missed: C4 now, then C5, C6
+  always_comb begin
+    {b2_bal, b2_done} = copy_rd_data;
+    if (b2_cred_fwd[2]) begin
+      b2_bal  = $signed(i_cfwd_bal[3]);
+      b2_done = i_cfwd_done[3];
+    end
+    if (b2_cred_fwd[1]) begin
+      b2_bal  = $signed(i_cfwd_bal[2]);
+      b2_done = i_cfwd_done[2];
+    end
+    if (b2_cred_fwd[0]) begin
+      b2_bal  = $signed(i_cfwd_bal[1]);
+      b2_done = i_cfwd_done[1];
+    end
+
+    // Own toggles the read missed: B3 now, then B4 and B5
+    b2_issued = issued_rd_data;
+    if (b2_own_fwd[2] && b5_issue) begin
+      b2_issued = b5_issued;
+    end
+    if (b2_own_fwd[1] && b4_issue) begin
+      b2_issued = b4_issued;
+    end
+    if (b2_own_fwd[0] && b3_issue) begin
+      b2_issued = b3_issued;
+    end
+  end
+
+  // A flush still in pk_buf's queue makes any later burst of the VOQ take
+  // nothing, so a stale balance can never spend credit that the flush returns
+  assign b2_pending  = (b2_issued != b2_done);
+  assign b2_dev      = attr_rd_data[DEV_W-1:0];
+  assign b2_walk_hit = walk_set_r[b2_dev[DEV_AW-1:0]] && ({1'b0, b2_dev} < (DEV_W + 1)'(DEVICES));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      b3_issue <= 1'b0;
+    end else begin
+      b3_issue <= b2_valid && ((b2_kind == BOP_FLUSH) || ((b2_kind == BOP_PEER) && b2_walk_hit));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    b3_issued         <= !b2_issued;
+    b3_burst.voq      <= full_voq(b2_voq);
+    b3_burst.dst_dev  <= b2_dev;
+    b3_burst.dst_port <= attr_rd_data[ATTR_W-1:DEV_W];
+    b3_burst.flush    <= (b2_kind != BOP_BURST);
+    if ((b2_kind != BOP_BURST) || b2_pending || (b2_bal <= 0)
+        || !i_peer_synced[b2_dev[DEV_AW-1:0]]) begin
+      b3_burst.balance <= '0;
+    end else begin
+      b3_burst.balance <= b2_bal;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Output
+  // ---------------------------------------------------------------------------
+
+  logic out_in_ready;
+  logic out_push;
+
+  assign out_push = (b3_valid && (b3_kind == BOP_BURST)) || b3_issue;
+
+  pk_fifo #(
+    .WIDTH($bits(burst_t)),
+    .DEPTH(OUT_DEPTH)
+  ) u_out_q (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_valid(out_push),
+    .o_ready(out_in_ready),
+    .i_data (b3_burst),
+    .o_valid(o_burst_valid),
+    .i_ready(i_burst_ready),
+    .o_data (o_burst),
+    .o_count(out_count)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_tbl_rsp <= '0;
+    end else begin
+      o_tbl_rsp <= '0;
+      if (b2_valid && (b2_kind == BOP_READ)) begin
+        o_tbl_rsp.valid <= 1'b1;
+        o_tbl_rsp.rdata <= {19'd0, attr_rd_data[ATTR_W-1:DEV_W], 1'b0, attr_rd_data[DEV_W-1:0]};
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  a_out_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_push |-> out_in_ready);
+
+  a_flush_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_flush_valid && !i_init_valid) |-> fq_in_ready);
+
+  a_flushes_reported :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush_done |-> (flushes_r != '0));
+
+  a_burst_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_burst_valid && !i_burst_ready) |=> (o_burst_valid && $stable(
+    o_burst
+  )));
+`endif
+
+endmodule

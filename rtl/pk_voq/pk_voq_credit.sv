@@ -1,0 +1,805 @@
+// =============================================================================
+// pk_voq_credit.sv : credit side, balance and flow status
+// =============================================================================
+
+module pk_voq_credit
+  import pk_pkg::*;
+#(
+  parameter  build_t      BUILD   = BUILD_DEFAULT,
+  parameter  int unsigned INIT_AW = 14,
+  localparam int unsigned SLOTS   = BUILD.rsv_flows,
+  localparam int unsigned DEVICES = BUILD.devices,
+  localparam int unsigned VOQ_AW  = $clog2(BUILD.voqs),
+  localparam int unsigned PKTS_W  = 16,
+  localparam int unsigned TOT_W   = BAL_W
+) (
+  input logic i_clk,
+  input logic i_rst_n,
+
+  // Table clear and attribute writes
+  input logic               i_init_valid,
+  input logic [INIT_AW-1:0] i_init_addr,
+  input logic               i_attr_wr,
+  // Table words carry fields of other tables
+  /* verilator lint_off UNUSEDSIGNAL */
+  input logic [       15:0] i_tbl_addr,
+  input logic [       31:0] i_tbl_wdata,
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Operation in C0
+  input logic    i_op_valid,
+  input voq_op_t i_op,
+
+  // Enqueue writes in flight (E2 to E6); E3 is also the copy write
+  // E6 is matched a cycle earlier as E5
+  /* verilator lint_off UNUSEDSIGNAL */
+  input logic [4:0]             i_efwd_valid,
+  input logic [4:0][VOQ_AW-1:0] i_efwd_voq,
+  /* verilator lint_on UNUSEDSIGNAL */
+  // E2 carries no totals yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  input logic [4:0][PKTS_W-1:0] i_efwd_pkts,
+  input logic [4:0][ TOT_W-1:0] i_efwd_bytes,
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Credit writes in flight (C3 to C6), and the copy write at C4
+  output logic        [       3:0]             o_cfwd_valid,
+  output logic        [       3:0][VOQ_AW-1:0] o_cfwd_voq,
+  output logic        [       3:0][PKTS_W-1:0] o_cfwd_deq,
+  output logic        [       3:0][ BAL_W-1:0] o_cfwd_bal,
+  output logic        [       3:0]             o_cfwd_done,
+  output logic                                 o_cred_wr_en,
+  output logic        [VOQ_AW-1:0]             o_cred_wr_addr,
+  output logic        [PKTS_W-1:0]             o_cred_wr_deq,
+  output logic signed [ BAL_W-1:0]             o_cred_wr_bal,
+  output logic                                 o_cred_wr_done,
+
+  // Reserved VOQs and peers
+  input logic [  SLOTS-1:0]            i_rsv_valid,
+  input logic [  SLOTS-1:0][VOQ_W-1:0] i_rsv_voq,
+  input logic [DEVICES-1:0]            i_peer_synced,
+  input logic [DEVICES-1:0]            i_peer_resetting,
+
+  // VOQs left empty with credit
+  output logic              o_idle_push,
+  output logic [VOQ_AW-1:0] o_idle_voq,
+  output logic [PKTS_W-1:0] o_idle_snap,
+
+  // Events
+  output logic      o_evt_valid,
+  input  logic      i_evt_pop,
+  output elig_evt_t o_evt,
+
+  // Messages: a flow status, a credit return, or both for one VOQ
+  output logic              o_msg_valid,
+  input  logic              i_msg_pop,
+  output logic [ DEV_W-1:0] o_msg_peer,
+  output logic [PORT_W-1:0] o_msg_port,
+  output logic [  TC_W-1:0] o_msg_tc,
+  output logic              o_msg_status,
+  output logic              o_msg_on,
+  output logic              o_msg_ret,
+  output logic [ BAL_W-1:0] o_msg_arg,
+
+  // State reads, counts
+  output tbl_rsp_t o_tbl_rsp,
+  output logic     o_credit_in,
+  output logic     o_flush_done
+);
+
+  // ---------------------------------------------------------------------------
+  // Sizes
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned VOQS = BUILD.voqs;
+  localparam int unsigned VOQ_PORTS = BUILD.voq_ports;
+  localparam int unsigned VP_AW = $clog2(VOQ_PORTS);
+  localparam int unsigned DEV_AW = $clog2(DEVICES);
+  localparam int unsigned ATTR_W = DEV_W + PORT_W;
+  localparam int unsigned COPY_W = PKTS_W + TOT_W;
+  localparam int unsigned EVT_DEPTH = 4;
+  localparam int unsigned MSG_DEPTH = 8;
+  localparam int unsigned MSG_CNT_W = $clog2(MSG_DEPTH + 1);
+
+  // Stages from C0 to C3 that may still push a message
+  localparam int unsigned MSG_AHEAD = 4;
+
+  localparam logic signed [BAL_W-1:0] ONE_CREDIT = BAL_W'(CREDIT_BYTES);
+  localparam logic signed [BAL_W-1:0] ON_LIMIT = BAL_W'(2 * CREDIT_BYTES);
+
+  typedef struct packed {
+    logic [PKTS_W-1:0]       deq;
+    logic [TOT_W-1:0]        deq_bytes;
+    logic [BAL_W-1:0]        credited;
+    logic [BAL_W-1:0]        consumed;
+    logic [BAL_W-1:0]        returned;
+    logic signed [BAL_W-1:0] bal;
+    logic                    flushed;
+    logic                    mark;
+    logic                    done;
+  } word_t;
+
+  typedef enum logic [1:0] {
+    RET_NONE,
+    RET_KEEP,
+    RET_ALL
+  } ret_e;
+
+  typedef struct packed {
+    logic wr;
+    ret_e ret;
+    logic st_valid;
+    logic st_on;
+    logic ev_valid;
+    logic ev_elig;
+    logic ev_done;
+    logic flushed;
+    logic mark;
+    logic idle;
+  } decision_t;
+
+  typedef struct packed {
+    logic [DEV_W-1:0]  peer;
+    logic [PORT_W-1:0] port;
+    logic [TC_W-1:0]   tc;
+    logic              status;
+    logic              on;
+    logic              ret;
+    logic [BAL_W-1:0]  arg;
+  } bundle_t;
+
+  function automatic logic [VOQ_W-1:0] full_voq(logic [VOQ_AW-1:0] voq);
+    full_voq             = '0;
+    full_voq[VOQ_AW-1:0] = voq;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Decision rules
+  // ---------------------------------------------------------------------------
+
+  // e: the VOQ is empty after the operation. An empty VOQ keeps at most one
+  // credit, and returns all of it after a flush or once it has been idle.
+  function automatic decision_t decide(voq_op_e kind, logic e, logic ne_before, logic flushed,
+                                       logic mark, logic pos_mid, logic over_one, logic low_mid,
+                                       logic old_le0, logic low_old, logic snap_ok, logic can_ret,
+                                       logic can_msg);
+    decision_t d;
+    d         = '0;
+    d.wr      = (kind != VOQ_OP_READ);
+    d.ret     = RET_NONE;
+    d.flushed = e && flushed;
+    d.mark    = e && mark;
+
+    unique case (kind)
+      VOQ_OP_REPORT: begin
+        if (e && over_one && can_ret) begin
+          d.ret = RET_KEEP;
+        end
+        d.st_valid = can_msg && ((!e && low_mid) != (ne_before && low_old));
+        d.st_on    = !e && low_mid;
+        d.ev_valid = 1'b1;
+        d.ev_elig  = !e && pos_mid;
+        d.ev_done  = 1'b1;
+        d.flushed  = 1'b0;
+        d.idle     = e && pos_mid;
+      end
+
+      VOQ_OP_FLUSH: begin
+        if (pos_mid && can_ret) begin
+          d.ret = RET_ALL;
+        end
+        d.st_valid = can_msg;
+        d.st_on    = !e && ((d.ret == RET_ALL) || low_mid);
+        d.ev_valid = 1'b1;
+        d.ev_elig  = !e && (d.ret != RET_ALL) && pos_mid;
+        d.flushed  = e;
+        d.idle     = e && (d.ret != RET_ALL) && pos_mid;
+      end
+
+      VOQ_OP_CREDIT: begin
+        if (e && can_ret) begin
+          if (flushed && pos_mid) begin
+            d.ret = RET_ALL;
+          end else if (over_one) begin
+            d.ret = RET_KEEP;
+          end
+        end
+        d.st_valid = can_msg && !(!e && low_mid);
+        d.st_on    = 1'b0;
+        d.ev_valid = !e && old_le0 && pos_mid;
+        d.ev_elig  = 1'b1;
+        d.idle     = e && (d.ret != RET_ALL) && pos_mid;
+      end
+
+      VOQ_OP_WALK: begin
+        if (e && pos_mid) begin
+          if (mark && can_ret) begin
+            d.ret  = RET_ALL;
+            d.mark = 1'b0;
+          end else begin
+            d.mark = 1'b1;
+          end
+        end
+        d.st_valid = can_msg && !e && low_mid;
+        d.st_on    = 1'b1;
+      end
+
+      // An idle VOQ that cannot return for lack of message room waits again
+      VOQ_OP_IDLE: begin
+        if (e && snap_ok && pos_mid) begin
+          if (can_ret) begin
+            d.ret  = RET_ALL;
+            d.mark = 1'b0;
+          end else begin
+            d.idle = 1'b1;
+          end
+        end
+      end
+
+      VOQ_OP_READ: begin
+      end
+    endcase
+    return d;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Tables
+  // ---------------------------------------------------------------------------
+
+  logic               own_wr_en;
+  logic  [VOQ_AW-1:0] own_wr_addr;
+  word_t              own_wr_data;
+  word_t              own_rd_data;
+
+  logic               ecopy_wr_en;
+  logic  [VOQ_AW-1:0] ecopy_wr_addr;
+  logic  [COPY_W-1:0] ecopy_wr_data;
+  logic  [COPY_W-1:0] ecopy_rd_data;
+
+  logic               attr_wr_en;
+  logic  [ VP_AW-1:0] attr_wr_addr;
+  logic  [ATTR_W-1:0] attr_wr_data;
+  logic  [ATTR_W-1:0] attr_rd_data;
+
+  logic               c4_wr;
+  logic  [VOQ_AW-1:0] c4_voq;
+  word_t              c4_word;
+  logic  [VOQ_AW-1:0] c0_voq;
+
+  assign c0_voq = i_op.voq[VOQ_AW-1:0];
+
+  always_comb begin
+    own_wr_en     = c4_wr;
+    own_wr_addr   = c4_voq;
+    own_wr_data   = c4_word;
+    ecopy_wr_en   = i_efwd_valid[1];
+    ecopy_wr_addr = i_efwd_voq[1];
+    ecopy_wr_data = {i_efwd_pkts[1], i_efwd_bytes[1]};
+    attr_wr_en    = i_attr_wr;
+    attr_wr_addr  = i_tbl_addr[VP_AW-1:0];
+    attr_wr_data  = {i_tbl_wdata[8+:PORT_W], i_tbl_wdata[DEV_W-1:0]};
+    if (i_init_valid) begin
+      own_wr_en     = ({1'b0, i_init_addr} < (INIT_AW + 1)'(VOQS));
+      own_wr_addr   = i_init_addr[VOQ_AW-1:0];
+      own_wr_data   = '0;
+      ecopy_wr_en   = own_wr_en;
+      ecopy_wr_addr = i_init_addr[VOQ_AW-1:0];
+      ecopy_wr_data = '0;
+      attr_wr_en    = ({1'b0, i_init_addr} < (INIT_AW + 1)'(VOQ_PORTS));
+      attr_wr_addr  = i_init_addr[VP_AW-1:0];
+      attr_wr_data  = '0;
+    end
+  end
+
+  pk_ram_1r1w #(
+    .WIDTH($bits(word_t)),
+    .DEPTH(VOQS)
+  ) u_credit (
+    .i_clk    (i_clk),
+    .i_wr_en  (own_wr_en),
+    .i_wr_addr(own_wr_addr),
+    .i_wr_data(own_wr_data),
+    .i_rd_en  (i_op_valid),
+    .i_rd_addr(c0_voq),
+    .o_rd_data(own_rd_data)
+  );
+
+  pk_ram_1r1w #(
+    .WIDTH(COPY_W),
+    .DEPTH(VOQS)
+  ) u_enq_copy (
+    .i_clk    (i_clk),
+    .i_wr_en  (ecopy_wr_en),
+    .i_wr_addr(ecopy_wr_addr),
+    .i_wr_data(ecopy_wr_data),
+    .i_rd_en  (i_op_valid),
+    .i_rd_addr(c0_voq),
+    .o_rd_data(ecopy_rd_data)
+  );
+
+  pk_ram_1r1w #(
+    .WIDTH(ATTR_W),
+    .DEPTH(VOQ_PORTS)
+  ) u_attr (
+    .i_clk    (i_clk),
+    .i_wr_en  (attr_wr_en),
+    .i_wr_addr(attr_wr_addr),
+    .i_wr_data(attr_wr_data),
+    .i_rd_en  (i_op_valid),
+    .i_rd_addr(c0_voq[VOQ_AW-1:TC_W]),
+    .o_rd_data(attr_rd_data)
+  );
+
+  // ---------------------------------------------------------------------------
+  // C1 and C2: totals
+  // ---------------------------------------------------------------------------
+
+  logic                     c1_valid;
+  voq_op_t                  c1_op;
+  logic signed [ BAL_W-1:0] c1_delta;
+  logic                     c2_valid;
+  voq_op_t                  c2_op;
+  logic signed [ BAL_W-1:0] c2_delta;
+  logic        [       2:0] c2_fwd;
+  logic                     c2_rsv;
+  word_t                    c2_word;
+
+  logic                     c3_valid;
+  voq_op_e                  c3_kind;
+  logic        [      15:0] c3_snap;
+  logic                     c3_wr;
+  logic                     c5_wr;
+  logic                     c6_wr;
+  logic        [VOQ_AW-1:0] c3_voq;
+  logic        [VOQ_AW-1:0] c5_voq;
+  logic        [VOQ_AW-1:0] c6_voq;
+  word_t                    c5_word;
+  word_t                    c6_word;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      c1_valid <= 1'b0;
+      c2_valid <= 1'b0;
+    end else begin
+      c1_valid <= i_op_valid;
+      c2_valid <= c1_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    c1_op <= i_op;
+    c1_delta <= (i_op.kind == VOQ_OP_CREDIT) ? $signed(
+      i_op.amount
+    ) : (i_op.kind == VOQ_OP_REPORT) ? -$signed(
+      i_op.amount
+    ) : $signed(
+      BAL_W'(0)
+    );
+    c2_op <= c1_op;
+    c2_delta <= c1_delta;
+    c2_fwd <= {
+      c5_wr && (c5_voq == c1_op.voq[VOQ_AW-1:0]),
+      c4_wr && (c4_voq == c1_op.voq[VOQ_AW-1:0]),
+      c3_wr && (c3_voq == c1_op.voq[VOQ_AW-1:0])
+    };
+    c2_rsv <= 1'b0;
+    for (int unsigned s = 0; s < SLOTS; s++) begin
+      if (i_rsv_valid[s] && (i_rsv_voq[s][VOQ_AW-1:0] == c1_op.voq[VOQ_AW-1:0])) begin
+        c2_rsv <= 1'b1;
+      end
+    end
+  end
+
+  // Writes the read missed, newest first: C4 now, then C5, C6. The issue
+  // rule keeps the same VOQ out of C3.
+  always_comb begin
+    c2_word = own_rd_data;
+    if (c2_fwd[2]) begin
+      c2_word = c6_word;
+    end
+    if (c2_fwd[1]) begin
+      c2_word = c5_word;
+    end
+    if (c2_fwd[0]) begin
+      c2_word = c4_word;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // C3: decisions
+  // ---------------------------------------------------------------------------
+
+  logic        [PKTS_W-1:0] c3_deq_old;
+  logic        [PKTS_W-1:0] c3_deq;
+  logic        [ TOT_W-1:0] c3_deq_bytes;
+  logic        [ BAL_W-1:0] c3_credited;
+  logic        [ BAL_W-1:0] c3_consumed;
+  logic        [ BAL_W-1:0] c3_returned;
+  logic signed [ BAL_W-1:0] c3_bal_old;
+  logic signed [ BAL_W-1:0] c3_bal;
+  logic                     c3_flushed;
+  logic                     c3_mark;
+  logic                     c3_done;
+  logic                     c3_rsv;
+  logic        [ DEV_W-1:0] c3_dev;
+  logic        [PORT_W-1:0] c3_port;
+  logic                     c3_synced;
+  logic                     c3_resetting;
+  logic        [       3:0] c3_efwd;
+  logic        [COPY_W-1:0] c3_ecopy;
+  logic        [PKTS_W-1:0] c3_enq;
+  logic        [ TOT_W-1:0] c3_enq_bytes;
+  logic                     c3_empty;
+  logic                     c3_ne_before;
+  logic                     msg_room_r;
+  decision_t                c3_seen;
+  decision_t                c3_busy;
+  logic                     c3_fixup;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      c3_valid <= 1'b0;
+    end else begin
+      c3_valid <= c2_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    c3_kind <= c2_op.kind;
+    c3_snap <= c2_op.snap;
+    c3_voq <= c2_op.voq[VOQ_AW-1:0];
+    c3_deq_old <= c2_word.deq;
+    c3_deq <= c2_word.deq + c2_op.pkts;
+    c3_deq_bytes <= c2_word.deq_bytes + c2_op.bytes;
+    c3_credited <= c2_word.credited + ((c2_op.kind == VOQ_OP_CREDIT) ? c2_op.amount : '0);
+    c3_consumed <= c2_word.consumed + ((c2_op.kind == VOQ_OP_REPORT) ? c2_op.amount : '0);
+    c3_returned <= c2_word.returned;
+    c3_bal_old <= c2_word.bal;
+    c3_bal <= c2_word.bal + c2_delta;
+    c3_flushed <= c2_word.flushed;
+    c3_mark <= c2_word.mark;
+    c3_done <= c2_word.done;
+    c3_rsv <= c2_rsv;
+    c3_dev <= attr_rd_data[DEV_W-1:0];
+    c3_port <= attr_rd_data[ATTR_W-1:DEV_W];
+    c3_synced    <= i_peer_synced[attr_rd_data[DEV_AW-1:0]]
+                 && ({1'b0, attr_rd_data[DEV_W-1:0]} < (DEV_W + 1)'(DEVICES));
+    c3_resetting <= i_peer_resetting[attr_rd_data[DEV_AW-1:0]];
+    c3_ecopy <= ecopy_rd_data;
+    c3_efwd <= {
+      i_efwd_valid[3] && (i_efwd_voq[3] == c2_op.voq[VOQ_AW-1:0]),
+      i_efwd_valid[2] && (i_efwd_voq[2] == c2_op.voq[VOQ_AW-1:0]),
+      i_efwd_valid[1] && (i_efwd_voq[1] == c2_op.voq[VOQ_AW-1:0]),
+      i_efwd_valid[0] && (i_efwd_voq[0] == c2_op.voq[VOQ_AW-1:0])
+    };
+  end
+
+  assign c3_wr = c3_valid && (c3_kind != VOQ_OP_READ);
+
+  // Enqueued totals: the copy read at C0, then E6 to E3, newest last
+  always_comb begin
+    {c3_enq, c3_enq_bytes} = c3_ecopy;
+    for (int k = 3; k >= 0; k--) begin
+      if (c3_efwd[k]) begin
+        c3_enq       = i_efwd_pkts[k+1];
+        c3_enq_bytes = i_efwd_bytes[k+1];
+      end
+    end
+  end
+
+  assign c3_empty     = (c3_enq == c3_deq);
+  assign c3_ne_before = (c3_enq != c3_deq_old);
+
+  // An enqueue deciding in this same cycle counts as earlier, so C4 switches
+  // to the busy variant when it hits the same VOQ
+  always_comb begin
+    logic can_ret;
+    logic can_msg;
+    logic pos_mid;
+    logic over_one;
+    logic low_mid;
+    logic old_le0;
+    logic low_old;
+    logic snap_ok;
+    can_ret = c3_resetting || (msg_room_r && c3_synced);
+    can_msg = msg_room_r && c3_synced;
+    pos_mid = (c3_bal > 0);
+    over_one = (c3_bal > ONE_CREDIT);
+    low_mid = (c3_bal < ON_LIMIT);
+    old_le0 = (c3_bal_old <= 0);
+    low_old = (c3_bal_old < ON_LIMIT);
+    snap_ok = (c3_enq == c3_snap);
+    c3_seen = decide(
+      c3_kind,
+      c3_empty,
+      c3_ne_before,
+      c3_flushed,
+      c3_mark,
+      pos_mid,
+      over_one,
+      low_mid,
+      old_le0,
+      low_old,
+      snap_ok,
+      can_ret,
+      can_msg
+    );
+    c3_busy = decide(
+      c3_kind,
+      1'b0,
+      1'b1,
+      c3_flushed,
+      c3_mark,
+      pos_mid,
+      over_one,
+      low_mid,
+      old_le0,
+      low_old,
+      1'b0,
+      can_ret,
+      can_msg
+    );
+  end
+
+  assign c3_fixup = i_efwd_valid[0] && (i_efwd_voq[0] == c3_voq);
+
+  // ---------------------------------------------------------------------------
+  // C4: select, write and report
+  // ---------------------------------------------------------------------------
+
+  logic                     c4_valid;
+  voq_op_e                  c4_kind;
+  logic        [       2:0] c4_sel;
+  logic                     c4_fixup;
+  decision_t                c4_seen;
+  decision_t                c4_busy;
+  decision_t                c4_dec;
+  word_t                    c4_base;
+  logic signed [ BAL_W-1:0] c4_keep;
+  logic        [ BAL_W-1:0] c4_ret;
+  logic                     c4_rsv;
+  logic        [ DEV_W-1:0] c4_dev;
+  logic        [PORT_W-1:0] c4_port;
+  logic                     c4_silent;
+  logic        [PKTS_W-1:0] c4_enq;
+  logic        [ TOT_W-1:0] c4_enq_bytes;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      c4_valid <= 1'b0;
+    end else begin
+      c4_valid <= c3_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    c4_kind           <= c3_kind;
+    c4_sel            <= c3_snap[2:0];
+    c4_voq            <= c3_voq;
+    c4_fixup          <= c3_fixup;
+    c4_seen           <= c3_seen;
+    c4_busy           <= c3_busy;
+    c4_base.deq       <= c3_deq;
+    c4_base.deq_bytes <= c3_deq_bytes;
+    c4_base.credited  <= c3_credited;
+    c4_base.consumed  <= c3_consumed;
+    c4_base.returned  <= c3_returned;
+    c4_base.bal       <= c3_bal;
+    c4_base.flushed   <= c3_flushed;
+    c4_base.mark      <= c3_mark;
+    c4_base.done      <= c3_done ^ (c3_kind == VOQ_OP_FLUSH);
+    c4_keep           <= c3_bal - ONE_CREDIT;
+    c4_rsv            <= c3_rsv;
+    c4_dev            <= c3_dev;
+    c4_port           <= c3_port;
+    c4_silent         <= c3_resetting;
+    c4_enq            <= c3_enq;
+    c4_enq_bytes      <= c3_enq_bytes;
+  end
+
+  assign c4_dec = c4_fixup ? c4_busy : c4_seen;
+  assign c4_wr  = c4_valid && c4_dec.wr;
+
+  always_comb begin
+    c4_word         = c4_base;
+    c4_word.flushed = c4_dec.flushed;
+    c4_word.mark    = c4_dec.mark;
+    c4_ret          = '0;
+    unique case (c4_dec.ret)
+      RET_KEEP: begin
+        c4_ret      = $unsigned(c4_keep);
+        c4_word.bal = ONE_CREDIT;
+      end
+      RET_ALL: begin
+        c4_ret      = $unsigned(c4_base.bal);
+        c4_word.bal = '0;
+      end
+      RET_NONE: begin
+        c4_ret = '0;
+      end
+    endcase
+    c4_word.returned = c4_base.returned + c4_ret;
+  end
+
+  // Copies and forwarding for the enqueue side and the burst path
+  assign o_cred_wr_en = c4_wr;
+  assign o_cred_wr_addr = c4_voq;
+  assign o_cred_wr_deq = c4_word.deq;
+  assign o_cred_wr_bal = c4_word.bal;
+  assign o_cred_wr_done = c4_word.done;
+
+  assign o_cfwd_valid = {c6_wr, c5_wr, c4_wr, c3_wr};
+  assign o_cfwd_voq = {c6_voq, c5_voq, c4_voq, c3_voq};
+  assign o_cfwd_deq = {c6_word.deq, c5_word.deq, c4_word.deq, PKTS_W'(0)};
+  assign o_cfwd_bal = {c6_word.bal, c5_word.bal, c4_word.bal, BAL_W'(0)};
+  assign o_cfwd_done = {c6_word.done, c5_word.done, c4_word.done, 1'b0};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      c5_wr <= 1'b0;
+      c6_wr <= 1'b0;
+    end else begin
+      c5_wr <= c4_wr;
+      c6_wr <= c5_wr;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    c5_voq  <= c4_voq;
+    c5_word <= c4_word;
+    c6_voq  <= c5_voq;
+    c6_word <= c5_word;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Events, messages, idle candidates
+  // ---------------------------------------------------------------------------
+
+  elig_evt_t                             evt_in;
+  logic                                  evt_push;
+  logic                                  evt_in_ready;
+  // Events leave first at the output, so this queue stays short
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic      [$clog2(EVT_DEPTH + 1)-1:0] evt_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  bundle_t                               msg_in;
+  logic                                  msg_push;
+  logic                                  msg_in_ready;
+  bundle_t                               msg_head;
+  logic      [            MSG_CNT_W-1:0] msg_count;
+
+  always_comb begin
+    evt_in            = '0;
+    evt_in.voq        = full_voq(c4_voq);
+    evt_in.dst_dev    = c4_dev;
+    evt_in.eligible   = c4_dec.ev_elig;
+    evt_in.reserved   = c4_rsv;
+    evt_in.burst_done = c4_dec.ev_done;
+
+    msg_in            = '0;
+    msg_in.peer       = c4_dev;
+    msg_in.port       = c4_port;
+    msg_in.tc         = c4_voq[TC_W-1:0];
+    msg_in.status     = c4_dec.st_valid;
+    msg_in.on         = c4_dec.st_on;
+    msg_in.ret        = (c4_dec.ret != RET_NONE) && !c4_silent;
+    msg_in.arg        = c4_ret;
+  end
+
+  assign evt_push = c4_valid && c4_dec.ev_valid;
+  assign msg_push = c4_valid && (msg_in.status || msg_in.ret);
+
+  pk_fifo #(
+    .WIDTH($bits(elig_evt_t)),
+    .DEPTH(EVT_DEPTH)
+  ) u_evt_q (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_valid(evt_push),
+    .o_ready(evt_in_ready),
+    .i_data (evt_in),
+    .o_valid(o_evt_valid),
+    .i_ready(i_evt_pop),
+    .o_data (o_evt),
+    .o_count(evt_count)
+  );
+
+  pk_fifo #(
+    .WIDTH($bits(bundle_t)),
+    .DEPTH(MSG_DEPTH)
+  ) u_msg_q (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_valid(msg_push),
+    .o_ready(msg_in_ready),
+    .i_data (msg_in),
+    .o_valid(o_msg_valid),
+    .i_ready(i_msg_pop),
+    .o_data (msg_head),
+    .o_count(msg_count)
+  );
+
+  assign o_msg_peer   = msg_head.peer;
+  assign o_msg_port   = msg_head.port;
+  assign o_msg_tc     = msg_head.tc;
+  assign o_msg_status = msg_head.status;
+  assign o_msg_on     = msg_head.on;
+  assign o_msg_ret    = msg_head.ret;
+  assign o_msg_arg    = msg_head.arg;
+
+  // Messages are optional here: a skipped status is repaired by the walker or
+  // the next credit, and a skipped return leaves the credit for later
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      msg_room_r <= 1'b0;
+    end else begin
+      msg_room_r <= (msg_count + MSG_CNT_W'(MSG_AHEAD)) < MSG_CNT_W'(MSG_DEPTH);
+    end
+  end
+
+  assign o_idle_push = c4_valid && c4_dec.idle;
+  assign o_idle_voq  = c4_voq;
+  assign o_idle_snap = c4_enq;
+
+  // ---------------------------------------------------------------------------
+  // State reads and counts
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_tbl_rsp    <= '0;
+      o_credit_in  <= 1'b0;
+      o_flush_done <= 1'b0;
+    end else begin
+      o_credit_in  <= c4_valid && (c4_kind == VOQ_OP_CREDIT);
+      o_flush_done <= c4_valid && (c4_kind == VOQ_OP_FLUSH);
+      o_tbl_rsp    <= '0;
+      if (c4_valid && (c4_kind == VOQ_OP_READ)) begin
+        o_tbl_rsp.valid <= 1'b1;
+        case (c4_sel)
+          3'd0:    o_tbl_rsp.rdata <= 32'(c4_enq_bytes - c4_base.deq_bytes);
+          3'd1:    o_tbl_rsp.rdata <= {c4_base.flushed, c4_base.mark, 14'd0, c4_enq - c4_base.deq};
+          3'd2:    o_tbl_rsp.rdata <= $unsigned(32'(c4_base.bal));
+          3'd3:    o_tbl_rsp.rdata <= 32'(c4_base.credited);
+          3'd4:    o_tbl_rsp.rdata <= 32'(c4_base.consumed);
+          3'd5:    o_tbl_rsp.rdata <= 32'(c4_base.returned);
+          default: o_tbl_rsp.rdata <= '0;
+        endcase
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  // Credits in equal consumed plus returned plus held
+  a_credit_conserved :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    c4_wr |-> (c4_word.credited - c4_word.consumed - c4_word.returned == $unsigned(
+    c4_word.bal
+  )));
+
+  // The dequeue takes the balance below zero by one packet at most
+  a_balance_floor :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) c4_wr |-> (c4_word.bal >= -$signed(
+    BAL_W'(MAX_PKT_BYTES + 255)
+  )));
+
+  a_empty_keeps_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (c4_wr && (c4_dec.ret != RET_NONE)) |-> (c4_word.bal <= ONE_CREDIT));
+
+  a_no_deq_beyond_enq :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (c4_valid && !c4_fixup) |-> ((c4_enq - c4_base.deq) < PKTS_W'(BUILD.descriptors + 1)));
+
+  a_evt_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) evt_push |-> evt_in_ready);
+
+  a_msg_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) msg_push |-> msg_in_ready);
+`endif
+
+endmodule
