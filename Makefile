@@ -13,14 +13,18 @@ CHECK = check() { name=$$1; log=$$2; shift 2; mkdir -p $$(dirname $$log); \
   else echo "FAIL $$name (log $$log)"; tail -n 40 $$log; return 1; fi; }; check
 
 VERILATOR_LINT = verilator --lint-only -Wall --top-module pk_fic rtl/lint/waivers.vlt
-SLANG_LINT     = slang --top pk_fic -Weverything $(SLANG_WAIVERS)
+SLANG_LINT     = slang --top pk_fic -Weverything -Werror $(SLANG_WAIVERS)
 
 # Slang waivers, each with its reason:
-#   unused-def: library and package items serve all four builds, so a build
-#               leaves some of them unused
-#   padded-struct-member / unused-*: as above for the shared package fields
-SLANG_WAIVERS = -Wno-unused-def -Wno-unused-but-set-variable -Wno-unused-param \
-                -Wno-unused-typedef -Wno-unused-import
+#   unused-def, unused-package-parameter, unused-typedef: the package and the
+#     library serve all four builds, so each build leaves some items unused
+#   useless-cast: width casts written for every parameter set become no-ops
+#     where two widths happen to match
+#   unused-but-set-variable: library outputs a unit does not need (FIFO
+#     counts) land on named signals, which Verilator's UNUSEDSIGNAL check
+#     already covers with a reason at each site
+SLANG_WAIVERS = -Wno-unused-def -Wno-unused-package-parameter -Wno-unused-typedef \
+                -Wno-useless-cast -Wno-unused-but-set-variable
 
 # Yosys elaboration: no latch, no loop, no undriven or multiply driven net
 ELAB_SCRIPT = read_slang -DSYNTHESIS -f syn/asap7/macro_models.f -f rtl/pk_fic_$(1).f --top pk_fic; \

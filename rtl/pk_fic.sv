@@ -121,9 +121,9 @@ module pk_fic
   // Cell, link and egress channels
   // ---------------------------------------------------------------------------
 
-  logic                         cell_valid;
-  logic                         cell_ready;
-  cell_t                        cell;
+  logic                         seg_cell_valid;
+  logic                         seg_cell_ready;
+  cell_t                        seg_cell;
   logic                         ctrl_tx_valid;
   logic                         ctrl_tx_ready;
   ctrl_cell_t                   ctrl_tx;
@@ -363,9 +363,9 @@ module pk_fic
     .i_beat_valid        (seg_beat_valid),
     .o_beat_ready        (seg_beat_ready),
     .i_beat              (seg_beat),
-    .o_cell_valid        (cell_valid),
-    .i_cell_ready        (cell_ready),
-    .o_cell              (cell),
+    .o_cell_valid        (seg_cell_valid),
+    .i_cell_ready        (seg_cell_ready),
+    .o_cell              (seg_cell),
     .i_tx_epoch          (tx_epoch),
     .i_peer_reset_valid  (peer_reset_valid),
     .i_peer_reset_dev    (peer_reset_dev),
@@ -385,9 +385,9 @@ module pk_fic
     .i_tbl_valid         (tbl_valid),
     .i_tbl_req           (tbl_req),
     .o_tbl_rsp           (ftx_tbl_rsp),
-    .i_cell_valid        (cell_valid),
-    .o_cell_ready        (cell_ready),
-    .i_cell              (cell),
+    .i_cell_valid        (seg_cell_valid),
+    .o_cell_ready        (seg_cell_ready),
+    .i_cell              (seg_cell),
     .i_ctrl_valid        (ctrl_tx_valid),
     .o_ctrl_ready        (ctrl_tx_ready),
     .i_ctrl              (ctrl_tx),
