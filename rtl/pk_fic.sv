@@ -343,7 +343,6 @@ module pk_fic
   ) u_ing_sched (
     .i_clk               (i_clk),
     .i_rst_n             (i_rst_n),
-    .i_cfg               (cfg),
     .i_elig_valid        (elig_valid),
     .i_elig              (elig),
     .o_burst_req_valid   (burst_req_valid),

@@ -5,19 +5,19 @@
 module pk_buf_wr
   import pk_pkg::*;
 #(
-  parameter build_t       BUILD       = BUILD_DEFAULT,
+  parameter  build_t      BUILD       = BUILD_DEFAULT,
   localparam int unsigned PAGES       = BUILD.buf_pages,
   localparam int unsigned PAGE_ADDR_W = $clog2(PAGES)
 ) (
-  input  logic                   i_clk,
-  input  logic                   i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
   // Beats from pk_ing_rx
-  input  logic                   i_wr_valid,
-  output logic                   o_wr_ready,
-  input  buf_wr_t                i_wr,
-  output logic                   o_wr_done_valid,
-  output buf_wr_done_t           o_wr_done,
+  input  logic         i_wr_valid,
+  output logic         o_wr_ready,
+  input  buf_wr_t      i_wr,
+  output logic         o_wr_done_valid,
+  output buf_wr_done_t o_wr_done,
 
   // Page memory allocation and write
   input  logic                   i_alloc_valid,
@@ -46,43 +46,43 @@ module pk_buf_wr
   // Packet in progress
   // ---------------------------------------------------------------------------
 
-  logic                   need_page_r;
-  logic                   in_packet_r;
-  logic [PAGE_ADDR_W-1:0] page_r;
-  logic [PAGE_ADDR_W-1:0] first_page_r;
-  logic [PKT_PAGES_W-1:0] pages_r;
-  logic [PAGE_ADDR_W-1:0] held_r          [MAX_PKT_PAGES];
-  logic                   draining_r;
-  logic [PKT_PAGES_W-1:0] drain_index_r;
-  logic [PKT_PAGES_W-1:0] drain_count_r;
-  logic                   done_valid_r;
-  buf_wr_done_t           done_r;
+  logic                           need_page_r;
+  logic                           in_packet_r;
+  logic         [PAGE_ADDR_W-1:0] page_r;
+  logic         [PAGE_ADDR_W-1:0] first_page_r;
+  logic         [PKT_PAGES_W-1:0] pages_r;
+  logic         [PAGE_ADDR_W-1:0] held_r        [MAX_PKT_PAGES];
+  logic                           draining_r;
+  logic         [PKT_PAGES_W-1:0] drain_index_r;
+  logic         [PKT_PAGES_W-1:0] drain_count_r;
+  logic                           done_valid_r;
+  buf_wr_done_t                   done_r;
 
-  logic                   take;
-  logic [PAGE_ADDR_W-1:0] page;
-  logic [PAGE_ADDR_W-1:0] first_page;
-  logic [PKT_PAGES_W-1:0] pages;
-  logic                   drain_step;
+  logic                           take;
+  logic         [PAGE_ADDR_W-1:0] page;
+  logic         [PAGE_ADDR_W-1:0] first_page;
+  logic         [PKT_PAGES_W-1:0] pages;
+  logic                           drain_step;
 
   // A packet does not start while an aborted chain is still being freed,
   // because the drain reads the page list that the packet would overwrite.
   assign o_wr_ready = i_rst_n && i_mem_wr_ready && (!need_page_r || i_alloc_valid) &&
                       !(draining_r && !in_packet_r);
-  assign take       = i_wr_valid && o_wr_ready;
+  assign take = i_wr_valid && o_wr_ready;
 
-  assign page       = need_page_r ? i_alloc_page : page_r;
+  assign page = need_page_r ? i_alloc_page : page_r;
   assign first_page = in_packet_r ? first_page_r : page;
-  assign pages      = !need_page_r ? pages_r : (in_packet_r ? pages_r + 1'b1 : PKT_PAGES_W'(1));
+  assign pages = !need_page_r ? pages_r : (in_packet_r ? pages_r + 1'b1 : PKT_PAGES_W'(1));
 
-  assign o_alloc_take     = take && need_page_r;
-  assign o_mem_wr_valid   = take;
-  assign o_mem_wr_page    = page;
-  assign o_mem_wr_beat    = !need_page_r;
-  assign o_mem_wr_data    = i_wr.data;
+  assign o_alloc_take = take && need_page_r;
+  assign o_mem_wr_valid = take;
+  assign o_mem_wr_page = page;
+  assign o_mem_wr_beat = !need_page_r;
+  assign o_mem_wr_data = i_wr.data;
 
   assign o_chain_wr_valid = take && need_page_r && in_packet_r;
-  assign o_chain_wr_page  = page_r;
-  assign o_chain_wr_next  = i_alloc_page;
+  assign o_chain_wr_page = page_r;
+  assign o_chain_wr_next = i_alloc_page;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -108,10 +108,10 @@ module pk_buf_wr
       end
     end
     if (take && i_wr.eop) begin
-      done_r.first_page                   <= '0;
+      done_r.first_page                  <= '0;
       done_r.first_page[PAGE_ADDR_W-1:0] <= first_page;
-      done_r.pages      <= pages;
-      done_r.aborted    <= i_wr.discard;
+      done_r.pages                       <= pages;
+      done_r.aborted                     <= i_wr.discard;
     end
   end
 
@@ -124,10 +124,10 @@ module pk_buf_wr
 
   // The reader's frees take the port first. While the drain runs, the reader
   // holds back page frees, so the drain finishes within a packet's page count.
-  assign drain_step   = draining_r && !i_rd_free_valid;
-  assign o_free_valid = i_rd_free_valid || draining_r;
-  assign o_free_page  = i_rd_free_valid ? i_rd_free_page : held_r[drain_index_r];
-  assign o_free_hold  = draining_r;
+  assign drain_step      = draining_r && !i_rd_free_valid;
+  assign o_free_valid    = i_rd_free_valid || draining_r;
+  assign o_free_page     = i_rd_free_valid ? i_rd_free_page : held_r[drain_index_r];
+  assign o_free_hold     = draining_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -171,7 +171,9 @@ module pk_buf_wr
 
   a_wr_valid_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_wr_valid && !o_wr_ready) |=> (!i_rst_n || (i_wr_valid && $stable(i_wr))))
+    (i_wr_valid && !o_wr_ready) |=> (!i_rst_n || (i_wr_valid && $stable(
+      i_wr
+  ))))
   else $error("pk_buf_wr: write beat changed while waiting");
 `endif
 

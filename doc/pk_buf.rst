@@ -1,0 +1,283 @@
+=====================
+pk_buf Ingress Buffer
+=====================
+
+1 Function
+==========
+
+pk_buf stores every admitted packet once, as a chain of 256-byte pages, and
+queues one descriptor per unicast packet or multicast replica on its VOQ. A
+burst from pk_voq pops whole packets from one VOQ while the burst's balance
+stays positive, streams their bytes to pk_seg and reports what it took. A
+multicast chain is shared by its replicas and freed by the last of them to be
+read. A flush empties a VOQ at the pop rate and frees its pages.
+
+The unit runs at one beat written, one beat read, one descriptor enqueued and
+one packet popped in every cycle. One VOQ of 64-byte packets yields one
+packet per cycle, and a burst follows the previous one with no idle cycle.
+
+2 Ports
+=======
+
+The ports match the instance in ``pk_fic``. The following table lists them.
+
+=========================  ===  =================  ============================================
+Port                       Dir  Type               Function
+=========================  ===  =================  ============================================
+``i_cfg``                  in   ``regs_cfg_t``     only ``pkt_overhead`` is used
+``i_wr_valid/o_ready``     in   handshake          beats of admitted packets from pk_ing_rx
+``i_wr``                   in   ``buf_wr_t``       beat, ``sop``, ``eop``, ``abort`` with eop
+``o_wr_done_valid``        out  valid only         one cycle after the eop beat
+``o_wr_done``              out  ``buf_wr_done_t``  first page, page count, aborted
+``o_free_pages``           out  15 bits            free pages of the page memory
+``o_free_descs``           out  15 bits            free descriptors
+``o_page_rel_valid``       out  valid only         one per popped descriptor, in pop order
+``o_page_rel``             out  ``page_rel_t``     pages are non-zero for the freeing reader
+``i_desc_valid/o_ready``   in   handshake          descriptors from pk_voq
+``i_desc``                 in   ``desc_enq_t``     one per packet or replica
+``i_burst_valid/o_ready``  in   handshake          bursts and flushes from pk_voq
+``i_burst``                in   ``burst_t``        VOQ, signed balance, destination, flush
+``o_rpt_valid``            out  valid only         one per burst, in burst order
+``o_rpt``                  out  ``burst_rpt_t``    packets, bytes, cost, empty, flush
+``o_seg_valid/i_ready``    out  handshake          beats to pk_seg
+``o_seg``                  out  ``seg_beat_t``     packet bytes from byte 0, one beat per cycle
+``o_stats``                out  ``buf_stats_t``    one pulse per popped or flushed descriptor
+=========================  ===  =================  ============================================
+
+3 Write Side
+============
+
+A packet takes a new page at its first beat and at every odd beat after it,
+and a page's two beats sit in one bank of ``pk_page_mem``. Each new page is
+linked behind the previous one in the page chain table. The beat after
+``eop`` starts a new packet. ``o_wr_ready`` follows the page memory's write
+ready and, at a page start, the allocator's offer.
+
+A beat with ``eop`` and ``abort`` ends the packet as usual, and
+``o_wr_done.aborted`` is set. The pages of the packet, which the writer keeps
+in a list of up to 36 entries, are then freed one per cycle. While that drain
+runs, the next packet's first beat is held, and the reader holds back beats
+that would free a page, so the drain ends within the page count plus two
+cycles.
+
+4 Descriptors and VOQ Lists
+===========================
+
+4.1 Lists
+---------
+
+A VOQ list is kept as two interleaved sub-lists. Element n of a VOQ, counted
+from zero since reset, goes to sub-list n mod 2, and the dequeue engine pops
+the elements in order, so it alternates between the sub-lists. The link of
+element n, written when element n + 2 is enqueued, is therefore read two
+cycles before element n + 2 is due, which matches the table read latency.
+
+The list state is split by writer. The enqueue pipeline owns the enqueue
+count, the two tails and the two firsts. The dequeue engine owns the dequeue
+count and the two sub-list heads. An element whose sub-list is empty when it
+is enqueued, counting every pop up to the previous cycle, is recorded as that
+sub-list's first. Any other element is linked behind the sub-list's tail. A
+sub-list head written by the dequeue engine is marked invalid when the next
+element had not been linked, and the engine then takes the sub-list's first.
+
+A link carries the next descriptor and its cost (length plus
+``pkt_overhead``, 15 bits), so the pop stage subtracts the cost of the head
+without waiting for the descriptor record.
+
+4.2 Enqueue pipeline
+--------------------
+
+The following table gives the enqueue stages.
+
+=======  =========================================================================
+Stage    Action
+=======  =========================================================================
+0        handshake, descriptor allocation, read of list state and dequeue count
+1        cost computed from length and ``pkt_overhead``
+2        list state and dequeue count known, first or link decided
+3        writes of list state, engine view, descriptor record, link, replica count
+=======  =========================================================================
+
+Descriptors are allocated from a counter of never-used descriptors until it
+reaches the descriptor count, then from the free list FIFO. ``o_desc_ready``
+is low while none is free.
+
+5 Dequeue Engine
+================
+
+5.1 Bursts
+----------
+
+An accepted burst reads the engine's view of its VOQ (dequeue count, both
+heads, enqueue count, both firsts) and waits in one of four slots. The view
+in a slot follows every later write to that VOQ, so a burst can start from
+any slot at once. When the active burst finishes, the next slot becomes
+active in the following cycle. A burst of the VOQ that has just finished
+continues from the live state instead, because the slot's copy lags the last
+pops by up to two cycles.
+
+The active burst pops element m when the list holds it, the remaining balance
+is positive (or the burst is a flush), and the packet queue has room. The
+balance is kept minus one, so the test is its sign bit, and each pop
+subtracts the packet's cost. The burst finishes in the cycle of a pop after
+which the balance is not positive or no further element is known, or in the
+cycle in which it cannot pop for those reasons. The report follows three
+cycles later, with ``empty`` set when the list held no further element.
+``packets`` is 16 bits, so a burst's balance must stay below 65,535 minimum
+packet costs.
+
+5.2 Pop pipeline
+----------------
+
+The following table gives the pop stages.
+
+=======  ===================================================================
+Stage    Action
+=======  ===================================================================
+A        pop decision, read of descriptor record and link
+B        dequeue count written, link existence decided
+C        record and link known, descriptor freed, return of the next head
+D        sub-list head written, report totals registered
+=======  ===================================================================
+
+Packets go from stage C into a three-stage reference count pipeline and then
+into a packet queue of 16 entries.
+
+6 Reference Counts and Reader
+=============================
+
+A multicast descriptor with ``set_refs`` writes its ``refs`` into the replica
+count table at the chain's first page. Every popped multicast descriptor
+increments a readers-started count at that page. The reader that brings it to
+the replica count clears it, frees the chain's pages after reading them, and
+reports the chain's page count on ``o_page_rel``. A unicast descriptor
+(``mc`` clear) always frees its chain and ignores ``set_refs`` and ``refs``.
+
+The reader takes packets from the packet queue in order. Beat b of a packet
+is beat b mod 2 of its page b / 2. The next page is read from the chain table
+at the first beat of a page and arrives when the page's second beat has been
+issued. Page memory reads leave one cycle after the decision, and their data
+returns four cycles later into an output queue of eight beats. A read is
+issued only while the output queue has a free entry counted with the reads in
+flight. A page is freed two cycles after its last read is issued.
+
+A flushed packet produces no beats. Its reader walks the chain at one page
+per two cycles if it frees the chain, and is skipped in one cycle otherwise.
+
+7 Tables
+========
+
+Every table is a ``pk_ram_1r1w`` with one read and one write per cycle. The
+following table gives their shapes.
+
+=============================  ============  ============  ================  ==================
+Table                          Entries       Bits full     Bits reduced      Writer, reader
+=============================  ============  ============  ================  ==================
+Page chain                     pages         14            10                write side, reader
+Descriptor record              descriptors   40            36                enqueue, pop
+Descriptor link                descriptors   29            25                enqueue, pop
+List state                     VOQs          101           81                enqueue, enqueue
+Engine view of list state      VOQs          73            61                enqueue, burst
+Dequeue count, two copies      VOQs          15            11                pop, enqueue/burst
+Sub-list head, one per half    VOQs          30            26                pop, burst
+Replica count                  pages         11            11                enqueue, reader
+Readers started                pages         11            11                reader, reader
+Descriptor free list (FIFO)    descriptors   14            10                pop, enqueue
+=============================  ============  ============  ================  ==================
+
+The page memory is ``pk_page_mem`` with four banks of one-port macros. The
+VOQ tables, the dequeue counts, the sub-list heads and the readers-started
+table are cleared after reset by a walk of one entry per cycle, 16,384 cycles
+in the full profile and 1,024 in the reduced one. ``o_desc_ready`` and
+``o_burst_ready`` stay low until the walk ends. The write port is ready at
+once.
+
+8 Requests That Meet
+====================
+
+The following table gives the outcome where requests meet on one address or
+resource.
+
+============================================  ==========================================================
+Case                                          Outcome
+============================================  ==========================================================
+Enqueue and pop on one VOQ                    An enqueue is seen by the pop stage four cycles after its
+                                              handshake. A burst that finds no further element ends and
+                                              reports ``empty``. Order within the VOQ is kept.
+Link written while its source is popped       The pop stage takes the link from the enqueue writes of
+                                              its own and the next cycle.
+Back-to-back bursts of one VOQ                The second continues from the live state, no idle cycle.
+Burst with balance not positive, or on an     Report with zero packets after one cycle of the engine.
+empty VOQ
+Replicas of one chain on several VOQs         The pop order decides. The last replica popped frees the
+                                              chain, and only its ``o_page_rel`` has pages.
+Two pops of one chain in consecutive cycles   The readers-started count is forwarded, so both count.
+Reader frees and abort drain                  The reader takes the free port first, and holds back
+                                              page-freeing beats while a drain runs.
+Page write and read in one bank               Resolved in ``pk_page_mem`` by its skid buffer.
+============================================  ==========================================================
+
+The first replica of a chain, the one with ``set_refs``, must be enqueued
+before the other replicas of that chain. A replica is read at least six
+cycles after its own enqueue, so the count is always written first.
+
+9 Verification
+==============
+
+The unit testbench is in ``dv/unit/pk_buf``. ``make`` there builds it under
+Verilator with assertions on and runs every test on fixed seeds, with and
+without random initial flop values. Its reference model keeps the packets,
+their beat data, the per-VOQ descriptor order and the replicas of each chain,
+and checks:
+
+- the bytes, length, ports and flags of every beat against the stored packet
+- per-VOQ order, and that each popped descriptor is the next of its VOQ
+- each report's packet, byte and cost totals and its stop rule against the
+  balance
+- ``burst_end`` on the last packet of each burst
+- ``o_page_rel`` pages on exactly the last replica of each chain
+- the return of every page and descriptor once all traffic has drained
+
+The following table lists the tests.
+
+================  ============================================================
+Test              Stimulus
+================  ============================================================
+``random``        packets of 1 to 9,216 bytes, multicast chains of up to four
+                  replicas, aborts, random balances, flushes, output
+                  backpressure, first over 48 VOQs and then over all VOQs
+``race``          packets of one beat on four VOQs at full rate at both ends,
+                  small balances, so pops meet enqueues on the same list
+``rate_one_voq``  256 packets of 64 bytes on one VOQ and one burst, which must
+                  leave in 256 consecutive cycles
+``rate_bursts``   bursts of one or two 64-byte packets over 48 VOQs, with a
+                  VOQ repeated at once or after one other, which must leave
+                  with no idle cycle
+``reset``         reset in mid-traffic, a write in the first cycle after it,
+                  then traffic again
+================  ============================================================
+
+The design's own assertions check page conservation (free pages plus pages
+being written, stored and drained equal the page count), that no page or
+descriptor is freed twice, descriptor conservation, and that every popped
+descriptor is the next element of its VOQ.
+
+The following table gives the runs of ``make`` in ``dv/unit/pk_buf`` and their
+results.
+
+=========  ================  =====  =============  ===================================
+Profile    Test              Seed   Initial flops  Result
+=========  ================  =====  =============  ===================================
+reduced    ``random``        1      zero           pass, 1,076 packets, 1,713 bursts
+reduced    ``random``        2      random         pass, 1,046 packets, 2,489 bursts
+reduced    ``race``          3      random         pass, 15,577 packets
+reduced    ``race``          4      zero           pass, 15,649 packets
+reduced    ``rate_one_voq``  5      random         pass, 256 packets in 256 cycles
+reduced    ``rate_bursts``   6      random         pass, 192 packets in 146 bursts,
+                                                   no idle cycle
+reduced    ``reset``         7      random         pass
+full       ``random``        8      random         pass, 418 packets, 2,306 bursts
+full       ``race``          9      random         pass, 6,244 packets
+full       ``rate_one_voq``  10     random         pass, 256 packets in 256 cycles
+=========  ================  =====  =============  ===================================
+

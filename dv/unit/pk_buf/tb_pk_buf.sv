@@ -1,0 +1,1121 @@
+// =============================================================================
+// tb_pk_buf.sv : self-checking testbench for the ingress buffer
+// =============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_pk_buf #(
+  parameter int FULL = 0
+);
+
+  import pk_pkg::*;
+
+  localparam build_t BUILD = make_build(TOPO_FABRIC, (FULL != 0) ? PROFILE_FULL : PROFILE_REDUCED);
+  localparam int VOQS = int'(BUILD.voqs);
+  localparam int PAGES = int'(BUILD.buf_pages);
+  localparam int DESCS = int'(BUILD.descriptors);
+  localparam int WORDS = BEAT_W / 32;
+  localparam int OVERHEAD = 20;
+  localparam int WATCHDOG_CYCLES = 4000;
+
+  // Bursts end when the list looks empty to the engine. An enqueue is seen
+  // within this many cycles of its handshake.
+  localparam int ENQ_VISIBLE_CYCLES = 8;
+
+  typedef logic [BEAT_W-1:0] beat_t;
+
+  // ---------------------------------------------------------------------------
+  // Model objects
+  // ---------------------------------------------------------------------------
+
+  // One packet and its page chain, shared by its replicas
+  class packet_c;
+    int    id;
+    int    length;
+    int    src_port;
+    bit    mc;
+    bit    aborted;
+    int    replicas;
+    int    voqs[$];
+    int    pages;
+    int    first_page;
+    int    released;
+    beat_t beats[$];
+  endclass
+
+  // One descriptor in a VOQ list
+  class entry_c;
+    packet_c pkt;
+    int      voq;
+    int      enq_cycle;
+    bit      claimed;
+    bit      flushed;
+    bit      delivered;
+    bit      released;
+    bit      end_expected_known;
+    bit      end_expected;
+    bit      end_seen_known;
+    bit      end_seen;
+  endclass
+
+  // One burst handed to the engine
+  class burst_c;
+    int voq;
+    int balance;
+    bit flush;
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // DUT
+  // ---------------------------------------------------------------------------
+
+  logic                    clk;
+  logic                    rst_n;
+  regs_cfg_t               cfg;
+  logic                    wr_valid;
+  logic                    wr_ready;
+  buf_wr_t                 wr;
+  logic                    wr_done_valid;
+  buf_wr_done_t            wr_done;
+  logic         [PAGE_W:0] free_pages;
+  logic         [DESC_W:0] free_descs;
+  logic                    page_rel_valid;
+  page_rel_t               page_rel;
+  logic                    desc_valid;
+  logic                    desc_ready;
+  desc_enq_t               desc;
+  logic                    burst_valid;
+  logic                    burst_ready;
+  burst_t                  burst;
+  logic                    rpt_valid;
+  burst_rpt_t              rpt;
+  logic                    seg_valid;
+  logic                    seg_ready;
+  seg_beat_t               seg;
+  buf_stats_t              stats;
+
+  pk_buf #(
+    .BUILD(BUILD)
+  ) u_dut (
+    .i_clk           (clk),
+    .i_rst_n         (rst_n),
+    .i_cfg           (cfg),
+    .i_wr_valid      (wr_valid),
+    .o_wr_ready      (wr_ready),
+    .i_wr            (wr),
+    .o_wr_done_valid (wr_done_valid),
+    .o_wr_done       (wr_done),
+    .o_free_pages    (free_pages),
+    .o_free_descs    (free_descs),
+    .o_page_rel_valid(page_rel_valid),
+    .o_page_rel      (page_rel),
+    .i_desc_valid    (desc_valid),
+    .o_desc_ready    (desc_ready),
+    .i_desc          (desc),
+    .i_burst_valid   (burst_valid),
+    .o_burst_ready   (burst_ready),
+    .i_burst         (burst),
+    .o_rpt_valid     (rpt_valid),
+    .o_rpt           (rpt),
+    .o_seg_valid     (seg_valid),
+    .i_seg_ready     (seg_ready),
+    .o_seg           (seg),
+    .o_stats         (stats)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Model state
+  // ---------------------------------------------------------------------------
+
+  entry_c  lists             [VOQS] [$];
+  int      claim_index       [VOQS];
+  int      out_index         [VOQS];
+  int      rel_index         [VOQS];
+  packet_c writing           [   $];
+  packet_c awaiting_done     [   $];
+  entry_c  desc_queue        [   $];
+  burst_c  burst_queue       [   $];
+  burst_c  bursts_sent       [   $];
+  packet_c all_packets       [   $];
+
+  int      cycle;
+  int      progress_cycle;
+  int      failures;
+  string   first_failure;
+  int      next_packet_id;
+
+  bit      reset_request;
+
+  // Handshakes completing at the coming edge
+  bit      wr_taken;
+  bit      desc_taken;
+  bit      burst_taken;
+
+  // Writer
+  packet_c wr_packet;
+  int      wr_beat_index;
+  bit      wr_presenting;
+
+  // Output checker
+  entry_c  out_entry;
+  int      out_beat_index;
+
+  // Stimulus controls
+  bit      gen_packets;
+  bit      gen_bursts;
+  int      max_outstanding;
+  int      wr_gap_pct;
+  int      desc_gap_pct;
+  int      burst_gap_pct;
+  int      seg_stall_pct;
+  int      mc_pct;
+  int      abort_pct;
+  int      flush_pct;
+  int      small_pct;
+  int      voq_span;
+  int      fixed_length;
+  bit      race_balance;
+
+  // Counters
+  int      beats_seen;
+  int      packets_written;
+  int      packets_enqueued;
+  int      descs_enqueued;
+  int      packets_delivered;
+  int      descs_flushed;
+  int      rels_seen;
+  int      stats_dequeued;
+  int      stats_flushed;
+  int      bursts_done;
+  int      aborts_seen;
+  int      mc_chains;
+
+  // Rate measurement
+  int      first_beat_cycle;
+  int      last_beat_cycle;
+  int      measured_beats;
+
+  function automatic void fail(string reason);
+    if (failures == 0) begin
+      first_failure = reason;
+    end
+    failures++;
+    if (failures <= 20) begin
+      $display("%0d: error: %s", cycle, reason);
+    end
+  endfunction
+
+  function automatic bit chance(int percent);
+    return $urandom_range(99) < percent;
+  endfunction
+
+  function automatic beat_t random_beat();
+    beat_t value;
+    for (int word = 0; word < WORDS; word++) begin
+      value[32*word+:32] = $urandom;
+    end
+    return value;
+  endfunction
+
+  function automatic int beats_of(int length);
+    return (length + BEAT_BYTES - 1) / BEAT_BYTES;
+  endfunction
+
+  function automatic int pages_of(int length);
+    return (length + PAGE_BYTES - 1) / PAGE_BYTES;
+  endfunction
+
+  // The burst carries the VOQ port in its destination fields, so every
+  // output beat names its VOQ.
+  function automatic int beat_voq(seg_beat_t beat);
+    return (int'(beat.dst_dev) * 32 + int'(beat.dst_port)) * CLASSES + int'(beat.tc);
+  endfunction
+
+  function automatic int backlog(int voq);
+    return lists[voq].size() - claim_index[voq];
+  endfunction
+
+  function automatic void reset_model();
+    for (int voq = 0; voq < VOQS; voq++) begin
+      lists[voq].delete();
+      claim_index[voq] = 0;
+      out_index[voq]   = 0;
+      rel_index[voq]   = 0;
+    end
+    writing.delete();
+    awaiting_done.delete();
+    desc_queue.delete();
+    burst_queue.delete();
+    bursts_sent.delete();
+    all_packets.delete();
+    wr_packet      = null;
+    wr_presenting  = 1'b0;
+    wr_beat_index  = 0;
+    out_entry      = null;
+    out_beat_index = 0;
+    wr_valid       = 1'b0;
+    desc_valid     = 1'b0;
+    burst_valid    = 1'b0;
+    wr_taken       = 1'b0;
+    desc_taken     = 1'b0;
+    burst_taken    = 1'b0;
+    rels_seen      = 0;
+    stats_dequeued = 0;
+    stats_flushed  = 0;
+    descs_flushed  = 0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Packet generation
+  // ---------------------------------------------------------------------------
+
+  function automatic int random_length();
+    if (fixed_length > 0) begin
+      return fixed_length;
+    end
+    if (chance(small_pct)) begin
+      return race_balance ? $urandom_range(BEAT_BYTES, 1) : $urandom_range(300, 1);
+    end
+    if (chance(10)) begin
+      return MAX_PKT_BYTES - int'($urandom_range(3));
+    end
+    return $urandom_range(MAX_PKT_BYTES, 1);
+  endfunction
+
+  function automatic packet_c new_packet();
+    packet_c pkt;
+    int      nbeats;
+    pkt          = new();
+    pkt.id       = next_packet_id++;
+    pkt.length   = random_length();
+    pkt.src_port = $urandom_range(EGR_PORTS - 1);
+    pkt.mc       = chance(mc_pct);
+    pkt.aborted  = chance(abort_pct);
+    pkt.replicas = pkt.mc ? $urandom_range(4, 1) : 1;
+    while (pkt.voqs.size() < pkt.replicas) begin
+      int voq;
+      bit used;
+      voq  = $urandom_range(voq_span - 1);
+      used = 1'b0;
+      foreach (pkt.voqs[index]) begin
+        used |= (pkt.voqs[index] == voq);
+      end
+      if (!used) begin
+        pkt.voqs.push_back(voq);
+      end
+    end
+    nbeats = beats_of(pkt.length);
+    for (int beat = 0; beat < nbeats; beat++) begin
+      pkt.beats.push_back(random_beat());
+    end
+    pkt.released = 0;
+    return pkt;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Output checks
+  // ---------------------------------------------------------------------------
+
+  function automatic void check_burst_end(entry_c entry);
+    if (entry.end_expected_known && entry.end_seen_known &&
+        (entry.end_expected != entry.end_seen)) begin
+      fail($sformatf(
+           "packet %0d on VOQ %0d: burst end %0d, expected %0d",
+           entry.pkt.id,
+           entry.voq,
+           entry.end_seen,
+           entry.end_expected
+           ));
+    end
+  endfunction
+
+  function automatic void check_beat(seg_beat_t beat);
+    int      voq;
+    packet_c pkt;
+    int      expected_bytes;
+    voq = beat_voq(beat);
+    if (voq >= VOQS) begin
+      fail($sformatf("beat names VOQ %0d outside the build", voq));
+      return;
+    end
+    if (beat.sop) begin
+      if (out_entry != null) begin
+        fail($sformatf("sop inside packet %0d", out_entry.pkt.id));
+      end
+      // Entries already claimed by a flush are skipped
+      while (out_index[voq] < lists[voq].size() && lists[voq][out_index[voq]].flushed) begin
+        out_index[voq]++;
+      end
+      if (out_index[voq] >= lists[voq].size()) begin
+        fail($sformatf("packet out of VOQ %0d, which holds none", voq));
+        return;
+      end
+      out_entry      = lists[voq][out_index[voq]];
+      out_index[voq] = out_index[voq] + 1;
+      out_beat_index = 0;
+    end
+    if (out_entry == null) begin
+      fail("beat outside a packet");
+      return;
+    end
+    pkt = out_entry.pkt;
+    if (out_entry.voq != voq) begin
+      fail($sformatf("packet %0d of VOQ %0d came out on VOQ %0d", pkt.id, out_entry.voq, voq));
+    end
+    if (beat.data !== pkt.beats[out_beat_index]) begin
+      fail($sformatf("packet %0d beat %0d data corrupted", pkt.id, out_beat_index));
+    end
+    expected_bytes = (out_beat_index == pkt.beats.size() - 1) ?
+                     pkt.length - BEAT_BYTES * out_beat_index : BEAT_BYTES;
+    if (int'(beat.bytes) != expected_bytes || int'(beat.length) != pkt.length ||
+        int'(beat.src_port) != pkt.src_port || beat.mc != pkt.mc ||
+        beat.sop != (out_beat_index == 0) ||
+        beat.eop != (out_beat_index == pkt.beats.size() - 1)) begin
+      fail($sformatf(
+           "packet %0d beat %0d fields: bytes %0d len %0d src %0d mc %0d sop %0d eop %0d",
+           pkt.id,
+           out_beat_index,
+           beat.bytes,
+           beat.length,
+           beat.src_port,
+           beat.mc,
+           beat.sop,
+           beat.eop
+           ));
+    end
+    if (!beat.eop && beat.burst_end) begin
+      fail($sformatf("packet %0d: burst end before its last beat", pkt.id));
+    end
+    out_beat_index++;
+    beats_seen++;
+    if (beat.eop) begin
+      out_entry.delivered      = 1'b1;
+      out_entry.end_seen_known = 1'b1;
+      out_entry.end_seen       = beat.burst_end;
+      check_burst_end(out_entry);
+      if (out_entry.claimed && out_entry.flushed) begin
+        fail($sformatf("packet %0d delivered and flushed", pkt.id));
+      end
+      packets_delivered++;
+      out_entry = null;
+    end
+  endfunction
+
+  function automatic void check_report(burst_rpt_t report);
+    burst_c sent;
+    int     voq;
+    int     balance;
+    int     bytes;
+    int     cost;
+    int     count;
+    entry_c entry;
+    if (bursts_sent.size() == 0) begin
+      fail("report without a burst");
+      return;
+    end
+    sent  = bursts_sent.pop_front();
+    voq   = sent.voq;
+    count = int'(report.packets);
+    if (int'(report.voq) != voq || report.flush != sent.flush) begin
+      fail($sformatf(
+           "report for VOQ %0d flush %0d, burst was VOQ %0d flush %0d",
+           report.voq,
+           report.flush,
+           voq,
+           sent.flush
+           ));
+      return;
+    end
+    if (count > backlog(voq)) begin
+      fail($sformatf("VOQ %0d burst took %0d packets of %0d", voq, count, backlog(voq)));
+      return;
+    end
+    balance = sent.balance;
+    bytes   = 0;
+    cost    = 0;
+    for (int index = 0; index < count; index++) begin
+      entry = lists[voq][claim_index[voq]+index];
+      if (!sent.flush && balance <= 0) begin
+        fail($sformatf("VOQ %0d burst went on with balance %0d", voq, balance));
+      end
+      entry.claimed            = 1'b1;
+      entry.flushed            = sent.flush;
+      entry.end_expected_known = !sent.flush;
+      entry.end_expected       = (index == count - 1);
+      if (sent.flush && entry.delivered) begin
+        fail($sformatf("packet %0d flushed after delivery", entry.pkt.id));
+      end
+      check_burst_end(entry);
+      balance -= entry.pkt.length + OVERHEAD;
+      bytes += entry.pkt.length;
+      cost += entry.pkt.length + OVERHEAD;
+    end
+    claim_index[voq] += count;
+    if (int'(report.bytes) != bytes || int'(report.cost) != cost) begin
+      fail($sformatf(
+           "VOQ %0d report bytes %0d cost %0d, model %0d %0d",
+           voq,
+           report.bytes,
+           report.cost,
+           bytes,
+           cost
+           ));
+    end
+    if (!report.empty && !sent.flush && balance > 0) begin
+      fail($sformatf("VOQ %0d burst stopped with balance %0d and packets left", voq, balance));
+    end
+    if (report.empty && (sent.flush || balance > 0) && claim_index[voq] < lists[voq].size() &&
+        lists[voq][claim_index[voq]].enq_cycle < cycle - ENQ_VISIBLE_CYCLES - 4) begin
+      fail($sformatf(
+           "VOQ %0d reported empty with packet %0d queued since cycle %0d",
+           voq,
+           lists[voq][claim_index[voq]].pkt.id,
+           lists[voq][claim_index[voq]].enq_cycle
+           ));
+    end
+    if (sent.flush) begin
+      descs_flushed += count;
+    end
+    bursts_done++;
+  endfunction
+
+  function automatic void check_release(page_rel_t rel);
+    int      voq;
+    entry_c  entry;
+    packet_c pkt;
+    int      expected;
+    voq = int'(rel.voq);
+    if (voq >= VOQS || rel_index[voq] >= lists[voq].size()) begin
+      fail($sformatf("page release for VOQ %0d with nothing popped", voq));
+      return;
+    end
+    entry = lists[voq][rel_index[voq]];
+    rel_index[voq]++;
+    pkt = entry.pkt;
+    pkt.released++;
+    entry.released = 1'b1;
+    expected = (pkt.released == pkt.replicas) ? pkt.pages : 0;
+    if (rel.mc != pkt.mc || int'(rel.pages) != expected) begin
+      fail($sformatf(
+           "release of packet %0d replica %0d/%0d: mc %0d pages %0d, expected %0d",
+           pkt.id,
+           pkt.released,
+           pkt.replicas,
+           rel.mc,
+           rel.pages,
+           expected
+           ));
+    end
+    rels_seen++;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // One cycle of stimulus and checks
+  // ---------------------------------------------------------------------------
+
+  task automatic step();
+    bit wr_take;
+    bit desc_take;
+    bit burst_take;
+
+    @(negedge clk);
+    cycle++;
+    rst_n = !reset_request;
+    #1;
+
+    // Handshakes of the last edge end their valids
+    if (desc_taken) begin
+      desc_valid = 1'b0;
+      desc_taken = 1'b0;
+    end
+    if (burst_taken) begin
+      burst_valid = 1'b0;
+      burst_taken = 1'b0;
+    end
+    if (wr_taken) begin
+      wr_valid = 1'b0;
+      wr_taken = 1'b0;
+    end
+
+    // Valid-only outputs
+    if (wr_done_valid) begin
+      packet_c pkt;
+      if (awaiting_done.size() == 0) begin
+        fail("write done without a packet");
+      end else begin
+        pkt = awaiting_done.pop_front();
+        if (wr_done.aborted != pkt.aborted || int'(wr_done.pages) != pages_of(pkt.length)) begin
+          fail($sformatf(
+               "packet %0d done: aborted %0d pages %0d, expected %0d %0d",
+               pkt.id,
+               wr_done.aborted,
+               wr_done.pages,
+               pkt.aborted,
+               pages_of(
+                   pkt.length
+               )
+               ));
+        end
+        pkt.pages      = int'(wr_done.pages);
+        pkt.first_page = int'(wr_done.first_page);
+        if (pkt.aborted) begin
+          aborts_seen++;
+        end else begin
+          for (int replica = 0; replica < pkt.replicas; replica++) begin
+            entry_c entry;
+            entry     = new();
+            entry.pkt = pkt;
+            entry.voq = pkt.voqs[replica];
+            desc_queue.push_back(entry);
+          end
+          if (pkt.mc) begin
+            mc_chains++;
+          end
+        end
+        progress_cycle = cycle;
+      end
+    end
+    if (rpt_valid) begin
+      check_report(rpt);
+      progress_cycle = cycle;
+    end
+    if (page_rel_valid) begin
+      check_release(page_rel);
+    end
+    stats_dequeued += int'(stats.pkt_dequeued);
+    stats_flushed += int'(stats.pkt_flushed);
+
+    // Output beats
+    seg_ready = !chance(seg_stall_pct);
+    if (seg_valid && seg_ready) begin
+      check_beat(seg);
+      if (first_beat_cycle < 0) begin
+        first_beat_cycle = cycle;
+      end
+      last_beat_cycle = cycle;
+      measured_beats++;
+      progress_cycle = cycle;
+    end
+
+    // Writer
+    if (wr_packet == null && gen_packets && writing.size() + desc_queue.size() < max_outstanding &&
+        int'(free_pages) > 2 * MAX_PKT_PAGES && int'(free_descs) > 8 + desc_queue.size()) begin
+      wr_packet     = new_packet();
+      wr_beat_index = 0;
+      all_packets.push_back(wr_packet);
+    end
+    if (wr_packet != null && !wr_presenting && !chance(wr_gap_pct)) begin
+      wr_presenting = 1'b1;
+      wr.data       = wr_packet.beats[wr_beat_index];
+      wr.sop        = (wr_beat_index == 0);
+      wr.eop        = (wr_beat_index == wr_packet.beats.size() - 1);
+      wr.discard    = wr.eop && wr_packet.aborted;
+    end
+    wr_valid = wr_presenting;
+
+    // Descriptors
+    if (!desc_valid && desc_queue.size() > 0 && !chance(desc_gap_pct)) begin
+      entry_c  entry;
+      packet_c pkt;
+      entry           = desc_queue[0];
+      pkt             = entry.pkt;
+      desc            = '0;
+      desc.voq        = VOQ_W'(entry.voq);
+      desc.first_page = PAGE_W'(pkt.first_page);
+      desc.length     = LEN_W'(pkt.length);
+      desc.src_port   = PORT_W'(pkt.src_port);
+      desc.pages      = PKT_PAGES_W'(pkt.pages);
+      desc.mc         = pkt.mc;
+      desc.set_refs   = pkt.mc && (entry.voq == pkt.voqs[0]);
+      desc.refs       = MC_REFS_W'(pkt.replicas);
+      desc_valid      = 1'b1;
+    end
+
+    // Bursts
+    if (!burst_valid && burst_queue.size() > 0) begin
+      burst_c next;
+      next           = burst_queue[0];
+      burst          = '0;
+      burst.voq      = VOQ_W'(next.voq);
+      burst.balance  = BAL_W'(next.balance);
+      burst.dst_dev  = DEV_W'(next.voq / (32 * CLASSES));
+      burst.dst_port = PORT_W'((next.voq / CLASSES) % 32);
+      burst.flush    = next.flush;
+      burst_valid    = 1'b1;
+    end else if (!burst_valid && gen_bursts && !chance(burst_gap_pct)) begin
+      burst_c next;
+      int     voq;
+      next = new();
+      voq  = $urandom_range(voq_span - 1);
+      // Mostly VOQs that hold packets, found by a short random probe
+      for (int probe = 0; probe < 8 && backlog(voq) == 0; probe++) begin
+        voq = $urandom_range(voq_span - 1);
+      end
+      next.voq = voq;
+      next.flush = chance(flush_pct);
+      next.balance = race_balance ? int'($urandom_range(400, 1)) :
+          chance(10) ? -int'($urandom_range(200)) : chance(20) ? int'($urandom_range(100, 1)) :
+          chance(50) ? int'($urandom_range(4096, 1)) : int'($urandom_range(40000, 1));
+      burst_queue.push_back(next);
+      burst          = '0;
+      burst.voq      = VOQ_W'(next.voq);
+      burst.balance  = BAL_W'(next.balance);
+      burst.dst_dev  = DEV_W'(next.voq / (32 * CLASSES));
+      burst.dst_port = PORT_W'((next.voq / CLASSES) % 32);
+      burst.flush    = next.flush;
+      burst_valid    = 1'b1;
+    end
+
+    #1;
+    wr_take    = wr_valid && wr_ready;
+    desc_take  = desc_valid && desc_ready;
+    burst_take = burst_valid && burst_ready;
+
+    if (wr_take) begin
+      wr_presenting = 1'b0;
+      wr_taken      = 1'b1;
+      if (wr.eop) begin
+        awaiting_done.push_back(wr_packet);
+        packets_written++;
+        wr_packet = null;
+      end else begin
+        wr_beat_index++;
+      end
+      progress_cycle = cycle;
+    end
+    if (desc_take) begin
+      entry_c entry;
+      entry           = desc_queue.pop_front();
+      entry.enq_cycle = cycle;
+      lists[entry.voq].push_back(entry);
+      descs_enqueued++;
+      desc_taken     = 1'b1;
+      progress_cycle = cycle;
+    end
+    if (burst_take) begin
+      bursts_sent.push_back(burst_queue.pop_front());
+      burst_taken    = 1'b1;
+      progress_cycle = cycle;
+    end
+
+    if (rst_n && cycle - progress_cycle > WATCHDOG_CYCLES) begin
+      fail($sformatf(
+           {
+             "no progress for %0d cycles (burst %0d/%0d, %0d sent, descriptor %0d/%0d, ",
+             "%0d queued, write %0d/%0d)"
+           },
+           WATCHDOG_CYCLES,
+           burst_valid,
+           burst_ready,
+           bursts_sent.size(),
+           desc_valid,
+           desc_ready,
+           desc_queue.size(),
+           wr_valid,
+           wr_ready
+           ));
+      progress_cycle = cycle;
+    end
+  endtask
+
+  task automatic run_cycles(int cycles);
+    for (int index = 0; index < cycles && failures == 0; index++) begin
+      step();
+    end
+  endtask
+
+  // The reset changes at the falling edge, with the other inputs
+  task automatic reset_dut(int cycles);
+    reset_request = 1'b1;
+    for (int index = 0; index < cycles; index++) begin
+      step();
+      if (wr_ready || desc_ready || burst_ready || seg_valid || rpt_valid || page_rel_valid ||
+          wr_done_valid) begin
+        fail("handshake active in reset");
+      end
+      reset_model();
+    end
+    reset_request  = 1'b0;
+    progress_cycle = cycle;
+  endtask
+
+  task automatic wait_init();
+    int limit;
+    limit = cycle + 4 * (VOQS > PAGES ? VOQS : PAGES) + 100;
+    while (!desc_ready && cycle < limit) begin
+      step();
+      progress_cycle = cycle;
+    end
+    if (!desc_ready) begin
+      fail("descriptor port never ready after reset");
+    end
+  endtask
+
+  function automatic bit all_out();
+    for (int voq = 0; voq < VOQS; voq++) begin
+      if (rel_index[voq] < claim_index[voq]) begin
+        return 1'b0;
+      end
+      for (int index = out_index[voq]; index < claim_index[voq]; index++) begin
+        if (!lists[voq][index].flushed) begin
+          return 1'b0;
+        end
+      end
+    end
+    return out_entry == null;
+  endfunction
+
+  // Stop new traffic, then flush or dequeue every VOQ until all is out
+  task automatic drain();
+    int limit;
+    gen_packets = 1'b0;
+    gen_bursts  = 1'b0;
+    limit       = cycle + 400000;
+    while ((wr_packet != null || awaiting_done.size() > 0 || desc_queue.size() > 0 ||
+            desc_valid) && cycle < limit && failures == 0) begin
+      step();
+    end
+    for (int voq = 0; voq < VOQS; voq++) begin
+      if (backlog(voq) > 0) begin
+        burst_c next;
+        next         = new();
+        next.voq     = voq;
+        next.flush   = chance(50);
+        next.balance = 1 << 22;
+        burst_queue.push_back(next);
+      end
+    end
+    while ((burst_queue.size() > 0 || burst_valid || bursts_sent.size() > 0) && cycle < limit &&
+           failures == 0) begin
+      step();
+    end
+    // Then every claimed packet must come out and be released
+    seg_stall_pct = 0;
+    while (!all_out() && cycle < limit && failures == 0) begin
+      step();
+    end
+    // Flushed chains are walked and freed behind their releases
+    limit = cycle + 4000;
+    while ((int'(free_pages) != PAGES || int'(free_descs) != DESCS) && cycle < limit &&
+           failures == 0) begin
+      step();
+    end
+    run_cycles(20);
+  endtask
+
+  function automatic void final_checks();
+    int held;
+    for (int voq = 0; voq < VOQS; voq++) begin
+      if (backlog(voq) != 0) begin
+        fail($sformatf("VOQ %0d still holds %0d packets", voq, backlog(voq)));
+      end
+      foreach (lists[voq][index]) begin
+        entry_c entry;
+        entry = lists[voq][index];
+        if (!entry.released) begin
+          fail($sformatf("packet %0d on VOQ %0d never released", entry.pkt.id, voq));
+        end
+        if (!entry.flushed && !entry.delivered) begin
+          fail($sformatf("packet %0d on VOQ %0d never delivered", entry.pkt.id, voq));
+        end
+      end
+    end
+    foreach (all_packets[index]) begin
+      packet_c pkt;
+      pkt = all_packets[index];
+      if (!pkt.aborted && pkt.released != pkt.replicas) begin
+        fail($sformatf("packet %0d released %0d of %0d replicas", pkt.id, pkt.released, pkt.replicas
+             ));
+      end
+    end
+    held = PAGES - int'(free_pages);
+    if (held != 0) begin
+      fail($sformatf("%0d pages not returned", held));
+    end
+    if (int'(free_descs) != DESCS) begin
+      fail($sformatf("%0d descriptors not returned", DESCS - int'(free_descs)));
+    end
+    if (stats_dequeued + stats_flushed != rels_seen || stats_flushed != descs_flushed) begin
+      fail($sformatf(
+           "statistics: dequeued %0d flushed %0d, releases %0d flushed %0d",
+           stats_dequeued,
+           stats_flushed,
+           rels_seen,
+           descs_flushed
+           ));
+    end
+    if (out_entry != null) begin
+      fail("output stopped inside a packet");
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------
+
+  function automatic void defaults();
+    gen_packets     = 1'b0;
+    gen_bursts      = 1'b0;
+    max_outstanding = 64;
+    wr_gap_pct      = 10;
+    desc_gap_pct    = 10;
+    burst_gap_pct   = 30;
+    seg_stall_pct   = 20;
+    mc_pct          = 20;
+    abort_pct       = 2;
+    flush_pct       = 4;
+    small_pct       = 60;
+    voq_span        = 48;
+    fixed_length    = 0;
+    race_balance    = 1'b0;
+  endfunction
+
+  task automatic test_random(int cycles);
+    gen_packets = 1'b1;
+    gen_bursts  = 1'b1;
+    run_cycles(cycles / 2);
+    // Second half: wide VOQ spread and heavier backpressure
+    voq_span      = VOQS;
+    seg_stall_pct = 50;
+    run_cycles(cycles / 2);
+    drain();
+    final_checks();
+    if (packets_written < 100 || bursts_done < 100 || mc_chains < 10 || aborts_seen == 0) begin
+      fail($sformatf(
+           "weak stimulus: %0d packets, %0d bursts, %0d chains, %0d aborts",
+           packets_written,
+           bursts_done,
+           mc_chains,
+           aborts_seen
+           ));
+    end
+  endtask
+
+  // Short packets on a few VOQs at full rate at both ends, so pops catch up
+  // with enqueues and meet them on the same list
+  task automatic test_race(int cycles);
+    voq_span        = 4;
+    small_pct       = 100;
+    max_outstanding = 8;
+    wr_gap_pct      = 0;
+    desc_gap_pct    = 0;
+    burst_gap_pct   = 0;
+    seg_stall_pct   = 5;
+    flush_pct       = 2;
+    race_balance    = 1'b1;
+    gen_packets     = 1'b1;
+    gen_bursts      = 1'b1;
+    run_cycles(cycles);
+    drain();
+    final_checks();
+  endtask
+
+  // Load packets of one length onto the given VOQs and wait until queued
+  task automatic preload(int voqs[$], int per_voq, int length);
+    fixed_length = length;
+    mc_pct       = 0;
+    abort_pct    = 0;
+    wr_gap_pct   = 0;
+    desc_gap_pct = 0;
+    for (int round = 0; round < per_voq; round++) begin
+      foreach (voqs[index]) begin
+        packet_c pkt;
+        pkt = new_packet();
+        pkt.voqs.delete();
+        pkt.voqs.push_back(voqs[index]);
+        writing.push_back(pkt);
+      end
+    end
+    while ((writing.size() > 0 || wr_packet != null || awaiting_done.size() > 0 ||
+            desc_queue.size() > 0 || desc_valid) && failures == 0) begin
+      if (wr_packet == null && writing.size() > 0) begin
+        wr_packet     = writing.pop_front();
+        wr_beat_index = 0;
+        all_packets.push_back(wr_packet);
+      end
+      step();
+    end
+    run_cycles(20);
+  endtask
+
+  // One VOQ of 64-byte packets must give one packet per cycle
+  task automatic test_rate_one_voq();
+    int voqs  [$];
+    int count;
+    count = (PAGES / 4 < 256) ? PAGES / 4 : 256;
+    voqs.push_back(5);
+    preload(voqs, count, 64);
+    seg_stall_pct = 0;
+    begin
+      burst_c next;
+      next         = new();
+      next.voq     = 5;
+      next.balance = 1 << 22;
+      next.flush   = 1'b0;
+      burst_queue.push_back(next);
+    end
+    first_beat_cycle = -1;
+    measured_beats   = 0;
+    run_cycles(count + 100);
+    if (measured_beats != count) begin
+      fail($sformatf("%0d of %0d packets came out", measured_beats, count));
+    end else if (last_beat_cycle - first_beat_cycle + 1 != count) begin
+      fail($sformatf("%0d packets took %0d cycles", count, last_beat_cycle - first_beat_cycle + 1));
+    end
+    drain();
+    final_checks();
+  endtask
+
+  // Bursts of one or two 64-byte packets over many VOQs, with repeats of
+  // the same VOQ, must follow each other with no idle cycle
+  task automatic test_rate_bursts();
+    int voqs[$];
+    int left[$];
+    int per_voq;
+    int total;
+    int last_pick;
+    int before_pick;
+    per_voq = 4;
+    for (int voq = 0; voq < 48; voq++) begin
+      voqs.push_back(voq * 3 + 1);
+      left.push_back(per_voq);
+    end
+    preload(voqs, per_voq, 64);
+    seg_stall_pct = 0;
+    total         = 0;
+    last_pick     = -1;
+    before_pick   = -1;
+    // Sometimes the same VOQ twice in a row, sometimes a VOQ again after
+    // one other
+    while (total < per_voq * voqs.size()) begin
+      burst_c next;
+      int     pick;
+      if (last_pick >= 0 && left[last_pick] > 0 && chance(25)) begin
+        pick = last_pick;
+      end else if (before_pick >= 0 && left[before_pick] > 0 && chance(25)) begin
+        pick = before_pick;
+      end else begin
+        do begin
+          pick = $urandom_range(voqs.size() - 1);
+        end while (left[pick] == 0);
+      end
+      next       = new();
+      next.voq   = voqs[pick];
+      next.flush = 1'b0;
+      if (left[pick] >= 2 && chance(40)) begin
+        next.balance = OVERHEAD + 64 + 1;
+        left[pick] -= 2;
+        total += 2;
+      end else begin
+        next.balance = 1;
+        left[pick] -= 1;
+        total += 1;
+      end
+      burst_queue.push_back(next);
+      before_pick = last_pick;
+      last_pick   = pick;
+    end
+    first_beat_cycle = -1;
+    measured_beats   = 0;
+    run_cycles(total + 100);
+    if (measured_beats != total) begin
+      fail($sformatf("%0d of %0d packets came out", measured_beats, total));
+    end else if (last_beat_cycle - first_beat_cycle + 1 != total) begin
+      fail($sformatf(
+           "%0d packets in one- and two-packet bursts took %0d cycles",
+           total,
+           last_beat_cycle - first_beat_cycle + 1
+           ));
+    end
+    drain();
+    final_checks();
+  endtask
+
+  // Reset in mid-traffic, a write in the first cycle after it, then traffic
+  task automatic test_reset(int cycles);
+    gen_packets = 1'b1;
+    gen_bursts  = 1'b1;
+    run_cycles(cycles);
+    reset_dut(3);
+    // First cycle after reset: a write is offered at once
+    defaults();
+    gen_packets = 1'b1;
+    wr_gap_pct  = 0;
+    step();
+    wr_gap_pct = 10;
+    if (!wr_valid) begin
+      fail("no write offered in the first cycle after reset");
+    end
+    run_cycles(20);
+    wait_init();
+    if (int'(free_descs) != DESCS) begin
+      fail($sformatf("free descriptors %0d after reset", free_descs));
+    end
+    gen_bursts = 1'b1;
+    run_cycles(cycles);
+    drain();
+    final_checks();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    string test;
+    int    cycles;
+    string name;
+    if (!$value$plusargs("test=%s", test)) begin
+      test = "random";
+    end
+    while (test.len() > 0 && test[test.len()-1] == " ") begin
+      test = test.substr(0, test.len() - 2);
+    end
+    if (!$value$plusargs("cycles=%d", cycles)) begin
+      cycles = 20000;
+    end
+    name = {"pk_buf_", test};
+    if (FULL != 0) begin
+      name = {name, "_full"};
+    end
+
+    rst_n            = 1'b0;
+    reset_request    = 1'b0;
+    cfg              = '0;
+    cfg.pkt_overhead = 8'(OVERHEAD);
+    seg_ready        = 1'b1;
+    wr               = '0;
+    desc             = '0;
+    burst            = '0;
+    cycle            = 0;
+    failures         = 0;
+    next_packet_id   = 0;
+    first_beat_cycle = -1;
+    defaults();
+    reset_dut(5);
+    wait_init();
+
+    case (test)
+      "random":       test_random(cycles);
+      "rate_one_voq": test_rate_one_voq();
+      "rate_bursts":  test_rate_bursts();
+      "race":         test_race(cycles);
+      "reset":        test_reset(cycles / 2);
+      default:        fail($sformatf("unknown test %s", test));
+    endcase
+
+    if (failures == 0) begin
+      $display("PASS %s (%0d cycles, %0d packets, %0d descriptors, %0d bursts, %0d beats)", name,
+               cycle, packets_written, descs_enqueued, bursts_done, beats_seen);
+    end else begin
+      $display("FAIL %s: %s", name, first_failure);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,740 @@
+// =============================================================================
+// pk_buf_deq.sv : burst dequeue engine over the VOQ lists
+// =============================================================================
+
+module pk_buf_deq
+  import pk_pkg::*;
+#(
+  parameter  build_t      BUILD       = BUILD_DEFAULT,
+  parameter  int unsigned PQ_DEPTH    = 16,
+  localparam int unsigned VOQS        = BUILD.voqs,
+  localparam int unsigned DESCS       = BUILD.descriptors,
+  localparam int unsigned PAGES       = BUILD.buf_pages,
+  localparam int unsigned VOQ_ADDR_W  = $clog2(VOQS),
+  localparam int unsigned DESC_ADDR_W = $clog2(DESCS),
+  localparam int unsigned PAGE_ADDR_W = $clog2(PAGES),
+  localparam int unsigned COUNT_W     = DESC_ADDR_W + 1,
+  localparam int unsigned COST_W      = LEN_W + 1,
+  localparam int unsigned LIST_LINK_W = DESC_ADDR_W + COST_W,
+  localparam int unsigned HEAD_W      = LIST_LINK_W + 1,
+  localparam int unsigned ENQ_VIEW_W  = COUNT_W + 2 * LIST_LINK_W,
+  localparam int unsigned RECORD_W    = PAGE_ADDR_W + LEN_W + PORT_W + PKT_PAGES_W + 1
+) (
+  input logic i_clk,
+  input logic i_rst_n,
+  input logic i_init_done,
+
+  // Bursts from pk_voq and their reports
+  input  logic       i_burst_valid,
+  output logic       o_burst_ready,
+  input  burst_t     i_burst,
+  output logic       o_rpt_valid,
+  output burst_rpt_t o_rpt,
+
+  // Enqueue-side writes: list state and links
+  input logic                   i_list_wr_valid,
+  input logic [ VOQ_ADDR_W-1:0] i_list_wr_voq,
+  input logic [ ENQ_VIEW_W-1:0] i_list_wr_data,
+  input logic                   i_link_wr_valid,
+  input logic [DESC_ADDR_W-1:0] i_link_wr_desc,
+  input logic [LIST_LINK_W-1:0] i_link_wr_data,
+
+  // VOQ view reads when a burst is accepted
+  output logic                              o_view_rd_en,
+  output logic [VOQ_ADDR_W-1:0]             o_view_rd_voq,
+  input  logic [   COUNT_W-1:0]             i_view_deq_rd_data,
+  input  logic [           1:0][HEAD_W-1:0] i_view_head_rd_data,
+  input  logic [ENQ_VIEW_W-1:0]             i_view_list_rd_data,
+
+  // View writes
+  output logic                  o_deq_wr_valid,
+  output logic [VOQ_ADDR_W-1:0] o_deq_wr_voq,
+  output logic [   COUNT_W-1:0] o_deq_wr_count,
+  output logic [           1:0] o_head_wr_valid,
+  output logic [VOQ_ADDR_W-1:0] o_head_wr_voq,
+  output logic [    HEAD_W-1:0] o_head_wr_data,
+
+  // Descriptor reads and frees
+  output logic                   o_desc_rd_en,
+  output logic [DESC_ADDR_W-1:0] o_desc_rd_addr,
+  input  logic [   RECORD_W-1:0] i_record_rd_data,
+  input  logic [LIST_LINK_W-1:0] i_link_rd_data,
+  output logic                   o_desc_free_valid,
+  output logic [DESC_ADDR_W-1:0] o_desc_free,
+
+  // Popped packets to the reader
+  output logic                o_pkt_valid,
+  output logic [   VOQ_W-1:0] o_pkt_voq,
+  output logic [RECORD_W-1:0] o_pkt_record,
+  output logic                o_pkt_flush,
+  output logic                o_pkt_burst_end,
+  output logic [   DEV_W-1:0] o_pkt_dst_dev,
+  output logic [  PORT_W-1:0] o_pkt_dst_port,
+  input  logic                i_pkt_release
+);
+
+  // Bursts accepted ahead of the active one. Four cover the path from the
+  // accept to the first pop, so one-packet bursts follow each other.
+  localparam int unsigned NEXT_DEPTH = 4;
+  localparam int unsigned NEXT_W     = $clog2(NEXT_DEPTH + 1);
+  localparam int unsigned PQ_W       = $clog2(PQ_DEPTH + 1);
+  localparam int unsigned RPT_PKTS_W = 16;
+
+  // ---------------------------------------------------------------------------
+  // Local types
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic [DESC_ADDR_W-1:0] desc;
+    logic [COST_W-1:0]      cost;
+  } link_t;
+
+  // Head of a sub-list after its last pop. Valid is clear when the next
+  // element had not been linked, and is then the sub-list's first.
+  typedef struct packed {
+    link_t link;
+    logic  valid;
+  } head_t;
+
+  typedef struct packed {
+    logic [COUNT_W-1:0] count;
+    link_t [1:0]        first;
+  } enq_view_t;
+
+  // The list of one VOQ as the engine sees it
+  typedef struct packed {
+    logic [COUNT_W-1:0] deq;
+    head_t [1:0]        head;
+    logic [COUNT_W-1:0] enq;
+    link_t [1:0]        first;
+  } view_t;
+
+  typedef struct packed {
+    logic [PAGE_ADDR_W-1:0] first_page;
+    logic [LEN_W-1:0]       length;
+    logic [PORT_W-1:0]      src_port;
+    logic [PKT_PAGES_W-1:0] pages;
+    logic                   mc;
+  } record_t;
+
+  typedef struct packed {
+    logic [VOQ_ADDR_W-1:0] voq;
+    logic signed [BAL_W:0] bal_m1;    // balance minus one
+    logic                  flush;
+    logic [DEV_W-1:0]      dst_dev;
+    logic [PORT_W-1:0]     dst_port;
+  } info_t;
+
+  // Every write to view state in one cycle
+  typedef struct packed {
+    logic                  list_valid;
+    logic [VOQ_ADDR_W-1:0] list_voq;
+    enq_view_t             list;
+    logic                  deq_valid;
+    logic [VOQ_ADDR_W-1:0] deq_voq;
+    logic [COUNT_W-1:0]    deq;
+    logic                  head_valid;
+    logic [VOQ_ADDR_W-1:0] head_voq;
+    logic                  head_sub;
+    head_t                 head;
+  } events_t;
+
+  // Writes seen between a view read and its data
+  typedef struct packed {
+    logic               deq_held;
+    logic [COUNT_W-1:0] deq;
+    logic [1:0]         head_held;
+    head_t [1:0]        head;
+    logic               list_held;
+    enq_view_t          list;
+  } held_t;
+
+  typedef struct packed {
+    logic [VOQ_ADDR_W-1:0] voq;
+    logic                  sub;
+    logic [COUNT_W-1:0]    deq;          // dequeue count after this pop
+    logic [COUNT_W-1:0]    enq;          // enqueue count seen so far
+    link_t                 link;
+    logic                  linked;
+    logic [1:0]            forward_hit;
+    link_t [1:0]           forward;
+    logic                  finish;
+    logic                  empty;
+    logic                  flush;
+    logic [DEV_W-1:0]      dst_dev;
+    logic [PORT_W-1:0]     dst_port;
+  } op_t;
+
+  // ---------------------------------------------------------------------------
+  // View update functions
+  // ---------------------------------------------------------------------------
+
+  function automatic held_t hold_events(held_t held, logic [VOQ_ADDR_W-1:0] voq, events_t writes);
+    held_t result;
+    result = held;
+    if (writes.list_valid && (writes.list_voq == voq)) begin
+      result.list_held = 1'b1;
+      result.list      = writes.list;
+    end
+    if (writes.deq_valid && (writes.deq_voq == voq)) begin
+      result.deq_held = 1'b1;
+      result.deq      = writes.deq;
+    end
+    if (writes.head_valid && (writes.head_voq == voq)) begin
+      result.head_held[writes.head_sub] = 1'b1;
+      result.head[writes.head_sub]      = writes.head;
+    end
+    return result;
+  endfunction
+
+  function automatic view_t merge_held(view_t view, held_t held);
+    view_t result;
+    result = view;
+    if (held.deq_held) begin
+      result.deq = held.deq;
+    end
+    for (int half = 0; half < 2; half++) begin
+      if (held.head_held[half]) begin
+        result.head[half] = held.head[half];
+      end
+    end
+    if (held.list_held) begin
+      result.enq   = held.list.count;
+      result.first = held.list.first;
+    end
+    return result;
+  endfunction
+
+  function automatic view_t apply_events(view_t view, logic [VOQ_ADDR_W-1:0] voq, events_t writes);
+    held_t held;
+    held = hold_events('0, voq, writes);
+    return merge_held(view, held);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Pipeline registers and this cycle's view writes
+  // ---------------------------------------------------------------------------
+
+  // Stage A pops, stage B writes the dequeue count, stage C has the
+  // descriptor and its link, and stage D writes the new sub-list head.
+  logic                       b_pop_r;
+  logic                       b_mark_r;
+  op_t                        b_r;
+  logic                       c_pop_r;
+  logic                       c_mark_r;
+  // verilator lint_off UNUSEDSIGNAL
+  // Stage C has no use for the counts, which served the link check
+  op_t                        c_r;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                       d_head_valid_r;
+  logic      [VOQ_ADDR_W-1:0] d_head_voq_r;
+  logic                       d_head_sub_r;
+  head_t                      d_head_r;
+
+  head_t                      c_head;
+  link_t                      c_next;
+  events_t                    events;
+  events_t                    late_events;
+  enq_view_t                  list_event;
+  enq_view_t                  list_read;
+
+  assign list_event = enq_view_t'(i_list_wr_data);
+  assign list_read  = enq_view_t'(i_view_list_rd_data);
+
+  always_comb begin
+    if (c_r.forward_hit[1]) begin
+      c_next = c_r.forward[1];
+    end else if (c_r.forward_hit[0]) begin
+      c_next = c_r.forward[0];
+    end else begin
+      c_next = link_t'(i_link_rd_data);
+    end
+    c_head                 = '{link: c_next, valid: c_r.linked};
+
+    events                 = '0;
+    events.list_valid      = i_list_wr_valid;
+    events.list_voq        = i_list_wr_voq;
+    events.list            = list_event;
+    events.deq_valid       = b_pop_r;
+    events.deq_voq         = b_r.voq;
+    events.deq             = b_r.deq;
+    events.head_valid      = c_pop_r;
+    events.head_voq        = c_r.voq;
+    events.head_sub        = c_r.sub;
+    events.head            = c_head;
+
+    // The head write of stage D carries the previous cycle's return, which
+    // a view read in this cycle does not see yet.
+    late_events            = '0;
+    late_events.head_valid = d_head_valid_r;
+    late_events.head_voq   = d_head_voq_r;
+    late_events.head_sub   = d_head_sub_r;
+    late_events.head       = d_head_r;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Burst accept and view fetch
+  // ---------------------------------------------------------------------------
+
+  logic               accept;
+  logic  [NEXT_W-1:0] pending_r;
+  logic               load;
+  logic               bl1_valid_r;
+  info_t              bl1_info_r;
+  held_t              bl1_held_r;
+  logic               bl2_valid_r;
+  info_t              bl2_info_r;
+  held_t              bl2_held_r;
+  info_t              accept_info;
+  view_t              stored_view;
+  view_t              fetched_view;
+
+  assign o_burst_ready = i_rst_n && i_init_done && (pending_r < NEXT_W'(NEXT_DEPTH));
+  assign accept        = i_burst_valid && o_burst_ready;
+  assign o_view_rd_en  = accept;
+  assign o_view_rd_voq = i_burst.voq[VOQ_ADDR_W-1:0];
+
+  always_comb begin
+    accept_info.voq = i_burst.voq[VOQ_ADDR_W-1:0];
+    accept_info.bal_m1 = $signed({i_burst.balance[BAL_W-1], i_burst.balance}) - (BAL_W + 1)'(1);
+    accept_info.flush = i_burst.flush;
+    accept_info.dst_dev = i_burst.dst_dev;
+    accept_info.dst_port = i_burst.dst_port;
+
+    stored_view.deq = i_view_deq_rd_data;
+    stored_view.head[0] = head_t'(i_view_head_rd_data[0]);
+    stored_view.head[1] = head_t'(i_view_head_rd_data[1]);
+    stored_view.enq = list_read.count;
+    stored_view.first = list_read.first;
+    fetched_view = apply_events(merge_held(stored_view, bl2_held_r), bl2_info_r.voq, events);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bl1_valid_r <= 1'b0;
+      bl2_valid_r <= 1'b0;
+      pending_r   <= '0;
+    end else begin
+      bl1_valid_r <= accept;
+      bl2_valid_r <= bl1_valid_r;
+      pending_r   <= pending_r + NEXT_W'(accept) - NEXT_W'(load);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    bl1_info_r <= accept_info;
+    bl1_held_r <= hold_events(
+        hold_events('0, accept_info.voq, late_events), accept_info.voq, events
+    );
+    bl2_info_r <= bl1_info_r;
+    bl2_held_r <= hold_events(bl1_held_r, bl1_info_r.voq, events);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Bursts waiting
+  // ---------------------------------------------------------------------------
+
+  // A shift queue with its head at slot 0. Every slot follows the view
+  // writes of its VOQ, so a burst can start from it at any time.
+  logic  [NEXT_DEPTH-1:0] slot_valid_r;
+  info_t                  slot_info_r    [NEXT_DEPTH];
+  view_t                  slot_view_r    [NEXT_DEPTH];
+  view_t                  slot_view_upd  [NEXT_DEPTH];
+  logic  [NEXT_DEPTH-1:0] slot_valid_nxt;
+  info_t                  slot_info_nxt  [NEXT_DEPTH];
+  view_t                  slot_view_nxt  [NEXT_DEPTH];
+  logic  [    NEXT_W-1:0] slot_count_r;
+  logic  [    NEXT_W-1:0] insert_index;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < NEXT_DEPTH; slot++) begin
+      slot_view_upd[slot] = apply_events(slot_view_r[slot], slot_info_r[slot].voq, events);
+    end
+
+    for (int unsigned slot = 0; slot < NEXT_DEPTH; slot++) begin
+      if (load) begin
+        if (slot + 1 < NEXT_DEPTH) begin
+          slot_valid_nxt[slot] = slot_valid_r[slot+1];
+          slot_info_nxt[slot]  = slot_info_r[slot+1];
+          slot_view_nxt[slot]  = slot_view_upd[slot+1];
+        end else begin
+          slot_valid_nxt[slot] = 1'b0;
+          slot_info_nxt[slot]  = slot_info_r[slot];
+          slot_view_nxt[slot]  = slot_view_upd[slot];
+        end
+      end else begin
+        slot_valid_nxt[slot] = slot_valid_r[slot];
+        slot_info_nxt[slot]  = slot_info_r[slot];
+        slot_view_nxt[slot]  = slot_view_upd[slot];
+      end
+    end
+
+    insert_index = slot_count_r - NEXT_W'(load);
+    if (bl2_valid_r) begin
+      for (int unsigned slot = 0; slot < NEXT_DEPTH; slot++) begin
+        if (insert_index == NEXT_W'(slot)) begin
+          slot_valid_nxt[slot] = 1'b1;
+          slot_info_nxt[slot]  = bl2_info_r;
+          slot_view_nxt[slot]  = fetched_view;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_valid_r <= '0;
+      slot_count_r <= '0;
+    end else begin
+      slot_valid_r <= slot_valid_nxt;
+      slot_count_r <= slot_count_r - NEXT_W'(load) + NEXT_W'(bl2_valid_r);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    slot_info_r <= slot_info_nxt;
+    slot_view_r <= slot_view_nxt;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Popper
+  // ---------------------------------------------------------------------------
+
+  // Pops alternate between the two sub-lists, so the link of element m is
+  // back from the table exactly when element m + 2 is due. A return of
+  // this cycle for the active VOQ is used directly.
+  logic                      active_r;
+  info_t                     act_info_r;
+  view_t                     act_view_r;
+  logic        [   PQ_W-1:0] pq_slots_r;
+
+  logic        [        1:0] ret_hit;
+  logic                      sub;
+  logic                      exists;
+  link_t                     head_link;
+  logic                      balance_ok;
+  logic                      pop;
+  logic signed [    BAL_W:0] bal_after_ret;
+  logic signed [    BAL_W:0] bal_after_held;
+  logic signed [    BAL_W:0] bal_after;
+  logic                      list_hit;
+  logic        [COUNT_W-1:0] enq_next;
+  logic        [COUNT_W-1:0] deq_next;
+  logic                      more;
+  logic                      finish;
+  logic                      carry;
+  view_t                     view_upd;
+  info_t                     info_upd;
+  link_t                     held_link;
+
+  always_comb begin
+    for (int head = 0; head < 2; head++) begin
+      ret_hit[head] = c_pop_r && (c_r.voq == act_info_r.voq) && (c_r.sub == head[0]);
+    end
+
+    sub            = act_view_r.deq[0];
+    exists         = (act_view_r.enq != act_view_r.deq);
+    held_link      = act_view_r.head[sub].valid ? act_view_r.head[sub].link : act_view_r.first[sub];
+    head_link      = ret_hit[sub] ? c_next : held_link;
+
+    // Both candidate costs are subtracted at once to keep the mux after the
+    // adder
+    bal_after_ret  = act_info_r.bal_m1 - $signed((BAL_W + 1)'(c_next.cost));
+    bal_after_held = act_info_r.bal_m1 - $signed((BAL_W + 1)'(held_link.cost));
+    bal_after      = ret_hit[sub] ? bal_after_ret : bal_after_held;
+
+    balance_ok     = act_info_r.flush || !act_info_r.bal_m1[BAL_W];
+    pop            = active_r && exists && balance_ok && (pq_slots_r != '0);
+
+    list_hit       = i_list_wr_valid && (i_list_wr_voq == act_info_r.voq);
+    enq_next       = list_hit ? list_event.count : act_view_r.enq;
+    deq_next       = act_view_r.deq + 1'b1;
+    more           = (enq_next != deq_next);
+
+    if (pop) begin
+      finish = !(more && (act_info_r.flush || !bal_after[BAL_W]));
+    end else begin
+      finish = active_r && !(exists && balance_ok);
+    end
+
+    view_upd = act_view_r;
+    if (pop) begin
+      view_upd.deq = deq_next;
+    end
+    for (int head = 0; head < 2; head++) begin
+      if (ret_hit[head]) begin
+        view_upd.head[head] = c_head;
+      end
+    end
+    if (list_hit) begin
+      view_upd.enq   = list_event.count;
+      view_upd.first = list_event.first;
+    end
+
+    info_upd = act_info_r;
+    if (pop) begin
+      info_upd.bal_m1 = bal_after;
+    end
+
+    // A burst of the VOQ that is finishing continues from the live view,
+    // because the slot's copy lags the last pops by up to two cycles.
+    load  = (finish || !active_r) && slot_valid_r[0];
+    carry = active_r && (slot_info_r[0].voq == act_info_r.voq);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      active_r   <= 1'b0;
+      pq_slots_r <= PQ_W'(PQ_DEPTH);
+    end else begin
+      active_r   <= load || (active_r && !finish);
+      pq_slots_r <= pq_slots_r - PQ_W'(pop) + PQ_W'(i_pkt_release);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (load) begin
+      act_info_r <= slot_info_r[0];
+      act_view_r <= carry ? view_upd : slot_view_upd[0];
+    end else begin
+      act_info_r <= info_upd;
+      act_view_r <= view_upd;
+    end
+  end
+
+  assign o_desc_rd_en   = pop;
+  assign o_desc_rd_addr = head_link.desc;
+
+  // ---------------------------------------------------------------------------
+  // Stages B to D
+  // ---------------------------------------------------------------------------
+
+  op_t a_op;
+
+  always_comb begin
+    a_op                = '0;
+    a_op.voq            = act_info_r.voq;
+    a_op.sub            = sub;
+    a_op.deq            = deq_next;
+    a_op.enq            = enq_next;
+    a_op.link           = head_link;
+    a_op.forward_hit[0] = i_link_wr_valid && (i_link_wr_desc == head_link.desc);
+    a_op.forward[0]     = link_t'(i_link_wr_data);
+    a_op.finish         = finish;
+    a_op.empty          = pop ? !more : !exists;
+    a_op.flush          = act_info_r.flush;
+    a_op.dst_dev        = act_info_r.dst_dev;
+    a_op.dst_port       = act_info_r.dst_port;
+  end
+
+  // The link of element m + 2 is in the table read of stage A if it was
+  // written before that cycle, and comes from the enqueue writes of stages
+  // A and B otherwise. It exists if the enqueue count seen by the end of
+  // stage B passes m + 2.
+  op_t                b_op;
+  logic [COUNT_W-1:0] b_enq;
+
+  always_comb begin
+    b_op = b_r;
+    b_enq = (i_list_wr_valid && (i_list_wr_voq == b_r.voq)) ? list_event.count : b_r.enq;
+    b_op.linked = (b_enq != b_r.deq) && (b_enq != b_r.deq + 1'b1);
+    b_op.forward_hit[1] = i_link_wr_valid && (i_link_wr_desc == b_r.link.desc);
+    b_op.forward[1] = link_t'(i_link_wr_data);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      b_pop_r        <= 1'b0;
+      b_mark_r       <= 1'b0;
+      c_pop_r        <= 1'b0;
+      c_mark_r       <= 1'b0;
+      d_head_valid_r <= 1'b0;
+    end else begin
+      b_pop_r        <= pop;
+      b_mark_r       <= finish;
+      c_pop_r        <= b_pop_r;
+      c_mark_r       <= b_mark_r;
+      d_head_valid_r <= c_pop_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    b_r          <= a_op;
+    c_r          <= b_op;
+    d_head_voq_r <= c_r.voq;
+    d_head_sub_r <= c_r.sub;
+    d_head_r     <= c_head;
+  end
+
+  assign o_deq_wr_valid  = b_pop_r;
+  assign o_deq_wr_voq    = b_r.voq;
+  assign o_deq_wr_count  = b_r.deq;
+
+  assign o_head_wr_valid = {d_head_valid_r && d_head_sub_r, d_head_valid_r && !d_head_sub_r};
+  assign o_head_wr_voq   = d_head_voq_r;
+  assign o_head_wr_data  = d_head_r;
+
+  // ---------------------------------------------------------------------------
+  // Popped descriptors
+  // ---------------------------------------------------------------------------
+
+  // verilator lint_off UNUSEDSIGNAL
+  // The report needs only the length of the record
+  record_t c_record;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign c_record          = record_t'(i_record_rd_data);
+
+  assign o_desc_free_valid = c_pop_r;
+  assign o_desc_free       = c_r.link.desc;
+
+  assign o_pkt_valid       = c_pop_r;
+  assign o_pkt_record      = i_record_rd_data;
+
+  always_comb begin
+    o_pkt_voq                 = '0;
+    o_pkt_voq[VOQ_ADDR_W-1:0] = c_r.voq;
+  end
+  assign o_pkt_flush     = c_r.flush;
+  assign o_pkt_burst_end = c_r.finish;
+  assign o_pkt_dst_dev   = c_r.dst_dev;
+  assign o_pkt_dst_port  = c_r.dst_port;
+
+  // ---------------------------------------------------------------------------
+  // Burst reports
+  // ---------------------------------------------------------------------------
+
+  logic       [RPT_PKTS_W-1:0] acc_packets_r;
+  logic       [   BYTES_W-1:0] acc_bytes_r;
+  logic       [   BYTES_W-1:0] acc_cost_r;
+  logic       [RPT_PKTS_W-1:0] sum_packets;
+  logic       [   BYTES_W-1:0] sum_bytes;
+  logic       [   BYTES_W-1:0] sum_cost;
+  logic                        rpt_valid_r;
+  burst_rpt_t                  rpt_r;
+
+  always_comb begin
+    sum_packets = acc_packets_r + RPT_PKTS_W'(c_pop_r);
+    sum_bytes   = acc_bytes_r + (c_pop_r ? BYTES_W'(c_record.length) : '0);
+    sum_cost    = acc_cost_r + (c_pop_r ? BYTES_W'(c_r.link.cost) : '0);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      acc_packets_r <= '0;
+      acc_bytes_r   <= '0;
+      acc_cost_r    <= '0;
+      rpt_valid_r   <= 1'b0;
+    end else begin
+      rpt_valid_r <= c_mark_r;
+      if (c_mark_r) begin
+        acc_packets_r <= '0;
+        acc_bytes_r   <= '0;
+        acc_cost_r    <= '0;
+      end else begin
+        acc_packets_r <= sum_packets;
+        acc_bytes_r   <= sum_bytes;
+        acc_cost_r    <= sum_cost;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (c_mark_r) begin
+      rpt_r.voq     <= o_pkt_voq;
+      rpt_r.packets <= sum_packets;
+      rpt_r.bytes   <= sum_bytes;
+      rpt_r.cost    <= sum_cost;
+      rpt_r.empty   <= c_r.empty;
+      rpt_r.flush   <= c_r.flush;
+    end
+  end
+
+  assign o_rpt_valid = i_rst_n && rpt_valid_r;
+  assign o_rpt       = rpt_r;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  // Element number and VOQ of every enqueued descriptor, from the enqueue
+  // writes: the new descriptor is the link target, or its sub-list's first.
+  logic  [ VOQ_ADDR_W-1:0] elem_voq_r  [DESCS];
+  logic  [    COUNT_W-1:0] elem_index_r[DESCS];
+  logic  [    COUNT_W-1:0] enq_index;
+  logic                    enq_sub;
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the descriptor of a link is tracked
+  link_t                   enq_linked;
+  link_t                   enq_first;
+  // verilator lint_on UNUSEDSIGNAL
+  logic  [DESC_ADDR_W-1:0] enq_desc;
+
+  always_comb begin
+    enq_index  = list_event.count - 1'b1;
+    enq_sub    = enq_index[0];
+    enq_linked = link_t'(i_link_wr_data);
+    enq_first  = list_event.first[enq_sub];
+    enq_desc   = i_link_wr_valid ? enq_linked.desc : enq_first.desc;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_list_wr_valid) begin
+      elem_voq_r[enq_desc]   <= i_list_wr_voq;
+      elem_index_r[enq_desc] <= enq_index;
+    end
+  end
+
+  a_pop_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pop |-> ((elem_voq_r[head_link.desc] == act_info_r.voq) &&
+             (elem_index_r[head_link.desc] == act_view_r.deq)))
+  else
+    $error(
+        "pk_buf_deq: VOQ %0d element %0d popped descriptor %0d of VOQ %0d element %0d",
+        act_info_r.voq,
+        act_view_r.deq,
+        head_link.desc,
+        elem_voq_r[head_link.desc],
+        elem_index_r[head_link.desc]
+    );
+
+  a_return_linked_when_due :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (active_r && ret_hit[sub] && exists) |-> c_r.linked)
+  else $error("pk_buf_deq: VOQ %0d element exists but its link was not seen", act_info_r.voq);
+
+  logic [COUNT_W-1:0] act_backlog;
+
+  assign act_backlog = act_view_r.enq - act_view_r.deq;
+
+  a_counts_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    active_r |-> (int'(act_backlog) <= int'(DESCS)))
+  else $error("pk_buf_deq: VOQ %0d dequeued past its enqueue count", act_info_r.voq);
+
+  a_packet_count_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) c_pop_r |-> (acc_packets_r != '1))
+  else $error("pk_buf_deq: burst packet count overflows");
+
+  a_queue_slots :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (int'(pq_slots_r) <= int'(PQ_DEPTH)) && (slot_count_r <= NEXT_W'(NEXT_DEPTH)) &&
+    (slot_count_r <= pending_r))
+  else $error("pk_buf_deq: queue accounting out of range");
+
+  a_burst_voq_in_build :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    accept |-> (int'(i_burst.voq) < int'(VOQS)))
+  else $error("pk_buf_deq: burst for VOQ %0d outside the build", i_burst.voq);
+
+  a_burst_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_burst_valid && !o_burst_ready) |=> (!i_rst_n || (i_burst_valid && $stable(
+      i_burst
+  ))))
+  else $error("pk_buf_deq: burst changed while waiting");
+`endif
+
+endmodule

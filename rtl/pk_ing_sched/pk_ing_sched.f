@@ -1,0 +1,1 @@
+rtl/pk_ing_sched/pk_ing_sched.sv

@@ -1,0 +1,716 @@
+// =============================================================================
+// pk_ing_sched.sv : active-destination scheduler of VOQ bursts
+// =============================================================================
+
+module pk_ing_sched
+  import pk_pkg::*;
+#(
+  parameter  build_t      BUILD   = BUILD_DEFAULT,
+  localparam int unsigned DEVICES = BUILD.devices
+) (
+  input logic      i_clk,
+  input logic      i_rst_n,
+
+  // Eligibility events from pk_voq
+  input logic      i_elig_valid,
+  input elig_evt_t i_elig,
+
+  // Burst requests to pk_voq
+  output logic       o_burst_req_valid,
+  input  logic       i_burst_req_ready,
+  output burst_req_t o_burst_req,
+
+  // Device state from pk_ftx and pk_ctl
+  input logic [DEVICES-1:0] i_dev_ready,
+  input logic [DEVICES-1:0] i_peer_synced,
+
+  output ing_sched_stats_t o_stats
+);
+
+  // ---------------------------------------------------------------------------
+  // Sizes and local types
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned PORTS      = BUILD.voq_ports;
+  localparam int unsigned PORT_IDX_W = $clog2(PORTS);
+  localparam int unsigned DEV_IDX_W  = $clog2(DEVICES);
+  localparam int unsigned LANES      = 2;
+  localparam int unsigned NODES      = LANES * PORTS;
+  localparam int unsigned NODE_W     = PORT_IDX_W + 1;
+  localparam int unsigned OUT_DEPTH  = 4;
+  localparam int unsigned CREDIT_W   = $clog2(OUT_DEPTH + 1);
+  localparam int unsigned FIFO_CNT_W = $clog2(PORTS + 1);
+
+  // Lane 1 holds the reserved-flow classes and is served first
+  localparam logic LANE_BEST   = 1'b0;
+  localparam logic LANE_RESERV = 1'b1;
+
+  // Eligible classes of a destination per lane, and its device
+  typedef struct packed {
+    logic [LANES-1:0][CLASSES-1:0] bits;
+    logic [DEV_IDX_W-1:0]          dev;
+  } dest_t;
+
+  // Class pointer of each lane
+  typedef struct packed {logic [LANES-1:0][TC_W-1:0] lane;} pointer_t;
+
+  // A parked destination lane
+  typedef struct packed {
+    logic                  lane;
+    logic [PORT_IDX_W-1:0] port;
+  } node_t;
+
+  localparam int unsigned DEST_W = $bits(dest_t);
+  localparam int unsigned PTR_W  = $bits(pointer_t);
+
+  typedef enum logic [1:0] {
+    PICK_DROP  = 2'd0,
+    PICK_PARK  = 2'd1,
+    PICK_ISSUE = 2'd2
+  } outcome_e;
+
+  // ---------------------------------------------------------------------------
+  // Destination state in flops
+  // ---------------------------------------------------------------------------
+
+  // A destination has at most one burst running. Each lane of it is either
+  // queued (in its lane FIFO, parked or being unparked) or not.
+  logic [  PORTS-1:0]            known_r;
+  logic [  PORTS-1:0]            busy_r;
+  logic [  LANES-1:0][PORTS-1:0] queued_r;
+  logic [DEVICES-1:0]            ready_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ready_r <= '0;
+    end else begin
+      ready_r <= i_dev_ready & i_peer_synced;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Event pipeline
+  // ---------------------------------------------------------------------------
+
+  // Stage 0 reads the destination, stage 2 applies the event and stage 3
+  // writes both copies. Writes to the same port in stages 0 to 2 are held.
+  typedef struct packed {
+    logic [PORT_IDX_W-1:0] port;
+    logic [TC_W-1:0]       tc;
+    logic [DEV_IDX_W-1:0]  dev;
+    logic                  eligible;
+    logic                  reserved;
+    logic                  burst_done;
+    logic                  held;
+    dest_t                 dest;
+  } event_t;
+
+  logic                    e1_valid_r;
+  logic                    e2_valid_r;
+  logic                    e3_valid_r;
+  event_t                  e0_event;
+  event_t                  e1_r;
+  event_t                  e2_r;
+  event_t                  e1_nxt;
+  logic   [PORT_IDX_W-1:0] e3_port_r;
+  dest_t                   e3_dest_r;
+  logic   [    DEST_W-1:0] event_rd_data;
+  dest_t                   event_dest;
+  dest_t                   event_dest_new;
+
+  always_comb begin
+    e0_event            = '0;
+    e0_event.port       = i_elig.voq[TC_W+:PORT_IDX_W];
+    e0_event.tc         = i_elig.voq[TC_W-1:0];
+    e0_event.dev        = i_elig.dst_dev[DEV_IDX_W-1:0];
+    e0_event.eligible   = i_elig.eligible;
+    e0_event.reserved   = i_elig.reserved;
+    e0_event.burst_done = i_elig.burst_done;
+    if (e3_valid_r && (e3_port_r == e0_event.port)) begin
+      e0_event.held = 1'b1;
+      e0_event.dest = e3_dest_r;
+    end
+
+    e1_nxt = e1_r;
+    if (e3_valid_r && (e3_port_r == e1_r.port)) begin
+      e1_nxt.held = 1'b1;
+      e1_nxt.dest = e3_dest_r;
+    end
+
+    if (e3_valid_r && (e3_port_r == e2_r.port)) begin
+      event_dest = e3_dest_r;
+    end else if (e2_r.held) begin
+      event_dest = e2_r.dest;
+    end else if (known_r[e2_r.port]) begin
+      event_dest = dest_t'(event_rd_data);
+    end else begin
+      event_dest = '0;
+    end
+
+    event_dest_new                            = event_dest;
+    event_dest_new.dev                        = e2_r.dev;
+    event_dest_new.bits[LANE_BEST][e2_r.tc]   = e2_r.eligible && !e2_r.reserved;
+    event_dest_new.bits[LANE_RESERV][e2_r.tc] = e2_r.eligible && e2_r.reserved;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      e1_valid_r <= 1'b0;
+      e2_valid_r <= 1'b0;
+      e3_valid_r <= 1'b0;
+    end else begin
+      e1_valid_r <= i_elig_valid;
+      e2_valid_r <= e1_valid_r;
+      e3_valid_r <= e2_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    e1_r      <= e0_event;
+    e2_r      <= e1_nxt;
+    e3_port_r <= e2_r.port;
+    e3_dest_r <= event_dest_new;
+  end
+
+  pk_ram_1r1w #(
+    .WIDTH(DEST_W),
+    .DEPTH(PORTS)
+  ) u_event_dest (
+    .i_clk    (i_clk),
+    .i_wr_en  (e3_valid_r),
+    .i_wr_addr(e3_port_r),
+    .i_wr_data(e3_dest_r),
+    .i_rd_en  (i_elig_valid),
+    .i_rd_addr(e0_event.port),
+    .o_rd_data(event_rd_data)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Lane FIFOs
+  // ---------------------------------------------------------------------------
+
+  logic [LANES-1:0]                 push;
+  logic [LANES-1:0]                 push_ready;
+  logic [LANES-1:0]                 fifo_valid;
+  logic [LANES-1:0]                 fifo_pop;
+  logic [LANES-1:0][PORT_IDX_W-1:0] fifo_port;
+  logic [LANES-1:0][FIFO_CNT_W-1:0] fifo_count;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    pk_fifo_ram #(
+      .WIDTH(PORT_IDX_W),
+      .DEPTH(PORTS)
+    ) u_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(push[lane]),
+      .o_ready(push_ready[lane]),
+      .i_data (e2_r.port),
+      .o_valid(fifo_valid[lane]),
+      .i_ready(fifo_pop[lane]),
+      .o_data (fifo_port[lane]),
+      .o_count(fifo_count[lane])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Pick pipeline
+  // ---------------------------------------------------------------------------
+
+  // Stage 0 takes the next destination lane: reserved FIFO first, then a
+  // destination returning from parking, then the best-effort FIFO. Stage 2
+  // decides, and stage 3 writes the class pointer.
+  typedef struct packed {
+    node_t    node;
+    logic     dest_held;
+    dest_t    dest;
+    logic     pointer_held;
+    pointer_t pointer;
+  } pick_t;
+
+  logic                      walk_valid;
+  node_t                     walk_node;
+  logic                      walk_take;
+  logic     [  CREDIT_W-1:0] credit_r;
+  logic                      pick;
+  node_t                     pick_node;
+  logic                      p1_valid_r;
+  logic                      p2_valid_r;
+  logic                      p3_valid_r;
+  pick_t                     p0_pick;
+  pick_t                     p1_r;
+  pick_t                     p1_nxt;
+  pick_t                     p2_r;
+  logic     [PORT_IDX_W-1:0] p3_port_r;
+  pointer_t                  p3_pointer_r;
+  logic     [    DEST_W-1:0] pick_rd_data;
+  logic     [     PTR_W-1:0] pointer_rd_data;
+
+  always_comb begin
+    pick = (credit_r != '0) && (fifo_valid[LANE_RESERV] || walk_valid || fifo_valid[LANE_BEST]);
+    fifo_pop = '0;
+    walk_take = 1'b0;
+    pick_node = '0;
+    if (fifo_valid[LANE_RESERV]) begin
+      pick_node.lane        = LANE_RESERV;
+      pick_node.port        = fifo_port[LANE_RESERV];
+      fifo_pop[LANE_RESERV] = pick;
+    end else if (walk_valid) begin
+      pick_node = walk_node;
+      walk_take = pick;
+    end else begin
+      pick_node.lane      = LANE_BEST;
+      pick_node.port      = fifo_port[LANE_BEST];
+      fifo_pop[LANE_BEST] = pick;
+    end
+
+    p0_pick      = '0;
+    p0_pick.node = pick_node;
+    if (e3_valid_r && (e3_port_r == pick_node.port)) begin
+      p0_pick.dest_held = 1'b1;
+      p0_pick.dest      = e3_dest_r;
+    end
+    if (p3_valid_r && (p3_port_r == pick_node.port)) begin
+      p0_pick.pointer_held = 1'b1;
+      p0_pick.pointer      = p3_pointer_r;
+    end
+
+    p1_nxt = p1_r;
+    if (e3_valid_r && (e3_port_r == p1_r.node.port)) begin
+      p1_nxt.dest_held = 1'b1;
+      p1_nxt.dest      = e3_dest_r;
+    end
+    if (p3_valid_r && (p3_port_r == p1_r.node.port)) begin
+      p1_nxt.pointer_held = 1'b1;
+      p1_nxt.pointer      = p3_pointer_r;
+    end
+  end
+
+  pk_ram_1r1w #(
+    .WIDTH(DEST_W),
+    .DEPTH(PORTS)
+  ) u_pick_dest (
+    .i_clk    (i_clk),
+    .i_wr_en  (e3_valid_r),
+    .i_wr_addr(e3_port_r),
+    .i_wr_data(e3_dest_r),
+    .i_rd_en  (pick),
+    .i_rd_addr(pick_node.port),
+    .o_rd_data(pick_rd_data)
+  );
+
+  pk_ram_1r1w #(
+    .WIDTH(PTR_W),
+    .DEPTH(PORTS)
+  ) u_pointer (
+    .i_clk    (i_clk),
+    .i_wr_en  (p3_valid_r),
+    .i_wr_addr(p3_port_r),
+    .i_wr_data(p3_pointer_r),
+    .i_rd_en  (pick),
+    .i_rd_addr(pick_node.port),
+    .o_rd_data(pointer_rd_data)
+  );
+
+  // Stage 2 decision
+  dest_t                  pick_dest;
+  pointer_t               pick_pointer;
+  pointer_t               pointer_new;
+  logic     [CLASSES-1:0] lane_bits;
+  logic     [   TC_W-1:0] lane_pointer;
+  logic     [   TC_W-1:0] class_candidate;
+  logic                   class_found;
+  logic     [   TC_W-1:0] class_index;
+  outcome_e               outcome;
+
+  always_comb begin
+    if (e3_valid_r && (e3_port_r == p2_r.node.port)) begin
+      pick_dest = e3_dest_r;
+    end else if (p2_r.dest_held) begin
+      pick_dest = p2_r.dest;
+    end else begin
+      pick_dest = dest_t'(pick_rd_data);
+    end
+    if (p3_valid_r && (p3_port_r == p2_r.node.port)) begin
+      pick_pointer = p3_pointer_r;
+    end else if (p2_r.pointer_held) begin
+      pick_pointer = p2_r.pointer;
+    end else begin
+      pick_pointer = pointer_t'(pointer_rd_data);
+    end
+
+    lane_bits    = pick_dest.bits[p2_r.node.lane];
+    lane_pointer = pick_pointer.lane[p2_r.node.lane];
+
+    // Next eligible class after the pointer, wrapping
+    class_found = 1'b0;
+    class_index = '0;
+    for (int unsigned step = CLASSES; step >= 1; step--) begin
+      class_candidate = lane_pointer + TC_W'(step);
+      if (lane_bits[class_candidate]) begin
+        class_found = 1'b1;
+        class_index = class_candidate;
+      end
+    end
+
+    if (busy_r[p2_r.node.port] || !class_found) begin
+      outcome = PICK_DROP;
+    end else if (!ready_r[pick_dest.dev]) begin
+      outcome = PICK_PARK;
+    end else begin
+      outcome = PICK_ISSUE;
+    end
+
+    pointer_new                      = pick_pointer;
+    pointer_new.lane[p2_r.node.lane] = class_index;
+  end
+
+  logic issue;
+  logic park;
+
+  assign issue = p2_valid_r && (outcome == PICK_ISSUE);
+  assign park  = p2_valid_r && (outcome == PICK_PARK);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      p1_valid_r <= 1'b0;
+      p2_valid_r <= 1'b0;
+      p3_valid_r <= 1'b0;
+    end else begin
+      p1_valid_r <= pick;
+      p2_valid_r <= p1_valid_r;
+      p3_valid_r <= issue;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    p1_r         <= p0_pick;
+    p2_r         <= p1_nxt;
+    p3_port_r    <= p2_r.node.port;
+    p3_pointer_r <= pointer_new;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Membership
+  // ---------------------------------------------------------------------------
+
+  // The pick of stage 2 and the event of stage 2 act on the flops in one
+  // cycle. The event sees the pick's result, so a lane dropped by a pick
+  // that missed a new eligible class is queued again by the event.
+  logic [PORTS-1:0]            busy_nxt;
+  logic [LANES-1:0][PORTS-1:0] queued_nxt;
+
+  always_comb begin
+    busy_nxt   = busy_r;
+    queued_nxt = queued_r;
+    push       = '0;
+
+    if (p2_valid_r) begin
+      if (outcome == PICK_ISSUE) begin
+        busy_nxt[p2_r.node.port] = 1'b1;
+      end
+      if (outcome != PICK_PARK) begin
+        queued_nxt[p2_r.node.lane][p2_r.node.port] = 1'b0;
+      end
+    end
+
+    if (e2_valid_r) begin
+      if (e2_r.burst_done) begin
+        busy_nxt[e2_r.port] = 1'b0;
+      end
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        if ((event_dest_new.bits[lane] != '0) && !queued_nxt[lane][e2_r.port] &&
+            !busy_nxt[e2_r.port]) begin
+          push[lane]                  = 1'b1;
+          queued_nxt[lane][e2_r.port] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      known_r  <= '0;
+      busy_r   <= '0;
+      queued_r <= '0;
+    end else begin
+      busy_r   <= busy_nxt;
+      queued_r <= queued_nxt;
+      if (e3_valid_r) begin
+        known_r[e3_port_r] <= 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Output
+  // ---------------------------------------------------------------------------
+
+  logic                out_ready;
+  logic                out_valid;
+  logic [   VOQ_W-1:0] out_voq;
+  logic [   VOQ_W-1:0] issue_voq;
+  logic [CREDIT_W-1:0] out_count;
+  logic                out_pop;
+
+  always_comb begin
+    issue_voq                   = '0;
+    issue_voq[TC_W-1:0]         = class_index;
+    issue_voq[TC_W+:PORT_IDX_W] = p2_r.node.port;
+  end
+
+  pk_fifo #(
+    .WIDTH(VOQ_W),
+    .DEPTH(OUT_DEPTH)
+  ) u_out (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_valid(issue),
+    .o_ready(out_ready),
+    .i_data (issue_voq),
+    .o_valid(out_valid),
+    .i_ready(i_burst_req_ready),
+    .o_data (out_voq),
+    .o_count(out_count)
+  );
+
+  assign out_pop           = out_valid && i_burst_req_ready;
+  assign o_burst_req_valid = i_rst_n && out_valid;
+  assign o_burst_req.voq   = out_voq;
+
+  // A pick holds an output slot from stage 0 until its request leaves, or
+  // until stage 2 when it issues nothing.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      credit_r <= CREDIT_W'(OUT_DEPTH);
+    end else begin
+      credit_r <= credit_r - CREDIT_W'(pick) + CREDIT_W'(p2_valid_r && !issue) + CREDIT_W'(out_pop);
+    end
+  end
+
+  always_comb begin
+    o_stats               = '0;
+    o_stats.burst_started = issue;
+    o_stats.dest_parked   = park;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Parking
+  // ---------------------------------------------------------------------------
+
+  // Each device keeps a linked list of its parked destination lanes. When
+  // the device is ready, a walker detaches the whole list and hands its
+  // lanes back to the pick stage, one every two cycles. A search over the
+  // devices, pipelined by one register, finds the next device to walk.
+  logic  [  DEVICES-1:0] parked_r;
+  node_t                 head_r    [DEVICES];
+  node_t                 tail_r    [DEVICES];
+  node_t                 park_node;
+  logic  [DEV_IDX_W-1:0] park_dev;
+
+  assign park_node = p2_r.node;
+  assign park_dev  = pick_dest.dev;
+
+  logic                  walk_active_r;
+  logic                  out_valid_r;
+  node_t                 out_node_r;
+  node_t                 walk_tail_r;
+  logic                  next_valid_r;
+  node_t                 next_node_r;
+  logic                  read_d1_r;
+  logic                  read_d2_r;
+  logic  [   NODE_W-1:0] park_rd_data;
+  logic  [DEV_IDX_W-1:0] search_start_r;
+  logic                  search_valid;
+  logic                  search_found;
+  logic  [DEV_IDX_W-1:0] search_index;
+  logic                  start;
+  logic  [  DEVICES-1:0] candidates;
+  node_t                 load_node;
+  logic                  load;
+  logic                  read_issue;
+  node_t                 arrived;
+
+  assign candidates = ready_r & parked_r;
+  assign arrived    = node_t'(park_rd_data);
+
+  pk_find_next #(
+    .N       (DEVICES),
+    .PIPELINE(1)
+  ) u_search (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_valid(!walk_active_r),
+    .i_vec  (candidates),
+    .i_start(search_start_r),
+    .o_valid(search_valid),
+    .o_found(search_found),
+    .o_index(search_index)
+  );
+
+  // The search result is a cycle old, so the device is checked again. A
+  // device that parks a lane in this cycle is left for a later search.
+  assign start = !walk_active_r && search_valid && search_found && candidates[search_index] &&
+                 !(park && (park_dev == search_index));
+
+  always_comb begin
+    load      = 1'b0;
+    load_node = '0;
+    if (start) begin
+      load      = 1'b1;
+      load_node = head_r[search_index];
+    end else if (walk_active_r && (walk_take || !out_valid_r) &&
+                 !(walk_take && (out_node_r == walk_tail_r))) begin
+      if (next_valid_r) begin
+        load      = 1'b1;
+        load_node = next_node_r;
+      end else if (read_d2_r) begin
+        load      = 1'b1;
+        load_node = arrived;
+      end
+    end
+    read_issue = load && (start ? (head_r[search_index] != tail_r[search_index]) :
+                                  (load_node != walk_tail_r));
+  end
+
+  assign walk_valid = out_valid_r;
+  assign walk_node  = out_node_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      walk_active_r  <= 1'b0;
+      out_valid_r    <= 1'b0;
+      next_valid_r   <= 1'b0;
+      read_d1_r      <= 1'b0;
+      read_d2_r      <= 1'b0;
+      search_start_r <= '0;
+    end else begin
+      read_d1_r <= read_issue;
+      read_d2_r <= read_d1_r;
+      if (start) begin
+        walk_active_r  <= 1'b1;
+        search_start_r <= search_index + 1'b1;
+      end else if (walk_take && (out_node_r == walk_tail_r)) begin
+        walk_active_r <= 1'b0;
+      end
+
+      if (load) begin
+        out_valid_r <= 1'b1;
+      end else if (walk_take) begin
+        out_valid_r <= 1'b0;
+      end
+
+      // An arriving node waits while the current one is not taken
+      if (load && next_valid_r && !start) begin
+        next_valid_r <= read_d2_r;
+      end else if (read_d2_r && !(load && !next_valid_r)) begin
+        next_valid_r <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (load) begin
+      out_node_r <= load_node;
+    end
+    if (start) begin
+      walk_tail_r <= tail_r[search_index];
+    end
+    if (read_d2_r && !(load && !next_valid_r && !start)) begin
+      next_node_r <= arrived;
+    end
+  end
+
+  // Device lists
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      parked_r <= '0;
+    end else begin
+      if (start) begin
+        parked_r[search_index] <= 1'b0;
+      end
+      if (park) begin
+        parked_r[park_dev] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (park) begin
+      tail_r[park_dev] <= park_node;
+      if (!parked_r[park_dev]) begin
+        head_r[park_dev] <= park_node;
+      end
+    end
+  end
+
+  pk_ram_1r1w #(
+    .WIDTH(NODE_W),
+    .DEPTH(NODES)
+  ) u_park_next (
+    .i_clk    (i_clk),
+    .i_wr_en  (park && parked_r[park_dev]),
+    .i_wr_addr(tail_r[park_dev]),
+    .i_wr_data(park_node),
+    .i_rd_en  (read_issue),
+    .i_rd_addr(load_node),
+    .o_rd_data(park_rd_data)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  a_fifo_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (push & ~push_ready) == '0)
+  else $error("pk_ing_sched: lane FIFO overflows");
+
+  a_out_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> out_ready)
+  else $error("pk_ing_sched: request queue overflows");
+
+  a_credit_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    int'(credit_r) + int'(p1_valid_r) + int'(p2_valid_r) + int'(out_count) == int'(OUT_DEPTH))
+  else $error("pk_ing_sched: request credit does not match the pipeline");
+
+  a_done_when_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (e2_valid_r && e2_r.burst_done) |-> busy_r[e2_r.port])
+  else $error("pk_ing_sched: burst done for port %0d with no burst", e2_r.port);
+
+  a_pick_queued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    p2_valid_r |-> queued_r[p2_r.node.lane][p2_r.node.port])
+  else
+    $error(
+        "pk_ing_sched: port %0d lane %0d picked while not queued", p2_r.node.port, p2_r.node.lane
+    );
+
+  a_walk_keeps_place :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(walk_active_r && !out_valid_r && !next_valid_r && !read_d1_r && !read_d2_r))
+  else $error("pk_ing_sched: parked list walk lost its place");
+
+  // Each lane of a port is in at most one list or FIFO, so the FIFOs never
+  // hold more than the ports
+  a_fifo_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (int'(fifo_count[0]) <= int'(PORTS)) && (int'(fifo_count[1]) <= int'(PORTS)))
+  else $error("pk_ing_sched: lane FIFO holds more than the ports");
+
+  a_quiet_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_burst_req_valid)
+  else $error("pk_ing_sched: request valid in reset");
+
+  a_req_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_burst_req_valid && !i_burst_req_ready) |=>
+    (!i_rst_n || (o_burst_req_valid && $stable(
+      o_burst_req
+  ))))
+  else $error("pk_ing_sched: request changed while waiting");
+`endif
+
+endmodule
