@@ -4,7 +4,7 @@
 
 BUILDS   := fabric_full fabric_reduced mesh_full mesh_reduced
 OUT      := build
-UNIT_TBS := $(sort $(dir $(wildcard dv/unit/*/Makefile)))
+UNIT_TBS := $(sort $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/Makefile)))))
 JOBS     ?= $(shell nproc)
 
 # Runs one check, keeps its log and prints one PASS or FAIL line
@@ -32,7 +32,7 @@ ELAB_SCRIPT = read_slang -DSYNTHESIS -f syn/asap7/macro_models.f -f rtl/pk_fic_$
   select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr
 
 .PHONY: all ci lint elab test test-units test-top model clean
-.PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix unit-,$(UNIT_TBS))
 
 all: ci
 
@@ -51,8 +51,10 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 
 test: test-units test-top
 
-test-units:
-	@rc=0; for d in $(UNIT_TBS); do $(MAKE) --no-print-directory -C $$d || rc=1; done; exit $$rc
+test-units: $(addprefix unit-,$(UNIT_TBS))
+
+$(addprefix unit-,$(UNIT_TBS)): unit-%:
+	@$(MAKE) --no-print-directory -C dv/unit/$*
 
 test-top:
 	@$(MAKE) --no-print-directory -C dv/tb
