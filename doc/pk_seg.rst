@@ -1,0 +1,142 @@
+=====================
+pk_seg Segmentation
+=====================
+
+1 Function
+==========
+
+pk_seg packs the packet beats of pk_buf into data cells and hands pk_ftx one whole
+cell per cycle. Each packet is preceded by its 8-byte packet header, and the packets
+of a reorder context (destination device, class) form one byte stream that is cut
+into cells of up to 236 payload bytes. A packet, and a packet header, may straddle
+two cells. The cell and packet header formats are those of the Pukaki-FIC
+Interface Specification, section 5.
+
+A cell is closed when its payload is full, or when the burst ends and the beat that
+follows it is not the first beat of a burst of the same context. "Follows at once"
+means that this beat is already in the input register when the burst's last beat is
+packed. A bubble after a burst end therefore closes the cell. A cell that is not
+full is padded with zeros to a 16-byte boundary and to at least 4 words, so a
+payload of P bytes gives max(4, ceil((P + 20) / 16)) words. The CRC bytes are left
+zero for pk_ftx.
+
+The header fields are set as follows.
+
+=================  =============================================================
+Field              Value
+=================  =============================================================
+type               ``CELL_DATA``
+words              length of the cell in words, as above
+source device      ``cfg.dev_id``
+destination        ``dst_dev`` of the beats
+class              ``tc`` of the beats
+sequence           per context, 0 after reset or a peer reset, modulo 2^14
+epoch              ``i_tx_epoch[dst_dev]`` when the cell's last chunk is packed
+first offset       payload offset of the first packet header that starts in the
+                   cell, ``NO_FIRST_HEADER`` if none starts
+packet index       per-context index of that header, or of the next header to
+                   start when none starts here, modulo 2^16
+flags              ``CELL_FLAG_BURST_END`` on a cell closed by a burst end
+payload bytes      payload bytes used, 1 to 236
+=================  =============================================================
+
+The packet header carries the packet length, the egress port (``dst_port``), the
+source system port {``cfg.dev_id``, ``src_port``} and ``PKT_FLAG_MC`` for a
+multicast replica.
+
+2 Ports
+=======
+
+The following table lists the ports.
+
+=========================  ===  =======================  =========================================
+Port                       Dir  Type                     Use
+=========================  ===  =======================  =========================================
+``i_cfg``                  in   ``regs_cfg_t``           ``dev_id``
+``i_beat_valid/ready``     in   handshake                one beat per cycle from pk_buf
+``i_beat``                 in   ``seg_beat_t``           bytes from byte 0, context on every beat
+``o_cell_valid/ready``     out  handshake                one whole cell per cycle to pk_ftx
+``o_cell``                 out  ``cell_t``               cell, word 0 at bits [127:0]
+``i_tx_epoch``             in   per device, 2 bits       epoch stamped on cells to each device
+``i_peer_reset_valid``     in   pulse                    restart the contexts of one device
+``i_peer_reset_dev``       in   device id                device of the restart
+``o_stats``                out  ``seg_stats_t``          ``cell_sent`` per cell handed over
+=========================  ===  =======================  =========================================
+
+Every beat except a packet's last carries 128 bytes, and ``burst_end`` is set only
+with ``eop``. While ``i_rst_n`` is low, ``o_beat_ready`` and ``o_cell_valid`` are
+low.
+
+3 Microarchitecture
+===================
+
+The unit is a five-stage pipeline that advances as a whole when the output register
+is empty or taken. ``o_beat_ready`` follows from ``i_cell_ready`` through that
+advance signal. The following table gives the stages.
+
+=======  =====================================================================
+Stage    Work
+=======  =====================================================================
+S0       input register, and the read of the context state table
+P1       context state with forwarding, byte count, cell closing, headers
+P2       chunk masked to its byte count, shifted by whole words
+P3       chunk shifted by bytes into a 372-byte window
+P4       window merged into the open cell, cell emitted into the output register
+=======  =====================================================================
+
+A chunk is the beat with the packet header placed ahead of it on a packet's first
+beat, at most 136 bytes. P1 keeps the fill of the open cell (0 to 235 bytes). The
+chunk lands at that offset in a window of 236 + 136 bytes, so the window's upper
+part holds the start of the next cell when the chunk fills the current one. The
+two shifts of P2 and P3 are each a 16-way select of 2,976 bits.
+
+The context state table holds, per context, the 14-bit sequence number and the
+16-bit packet index. The following table gives its shape.
+
+===============================  =================  ==============
+Table                            Full               Reduced
+===============================  =================  ==============
+Context state, ``pk_ram_1r1w``   1,024 x 30 bits    128 x 30 bits
+Known-context flags, flops       1,024 bits         128 bits
+===============================  =================  ==============
+
+The table is read when a beat enters S0 and written when the beat is committed in
+P1, so it is a read-modify-write loop over two registers of distance. A beat
+reaches P1 two cycles after its read at the earliest. The read data lands in S0 or
+in P1, wherever the beat is when it returns.
+
+4 Rates
+=======
+
+One beat is taken and one cell is emitted per cycle. A beat can both fill a cell
+and end a burst with bytes left over, which makes two cells. The second cell then
+takes the next cycle, and the input waits one cycle. This happens at most once per
+burst. A burst of one packet of up to 228 bytes always fits one cell, so packets of
+101 to 128 bytes give one cell per cycle. Single-packet bursts of 229 to 256 bytes
+take three cycles for their two beats. At 229 bytes that is 0.4 % below 400 Gb/s,
+and from 230 bytes on it is within the line rate. Bursts of several packets meet the
+extra cycle once per burst.
+
+5 Requests on one resource
+==========================
+
+A beat's state read can miss the writes of the two beats ahead of it. P1 keeps the
+last two writes and takes the newer of a matching write over the table data.
+
+A peer reset clears the known flags of the device's eight contexts and drops the
+matching kept writes, so the next read of those contexts yields zero. When a peer
+reset and a write of the same device meet in one cycle, the reset wins. Cells that
+are already past P1 keep the numbers they were given, so the reset is meant for a
+device with no traffic in flight, which pk_voq ensures by its flush.
+
+6 Verification
+==============
+
+The link unit testbench (dv/unit/pk_link) drives random bursts of 1 to 9,216 byte
+packets and checks every cell against a reference model of the byte stream per
+context: payload bytes, zero padding, lengths, first offset, packet index, sequence
+numbers, burst-end flags and that a short cell ends exactly at a burst end. A lone
+instance takes 1,000 single-packet bursts of 101 bytes and 1,000 of 128 bytes
+back to back and must emit 1,000 cells each with no input stall. Back-to-back
+bursts of one context must give only full cells but the last. The ``peer_reset``
+test checks that the sequence and packet index restart at zero.

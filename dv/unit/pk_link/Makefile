@@ -1,0 +1,58 @@
+# =============================================================================
+# Makefile : link unit testbench of pk_seg, pk_ftx and pk_frx
+# =============================================================================
+
+ROOT    := $(abspath ../../..)
+BUILD   ?= $(ROOT)/build/link/tb
+LIB     ?= $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl/lib.f))
+SEED    ?= 1
+TESTS   := seg_rate peer_reset traffic corrupt flap no_route side_queue reset
+# The mesh build has no reachability, so its run leaves out those two tests
+MESH_TESTS := traffic corrupt flap reset
+
+RTL := $(ROOT)/rtl/pkg/pk_pkg.sv $(LIB) \
+       $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl/pk_seg/pk_seg.f $(ROOT)/rtl/pk_ftx/pk_ftx.f $(ROOT)/rtl/pk_frx/pk_frx.f))
+TB  := tb_seg_model.sv tb_link.sv tb_crc.c
+
+VFLAGS := --binary --timing --assert -j $(shell nproc) -Wno-fatal -Wno-lint -Wno-style \
+          --top-module tb_link -CFLAGS -O1 -LDFLAGS -lz
+
+.PHONY: all build run mesh $(TESTS) clean
+
+all: run
+
+$(BUILD)/Vtb_link: $(RTL) $(TB)
+	mkdir -p $(BUILD)
+	verilator $(VFLAGS) --Mdir $(BUILD) -o Vtb_link $(RTL) $(TB)
+
+build: $(BUILD)/Vtb_link
+
+# Each test runs from a random initial state on a fixed seed
+run: $(BUILD)/Vtb_link
+	@fail=0; for t in $(TESTS); do \
+	  timeout 300 $(BUILD)/Vtb_link +test=$$t +verilator+seed+$(SEED) +verilator+rand+reset+2 \
+	    > $(BUILD)/$$t.log 2>&1; rc=$$?; \
+	  grep -E "^(PASS|FAIL|INFO)" $(BUILD)/$$t.log; \
+	  if [ $$rc -ne 0 ] || ! grep -q "^PASS $$t" $(BUILD)/$$t.log; then \
+	    grep -q "^FAIL $$t" $(BUILD)/$$t.log || echo "FAIL $$t: exit $$rc, see $(BUILD)/$$t.log"; fail=1; fi; \
+	done; exit $$fail
+
+# Reduced mesh build, one spray group of four links toward the peer
+$(BUILD)/mesh/Vtb_link: $(RTL) $(TB)
+	mkdir -p $(BUILD)/mesh
+	verilator $(VFLAGS) -DTB_MESH --Mdir $(BUILD)/mesh -o Vtb_link $(RTL) $(TB)
+
+mesh: $(BUILD)/mesh/Vtb_link
+	@fail=0; for t in $(MESH_TESTS); do \
+	  timeout 300 $(BUILD)/mesh/Vtb_link +test=$$t +verilator+seed+$(SEED) +verilator+rand+reset+2 \
+	    > $(BUILD)/mesh/$$t.log 2>&1; rc=$$?; \
+	  grep -E "^(PASS|FAIL|INFO)" $(BUILD)/mesh/$$t.log | sed 's/^\(PASS\|FAIL\|INFO\) /\1 mesh_/'; \
+	  if [ $$rc -ne 0 ] || ! grep -q "^PASS $$t" $(BUILD)/mesh/$$t.log; then \
+	    grep -q "^FAIL $$t" $(BUILD)/mesh/$$t.log || echo "FAIL mesh_$$t: exit $$rc, see $(BUILD)/mesh/$$t.log"; fail=1; fi; \
+	done; exit $$fail
+
+$(TESTS): $(BUILD)/Vtb_link
+	$(BUILD)/Vtb_link +test=$@ +verilator+seed+$(SEED) +verilator+rand+reset+2
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,3 @@
+rtl/pk_frx/pk_frx_stage.sv
+rtl/pk_frx/pk_frx_link.sv
+rtl/pk_frx/pk_frx.sv

@@ -1,0 +1,1 @@
+rtl/pk_seg/pk_seg.sv

@@ -1,0 +1,570 @@
+// =============================================================================
+// pk_seg.sv : packet to cell packing with context sequence numbers
+// =============================================================================
+
+module pk_seg
+  import pk_pkg::*;
+#(
+  parameter  build_t      BUILD   = BUILD_DEFAULT,
+  localparam int unsigned DEVICES = BUILD.devices
+) (
+  input logic      i_clk,
+  input logic      i_rst_n,
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the device id is read from the configuration
+  input regs_cfg_t i_cfg,
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Packet beats from pk_buf
+  input  logic      i_beat_valid,
+  output logic      o_beat_ready,
+  input  seg_beat_t i_beat,
+
+  // Cells to pk_ftx
+  output logic  o_cell_valid,
+  input  logic  i_cell_ready,
+  output cell_t o_cell,
+
+  // Peer state from pk_ctl
+  input logic [DEVICES-1:0][EPOCH_W-1:0] i_tx_epoch,
+  input logic                            i_peer_reset_valid,
+  // verilator lint_off UNUSEDSIGNAL
+  // Device ids above the build's device count never occur
+  input logic [  DEV_W-1:0]              i_peer_reset_dev,
+  // verilator lint_on UNUSEDSIGNAL
+
+  output seg_stats_t o_stats
+);
+
+  // ---------------------------------------------------------------------------
+  // Sizes and local types
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned DEV_IDX_W    = $clog2(DEVICES);
+  localparam int unsigned CONTEXTS     = DEVICES * CLASSES;
+  localparam int unsigned CTX_IDX_W    = DEV_IDX_W + TC_W;
+  localparam int unsigned CHUNK_BYTES  = BEAT_BYTES + PKT_HDR_BYTES;
+  localparam int unsigned CHUNK_W      = 8 * CHUNK_BYTES;
+  localparam int unsigned CHUNK_CNT_W  = $clog2(CHUNK_BYTES + 1);
+  localparam int unsigned FILL_W       = $clog2(CELL_MAX_PAYLOAD);
+  localparam int unsigned SUM_W        = FILL_W + 1;
+  localparam int unsigned PAYLOAD_W    = 8 * CELL_MAX_PAYLOAD;
+  localparam int unsigned WINDOW_BYTES = CELL_MAX_PAYLOAD + CHUNK_BYTES;
+  localparam int unsigned WINDOW_W     = 8 * WINDOW_BYTES;
+  localparam int unsigned CELL_PAD_W   = CELL_W - WORD_W - PAYLOAD_W;
+  localparam int unsigned WORD_SHIFT   = $clog2(WORD_BYTES);
+
+  typedef struct packed {
+    logic [SEQ_W-1:0]       seq;
+    logic [PKT_INDEX_W-1:0] index;
+  } ctx_state_t;
+
+  localparam int unsigned STATE_W = $bits(ctx_state_t);
+
+  typedef struct packed {
+    logic                 valid;
+    logic [CTX_IDX_W-1:0] ctx;
+    ctx_state_t           state;
+  } ctx_write_t;
+
+  // One step of the packing datapath. A job places one chunk and emits at
+  // most one cell.
+  typedef struct packed {
+    logic                   valid;
+    logic [CHUNK_W-1:0]     chunk;
+    logic [CHUNK_CNT_W-1:0] chunk_bytes;
+    logic [FILL_W-1:0]      shift;
+    logic                   emit;
+    logic                   emit_full;
+    cell_hdr_t              hdr;
+  } job_t;
+
+  typedef struct packed {
+    logic                  valid;
+    logic [WINDOW_W-1:0]   window;
+    logic [WORD_SHIFT-1:0] fine_shift;
+    logic                  emit;
+    logic                  emit_full;
+    cell_hdr_t             hdr;
+  } shift_t;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // Device ids above the build's device count never occur
+  function automatic logic [CTX_IDX_W-1:0] context_of(logic [DEV_W-1:0] dev, logic [TC_W-1:0] tc);
+    return {dev[DEV_IDX_W-1:0], tc};
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  function automatic logic [7:0] cell_words(logic [FILL_W-1:0] payload);
+    logic [SUM_W:0] bytes;
+    logic [    7:0] words;
+    bytes = (SUM_W + 1)'(payload) + (SUM_W + 1)'(CELL_HDR_BYTES + CRC_BYTES + WORD_BYTES - 1);
+    words = 8'(bytes >> WORD_SHIFT);
+    return (words < 8'(CELL_MIN_WORDS)) ? 8'(CELL_MIN_WORDS) : words;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Pipeline control
+  // ---------------------------------------------------------------------------
+
+  logic       out_valid_r;
+  cell_t      out_cell_r;
+  logic       advance;
+
+  logic       s0_valid_r;
+  seg_beat_t  s0_beat_r;
+  ctx_state_t s0_state_r;
+  logic       s0_state_ok_r;
+
+  logic       p1_valid_r;
+  seg_beat_t  p1_beat_r;
+  ctx_state_t p1_state_r;
+  logic       p1_state_ok_r;
+
+  logic       close_pending_r;
+  cell_hdr_t  close_hdr_r;
+
+  logic       p1_commit;
+  logic       p1_free;
+  logic       s0_to_p1;
+  logic       beat_take;
+
+  assign advance      = !out_valid_r || i_cell_ready;
+  assign p1_commit    = advance && p1_valid_r && !close_pending_r;
+  assign p1_free      = !p1_valid_r || p1_commit;
+  assign s0_to_p1     = advance && s0_valid_r && p1_free;
+  assign beat_take    = i_beat_valid && o_beat_ready;
+
+  assign o_beat_ready = i_rst_n && advance && (!s0_valid_r || s0_to_p1);
+
+  // ---------------------------------------------------------------------------
+  // Context state table
+  // ---------------------------------------------------------------------------
+
+  logic                       state_wr_en;
+  logic       [CTX_IDX_W-1:0] state_wr_ctx;
+  ctx_state_t                 state_wr_data;
+  ctx_state_t                 state_rd_data;
+  logic       [          1:0] rd_pending_r;
+  logic                       s0_moved_r;
+  logic                       rd_to_s0;
+  logic                       rd_to_p1;
+
+  pk_ram_1r1w #(
+    .WIDTH(STATE_W),
+    .DEPTH(CONTEXTS)
+  ) u_state_ram (
+    .i_clk    (i_clk),
+    .i_wr_en  (state_wr_en),
+    .i_wr_addr(state_wr_ctx),
+    .i_wr_data(state_wr_data),
+    .i_rd_en  (beat_take),
+    .i_rd_addr(context_of(i_beat.dst_dev, i_beat.tc)),
+    .o_rd_data(state_rd_data)
+  );
+
+  // A read returns two cycles after the beat was taken. By then the beat has
+  // either stayed in S0 or moved on to P1, so the data lands where it is.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_pending_r <= '0;
+      s0_moved_r   <= 1'b0;
+    end else begin
+      rd_pending_r <= {rd_pending_r[0], beat_take};
+      s0_moved_r   <= s0_to_p1;
+    end
+  end
+
+  assign rd_to_s0 = rd_pending_r[1] && !s0_moved_r;
+  assign rd_to_p1 = rd_pending_r[1] && s0_moved_r;
+
+  // ---------------------------------------------------------------------------
+  // Input and lookahead registers
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s0_valid_r    <= 1'b0;
+      s0_state_ok_r <= 1'b0;
+      p1_valid_r    <= 1'b0;
+      p1_state_ok_r <= 1'b0;
+    end else begin
+      if (beat_take) begin
+        s0_valid_r    <= 1'b1;
+        s0_state_ok_r <= 1'b0;
+      end else if (s0_to_p1) begin
+        s0_valid_r <= 1'b0;
+      end else if (rd_to_s0) begin
+        s0_state_ok_r <= 1'b1;
+      end
+
+      if (s0_to_p1) begin
+        p1_valid_r    <= 1'b1;
+        p1_state_ok_r <= s0_state_ok_r || rd_to_s0;
+      end else if (p1_commit) begin
+        p1_valid_r <= 1'b0;
+      end else if (rd_to_p1) begin
+        p1_state_ok_r <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (beat_take) begin
+      s0_beat_r <= i_beat;
+    end
+    if (rd_to_s0) begin
+      s0_state_r <= state_rd_data;
+    end
+    if (s0_to_p1) begin
+      p1_beat_r  <= s0_beat_r;
+      p1_state_r <= rd_to_s0 ? state_rd_data : s0_state_r;
+    end else if (rd_to_p1) begin
+      p1_state_r <= state_rd_data;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // P1: context state with forwarding
+  // ---------------------------------------------------------------------------
+
+  logic       [ CONTEXTS-1:0] ctx_known_r;
+  ctx_write_t                 recent_r    [2];
+  logic       [CTX_IDX_W-1:0] p1_ctx;
+  ctx_state_t                 p1_stored;
+  ctx_state_t                 p1_state;
+
+  assign p1_ctx    = context_of(p1_beat_r.dst_dev, p1_beat_r.tc);
+  assign p1_stored = rd_to_p1 ? state_rd_data : p1_state_r;
+
+  // The two most recent writes are newer than any read still in flight
+  always_comb begin
+    p1_state = ctx_known_r[p1_ctx] ? p1_stored : '0;
+    if (recent_r[1].valid && recent_r[1].ctx == p1_ctx) begin
+      p1_state = recent_r[1].state;
+    end
+    if (recent_r[0].valid && recent_r[0].ctx == p1_ctx) begin
+      p1_state = recent_r[0].state;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // P1: byte accounting and cell headers
+  // ---------------------------------------------------------------------------
+
+  logic      [     FILL_W-1:0] fill_r;
+  logic                        open_has_first_r;
+  logic      [     FILL_W-1:0] open_first_r;
+  logic      [PKT_INDEX_W-1:0] open_first_index_r;
+  logic      [  CTX_IDX_W-1:0] open_ctx_r;
+
+  pkt_hdr_t                    pkt_hdr;
+  logic      [    CHUNK_W-1:0] chunk;
+  logic      [CHUNK_CNT_W-1:0] chunk_bytes;
+  logic      [      SUM_W-1:0] total;
+  logic                        full;
+  logic      [     FILL_W-1:0] remain;
+  logic                        next_same;
+  logic                        close;
+  logic                        close_cell;
+  logic                        has_first;
+  logic      [     FILL_W-1:0] first;
+  logic      [PKT_INDEX_W-1:0] first_index;
+  logic      [PKT_INDEX_W-1:0] index_next;
+  logic      [      SEQ_W-1:0] seq_next;
+  logic      [    EPOCH_W-1:0] epoch;
+  cell_hdr_t                   full_hdr;
+  cell_hdr_t                   close_hdr;
+  job_t                        job;
+
+  always_comb begin
+    pkt_hdr             = '0;
+    pkt_hdr.length      = p1_beat_r.length;
+    pkt_hdr.egr_port    = p1_beat_r.dst_port;
+    pkt_hdr.src_sysport = {i_cfg.dev_id, p1_beat_r.src_port};
+    pkt_hdr.flags       = p1_beat_r.mc ? PKT_FLAG_MC : 8'h00;
+  end
+
+  assign chunk       = p1_beat_r.sop ? {p1_beat_r.data, pkt_hdr} : CHUNK_W'(p1_beat_r.data);
+  assign chunk_bytes = p1_beat_r.bytes + (p1_beat_r.sop ? CHUNK_CNT_W'(PKT_HDR_BYTES) : '0);
+  assign total       = SUM_W'(fill_r) + SUM_W'(chunk_bytes);
+  assign full        = total >= SUM_W'(CELL_MAX_PAYLOAD);
+  assign remain      = full ? FILL_W'(total - SUM_W'(CELL_MAX_PAYLOAD)) : FILL_W'(total);
+  assign next_same   = s0_valid_r && context_of(s0_beat_r.dst_dev, s0_beat_r.tc) == p1_ctx;
+  assign close       = p1_beat_r.burst_end && !next_same;
+  assign close_cell  = close && remain != '0;
+  assign epoch       = i_tx_epoch[p1_beat_r.dst_dev[DEV_IDX_W-1:0]];
+
+  // A header always starts in the open cell, because the fill is below a
+  // full payload when a chunk is placed
+  assign has_first   = open_has_first_r || p1_beat_r.sop;
+  assign first       = open_has_first_r ? open_first_r : fill_r;
+  assign first_index = open_has_first_r ? open_first_index_r : p1_state.index;
+  assign index_next  = p1_state.index + PKT_INDEX_W'(p1_beat_r.sop);
+  assign seq_next    = p1_state.seq + SEQ_W'(full) + SEQ_W'(close_cell);
+
+  always_comb begin
+    full_hdr                = '0;
+    full_hdr.cell_type      = CELL_DATA;
+    full_hdr.words          = 8'(CELL_MAX_WORDS);
+    full_hdr.src_dev        = i_cfg.dev_id;
+    full_hdr.dst_dev        = p1_beat_r.dst_dev;
+    full_hdr.tc             = p1_beat_r.tc;
+    full_hdr.seq            = p1_state.seq;
+    full_hdr.epoch          = epoch;
+    full_hdr.first_offset   = has_first ? first : NO_FIRST_HEADER;
+    full_hdr.pkt_index      = has_first ? first_index : index_next;
+    full_hdr.flags          = (close && !close_cell) ? CELL_FLAG_BURST_END : 8'h00;
+    full_hdr.payload_bytes  = 8'(CELL_MAX_PAYLOAD);
+
+    // The cell closed by a burst end holds the remainder
+    close_hdr               = full_hdr;
+    close_hdr.words         = cell_words(remain);
+    close_hdr.seq           = p1_state.seq + SEQ_W'(full);
+    close_hdr.flags         = CELL_FLAG_BURST_END;
+    close_hdr.payload_bytes = remain;
+    if (full) begin
+      close_hdr.first_offset = NO_FIRST_HEADER;
+      close_hdr.pkt_index    = index_next;
+    end
+  end
+
+  always_comb begin
+    job             = '0;
+    job.valid       = 1'b1;
+    job.chunk       = chunk;
+    job.chunk_bytes = chunk_bytes;
+    job.shift       = fill_r;
+    if (full) begin
+      job.emit      = 1'b1;
+      job.emit_full = 1'b1;
+      job.hdr       = full_hdr;
+    end else if (close_cell) begin
+      job.emit = 1'b1;
+      job.hdr  = close_hdr;
+    end
+  end
+
+  // Recent writes, less any that a peer reset has made stale
+  ctx_write_t recent_nxt[2];
+
+  always_comb begin
+    recent_nxt = recent_r;
+    if (p1_commit) begin
+      recent_nxt[0] = '{valid: 1'b1, ctx: p1_ctx, state: '{seq: seq_next, index: index_next}};
+      recent_nxt[1] = recent_r[0];
+    end
+    if (i_peer_reset_valid) begin
+      for (int k = 0; k < 2; k++) begin
+        if (recent_nxt[k].ctx[CTX_IDX_W-1:TC_W] == i_peer_reset_dev[DEV_IDX_W-1:0]) begin
+          recent_nxt[k].valid = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Open cell
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fill_r             <= '0;
+      open_has_first_r   <= 1'b0;
+      open_first_r       <= '0;
+      open_first_index_r <= '0;
+      open_ctx_r         <= '0;
+      close_pending_r    <= 1'b0;
+      recent_r[0]        <= '0;
+      recent_r[1]        <= '0;
+    end else begin
+      recent_r <= recent_nxt;
+      if (advance && close_pending_r) begin
+        close_pending_r <= 1'b0;
+      end
+      if (p1_commit) begin
+        open_ctx_r      <= p1_ctx;
+        fill_r          <= close ? '0 : remain;
+        close_pending_r <= full && close_cell;
+        if (full || close) begin
+          open_has_first_r <= 1'b0;
+        end else if (p1_beat_r.sop && !open_has_first_r) begin
+          open_has_first_r   <= 1'b1;
+          open_first_r       <= fill_r;
+          open_first_index_r <= p1_state.index;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (p1_commit && full && close_cell) begin
+      close_hdr_r <= close_hdr;
+    end
+  end
+
+  // A peer reset wins over a write in the same cycle
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ctx_known_r <= '0;
+    end else begin
+      if (p1_commit) begin
+        ctx_known_r[p1_ctx] <= 1'b1;
+      end
+      if (i_peer_reset_valid) begin
+        for (int unsigned c = 0; c < CLASSES; c++) begin
+          ctx_known_r[{i_peer_reset_dev[DEV_IDX_W-1:0], TC_W'(c)}] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign state_wr_en   = p1_commit;
+  assign state_wr_ctx  = p1_ctx;
+  assign state_wr_data = '{seq: seq_next, index: index_next};
+
+  // ---------------------------------------------------------------------------
+  // P2: chunk mask and word shift
+  // ---------------------------------------------------------------------------
+
+  job_t                  p2_r;
+  shift_t                p3_r;
+  logic   [ CHUNK_W-1:0] p2_masked;
+  logic   [WINDOW_W-1:0] p2_coarse;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      p2_r.valid <= 1'b0;
+    end else if (advance) begin
+      if (close_pending_r) begin
+        p2_r       <= '0;
+        p2_r.valid <= 1'b1;
+        p2_r.emit  <= 1'b1;
+        p2_r.hdr   <= close_hdr_r;
+      end else if (p1_commit) begin
+        p2_r <= job;
+      end else begin
+        p2_r.valid <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned b = 0; b < CHUNK_BYTES; b++) begin
+      p2_masked[8*b+:8] = (CHUNK_CNT_W'(b) < p2_r.chunk_bytes) ? p2_r.chunk[8*b+:8] : 8'h00;
+    end
+  end
+
+  assign p2_coarse = WINDOW_W'(p2_masked) << {p2_r.shift[FILL_W-1:WORD_SHIFT], 7'b0};
+
+  // ---------------------------------------------------------------------------
+  // P3: byte shift
+  // ---------------------------------------------------------------------------
+
+  logic [WINDOW_W-1:0] p3_window;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      p3_r.valid <= 1'b0;
+    end else if (advance) begin
+      p3_r.valid      <= p2_r.valid;
+      p3_r.window     <= p2_coarse;
+      p3_r.fine_shift <= p2_r.shift[WORD_SHIFT-1:0];
+      p3_r.emit       <= p2_r.valid && p2_r.emit;
+      p3_r.emit_full  <= p2_r.emit_full;
+      p3_r.hdr        <= p2_r.hdr;
+    end
+  end
+
+  assign p3_window = p3_r.window << {p3_r.fine_shift, 3'b0};
+
+  // ---------------------------------------------------------------------------
+  // P4: merge into the open cell and emit
+  // ---------------------------------------------------------------------------
+
+  logic [PAYLOAD_W-1:0] open_buf_r;
+  logic [PAYLOAD_W-1:0] merged;
+
+  assign merged = open_buf_r | p3_window[PAYLOAD_W-1:0];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      open_buf_r  <= '0;
+      out_valid_r <= 1'b0;
+    end else if (advance) begin
+      out_valid_r <= p3_r.valid && p3_r.emit;
+      if (p3_r.valid) begin
+        if (!p3_r.emit) begin
+          open_buf_r <= merged;
+        end else if (p3_r.emit_full) begin
+          open_buf_r <= PAYLOAD_W'(p3_window[WINDOW_W-1:PAYLOAD_W]);
+        end else begin
+          open_buf_r <= '0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (advance && p3_r.valid && p3_r.emit) begin
+      out_cell_r.data    <= {{CELL_PAD_W{1'b0}}, merged, p3_r.hdr};
+      out_cell_r.words   <= CELL_WORDS_W'(p3_r.hdr.words);
+      out_cell_r.dst_dev <= p3_r.hdr.dst_dev;
+    end
+  end
+
+  assign o_cell_valid      = i_rst_n && out_valid_r;
+  assign o_cell            = out_cell_r;
+
+  assign o_stats.cell_sent = o_cell_valid && i_cell_ready;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  a_beat_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_beat_valid && !o_beat_ready |=> i_beat_valid && $stable(
+    i_beat
+  ))
+  else $error("pk_seg: beat changed while stalled");
+
+  a_cell_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cell_valid && !i_cell_ready |=> o_cell_valid && $stable(
+    o_cell
+  ))
+  else $error("pk_seg: cell changed while stalled");
+
+  a_beat_bytes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_beat_valid |-> i_beat.bytes != '0 && i_beat.bytes <= BEAT_CNT_W'(BEAT_BYTES)
+                     && (i_beat.eop || i_beat.bytes == BEAT_CNT_W'(BEAT_BYTES)))
+  else $error("pk_seg: beat byte count out of range");
+
+  a_burst_end_eop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_beat_valid && i_beat.burst_end |-> i_beat.eop)
+  else $error("pk_seg: burst end without packet end");
+
+  a_commit_eop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) p1_commit && !p1_beat_r.eop |-> !p1_beat_r.burst_end)
+  else $error("pk_seg: burst end inside a packet");
+
+  a_device_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_beat_valid |-> 32'(i_beat.dst_dev) < DEVICES)
+  else $error("pk_seg: destination device beyond the build");
+
+  a_state_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) p1_commit |-> p1_state_ok_r || rd_to_p1)
+  else $error("pk_seg: context state not back at commit");
+
+  a_context_closed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) p1_commit && p1_ctx != open_ctx_r |-> fill_r == '0)
+  else $error("pk_seg: context changed with an open cell");
+
+  a_fill_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_r < FILL_W'(CELL_MAX_PAYLOAD))
+  else $error("pk_seg: fill beyond a cell payload");
+
+  a_spill_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) p3_r.valid |-> p3_window[WINDOW_W-1:WINDOW_W-8] == 8'h00)
+  else $error("pk_seg: chunk beyond the packing window");
+`endif
+
+endmodule
