@@ -220,8 +220,10 @@ Bytes       Bits      Field             Meaning
 5.4 Credit frames
 -----------------
 
-A credit frame is one word. Each side of a link sends one when a count changes and
-at least once every keepalive interval. The following table gives its layout.
+A credit frame is one word. Each side of a link sends one ahead of waiting cells
+when a returned count has changed or the keepalive interval has expired, but never
+two in a row while a cell waits. A change of a sent count alone waits for an idle
+word or the keepalive. The following table gives its layout.
 
 ==========  ================  =========================================================
 Bytes       Field             Meaning
@@ -243,7 +245,8 @@ class outstanding, where outstanding is cells sent minus buffers returned. A
 receiver that sees a sent count beyond the cells it received counts the difference
 as received and freed, so a lost cell never leaks a credit. Every count of a link
 restarts at zero when the link comes up. The credit depths are registers
-(``LINK_CREDITS``), 16 data and 4 control cells at reset.
+(``LINK_CREDITS``), 16 data and 4 control cells at reset, which is also the most
+that the receive staging holds, so larger values must not be programmed.
 
 5.5 Reachability cells
 ----------------------
