@@ -1,0 +1,353 @@
+=======================
+pk_ctl Control Plane
+=======================
+
+1 Function
+==========
+
+pk_ctl carries every control message of the device. It packs the messages of
+pk_voq (flow status, credit returns), of pk_egr_sched (credits) and of its own
+handshakes into control cells, one destination per cell, and sends each cell
+to pk_ftx on a link chosen for that destination. It unpacks the control cells
+that pk_frx receives and dispatches their messages at one per cycle: credits
+to pk_voq, flow status and credit returns to pk_egr_sched, handshake messages
+to its own state machines.
+
+It runs the two handshakes of the control protocol document with every
+enabled peer. Sync keeps, per peer, the session state, the transmit and
+receive epochs, and the synced bit that gates data toward the peer. The
+guaranteed-flow setup reserves a buffer minimum in pk_ing_rx at the source
+and rate in pk_egr_sched at the destination, all or nothing. The message
+format is that of the interface specification, section 6, and the handshake
+rules are those of the control protocol document, which this unit implements
+as written. Only the choices that the document leaves open are given here.
+
+2 Ports
+=======
+
+The following table lists the ports. Channels with ``ready`` follow the
+valid and ready rules, and those without are pulses taken in their cycle.
+While ``i_rst_n`` is low every valid and ready output is low and
+``o_peer_synced`` is zero.
+
+==============================  ===  =====================  ==============================================
+Port                            Dir  Type                   Use
+==============================  ===  =====================  ==============================================
+``i_cfg``                       in   ``regs_cfg_t``         ``dev_id``, ``peer_enable``, ``sync_guard``,
+                                                            ``setup_timeout``
+``i_cmd``                       in   ``regs_cmd_t``         ``setup_valid``, ``setup``: software request
+                                                            or teardown
+``o_ctrl_valid/ready``          out  handshake              control cells to pk_ftx
+``o_ctrl``                      out  ``ctrl_cell_t``        cell, destination and link
+``i_ctrl_valid/ready``          in   handshake              control cells from pk_frx
+``i_ctrl``                      in   ``rx_ctrl_t``          cell and receive link
+``i_usable_links``              in   devices x links        links that reach each device and are up
+``i_voq_msg_valid/ready``       in   handshake              flow status and credit returns from pk_voq
+``o_voq_msg_valid/ready``       out  handshake              credits to pk_voq, ``peer`` the sender
+``i_sched_msg_valid/ready``     in   handshake              credits from pk_egr_sched
+``o_sched_msg_valid/ready``     out  handshake              flow status and credit returns to
+                                                            pk_egr_sched, ``peer`` the sender
+``o_buf_rsv_valid``             out  pulse                  buffer minimum request to pk_ing_rx
+``i_buf_rsv_rsp_valid``         in   pulse                  its answer, at most one outstanding
+``o_rate_rsv_valid``            out  pulse                  rate request to pk_egr_sched
+``i_rate_rsv_rsp_valid``        in   pulse                  its answer, at most one outstanding
+``o_voq_rsv_valid``             out  pulse                  mark or clear a reserved VOQ in pk_voq
+``o_setup_rsp_valid``           out  pulse                  result of a flow to pk_regs
+``o_peer_synced``               out  per device             peer in a session, own device always set
+``o_tx_epoch``                  out  per device, 2 bits     epoch stamped on data cells to the peer
+``o_rx_epoch``                  out  per device, 2 bits     epoch accepted on data cells from the peer
+``o_peer_reset_valid/dev``      out  pulse, device id       restart of the traffic state toward a peer
+``o_stats``                     out  ``ctl_stats_t``        event pulses, section 9
+==============================  ===  =====================  ==============================================
+
+The own device takes no part in Sync. Its bit of ``o_peer_synced`` is set
+outside reset whether or not it is enabled, and its epochs are zero, so
+loopback traffic runs from the start.
+
+3 Transmit
+==========
+
+3.1 Sources and filter
+----------------------
+
+Five sources feed the transmit side: pk_voq, pk_egr_sched, the Sync
+machine, the setup source and the setup destination. A round-robin arbiter
+takes one message per cycle into a two-entry queue. At the queue head a
+message for a device outside the build is dropped, and so is every message
+other than a Sync request or ack for a peer whose ``o_peer_synced`` bit is
+clear. The handshake machines retry what this drops.
+
+3.2 Coalescing
+--------------
+
+Four open cells (slots) collect messages, each for one destination. A
+message joins the open slot of its destination or opens a free slot. A slot
+closes when it holds five messages, eight cycles after its first message, or
+when a message for a new destination finds no free slot. Full slots close
+first, then expired ones, then the lowest open slot. One slot closes per
+cycle into a two-entry cell queue. A destination never has two open slots,
+and a message that meets its destination's slot as it closes opens a new
+slot in the same cycle, so the messages to one destination leave in the order
+they were taken. A slot waits at most eight cycles for more messages plus
+the cycles in which the cell queue is full.
+
+A cell has the header fields of the following table, messages from byte 16,
+zero in unused message slots, and zero CRC bytes.
+
+=================  =========================================================
+Field              Value
+=================  =========================================================
+type               ``CELL_CTRL``
+words              4
+source device      ``cfg.dev_id``
+destination        destination of the slot
+payload bytes      message count, 1 to 5
+other fields       zero
+=================  =========================================================
+
+3.3 Link choice
+---------------
+
+A cell for the own device goes to ``LOOPBACK_LINK``. Any other cell goes on
+the first usable link at or after link *d* mod ``LINKS``, wrapping, where
+*d* is the destination. One destination therefore keeps its link while its
+usable set is stable, and destinations spread over the links. A cell whose
+destination has no usable link is dropped and counted as ``no_route_drop``.
+The handshakes retry, and pk_voq repairs flow status, so nothing waits on a
+destination that cannot be reached.
+
+4 Receive
+=========
+
+Control cells enter a two-cell queue. A cell whose type is not
+``CELL_CTRL``, whose destination is not ``cfg.dev_id``, whose source is
+outside the build, or whose message count is not 1 to 5 is dropped whole and
+counted once as a protocol error. The messages of a good cell are then
+taken one per cycle, in order, and sent as the following table gives.
+
+=============================  =======================  ====================================
+Message                        From a synced peer       Otherwise
+=============================  =======================  ====================================
+credit                         pk_voq                   dropped
+flow status, credit return     pk_egr_sched             dropped
+Setup, Release                 setup destination        dropped
+Accept, Refuse, Release ack    setup source             dropped
+Sync request, Sync ack         Sync machine             Sync machine
+any other type                 protocol error           protocol error
+=============================  =======================  ====================================
+
+pk_voq and pk_egr_sched each have a two-entry output queue, and a message
+waits at the head of the cell while its target is full. After a Sync message
+the next message waits one cycle, so that it sees the peer state that the
+Sync message set. The receive side never waits for the transmit side.
+
+5 Peer sync
+===========
+
+5.1 States and timers
+---------------------
+
+Each peer below ``BUILD.devices`` has the states of the control protocol
+document, section 3.2, and an OFF state for a peer without its enable bit or
+with the own id. A peer whose enable bit is set enters HOLD at once, which
+covers both the core reset and a later enable. Clearing the bit returns the
+peer to OFF with epoch 0 both ways, and sends nothing.
+
+All timers count one common guard tick, which comes every
+``sync_guard`` / 4 + 1 cycles. Each peer has a 4-bit age, cleared when a
+timer starts and advanced on each tick. The following table gives the limits.
+Every timer therefore runs at least its length and ends at most one tick
+late.
+
+=================  ==========  =============================================
+Timer              Ticks       Length at least
+=================  ==========  =============================================
+hold-off           9           2 x ``sync_guard``
+guard              5           ``sync_guard``
+request retry      2           ``sync_guard`` / 4
+=================  ==========  =============================================
+
+A request retry increments the tag, which saturates at 255. Requests that
+are due are sent by a walker over the peers, one every two cycles at most,
+so every due request leaves within 2 x ``BUILD.devices`` cycles plus the time
+the Sync output queue is full.
+
+5.2 Actions
+-----------
+
+A Sync request or ack is decided one cycle after it arrives, on the current
+peer state. The actions are those of the control protocol document, section
+3.3. A full sync (as answerer) and a taken ack (as requester) both pulse
+``o_peer_reset_valid`` for the peer one cycle later, count ``sync_done`` and
+clear the setup state toward the peer (section 6.3). For a requester after
+its own core reset the pulse finds nothing to clear. After a disable and
+enable it restarts the sequence numbers, reorder contexts and credits
+toward the answerer, which the answerer restarted too.
+
+An ack carries in argument bits [1:0] the epoch that the requester stamps
+(the answerer's receive epoch) and in bits [3:2] the epoch that the requester
+accepts (the answerer's transmit epoch). A request carries a zero argument.
+An ack that finds the four-entry Sync output queue full is dropped, and the
+requester's retry is answered as a late retry.
+
+6 Guaranteed-flow setup
+=======================
+
+6.1 Source
+----------
+
+A software request names a flow (0 to ``BUILD.rsv_flows`` - 1), a VOQ, the
+destination device, a rate and a buffer minimum. It is refused at once when
+the flow number is out of range, the flow is in use, another flow holds the
+same VOQ, the destination is not synced, or no tag is free. Otherwise the
+source asks pk_ing_rx for the minimum. On a grant it takes a tag and sends
+Setup. A request for a flow that is already live changes nothing: an active
+flow is reported granted again, and a pending one answers when its Setup
+does. A teardown closes a live flow, pending or active, and is otherwise
+reported not granted at once.
+
+The source keeps 2 x ``BUILD.rsv_flows`` tags in the states of the control
+protocol document, section 2.2. The tag number is the message tag. Setup is
+resent on every setup tick (every ``setup_timeout`` / 4 + 1 cycles), and the
+setup timeout is five setup ticks. Release is resent on every guard tick,
+and the quarantine lasts nine guard ticks. Due messages leave through a
+walker over the tags.
+
+The following table gives the Setup message fields.
+
+=================  =========================================================
+Field              Value
+=================  =========================================================
+port               VOQ port bits [4:0] of the request (section 10)
+class              VOQ bits [2:0]
+tag                tag number
+argument           [15:0] rate (bytes per cycle, 8.8), [30:16] minimum pages
+=================  =========================================================
+
+Release carries the tag only, with port and class zero. Each flow passes
+the following steps. After an Accept the VOQ is marked reserved on
+``o_voq_rsv`` and the flow is reported granted. When a flow closes on a
+Refuse, a timeout, a teardown or a peer reset, its VOQ mark is cleared, it is
+reported not granted, and its minimum is released in pk_ing_rx. The flow
+number is free again once pk_ing_rx has answered the release. A result that
+is not yet reported when a later one of the same flow arrives is replaced by
+it. Refusals (at once, by pk_ing_rx or by the destination) count as
+``setup_refused`` and timeouts as ``setup_timeout``.
+
+6.2 Destination
+---------------
+
+The destination keeps ``BUILD.rsv_flows`` entries, and the entry number is
+the pk_egr_sched flow number of the reserved flow. An entry is free, HELD,
+a tombstone or draining. A Setup without an entry takes the lowest free
+entry and asks pk_egr_sched for the rate of the Setup's port and class. It
+answers Accept on a grant, or Refuse and keeps no entry. With no free entry
+it answers Refuse. A Release without an entry takes a free entry as a
+tombstone, or is dropped without an ack when none is free. A tombstone lasts
+five guard ticks after the last Release that reached it. Answers that find
+the four-entry answer queue full are dropped, and the source's retries
+repeat them.
+
+6.3 Peer reset
+--------------
+
+A peer reset clears the setup state toward that peer. At the source every
+tag of the peer in WAIT or ACTIVE closes as on a timeout, without counting.
+At the destination every HELD entry and tombstone of the peer drains. A
+draining entry matches no message and frees after five guard ticks, which
+keeps its flow number unused while pk_egr_sched releases the peer's flows
+itself. A rate request that was waiting for pk_egr_sched when the reset
+came gets no answer, and its entry drains if it was granted.
+
+7 Microarchitecture
+===================
+
+The unit has five parts. pk_ctl_tx holds the transmit side, pk_ctl_rx the
+receive side, pk_ctl_sync the peer table, pk_ctl_src the source tags and
+flows, and pk_ctl_dst the destination entries. The following table gives
+their pipelines.
+
+=============  =============================================================
+Part           Stages
+=============  =============================================================
+transmit       arbiter, queue head with filter and slot match, cell queue,
+               link choice into the output register
+receive        cell queue, message select and dispatch into the target
+Sync           input register, decision with peer table update
+source         one event per cycle on registered candidates, output
+               registers
+destination    request lookup registered, decision, rate request and answer
+=============  =============================================================
+
+Every table is in flops, because none exceeds 4,096 bits. The following
+table gives their sizes.
+
+=====================================  ====================  ==================
+Table                                  Full                  Reduced
+=====================================  ====================  ==================
+peer table (state, age, tag, epochs)   128 x 21 bits         16 x 21 bits
+source tags (state, age, flow, peer)   128 x 21 bits         32 x 19 bits
+source flows (state, request, marks)   64 x 69 bits          16 x 67 bits
+destination entries (state, key, age)  64 x 21 bits          16 x 21 bits
+coalescing slots                       4 x 335 bits          4 x 335 bits
+=====================================  ====================  ==================
+
+The transmit side takes one message per cycle and emits one cell per cycle.
+The receive side dispatches one message per cycle. The Sync machine takes
+one message every second cycle, and the source and destination machines one
+event per cycle, except that a buffer or rate request holds its machine
+until the answer. Events of the source machine go in the order peer reset,
+answer, timeout, software request, flow work. The candidates for timeouts,
+free tags, flow work and peer resets come from registered priority encoders,
+and each is checked again on the current tables before it acts.
+
+8 Requests on one resource
+==========================
+
+The following table gives the outcome where requests meet.
+
+=============================================  ===============================================
+Requests                                       Outcome
+=============================================  ===============================================
+an answer and a timer on one tag in one cycle  the answer acts, the timer acts in a later cycle
+                                               if its condition still holds
+two messages to one destination                leave in the order the arbiter took them
+a Sync ack and the messages behind it          the messages see the state the ack set
+a peer reset and a waiting buffer request      the request completes, then the reset closes
+                                               the new flow
+a peer reset and a waiting rate request        no answer, the entry drains if granted
+a Setup retry sent as its tag closes           the copy leaves ahead of the Release, which
+                                               frees whatever the copy reserved
+the tick and a tag or entry update             the update wins, the timer restarts
+=============================================  ===============================================
+
+9 Statistics
+============
+
+The following table gives the fields of ``o_stats``, each a one-cycle
+pulse.
+
+=======================  ===================================================
+Field                    Event
+=======================  ===================================================
+``ctrl_cell_sent``       cell taken by pk_ftx
+``ctrl_cell_received``   cell taken from pk_frx
+``setup_refused``        software request refused, at once or by an answer
+``setup_timeout``        setup timeout of a tag
+``sync_done``            full sync as answerer or ack taken as requester
+``protocol_error``       unexpected message or bad control cell, dropped
+``no_route_drop``        cell dropped for a destination with no usable link
+=======================  ===================================================
+
+Protocol errors of the receive side, the Sync machine and the setup source
+are ORed, so two in one cycle count once.
+
+10 Limits
+=========
+
+The request from pk_regs names no egress port at the destination, so Setup
+carries bits [4:0] of the VOQ port as the port. Software must map a VOQ port
+that carries a reserved flow so that those bits are its egress port.
+
+A draining entry relies on pk_egr_sched finishing its peer-reset walk within
+one guard time.

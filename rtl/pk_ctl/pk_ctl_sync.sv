@@ -1,0 +1,443 @@
+// =============================================================================
+// pk_ctl_sync.sv : peer sync handshake, epochs and peer table
+// =============================================================================
+
+module pk_ctl_sync
+  import pk_pkg::*;
+#(
+  parameter  build_t      BUILD       = BUILD_DEFAULT,
+  parameter  int unsigned HOLD_TICKS  = 9,
+  parameter  int unsigned GUARD_TICKS = 5,
+  parameter  int unsigned RETRY_TICKS = 2,
+  parameter  int unsigned AGE_W       = 4,
+  localparam int unsigned DEVICES     = BUILD.devices
+) (
+  input  logic                            i_clk,
+  input  logic                            i_rst_n,
+  input  logic [DEV_W-1:0]                i_dev_id,
+  input  logic [MAX_DEVICES-1:0]          i_peer_enable,
+  input  logic                            i_tick,
+
+  // Sync messages from the receive side
+  input  logic                            i_rx_valid,
+  input  peer_msg_t                       i_rx,
+  output logic                            o_busy,
+
+  // Sync messages to the transmit side
+  output logic                            o_tx_valid,
+  input  logic                            i_tx_ready,
+  output peer_msg_t                       o_tx,
+
+  // Peer state
+  output logic [DEVICES-1:0]              o_synced,
+  output logic [DEVICES-1:0][EPOCH_W-1:0] o_tx_epoch,
+  output logic [DEVICES-1:0][EPOCH_W-1:0] o_rx_epoch,
+  output logic                            o_reset_valid,
+  output logic [DEV_W-1:0]                o_reset_dev,
+
+  output logic                            o_sync_done,
+  output logic                            o_protocol_error
+);
+
+  // ---------------------------------------------------------------------------
+  // Sizes and local types
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned QUEUE_DEPTH = 4;
+  localparam int unsigned QUEUE_CNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int unsigned DEV_AW      = $clog2(DEVICES);
+
+  localparam logic [AGE_W-1:0] AGE_MAX     = '1;
+  localparam logic [AGE_W-1:0] HOLD_AGE    = AGE_W'(HOLD_TICKS);
+  localparam logic [AGE_W-1:0] GUARD_AGE   = AGE_W'(GUARD_TICKS);
+  localparam logic [AGE_W-1:0] RETRY_AGE   = AGE_W'(RETRY_TICKS);
+  localparam logic [TAG_W-1:0] TAG_MAX     = '1;
+
+  typedef enum logic [1:0] {
+    PEER_OFF     = 2'd0,
+    PEER_HOLD    = 2'd1,
+    PEER_REQUEST = 2'd2,
+    PEER_SYNCED  = 2'd3
+  } peer_state_e;
+
+  // ---------------------------------------------------------------------------
+  // Peer table
+  // ---------------------------------------------------------------------------
+
+  peer_state_e [DEVICES-1:0]       state_r;
+  logic [DEVICES-1:0][AGE_W-1:0]   age_r;
+  logic [DEVICES-1:0]              guard_r;
+  logic [DEVICES-1:0][TAG_W-1:0]   tag_r;
+  logic [DEVICES-1:0][EPOCH_W-1:0] tx_epoch_r;
+  logic [DEVICES-1:0][EPOCH_W-1:0] rx_epoch_r;
+  logic [DEVICES-1:0]              send_r;
+  logic [DEVICES-1:0]              synced_r;
+
+  peer_state_e [DEVICES-1:0]       state_nxt;
+  logic [DEVICES-1:0][AGE_W-1:0]   age_nxt;
+  logic [DEVICES-1:0]              guard_nxt;
+  logic [DEVICES-1:0][TAG_W-1:0]   tag_nxt;
+  logic [DEVICES-1:0][EPOCH_W-1:0] tx_epoch_nxt;
+  logic [DEVICES-1:0][EPOCH_W-1:0] rx_epoch_nxt;
+  logic [DEVICES-1:0]              send_nxt;
+  logic [DEVICES-1:0]              synced_nxt;
+  logic [DEVICES-1:0]              enabled;
+
+  // The own device takes no part in Sync and counts as synced, which keeps
+  // loopback traffic running with epoch 0 both ways.
+  always_comb begin
+    for (int unsigned d = 0; d < DEVICES; d++) begin
+      enabled[d] = i_peer_enable[d] && (DEV_W'(d) != i_dev_id);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Message decision
+  // ---------------------------------------------------------------------------
+
+  logic               in_valid_r;
+  peer_msg_t          in_r;
+  logic [DEV_AW-1:0]  in_peer;
+  logic               in_known;
+  peer_state_e        in_state;
+  logic [EPOCH_W-1:0] in_tx;
+  logic [EPOCH_W-1:0] in_rx;
+  logic [EPOCH_W-1:0] ack_stamp;
+  logic [EPOCH_W-1:0] ack_accept;
+  logic               full_sync;
+  logic               late_retry;
+  logic               take_ack;
+  logic               dec_error;
+  logic               dec_write;
+  logic [EPOCH_W-1:0] dec_tx;
+  logic [EPOCH_W-1:0] dec_rx;
+  logic               ack_push;
+  peer_msg_t          ack_msg;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_valid_r <= 1'b0;
+    end else begin
+      in_valid_r <= i_rx_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rx_valid) begin
+      in_r <= i_rx;
+    end
+  end
+
+  assign o_busy     = in_valid_r;
+  assign in_peer    = in_r.peer[DEV_AW-1:0];
+  assign in_known   = ({1'b0, in_r.peer} < (DEV_W + 1)'(DEVICES)) && (in_r.peer != i_dev_id);
+  assign in_state   = state_r[in_peer];
+  assign in_tx      = tx_epoch_r[in_peer];
+  assign in_rx      = rx_epoch_r[in_peer];
+  assign ack_stamp  = in_r.msg.arg[EPOCH_W-1:0];
+  assign ack_accept = in_r.msg.arg[2*EPOCH_W-1:EPOCH_W];
+
+  // Crossed requests go to the lower id, which answers with a full sync
+  always_comb begin
+    full_sync  = 1'b0;
+    late_retry = 1'b0;
+    take_ack   = 1'b0;
+    dec_error  = 1'b0;
+    if (in_valid_r) begin
+      if (!in_known) begin
+        dec_error = 1'b1;
+      end else if (enabled[in_peer]) begin
+        if (in_r.msg.msg_type == MSG_SYNC_REQ) begin
+          if (in_state == PEER_REQUEST) begin
+            full_sync = (i_dev_id < in_r.peer);
+          end else if (in_state == PEER_SYNCED) begin
+            late_retry = guard_r[in_peer];
+            full_sync  = !guard_r[in_peer];
+          end
+        end else if (in_state == PEER_REQUEST) begin
+          dec_error = (in_r.msg.tag > tag_r[in_peer]);
+          take_ack  = !dec_error;
+        end else if (in_state == PEER_SYNCED) begin
+          dec_error = (ack_stamp != in_tx) || (ack_accept != in_rx);
+        end
+      end
+    end
+  end
+
+  assign dec_write = full_sync || late_retry || take_ack;
+
+  always_comb begin
+    dec_tx = in_tx;
+    dec_rx = in_rx;
+    if (full_sync) begin
+      dec_tx = in_tx + 1'b1;
+      dec_rx = in_rx + 1'b1;
+    end else if (take_ack) begin
+      dec_tx = ack_stamp;
+      dec_rx = ack_accept;
+    end
+  end
+
+  // The ack tells the requester to stamp the epoch this device accepts and
+  // to accept the epoch this device stamps.
+  always_comb begin
+    ack_msg              = '0;
+    ack_msg.peer         = in_r.peer;
+    ack_msg.msg.msg_type = MSG_SYNC_ACK;
+    ack_msg.msg.tag      = in_r.msg.tag;
+    ack_msg.msg.arg      = 32'({dec_tx, dec_rx});
+  end
+
+  // ---------------------------------------------------------------------------
+  // Request walker
+  // ---------------------------------------------------------------------------
+
+  logic              fifo_ready;
+  logic              walk_valid;
+  logic              walk_found;
+  logic [DEV_AW-1:0] walk_index;
+  logic [DEV_AW-1:0] walk_start_r;
+  logic              walk_hit;
+  logic              walk_fire;
+  peer_msg_t         req_msg;
+  logic              push;
+  peer_msg_t         push_msg;
+
+  pk_find_next #(
+    .N        (DEVICES),
+    .PIPELINE (1)
+  ) u_walk (
+    .i_clk   (i_clk),
+    .i_rst_n (i_rst_n),
+    .i_valid (1'b1),
+    .i_vec   (send_r),
+    .i_start (walk_start_r),
+    .o_valid (walk_valid),
+    .o_found (walk_found),
+    .o_index (walk_index)
+  );
+
+  // The search result is a cycle old, so the flag is checked again
+  assign walk_hit  = walk_valid && walk_found && send_r[walk_index];
+  assign ack_push  = (full_sync || late_retry) && fifo_ready;
+  assign walk_fire = walk_hit && fifo_ready && !(full_sync || late_retry);
+
+  always_comb begin
+    req_msg              = '0;
+    req_msg.peer[DEV_AW-1:0] = walk_index;
+    req_msg.msg.msg_type = MSG_SYNC_REQ;
+    req_msg.msg.tag      = tag_r[walk_index];
+  end
+
+  assign push     = ack_push || walk_fire;
+  assign push_msg = ack_push ? ack_msg : req_msg;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      walk_start_r <= '0;
+    end else if (walk_fire) begin
+      walk_start_r <= walk_index + 1'b1;
+    end
+  end
+
+  // An ack that finds the queue full is dropped. The requester retries, and
+  // the retry is answered as a late retry, so no state is lost.
+  logic                   out_valid;
+  logic [QUEUE_CNT_W-1:0] out_count;
+
+  pk_fifo #(
+    .WIDTH ($bits(peer_msg_t)),
+    .DEPTH (QUEUE_DEPTH)
+  ) u_out (
+    .i_clk   (i_clk),
+    .i_rst_n (i_rst_n),
+    .i_valid (push),
+    .o_ready (fifo_ready),
+    .i_data  (push_msg),
+    .o_valid (out_valid),
+    .i_ready (i_tx_ready),
+    .o_data  (o_tx),
+    .o_count (out_count)
+  );
+
+  assign o_tx_valid = i_rst_n && out_valid;
+
+  // ---------------------------------------------------------------------------
+  // Peer state update
+  // ---------------------------------------------------------------------------
+
+  // Ages count common ticks and saturate. A peer leaves hold-off, retries
+  // and ends its guard only once its age has reached the limit, so every
+  // timer runs at least its length.
+  always_comb begin
+    for (int unsigned d = 0; d < DEVICES; d++) begin
+      state_nxt[d]    = state_r[d];
+      age_nxt[d]      = age_r[d];
+      guard_nxt[d]    = guard_r[d];
+      tag_nxt[d]      = tag_r[d];
+      tx_epoch_nxt[d] = tx_epoch_r[d];
+      rx_epoch_nxt[d] = rx_epoch_r[d];
+      send_nxt[d]     = send_r[d];
+
+      case (state_r[d])
+        PEER_OFF: begin
+          state_nxt[d] = PEER_HOLD;
+          age_nxt[d]   = '0;
+        end
+        PEER_HOLD: begin
+          if (age_r[d] >= HOLD_AGE) begin
+            state_nxt[d] = PEER_REQUEST;
+            tag_nxt[d]   = '0;
+            send_nxt[d]  = 1'b1;
+            age_nxt[d]   = '0;
+          end else if (i_tick && (age_r[d] != AGE_MAX)) begin
+            age_nxt[d] = age_r[d] + 1'b1;
+          end
+        end
+        PEER_REQUEST: begin
+          if (age_r[d] >= RETRY_AGE) begin
+            tag_nxt[d]  = (tag_r[d] == TAG_MAX) ? TAG_MAX : tag_r[d] + 1'b1;
+            send_nxt[d] = 1'b1;
+            age_nxt[d]  = '0;
+          end else if (i_tick && (age_r[d] != AGE_MAX)) begin
+            age_nxt[d] = age_r[d] + 1'b1;
+          end
+        end
+        PEER_SYNCED: begin
+          if (guard_r[d] && (age_r[d] >= GUARD_AGE)) begin
+            guard_nxt[d] = 1'b0;
+          end else if (guard_r[d] && i_tick && (age_r[d] != AGE_MAX)) begin
+            age_nxt[d] = age_r[d] + 1'b1;
+          end
+        end
+        default: begin
+        end
+      endcase
+
+      if (walk_fire && (walk_index == DEV_AW'(d))) begin
+        send_nxt[d] = 1'b0;
+      end
+
+      if (dec_write && (in_peer == DEV_AW'(d))) begin
+        state_nxt[d]    = PEER_SYNCED;
+        tx_epoch_nxt[d] = dec_tx;
+        rx_epoch_nxt[d] = dec_rx;
+        guard_nxt[d]    = 1'b1;
+        age_nxt[d]      = '0;
+        send_nxt[d]     = 1'b0;
+      end
+
+      if (!enabled[d]) begin
+        state_nxt[d]    = PEER_OFF;
+        age_nxt[d]      = '0;
+        guard_nxt[d]    = 1'b0;
+        tag_nxt[d]      = '0;
+        tx_epoch_nxt[d] = '0;
+        rx_epoch_nxt[d] = '0;
+        send_nxt[d]     = 1'b0;
+      end
+
+      synced_nxt[d] = (state_nxt[d] == PEER_SYNCED) || (DEV_W'(d) == i_dev_id);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int unsigned d = 0; d < DEVICES; d++) begin
+        state_r[d] <= PEER_OFF;
+      end
+      age_r      <= '0;
+      guard_r    <= '0;
+      tag_r      <= '0;
+      tx_epoch_r <= '0;
+      rx_epoch_r <= '0;
+      send_r     <= '0;
+      synced_r   <= '0;
+    end else begin
+      state_r    <= state_nxt;
+      age_r      <= age_nxt;
+      guard_r    <= guard_nxt;
+      tag_r      <= tag_nxt;
+      tx_epoch_r <= tx_epoch_nxt;
+      rx_epoch_r <= rx_epoch_nxt;
+      send_r     <= send_nxt;
+      synced_r   <= synced_nxt;
+    end
+  end
+
+  assign o_synced   = synced_r;
+  assign o_tx_epoch = tx_epoch_r;
+  assign o_rx_epoch = rx_epoch_r;
+
+  // ---------------------------------------------------------------------------
+  // Peer reset and statistics
+  // ---------------------------------------------------------------------------
+
+  // Taking an ack restarts the traffic state toward the answerer as well,
+  // which matters when software disabled and enabled the peer again.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_reset_valid    <= 1'b0;
+      o_sync_done      <= 1'b0;
+      o_protocol_error <= 1'b0;
+    end else begin
+      o_reset_valid    <= full_sync || take_ack;
+      o_sync_done      <= full_sync || take_ack;
+      o_protocol_error <= dec_error;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_reset_dev <= in_r.peer;
+  end
+
+  // verilator lint_off UNUSEDSIGNAL
+  // Enables above the build's device count have no peer, and queue room is
+  // taken from the ready output
+  logic unused;
+  assign unused = ^{i_peer_enable, in_r.msg, out_count};
+  // verilator lint_on UNUSEDSIGNAL
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  a_one_message :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_rx_valid && in_valid_r))
+  else $error("pk_ctl_sync: message taken while the previous one is decided");
+
+  a_sync_type :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    in_valid_r |-> ((in_r.msg.msg_type == MSG_SYNC_REQ) || (in_r.msg.msg_type == MSG_SYNC_ACK)))
+  else $error("pk_ctl_sync: message other than Sync");
+
+  a_tx_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_tx_valid && !i_tx_ready) |=> (o_tx_valid && $stable(o_tx)))
+  else $error("pk_ctl_sync: Sync message changed while stalled");
+
+  a_reset_enabled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_reset_valid |-> enabled[o_reset_dev[DEV_AW-1:0]])
+  else $error("pk_ctl_sync: peer reset for a peer that takes no part");
+
+  for (genvar d = 0; d < DEVICES; d++) begin : g_peer_checks
+    a_synced_enabled :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_synced[d] |-> ((state_r[d] == PEER_SYNCED) || (DEV_W'(unsigned'(d)) == $past(i_dev_id))))
+    else $error("pk_ctl_sync: peer reported synced outside a session");
+
+    a_epochs_reset :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r[d] != PEER_SYNCED) |-> ((tx_epoch_r[d] == '0) && (rx_epoch_r[d] == '0)))
+    else $error("pk_ctl_sync: epochs set outside a session");
+
+    a_send_in_request :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      send_r[d] |-> (state_r[d] == PEER_REQUEST))
+    else $error("pk_ctl_sync: request pending outside the request state");
+  end
+`endif
+
+endmodule
