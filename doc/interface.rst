@@ -286,13 +286,13 @@ Type     Name           Direction                        Argument
 =======  =============  ===============================  ====================================
 1        flow status    source VOQ to egress scheduler   none
 2        credit         egress scheduler to source VOQ   number of 2 KiB credits
-3        setup          source to destination            rate and buffer minimum
+3        setup          source to destination            rate [15:0], buffer minimum [30:16]
 4        accept         destination to source            none
 5        refuse         destination to source            none
 6        release        source to destination            none
 7        release ack    destination to source            none
-8        sync request   device to peer                   epochs
-9        sync ack       peer to device                   epochs
+8        sync request   device to peer                   zero
+9        sync ack       peer to device                   epochs [3:0]
 10       credit return  source VOQ to egress scheduler   bytes returned
 =======  =============  ===============================  ====================================
 
