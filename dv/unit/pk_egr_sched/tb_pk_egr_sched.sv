@@ -1,0 +1,905 @@
+// =============================================================================
+// tb_pk_egr_sched.sv : unit testbench of the egress credit scheduler
+// =============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_pk_egr_sched;
+  import pk_pkg::*;
+
+  localparam build_t BUILD = BUILD_DEFAULT;
+  localparam int DEVS = BUILD.devices;
+  localparam int PORTS = EGR_PORTS;
+  localparam int OVERHEAD = 20;
+  localparam int CREDIT = CREDIT_BYTES;
+  localparam int MAX_PKT = MAX_PKT_BYTES;
+  localparam int WORST = MAX_PKT + OVERHEAD - 1;
+  localparam int CAPACITY = BUILD.egr_pages * PAGE_BYTES;
+  localparam int VOQS = PORTS * CLASSES * DEVS;
+  localparam int NOISE_PORT = 16;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and the unit
+  // ---------------------------------------------------------------------------
+
+  logic clk = 1'b0;
+  logic rst_n;
+
+  always #1 clk = ~clk;
+
+  regs_cfg_t                               cfg;
+  logic             [PORTS-1:0][OCC_W-1:0] occupancy;
+  logic             [ SLOT_W:0]            reo_free_slots;
+  logic                                    arrival_valid;
+  egr_arrival_t                            arrival;
+  logic                                    msg_valid;
+  logic                                    msg_ready;
+  peer_msg_t                               msg;
+  logic                                    credit_valid;
+  logic                                    credit_ready;
+  peer_msg_t                               credit;
+  logic                                    rsv_valid;
+  rsv_req_t                                rsv;
+  logic                                    rsv_rsp_valid;
+  rsv_rsp_t                                rsv_rsp;
+  logic                                    peer_reset_valid;
+  logic             [DEV_W-1:0]            peer_reset_dev;
+  egr_sched_stats_t                        stats;
+
+  pk_egr_sched #(
+    .BUILD(BUILD)
+  ) dut (
+    .i_clk             (clk),
+    .i_rst_n           (rst_n),
+    .i_cfg             (cfg),
+    .i_port_occupancy  (occupancy),
+    .i_reo_free_slots  (reo_free_slots),
+    .i_arrival_valid   (arrival_valid),
+    .i_arrival         (arrival),
+    .i_ctl_msg_valid   (msg_valid),
+    .o_ctl_msg_ready   (msg_ready),
+    .i_ctl_msg         (msg),
+    .o_credit_valid    (credit_valid),
+    .i_credit_ready    (credit_ready),
+    .o_credit          (credit),
+    .i_rsv_valid       (rsv_valid),
+    .i_rsv             (rsv),
+    .o_rsv_rsp_valid   (rsv_rsp_valid),
+    .o_rsv_rsp         (rsv_rsp),
+    .i_peer_reset_valid(peer_reset_valid),
+    .i_peer_reset_dev  (peer_reset_dev),
+    .o_stats           (stats)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Source and egress model
+  // ---------------------------------------------------------------------------
+
+  // One VOQ at a source, plus the totals the scheduler has seen for it:
+  // credit issued, packet cost arrived and credit returned.
+  typedef struct {
+    bit     used;
+    int     backlog;
+    int     pkt_len;
+    int     pace;
+    int     bal;
+    bit     on;
+    longint last_send;
+    longint idle_since;
+    longint issued;
+    longint consumed;
+    longint returned;
+    int     window;
+  } voq_t;
+
+  typedef struct {
+    longint due;
+    int     port;
+    int     tc;
+    int     src;
+    int     len;
+  } event_t;
+
+  typedef struct {
+    longint    due;
+    peer_msg_t msg;
+  } msg_event_t;
+
+  voq_t       voq              [PORTS] [CLASSES][DEVS];
+  int         used_list        [    $];
+  event_t     credit_q         [    $];
+  event_t     arrival_q        [    $];
+  msg_event_t msg_q            [    $];
+  bit         dead             [ DEVS];
+
+  longint     now;
+  bit         model_on;
+  int         ctl_delay;
+  int         fab_delay;
+  int         return_idle;
+  int         refresh_interval;
+  int         credit_ready_pct;
+  bit         noise;
+  bit         drain_off        [PORTS];
+  int         drain_rate       [PORTS];
+  int         drain_acc        [PORTS];
+  longint     occ              [PORTS];
+  longint     occ_peak         [PORTS];
+
+  longint     tb_issued;
+  longint     tb_consumed;
+  longint     tb_returned;
+  longint     tb_written_off;
+  longint     credits_total;
+  longint     window_start;
+  bit         window_on;
+  longint     last_credit;
+  longint     max_gap;
+  int         errors;
+  int         test_errors;
+  bit         presented_from_q;
+
+  function automatic int key(int port, int tc, int src);
+    return (port * CLASSES + tc) * DEVS + src;
+  endfunction
+
+  function automatic void error(string text);
+    if (test_errors < 8) begin
+      $display("ERROR %0d: %s", now, text);
+    end
+    test_errors++;
+    errors++;
+  endfunction
+
+  // Worst case the scheduler must still expect from a source. A device in
+  // reset has lost everything in flight and sends nothing more.
+  function automatic longint charge_of(longint outstanding);
+    return (outstanding > 0) ? outstanding + WORST : 0;
+  endfunction
+
+  function automatic longint exposure_of(int port);
+    longint sum;
+    sum = 0;
+    for (int tc = 0; tc < CLASSES; tc++) begin
+      for (int src = 0; src < DEVS; src++) begin
+        if (voq[port][tc][src].used && !dead[src]) begin
+          sum += charge_of(voq[port][tc][src].issued - voq[port][tc][src].consumed -
+                           voq[port][tc][src].returned);
+        end
+      end
+    end
+    return sum;
+  endfunction
+
+  function automatic void use_voq(int port, int tc, int src, int backlog, int pkt_len, int pace);
+    if (!voq[port][tc][src].used) begin
+      used_list.push_back(key(port, tc, src));
+    end
+    voq[port][tc][src].used    = 1'b1;
+    voq[port][tc][src].backlog = backlog;
+    voq[port][tc][src].pkt_len = pkt_len;
+    voq[port][tc][src].pace    = pace;
+  endfunction
+
+  function automatic peer_msg_t status_msg(int port, int tc, int src, bit on);
+    peer_msg_t m;
+    m              = '0;
+    m.peer         = DEV_W'(src);
+    m.msg.msg_type = MSG_FLOW_STATUS;
+    m.msg.port     = PORT_W'(port);
+    m.msg.tc       = TC_W'(tc);
+    m.msg.on       = on;
+    return m;
+  endfunction
+
+  task automatic send_later(peer_msg_t m);
+    msg_event_t e;
+    e.due = now + ctl_delay;
+    e.msg = m;
+    msg_q.push_back(e);
+  endtask
+
+  // Credit handshake: the credit reaches the source after the control delay
+  task automatic take_credit();
+    int     port;
+    int     tc;
+    int     src;
+    longint expo;
+    port = int'(credit.msg.port);
+    tc   = int'(credit.msg.tc);
+    src  = int'(credit.peer);
+    if (credit.msg.msg_type != MSG_CREDIT || credit.msg.arg != 32'd1 || src >= DEVS) begin
+      error($sformatf("malformed credit message %h", credit));
+      return;
+    end
+    if (!voq[port][tc][src].used) begin
+      error($sformatf("credit for port %0d class %0d source %0d, which never asked", port, tc, src
+            ));
+      return;
+    end
+    voq[port][tc][src].issued += CREDIT;
+    tb_issued += CREDIT;
+    credits_total++;
+    if (window_on) begin
+      voq[port][tc][src].window++;
+      if (last_credit >= 0 && now - last_credit > max_gap) begin
+        max_gap = now - last_credit;
+      end
+      last_credit = now;
+    end
+    // The pause rule seen from the model: what may still arrive, plus what
+    // is buffered, stays within the threshold
+    expo = exposure_of(port) + occ[port];
+    if (expo > longint'(cfg.pause_threshold[port])) begin
+      error($sformatf(
+            "credit to port %0d with exposure %0d over threshold %0d",
+            port,
+            expo,
+            cfg.pause_threshold[port]
+            ));
+    end
+    if (!dead[src]) begin
+      credit_q.push_back('{due: now + ctl_delay, port: port, tc: tc, src: src, len: 0});
+    end
+  endtask
+
+  task automatic source_step(int port, int tc, int src);
+    int len;
+    bit want;
+    if (dead[src]) begin
+      return;
+    end
+    // Send while the balance is positive
+    if (voq[port][tc][src].backlog != 0 && voq[port][tc][src].bal > 0 &&
+        now - voq[port][tc][src].last_send >= voq[port][tc][src].pace) begin
+      len = voq[port][tc][src].pkt_len;
+      if (len == 0) begin
+        len = ($urandom_range(0, 3) == 0) ? $urandom_range(1, MAX_PKT) : $urandom_range(1, 1500);
+      end
+      if (voq[port][tc][src].backlog > 0 && len > voq[port][tc][src].backlog) begin
+        len = voq[port][tc][src].backlog;
+      end
+      voq[port][tc][src].bal -= len + OVERHEAD;
+      if (voq[port][tc][src].backlog > 0) begin
+        voq[port][tc][src].backlog -= len;
+      end
+      voq[port][tc][src].last_send = now;
+      arrival_q.push_back('{due: now + fab_delay, port: port, tc: tc, src: src, len: len});
+    end
+    // Flow status: ON while there is data and the balance is below two credits
+    want = (voq[port][tc][src].backlog != 0) && (voq[port][tc][src].bal < 2 * CREDIT);
+    if (want != voq[port][tc][src].on) begin
+      voq[port][tc][src].on = want;
+      send_later(status_msg(port, tc, src, want));
+    end else if (want && refresh_interval > 0 && ((now + key(
+            port, tc, src
+        )) % refresh_interval) == 0) begin
+      send_later(status_msg(port, tc, src, 1'b1));
+    end
+    // An idle queue gives its balance back
+    if (voq[port][tc][src].backlog == 0 && voq[port][tc][src].bal > 0 && return_idle > 0) begin
+      if (voq[port][tc][src].idle_since < 0) begin
+        voq[port][tc][src].idle_since = now;
+      end else if (now - voq[port][tc][src].idle_since >= return_idle) begin
+        peer_msg_t m;
+        m                             = '0;
+        m.peer                        = DEV_W'(src);
+        m.msg.msg_type                = MSG_CREDIT_RET;
+        m.msg.port                    = PORT_W'(port);
+        m.msg.tc                      = TC_W'(tc);
+        m.msg.arg                     = 32'(voq[port][tc][src].bal);
+        voq[port][tc][src].bal        = 0;
+        voq[port][tc][src].idle_since = -1;
+        send_later(m);
+      end
+    end else begin
+      voq[port][tc][src].idle_since = -1;
+    end
+  endtask
+
+  // The model runs as synchronous logic: it sees the values before the edge
+  // and drives new ones after it.
+  always @(posedge clk) begin
+    if (model_on) begin
+      now++;
+
+      if (credit_valid && credit_ready) begin
+        take_credit();
+      end
+
+      if (msg_valid && msg_ready) begin
+        if (msg.msg.msg_type == MSG_CREDIT_RET) begin
+          voq[int'(msg.msg.port)][int'(msg.msg.tc)][int'(msg.peer)].returned += msg.msg.arg;
+          tb_returned += msg.msg.arg;
+        end
+        if (presented_from_q) begin
+          void'(msg_q.pop_front());
+        end
+        msg_valid <= 1'b0;
+      end
+
+      while (credit_q.size() > 0 && credit_q[0].due <= now) begin
+        event_t e;
+        e = credit_q.pop_front();
+        if (!dead[e.src]) begin
+          voq[e.port][e.tc][e.src].bal += CREDIT;
+        end
+      end
+
+      foreach (used_list[index]) begin
+        int k;
+        k = used_list[index];
+        source_step(k / (CLASSES * DEVS), (k / DEVS) % CLASSES, k % DEVS);
+      end
+
+      // One arrival per cycle, counted in the occupancy it is reported with
+      arrival_valid <= 1'b0;
+      if (arrival_q.size() > 0 && arrival_q[0].due <= now) begin
+        event_t e;
+        longint total;
+        e = arrival_q.pop_front();
+        arrival_valid   <= 1'b1;
+        arrival.port    <= PORT_W'(e.port);
+        arrival.tc      <= TC_W'(e.tc);
+        arrival.src_dev <= DEV_W'(e.src);
+        arrival.length  <= LEN_W'(e.len);
+        occ[e.port] += e.len;
+        voq[e.port][e.tc][e.src].consumed += e.len + OVERHEAD;
+        tb_consumed += e.len + OVERHEAD;
+        if (occ[e.port] > occ_peak[e.port]) begin
+          occ_peak[e.port] = occ[e.port];
+        end
+        if (occ[e.port] > longint'(cfg.pause_threshold[e.port])) begin
+          error($sformatf("port %0d occupancy %0d over its threshold", e.port, occ[e.port]));
+        end
+        total = 0;
+        for (int port = 0; port < PORTS; port++) begin
+          total += occ[port];
+        end
+        if (total > CAPACITY) begin
+          error($sformatf("egress buffer overflow, %0d bytes", total));
+        end
+      end
+
+      for (int port = 0; port < PORTS; port++) begin
+        if (!drain_off[port]) begin
+          int take;
+          drain_acc[port] += drain_rate[port];
+          take = drain_acc[port] >> 8;
+          if (take > occ[port]) begin
+            take = int'(occ[port]);
+            drain_acc[port] = 0;
+          end else begin
+            drain_acc[port] -= take << 8;
+          end
+          occ[port] -= take;
+        end
+        occupancy[port] <= OCC_W'(occ[port]);
+      end
+
+      // One message per cycle: a due model message, otherwise noise on the
+      // ports no test schedules
+      if (!msg_valid || msg_ready) begin
+        if (msg_q.size() > 0 && msg_q[0].due <= now) begin
+          msg_valid        <= 1'b1;
+          msg              <= msg_q[0].msg;
+          presented_from_q <= 1'b1;
+        end else if (noise) begin
+          msg_valid <= 1'b1;
+          msg <= status_msg(
+              $urandom_range(
+                  NOISE_PORT, PORTS - 1
+              ),
+              $urandom_range(
+                  0, CLASSES - 1
+              ),
+              $urandom_range(
+                  0, DEVS - 1
+              ),
+              1'($urandom_range(
+                  0, 1))
+          );
+          presented_from_q <= 1'b0;
+        end else begin
+          msg_valid        <= 1'b0;
+          presented_from_q <= 1'b0;
+        end
+      end
+
+      credit_ready <= ($urandom_range(0, 99) < credit_ready_pct);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Test control
+  // ---------------------------------------------------------------------------
+
+  task automatic reset_all();
+    model_on         = 1'b0;
+    rst_n            = 1'b0;
+    cfg              = '0;
+    cfg.pkt_overhead = 8'(OVERHEAD);
+    for (int tc = 0; tc < CLASSES; tc++) begin
+      cfg.quantum[tc] = 16'(CREDIT);
+    end
+    for (int port = 0; port < PORTS; port++) begin
+      cfg.port_rate[port]       = '0;
+      cfg.pause_threshold[port] = OCC_W'(200000);
+      drain_off[port]           = 1'b0;
+      drain_rate[port]          = 0;
+      drain_acc[port]           = 0;
+      occ[port]                 = 0;
+      occ_peak[port]            = 0;
+    end
+    for (int port = 0; port < PORTS; port++) begin
+      for (int tc = 0; tc < CLASSES; tc++) begin
+        for (int src = 0; src < DEVS; src++) begin
+          voq[port][tc][src]            = '{default: 0};
+          voq[port][tc][src].idle_since = -1;
+          voq[port][tc][src].last_send  = -1000;
+        end
+      end
+    end
+    for (int src = 0; src < DEVS; src++) begin
+      dead[src] = 1'b0;
+    end
+    used_list.delete();
+    credit_q.delete();
+    arrival_q.delete();
+    msg_q.delete();
+    now              = 0;
+    ctl_delay        = 200;
+    fab_delay        = 400;
+    return_idle      = 0;
+    refresh_interval = 0;
+    credit_ready_pct = 100;
+    noise            = 1'b1;
+    tb_issued        = 0;
+    tb_consumed      = 0;
+    tb_returned      = 0;
+    tb_written_off   = 0;
+    credits_total    = 0;
+    window_on        = 1'b0;
+    last_credit      = -1;
+    max_gap          = 0;
+    test_errors      = 0;
+    presented_from_q = 1'b0;
+    reo_free_slots   = (SLOT_W + 1)'(BUILD.reo_slots);
+    arrival_valid    = 1'b0;
+    arrival          = '0;
+    msg_valid        = 1'b0;
+    msg              = '0;
+    credit_ready     = 1'b0;
+    rsv_valid        = 1'b0;
+    rsv              = '0;
+    peer_reset_valid = 1'b0;
+    peer_reset_dev   = '0;
+    occupancy        = '0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    // The debt table is cleared once per reset, one entry per cycle
+    repeat (VOQS + 16) @(posedge clk);
+    model_on = 1'b1;
+  endtask
+
+  task automatic run(longint cycles);
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  // Waits until nothing is left in flight anywhere in the model
+  task automatic settle(longint limit, output bit ok);
+    longint start;
+    start = now;
+    ok    = 1'b0;
+    while (now - start < limit) begin
+      bit busy;
+      run(100);
+      busy = (credit_q.size() > 0) || (arrival_q.size() > 0) || (msg_q.size() > 0);
+      foreach (used_list[index]) begin
+        int k;
+        int port;
+        int tc;
+        int src;
+        k    = used_list[index];
+        port = k / (CLASSES * DEVS);
+        tc   = (k / DEVS) % CLASSES;
+        src  = k % DEVS;
+        if (!dead[src] && (voq[port][tc][src].bal > 0 || voq[port][tc][src].backlog != 0)) begin
+          busy = 1'b1;
+        end
+      end
+      if (!busy) begin
+        run(200);
+        ok = 1'b1;
+        return;
+      end
+    end
+  endtask
+
+  function automatic void report(string name, string reason);
+    if (test_errors == 0) begin
+      $display("PASS %s", name);
+    end else begin
+      $display("FAIL %s: %s", name, reason);
+    end
+  endfunction
+
+  // The unit's counters and exposure against the model's totals
+  task automatic check_accounts(string name);
+    longint outstanding;
+    outstanding = 0;
+    foreach (used_list[index]) begin
+      int k;
+      k = used_list[index];
+      outstanding += voq[k/(CLASSES*DEVS)][(k/DEVS)%CLASSES][k%DEVS].issued -
+                     voq[k/(CLASSES*DEVS)][(k/DEVS)%CLASSES][k%DEVS].consumed -
+                     voq[k/(CLASSES*DEVS)][(k/DEVS)%CLASSES][k%DEVS].returned;
+    end
+    if (dut.u_account.issued_bytes_r != 32'(tb_issued)) begin
+      error($sformatf("%s: issued %0d, model %0d", name, dut.u_account.issued_bytes_r, tb_issued));
+    end
+    if (dut.u_account.consumed_bytes_r != 32'(tb_consumed)) begin
+      error($sformatf(
+            "%s: consumed %0d, model %0d", name, dut.u_account.consumed_bytes_r, tb_consumed));
+    end
+    if (dut.u_account.returned_bytes_r != 32'(tb_returned)) begin
+      error($sformatf(
+            "%s: returned %0d, model %0d", name, dut.u_account.returned_bytes_r, tb_returned));
+    end
+    if (dut.u_account.written_off_r != 32'(tb_written_off)) begin
+      error($sformatf(
+            "%s: written off %0d, model %0d", name, dut.u_account.written_off_r, tb_written_off));
+    end
+    if ((dut.u_account.slot_sum + dut.u_account.debt_sum_r) != 32'(outstanding)) begin
+      error($sformatf(
+            "%s: outstanding %0d, model %0d",
+            name,
+            dut.u_account.slot_sum + dut.u_account.debt_sum_r,
+            outstanding
+            ));
+    end
+    if (dut.u_account.unmatched_arrivals_r != 0 || dut.u_account.unmatched_returns_r != 0) begin
+      error($sformatf(
+            "%s: %0d arrivals and %0d returns matched no source",
+            name,
+            dut.u_account.unmatched_arrivals_r,
+            dut.u_account.unmatched_returns_r
+            ));
+    end
+    for (int port = 0; port < PORTS; port++) begin
+      if (longint'(dut.exposure[port]) != exposure_of(port)) begin
+        error($sformatf(
+              "%s: port %0d exposure %0d, model %0d",
+              name,
+              port,
+              dut.exposure[port],
+              exposure_of(
+                  port
+              )
+              ));
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------
+
+  // Sixteen sources at weights 1:2:4:8 (four classes of four) overload one
+  // port. Each gets its weighted max-min share of the credits.
+  task automatic test_fairness(longint warmup, longint window);
+    int     weight[CLASSES];
+    longint total;
+    reset_all();
+    for (int tc = 0; tc < 4; tc++) begin
+      weight[tc]      = 1 << tc;
+      cfg.quantum[tc] = 16'(CREDIT << tc);
+    end
+    cfg.port_rate[3]       = 16'h5355;
+    cfg.pause_threshold[3] = OCC_W'(250000);
+    drain_rate[3]          = 32'h5355;
+    refresh_interval       = 2000;
+    for (int src = 0; src < 16; src++) begin
+      use_voq(3, src / 4, src, -1, 512, 4);
+    end
+    run(warmup);
+    window_on = 1'b1;
+    run(window);
+    window_on = 1'b0;
+    total = 0;
+    for (int src = 0; src < 16; src++) begin
+      total += voq[3][src/4][src].window;
+    end
+    for (int src = 0; src < 16; src++) begin
+      real expect_share;
+      real got;
+      expect_share = real'(total) * real'(weight[src/4]) / 60.0;
+      got          = real'(voq[3][src/4][src].window);
+      if (got < expect_share * 0.97 || got > expect_share * 1.03) begin
+        error($sformatf(
+              "source %0d class %0d got %0d credits, share %0.1f",
+              src,
+              src / 4,
+              voq[3][src/4][src].window,
+              expect_share
+              ));
+      end
+    end
+    // The port's own rate bounds the total
+    if (real'(total) > real'(window) * (real'(16'h5355) / 256.0) / real'(CREDIT) * 1.01 ||
+        real'(total) < real'(window) * (real'(16'h5355) / 256.0) / real'(CREDIT) * 0.95) begin
+      error($sformatf("port issued %0d credits in %0d cycles", total, window));
+    end
+    $display("fairness: %0d credits in %0d cycles, class 0 source %0d, class 3 source %0d", total,
+             window, voq[3][0][0].window, voq[3][3][12].window);
+    report("pk_egr_sched_fairness", "credit shares off the weighted max-min share");
+  endtask
+
+  // Eight ports without a rate limit, one source each: the scheduler itself
+  // is the bottleneck and decides at least once every 16 cycles.
+  task automatic test_decision_rate(longint window);
+    reset_all();
+    ctl_delay = 20;
+    fab_delay = 20;
+    for (int port = 0; port < 8; port++) begin
+      cfg.port_rate[port]       = 16'hFFFF;
+      cfg.pause_threshold[port] = '1;
+      drain_rate[port]          = 32'hFFFF << 4;
+      use_voq(port, port % CLASSES, port, -1, CREDIT - OVERHEAD, 1);
+    end
+    run(2000);
+    window_on    = 1'b1;
+    credits_total = 0;
+    last_credit  = -1;
+    run(window);
+    window_on = 1'b0;
+    if (credits_total < window / 16) begin
+      error($sformatf("%0d credits in %0d cycles", credits_total, window));
+    end
+    if (max_gap > 16) begin
+      error($sformatf("%0d cycles without a credit under full demand", max_gap));
+    end
+    $display("decision rate: %0d credits in %0d cycles, longest gap %0d, %0d issues cancelled",
+             credits_total, window, max_gap, dut.u_account.cancelled_issues_r);
+    report("pk_egr_sched_decision_rate", "fewer than one credit every 16 cycles");
+  endtask
+
+  // The review case: every source holds a small positive balance after a
+  // 64-byte packet, the port stops draining, then each source sends a
+  // 9,216-byte packet. The port never holds more than its threshold.
+  task automatic test_pause();
+    bit ok;
+    reset_all();
+    cfg.port_rate[3]       = 16'h5355;
+    cfg.pause_threshold[3] = OCC_W'(65536);
+    drain_rate[3]          = 32'h5355;
+    refresh_interval       = 1000;
+    for (int src = 0; src < DEVS; src++) begin
+      use_voq(3, 0, src, 64, 64, 1);
+    end
+    run(6000);
+    drain_off[3] = 1'b1;
+    for (int src = 0; src < DEVS; src++) begin
+      voq[3][0][src].backlog = MAX_PKT;
+      voq[3][0][src].pkt_len = MAX_PKT;
+    end
+    run(20000);
+    $display("pause: peak occupancy %0d of threshold %0d with the port stopped", occ_peak[3],
+             cfg.pause_threshold[3]);
+    // Idle credit comes back, the port drains, and everyone finishes
+    drain_off[3] = 1'b0;
+    return_idle  = 300;
+    settle(400000, ok);
+    if (!ok) begin
+      error("sources did not finish after the port resumed");
+    end
+    for (int src = 0; src < DEVS; src++) begin
+      if (voq[3][0][src].backlog != 0) begin
+        error($sformatf("source %0d still holds %0d bytes", src, voq[3][0][src].backlog));
+      end
+    end
+    check_accounts("pause");
+    report("pk_egr_sched_pause", "pause bound or accounting broken");
+  endtask
+
+  // Random traffic on four ports with returns, credit backpressure and a
+  // peer reset, then the credit invariant against the model.
+  task automatic test_accounting(longint cycles);
+    bit     ok;
+    int     victim;
+    longint reset_at;
+    reset_all();
+    return_idle      = 300;
+    refresh_interval = 1500;
+    credit_ready_pct = 70;
+    for (int tc = 0; tc < CLASSES; tc++) begin
+      cfg.quantum[tc] = 16'(CREDIT * (1 + tc % 3));
+    end
+    for (int port = 0; port < 4; port++) begin
+      cfg.port_rate[port]       = 16'h2000;
+      cfg.pause_threshold[port] = OCC_W'(60000);
+      drain_rate[port]          = 32'h2400;
+    end
+    for (int index = 0; index < 48; index++) begin
+      use_voq($urandom_range(0, 3), $urandom_range(0, 3), $urandom_range(0, DEVS - 1), 0, 0,
+              $urandom_range(1, 8));
+    end
+    victim   = 5;
+    reset_at = -1;
+    for (longint cycle = 0; cycle < cycles; cycle += 100) begin
+      run(100);
+      foreach (used_list[index]) begin
+        int k;
+        k = used_list[index];
+        if (!dead[k%DEVS] && voq[k/(CLASSES*DEVS)][(k/DEVS)%CLASSES][k%DEVS].backlog == 0 &&
+            $urandom_range(
+                0, 39
+            ) == 0) begin
+          voq[k/(CLASSES*DEVS)][(k/DEVS)%CLASSES][k%DEVS].backlog = $urandom_range(1, 30000);
+        end
+      end
+      if (reset_at < 0 && cycle >= cycles / 2) begin
+        // Everything of the victim in flight is lost with the reset
+        reset_at = now;
+        dead[victim] = 1'b1;
+        peer_reset_dev   <= DEV_W'(victim);
+        peer_reset_valid <= 1'b1;
+        @(posedge clk);
+        peer_reset_valid <= 1'b0;
+        for (int index = arrival_q.size() - 1; index >= 0; index--) begin
+          if (arrival_q[index].src == victim) begin
+            arrival_q.delete(index);
+          end
+        end
+        for (int index = msg_q.size() - 1; index >= 0; index--) begin
+          if (int'(msg_q[index].msg.peer) == victim && !(index == 0 && presented_from_q)) begin
+            msg_q.delete(index);
+          end
+        end
+      end
+      if (reset_at >= 0 && dead[victim] && now - reset_at > 3000) begin
+        // The scheduler wrote off what the victim held and it starts afresh
+        foreach (used_list[index]) begin
+          int k;
+          k = used_list[index];
+          if (k % DEVS == victim) begin
+            tb_written_off += voq[k/(CLASSES*DEVS)][(k/DEVS)%CLASSES][victim].issued -
+                              voq[k/(CLASSES*DEVS)][(k/DEVS)%CLASSES][victim].consumed -
+                              voq[k/(CLASSES*DEVS)][(k/DEVS)%CLASSES][victim].returned;
+            voq[k/(CLASSES*DEVS)][(k/DEVS)%CLASSES][victim].issued   = 0;
+            voq[k/(CLASSES*DEVS)][(k/DEVS)%CLASSES][victim].consumed = 0;
+            voq[k/(CLASSES*DEVS)][(k/DEVS)%CLASSES][victim].returned = 0;
+            voq[k/(CLASSES*DEVS)][(k/DEVS)%CLASSES][victim].bal      = 0;
+            voq[k/(CLASSES*DEVS)][(k/DEVS)%CLASSES][victim].on       = 1'b0;
+          end
+        end
+        dead[victim] = 1'b0;
+      end
+    end
+    foreach (used_list[index]) begin
+      int k;
+      k = used_list[index];
+      voq[k/(CLASSES*DEVS)][(k/DEVS)%CLASSES][k%DEVS].backlog = 0;
+    end
+    settle(400000, ok);
+    if (!ok) begin
+      error("traffic did not settle");
+    end
+    check_accounts("accounting");
+    $display("accounting: issued %0d consumed %0d returned %0d written off %0d bytes", tb_issued,
+             tb_consumed, tb_returned, tb_written_off);
+    report("pk_egr_sched_accounting", "credit invariant broken");
+  endtask
+
+  // A reserved flow at a quarter of the port rate keeps its rate against an
+  // overloading best-effort class, and admission refuses more than the port.
+  task automatic test_reserved(longint window);
+    longint got;
+    reset_all();
+    rsv_responses          = 0;
+    cfg.port_rate[3]       = 16'h5355;
+    cfg.pause_threshold[3] = OCC_W'(250000);
+    drain_rate[3]          = 32'h5355;
+    refresh_interval       = 2000;
+    for (int src = 0; src < 8; src++) begin
+      use_voq(3, 0, src, -1, 1024, 2);
+    end
+    use_voq(3, 5, 9, -1, 1024, 2);
+    run(3000);
+    // Setup of the reserved flow, then one the port cannot carry
+    rsv_valid        <= 1'b1;
+    rsv.release_flow <= 1'b0;
+    rsv.flow         <= 6'd3;
+    rsv.voq          <= VOQ_W'({10'(3), 3'(5)});
+    rsv.peer         <= DEV_W'(9);
+    rsv.rate         <= 16'h14D5;
+    @(posedge clk);
+    rsv.flow <= 6'd4;
+    rsv.peer <= DEV_W'(10);
+    rsv.rate <= 16'h4000;
+    @(posedge clk);
+    rsv_valid <= 1'b0;
+    run(3000);
+    voq[3][5][9].window = 0;
+    window_on = 1'b1;
+    run(window);
+    window_on = 1'b0;
+    if (rsv_responses != 2) begin
+      error($sformatf("%0d reservation responses for two requests", rsv_responses));
+    end
+    got = voq[3][5][9].window;
+    if (real'(got) < real'(window) * (real'(16'h14D5) / 256.0) / real'(CREDIT) * 0.97) begin
+      error($sformatf("reserved flow got %0d credits in %0d cycles", got, window));
+    end
+    $display("reserved: %0d credits in %0d cycles for a quarter of the port", got, window);
+    report("pk_egr_sched_reserved", "reserved rate not kept");
+  endtask
+
+  // Responses of the two setups above
+  int rsv_responses;
+  always @(posedge clk) begin
+    if (rst_n && rsv_rsp_valid) begin
+      rsv_responses++;
+      if (rsv_rsp.flow == 6'd3 && !rsv_rsp.granted) begin
+        error("reserved flow within the port rate refused");
+      end
+      if (rsv_rsp.flow == 6'd4 && rsv_rsp.granted) begin
+        error("reserved flow beyond the port rate granted");
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Main
+  // ---------------------------------------------------------------------------
+
+  longint watchdog_limit;
+
+  initial begin
+    int    seed;
+    string only;
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    if (!$value$plusargs("test=%s", only)) begin
+      only = "all";
+    end
+    void'($urandom(seed));
+    errors         = 0;
+    rsv_responses  = 0;
+    watchdog_limit = 4000000;
+    if (only == "all" || only == "fairness") begin
+      test_fairness(40000, 200000);
+    end
+    if (only == "all" || only == "decision") begin
+      test_decision_rate(20000);
+    end
+    if (only == "all" || only == "pause") begin
+      test_pause();
+    end
+    if (only == "all" || only == "accounting") begin
+      test_accounting(120000);
+    end
+    if (only == "all" || only == "reserved") begin
+      test_reserved(60000);
+    end
+    if (errors == 0) begin
+      $display("PASS pk_egr_sched seed=%0d", seed);
+    end else begin
+      $display("FAIL pk_egr_sched: %0d errors, seed=%0d", errors, seed);
+    end
+    $finish;
+  end
+
+  // A run that makes no progress fails
+  longint total_cycles = 0;
+
+  always @(posedge clk) begin
+    total_cycles++;
+    if (total_cycles > watchdog_limit) begin
+      $display("FAIL pk_egr_sched: watchdog after %0d cycles", total_cycles);
+      $finish;
+    end
+  end
+
+endmodule

@@ -1,0 +1,236 @@
+// =============================================================================
+// pk_egr_sched_bitmap.sv : active-source bitmaps per port and class
+// =============================================================================
+
+module pk_egr_sched_bitmap
+  import pk_pkg::*;
+#(
+  parameter  build_t      BUILD   = BUILD_DEFAULT,
+  localparam int unsigned DEVICES = BUILD.devices,
+  localparam int unsigned SRC_W   = $clog2(DEVICES),
+  localparam int unsigned QID_W   = PORT_W + TC_W,
+  localparam int unsigned QUEUES  = EGR_PORTS * CLASSES
+) (
+  input  logic               i_clk,
+  input  logic               i_rst_n,
+  input  logic               i_op_valid,
+  input  logic [  QID_W-1:0] i_op_qid,
+  input  logic [  SRC_W-1:0] i_op_src,
+  input  logic               i_op_write,
+  input  logic               i_op_on,
+  input  logic               i_rd_valid,
+  input  logic [  QID_W-1:0] i_rd_qid,
+  output logic [DEVICES-1:0] o_rd_word,
+  output logic [ QUEUES-1:0] o_active,
+  output logic               o_evt_valid,
+  output logic [  QID_W-1:0] o_evt_qid,
+  output logic [  SRC_W-1:0] o_evt_src,
+  output logic               o_evt_on
+);
+
+  // Two copies of the bitmaps take the same writes: one serves the
+  // read-modify-write of flow-status updates, the other the scheduler's reads.
+  // A word never written since reset reads as empty.
+  logic [ QUEUES-1:0] written_r;
+  logic [ QUEUES-1:0] active_r;
+
+  // ---------------------------------------------------------------------------
+  // Update pipeline
+  // ---------------------------------------------------------------------------
+
+  logic               b1_valid_r;
+  logic [  QID_W-1:0] b1_qid_r;
+  logic [  SRC_W-1:0] b1_src_r;
+  logic               b1_write_r;
+  logic               b1_on_r;
+  logic               b2_valid_r;
+  logic [  QID_W-1:0] b2_qid_r;
+  logic [  SRC_W-1:0] b2_src_r;
+  logic               b2_write_r;
+  logic               b2_on_r;
+  logic [DEVICES-1:0] rmw_rd_data;
+  logic [DEVICES-1:0] old_word;
+  logic [DEVICES-1:0] new_word;
+  logic               wr_en;
+
+  // Writes of the last two cycles, which a read issued two cycles ago missed
+  logic               hist1_valid_r;
+  logic [  QID_W-1:0] hist1_qid_r;
+  logic [DEVICES-1:0] hist1_word_r;
+  logic               hist2_valid_r;
+  logic [  QID_W-1:0] hist2_qid_r;
+  logic [DEVICES-1:0] hist2_word_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      b1_valid_r <= 1'b0;
+      b2_valid_r <= 1'b0;
+    end else begin
+      b1_valid_r <= i_op_valid;
+      b2_valid_r <= b1_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    b1_qid_r   <= i_op_qid;
+    b1_src_r   <= i_op_src;
+    b1_write_r <= i_op_write;
+    b1_on_r    <= i_op_on;
+    b2_qid_r   <= b1_qid_r;
+    b2_src_r   <= b1_src_r;
+    b2_write_r <= b1_write_r;
+    b2_on_r    <= b1_on_r;
+  end
+
+  function automatic logic [DEVICES-1:0] forward(
+      input logic [QID_W-1:0] qid, input logic [DEVICES-1:0] ram_word, input logic written,
+      input logic h1_valid, input logic [QID_W-1:0] h1_qid, input logic [DEVICES-1:0] h1_word,
+      input logic h2_valid, input logic [QID_W-1:0] h2_qid, input logic [DEVICES-1:0] h2_word);
+    logic [DEVICES-1:0] word;
+    word = written ? ram_word : '0;
+    if (h2_valid && (h2_qid == qid)) begin
+      word = h2_word;
+    end
+    if (h1_valid && (h1_qid == qid)) begin
+      word = h1_word;
+    end
+    return word;
+  endfunction
+
+  always_comb begin
+    old_word = forward(
+      b2_qid_r,
+      rmw_rd_data,
+      written_r[b2_qid_r],
+      hist1_valid_r,
+      hist1_qid_r,
+      hist1_word_r,
+      hist2_valid_r,
+      hist2_qid_r,
+      hist2_word_r
+    );
+    new_word = old_word;
+    if (b2_write_r) begin
+      new_word[b2_src_r] = b2_on_r;
+    end
+  end
+
+  assign wr_en = b2_valid_r && b2_write_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      written_r     <= '0;
+      active_r      <= '0;
+      hist1_valid_r <= 1'b0;
+      hist2_valid_r <= 1'b0;
+    end else begin
+      hist1_valid_r <= wr_en;
+      hist2_valid_r <= hist1_valid_r;
+      if (wr_en) begin
+        written_r[b2_qid_r] <= 1'b1;
+        active_r[b2_qid_r]  <= |new_word;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    hist1_qid_r  <= b2_qid_r;
+    hist1_word_r <= new_word;
+    hist2_qid_r  <= hist1_qid_r;
+    hist2_word_r <= hist1_word_r;
+  end
+
+  pk_ram_1r1w #(
+    .WIDTH(DEVICES),
+    .DEPTH(QUEUES)
+  ) u_rmw_ram (
+    .i_clk    (i_clk),
+    .i_wr_en  (wr_en),
+    .i_wr_addr(b2_qid_r),
+    .i_wr_data(new_word),
+    .i_rd_en  (i_op_valid),
+    .i_rd_addr(i_op_qid),
+    .o_rd_data(rmw_rd_data)
+  );
+
+  assign o_active    = active_r;
+  assign o_evt_valid = b2_valid_r;
+  assign o_evt_qid   = b2_qid_r;
+  assign o_evt_src   = b2_src_r;
+  assign o_evt_on    = new_word[b2_src_r];
+
+  // ---------------------------------------------------------------------------
+  // Scheduler reads
+  // ---------------------------------------------------------------------------
+
+  logic               r1_valid_r;
+  logic [  QID_W-1:0] r1_qid_r;
+  logic [  QID_W-1:0] r2_qid_r;
+  logic [DEVICES-1:0] sched_rd_data;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      r1_valid_r <= 1'b0;
+    end else begin
+      r1_valid_r <= i_rd_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    r1_qid_r <= i_rd_qid;
+    r2_qid_r <= r1_qid_r;
+  end
+
+  pk_ram_1r1w #(
+    .WIDTH(DEVICES),
+    .DEPTH(QUEUES)
+  ) u_sched_ram (
+    .i_clk    (i_clk),
+    .i_wr_en  (wr_en),
+    .i_wr_addr(b2_qid_r),
+    .i_wr_data(new_word),
+    .i_rd_en  (i_rd_valid),
+    .i_rd_addr(i_rd_qid),
+    .o_rd_data(sched_rd_data)
+  );
+
+  // An update committing in the same cycle as the read data may be taken or
+  // not; the order of the two is free.
+  assign o_rd_word = forward(
+      r2_qid_r,
+      sched_rd_data,
+      written_r[r2_qid_r],
+      hist1_valid_r,
+      hist1_qid_r,
+      hist1_word_r,
+      hist2_valid_r,
+      hist2_qid_r,
+      hist2_word_r
+  );
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  logic r2_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      r2_valid_r <= 1'b0;
+    end else begin
+      r2_valid_r <= r1_valid_r;
+    end
+  end
+
+  a_active_matches_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (b2_valid_r && !b2_write_r) |-> (active_r[b2_qid_r] == (|old_word)))
+  else $error("pk_egr_sched_bitmap: active flag differs from its bitmap");
+
+  a_word_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) r2_valid_r |-> !$isunknown(o_rd_word))
+  else $error("pk_egr_sched_bitmap: scheduler read returned an unknown word");
+`endif
+
+endmodule

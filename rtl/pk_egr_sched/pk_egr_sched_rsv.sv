@@ -1,0 +1,324 @@
+// =============================================================================
+// pk_egr_sched_rsv.sv : reserved flows, their token buckets and admission
+// =============================================================================
+
+module pk_egr_sched_rsv
+  import pk_pkg::*;
+#(
+  parameter  build_t      BUILD  = BUILD_DEFAULT,
+  localparam int unsigned FLOWS  = BUILD.rsv_flows,
+  localparam int unsigned FLOW_W = $clog2(FLOWS),
+  localparam int unsigned SRC_W  = $clog2(BUILD.devices),
+  localparam int unsigned QID_W  = PORT_W + TC_W
+) (
+  input  logic                                 i_clk,
+  input  logic                                 i_rst_n,
+  input  regs_cfg_t                            i_cfg,
+  input  logic                                 i_rsv_valid,
+  input  rsv_req_t                             i_rsv,
+  output logic                                 o_rsv_rsp_valid,
+  output rsv_rsp_t                             o_rsv_rsp,
+  input  logic                                 i_walk_valid,
+  output logic                                 o_walk_ready,
+  input  logic      [   FLOW_W-1:0]            i_walk_flow,
+  input  logic      [    DEV_W-1:0]            i_walk_dev,
+  input  logic                                 i_evt_valid,
+  input  logic      [    QID_W-1:0]            i_evt_qid,
+  input  logic      [    SRC_W-1:0]            i_evt_src,
+  input  logic                                 i_evt_on,
+  output logic                                 o_refresh_valid,
+  input  logic                                 i_refresh_ready,
+  output logic      [    QID_W-1:0]            o_refresh_qid,
+  output logic      [    SRC_W-1:0]            o_refresh_src,
+  output logic      [    FLOWS-1:0]            o_flow_ready,
+  output logic      [    FLOWS-1:0][QID_W-1:0] o_flow_qid,
+  output logic      [    FLOWS-1:0][SRC_W-1:0] o_flow_src,
+  output logic      [EGR_PORTS-1:0]            o_port_ready,
+  input  logic                                 i_consume_valid,
+  input  logic      [   FLOW_W-1:0]            i_consume_flow
+);
+
+  // Tokens are bytes in 8.8 fixed point, capped at two credits
+  localparam int unsigned RATE_W = 16;
+  localparam int unsigned SUM_W = RATE_W + 1;
+  localparam int unsigned TOKEN_W = 21;
+  localparam int unsigned FILL_W = RATE_W + FLOW_W + 1;
+  localparam logic [TOKEN_W-1:0] TOKENS_CREDIT = TOKEN_W'(CREDIT_BYTES * 256);
+  localparam logic [TOKEN_W-1:0] TOKENS_CAP = TOKEN_W'(2 * CREDIT_BYTES * 256);
+
+  typedef struct packed {
+    logic              valid;
+    logic [QID_W-1:0]  qid;
+    logic [DEV_W-1:0]  peer;
+    logic [RATE_W-1:0] rate;
+  } flow_t;
+
+  flow_t                             flow_r         [FLOWS];
+  logic  [     FLOWS-1:0]            active_r;
+  logic  [     FLOWS-1:0]            refresh_r;
+  logic  [   TOKEN_W-1:0]            tokens_r       [FLOWS];
+  logic  [ EGR_PORTS-1:0][SUM_W-1:0] reserved_r;
+
+  // ---------------------------------------------------------------------------
+  // Requests
+  // ---------------------------------------------------------------------------
+
+  // Stage 1 selects the flow entry and the requested port's reserved rate,
+  // stage 2 decides and commits. The entry or rate written by the previous
+  // commit is forwarded into stage 2.
+  logic                              r1_valid_r;
+  logic                              r1_walk_r;
+  logic                              r1_release_r;
+  logic                              r1_in_range_r;
+  logic  [    FLOW_W-1:0]            r1_flow_r;
+  logic  [RSV_FLOW_W-1:0]            r1_req_flow_r;
+  logic  [     QID_W-1:0]            r1_qid_r;
+  logic  [     DEV_W-1:0]            r1_peer_r;
+  logic  [    RATE_W-1:0]            r1_rate_r;
+  flow_t                             r1_entry_r;
+  logic  [     SUM_W-1:0]            r1_reserved_r;
+  logic  [    RATE_W-1:0]            r1_port_rate_r;
+  logic  [     QID_W-1:0]            req_qid;
+  logic  [    FLOW_W-1:0]            req_flow;
+
+  assign o_walk_ready = i_rst_n && !i_rsv_valid;
+  assign req_qid      = {i_rsv.voq[TC_W+:PORT_W], i_rsv.voq[TC_W-1:0]};
+  assign req_flow     = i_rsv_valid ? i_rsv.flow[FLOW_W-1:0] : i_walk_flow;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      r1_valid_r <= 1'b0;
+    end else begin
+      r1_valid_r <= i_rsv_valid || i_walk_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    r1_walk_r      <= !i_rsv_valid;
+    r1_release_r   <= !i_rsv_valid || i_rsv.release_flow;
+    r1_in_range_r  <= !i_rsv_valid || ({1'b0, i_rsv.flow} < (RSV_FLOW_W + 1)'(FLOWS));
+    r1_req_flow_r  <= i_rsv.flow;
+    r1_flow_r      <= req_flow;
+    r1_qid_r       <= req_qid;
+    r1_peer_r      <= i_rsv_valid ? i_rsv.peer : i_walk_dev;
+    r1_rate_r      <= i_rsv.rate;
+    r1_entry_r     <= flow_r[req_flow];
+    r1_reserved_r  <= reserved_r[req_qid[QID_W-1-:PORT_W]];
+    r1_port_rate_r <= i_cfg.port_rate[req_qid[QID_W-1-:PORT_W]];
+  end
+
+  logic               last_valid_r;
+  logic  [FLOW_W-1:0] last_flow_r;
+  flow_t              last_entry_r;
+  logic               last_port_valid_r;
+  logic  [PORT_W-1:0] last_port_r;
+  logic  [ SUM_W-1:0] last_reserved_r;
+  flow_t              entry;
+  logic  [ SUM_W-1:0] req_reserved;
+  logic               grant;
+  logic               write_entry;
+  flow_t              new_entry;
+  logic               change_rate;
+  logic  [PORT_W-1:0] rate_port;
+  logic  [ SUM_W-1:0] rate_value;
+  logic  [ SUM_W-1:0] release_reserved;
+
+  always_comb begin
+    entry = r1_entry_r;
+    if (last_valid_r && (last_flow_r == r1_flow_r)) begin
+      entry = last_entry_r;
+    end
+    req_reserved = r1_reserved_r;
+    if (last_port_valid_r && (last_port_r == r1_qid_r[QID_W-1-:PORT_W])) begin
+      req_reserved = last_reserved_r;
+    end
+    release_reserved = reserved_r[entry.qid[QID_W-1-:PORT_W]];
+
+    grant            = 1'b0;
+    write_entry      = 1'b0;
+    new_entry        = entry;
+    change_rate      = 1'b0;
+    rate_port        = r1_qid_r[QID_W-1-:PORT_W];
+    rate_value       = req_reserved;
+
+    if (!r1_valid_r || !r1_in_range_r) begin
+      grant = 1'b0;
+    end else if (r1_release_r) begin
+      // A release names the flow and its source device
+      if (entry.valid && (entry.peer == r1_peer_r)) begin
+        grant           = 1'b1;
+        write_entry     = 1'b1;
+        new_entry.valid = 1'b0;
+        change_rate     = 1'b1;
+        rate_port       = entry.qid[QID_W-1-:PORT_W];
+        rate_value      = release_reserved - SUM_W'(entry.rate);
+      end
+    end else if (entry.valid) begin
+      // A repeated setup gets the same answer
+      grant = (entry.qid == r1_qid_r) && (entry.peer == r1_peer_r) && (entry.rate == r1_rate_r);
+    end else if (({1'b0, r1_peer_r} < (DEV_W + 1)'(BUILD.devices)) &&
+                 ((req_reserved + SUM_W'(r1_rate_r)) <= SUM_W'(r1_port_rate_r))) begin
+      grant           = 1'b1;
+      write_entry     = 1'b1;
+      new_entry.valid = 1'b1;
+      new_entry.qid   = r1_qid_r;
+      new_entry.peer  = r1_peer_r;
+      new_entry.rate  = r1_rate_r;
+      change_rate     = 1'b1;
+      rate_value      = req_reserved + SUM_W'(r1_rate_r);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_valid_r      <= 1'b0;
+      last_port_valid_r <= 1'b0;
+      o_rsv_rsp_valid   <= 1'b0;
+      reserved_r        <= '0;
+      for (int unsigned flow = 0; flow < FLOWS; flow ++) begin
+        flow_r[flow].valid <= 1'b0;
+      end
+    end else begin
+      last_valid_r      <= write_entry;
+      last_port_valid_r <= change_rate;
+      o_rsv_rsp_valid   <= r1_valid_r && !r1_walk_r;
+      if (write_entry) begin
+        flow_r[r1_flow_r] <= new_entry;
+      end
+      if (change_rate) begin
+        reserved_r[rate_port] <= rate_value;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    last_flow_r       <= r1_flow_r;
+    last_entry_r      <= new_entry;
+    last_port_r       <= rate_port;
+    last_reserved_r   <= rate_value;
+    o_rsv_rsp.flow    <= r1_req_flow_r;
+    o_rsv_rsp.granted <= grant;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Flow status of reserved flows
+  // ---------------------------------------------------------------------------
+
+  // A new flow learns its source's current status through a refresh read of
+  // the bitmap. Every bitmap commit then updates the flows it names.
+  logic [FLOW_W-1:0] refresh_pick;
+  logic              granted_new;
+
+  assign granted_new = write_entry && new_entry.valid;
+
+  always_comb begin
+    refresh_pick = '0;
+    for (int flow = int'(FLOWS) - 1; flow >= 0; flow --) begin
+      if (refresh_r[flow]) begin
+        refresh_pick = FLOW_W'(unsigned'(flow));
+      end
+    end
+  end
+
+  assign o_refresh_valid = |refresh_r;
+  assign o_refresh_qid   = flow_r[refresh_pick].qid;
+  assign o_refresh_src   = flow_r[refresh_pick].peer[SRC_W-1:0];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      active_r  <= '0;
+      refresh_r <= '0;
+    end else begin
+      for (int unsigned flow = 0; flow < FLOWS; flow ++) begin
+        if (i_evt_valid && flow_r[flow].valid && (flow_r[flow].qid == i_evt_qid) &&
+            (flow_r[flow].peer[SRC_W-1:0] == i_evt_src)) begin
+          active_r[flow] <= i_evt_on;
+        end
+      end
+      if (o_refresh_valid && i_refresh_ready) begin
+        refresh_r[refresh_pick] <= 1'b0;
+      end
+      if (granted_new) begin
+        active_r[r1_flow_r]  <= 1'b0;
+        refresh_r[r1_flow_r] <= 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Token buckets
+  // ---------------------------------------------------------------------------
+
+  // One bucket is filled per cycle, in turn, with its rate times the number
+  // of flows, so one adder serves them all.
+  logic [ FLOW_W-1:0] fill_r;
+  logic [ FILL_W+4:0] fill_sum;
+  logic [TOKEN_W-1:0] fill_value;
+
+  assign fill_sum   = (FILL_W + 5)'(tokens_r[fill_r]) +
+                      ((FILL_W + 5)'(flow_r[fill_r].rate) << FLOW_W);
+  assign fill_value = (fill_sum > (FILL_W + 5)'(TOKENS_CAP)) ? TOKENS_CAP : TOKEN_W'(fill_sum);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fill_r <= '0;
+      for (int unsigned flow = 0; flow < FLOWS; flow ++) begin
+        tokens_r[flow] <= '0;
+      end
+    end else begin
+      fill_r <= fill_r + 1'b1;
+      for (int unsigned flow = 0; flow < FLOWS; flow ++) begin
+        logic [TOKEN_W-1:0] base;
+        base = (FLOW_W'(flow) == fill_r && flow_r[flow].valid) ? fill_value : tokens_r[flow];
+        if (granted_new && (FLOW_W'(flow) == r1_flow_r)) begin
+          tokens_r[flow] <= '0;
+        end else if (i_consume_valid && (FLOW_W'(flow) == i_consume_flow)) begin
+          tokens_r[flow] <= base - TOKENS_CREDIT;
+        end else begin
+          tokens_r[flow] <= base;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    o_port_ready = '0;
+    for (int unsigned flow = 0; flow < FLOWS; flow ++) begin
+      o_flow_ready[flow] = flow_r[flow].valid && active_r[flow] &&
+                           (tokens_r[flow] >= TOKENS_CREDIT);
+      o_flow_qid[flow] = flow_r[flow].qid;
+      o_flow_src[flow] = flow_r[flow].peer[SRC_W-1:0];
+      if (o_flow_ready[flow]) begin
+        o_port_ready[flow_r[flow].qid[QID_W-1-:PORT_W]] = 1'b1;
+      end
+    end
+  end
+
+  // verilator lint_off UNUSEDSIGNAL
+  // The configuration carries every unit's fields, and the buffer minimum of
+  // a request belongs to the ingress side
+  logic unused;
+  assign unused = ^{i_cfg, i_rsv.min_pages};
+  // verilator lint_on UNUSEDSIGNAL
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  a_consume_has_tokens :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_consume_valid |-> (tokens_r[i_consume_flow] >= TOKENS_CREDIT))
+  else $error("pk_egr_sched_rsv: reserved credit issued without tokens");
+
+  a_reserved_within_rate :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    change_rate |-> (rate_value <= SUM_W'(i_cfg.port_rate[rate_port])))
+  else $error("pk_egr_sched_rsv: reserved rate above the port rate");
+
+  a_request_one_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_rsv_valid && i_walk_valid && o_walk_ready))
+  else $error("pk_egr_sched_rsv: walk taken beside a request");
+`endif
+
+endmodule

@@ -1,0 +1,770 @@
+// =============================================================================
+// pk_egr_tx.sv : egress packet buffer and host transmit
+// =============================================================================
+
+module pk_egr_tx
+  import pk_pkg::*;
+#(
+  parameter build_t BUILD = BUILD_DEFAULT
+) (
+  input  logic                                       i_clk,
+  input  logic                                       i_rst_n,
+  input  regs_cfg_t                                  i_cfg,
+  input  logic                                       i_beat_valid,
+  output logic                                       o_beat_ready,
+  input  egr_beat_t                                  i_beat,
+  output logic                                       o_tvalid,
+  input  logic                                       i_tready,
+  output logic          [     BEAT_W-1:0]            o_tdata,
+  output logic          [ BEAT_BYTES-1:0]            o_tkeep,
+  output logic                                       o_tlast,
+  output logic          [EGR_TUSER_W-1:0]            o_tuser,
+  input  logic          [  EGR_PORTS-1:0]            i_xoff,
+  output logic          [  EGR_PORTS-1:0][OCC_W-1:0] o_port_occupancy,
+  output logic                                       o_arrival_valid,
+  output egr_arrival_t                               o_arrival,
+  output egr_tx_stats_t                              o_stats
+);
+
+  localparam int unsigned PAGES = BUILD.egr_pages;
+  localparam int unsigned PG_W = $clog2(PAGES);
+  localparam int unsigned CONTEXTS = BUILD.reo_contexts;
+  localparam int unsigned CTXI_W = $clog2(CONTEXTS);
+  localparam int unsigned SRC_W = $clog2(BUILD.devices);
+  localparam int unsigned QID_W = PORT_W + TC_W;
+  localparam int unsigned PAGE_SHIFT = $clog2(PAGE_BYTES);
+  localparam int unsigned NEED_W = LEN_W + 1 - PAGE_SHIFT;
+  localparam int unsigned PAGE_BANKS = 4;
+  localparam int unsigned BANK_W = $clog2(PAGE_BANKS);
+  localparam int unsigned DATA_DEPTH = 6;
+  localparam int unsigned POOL_DEPTH = 6;
+  localparam int unsigned ABORT_DEPTH = 4;
+  localparam int unsigned PKT_DESC_W = LEN_W + SYSPORT_W + PG_W;
+
+  // Open packet of one reorder context
+  typedef struct packed {
+    logic                 admitted;
+    logic                 bad;
+    logic                 odd;
+    logic [PG_W-1:0]      head;
+    logic [PG_W-1:0]      tail;
+    logic [PG_W-1:0]      second;
+    logic [NEED_W-1:0]    pages;
+    logic [NEED_W-1:0]    pages_left;
+    logic [PORT_W-1:0]    port;
+    logic [TC_W-1:0]      tc;
+    logic [SYSPORT_W-1:0] src_sysport;
+    logic [LEN_W-1:0]     length;
+  } ctx_state_t;
+
+  // Beat as it moves down the context pipeline, data excluded
+  typedef struct packed {
+    logic                 sop;
+    logic                 eop;
+    logic                 drop;
+    logic [CTXI_W-1:0]    ctx;
+    logic [PORT_W-1:0]    port;
+    logic [TC_W-1:0]      tc;
+    logic [SYSPORT_W-1:0] src_sysport;
+    logic [LEN_W-1:0]     length;
+  } beat_info_t;
+
+  // Buffer write, or a placeholder for a beat that is not written
+  typedef struct packed {
+    logic              write;
+    logic [PG_W-1:0]   page;
+    logic              beat;
+    logic              enqueue;
+    logic              drop_chain;
+    logic [QID_W-1:0]  qid;
+    logic [PG_W-1:0]   head;
+    logic [NEED_W-1:0] pages;
+  } wr_cmd_t;
+
+  typedef struct packed {
+    logic              valid;
+    logic [PORT_W-1:0] port;
+    logic [LEN_W-1:0]  length;
+  } occ_event_t;
+
+  // ---------------------------------------------------------------------------
+  // Page memory
+  // ---------------------------------------------------------------------------
+
+  logic              alloc_valid;
+  logic [  PG_W-1:0] alloc_page;
+  logic              alloc_take;
+  logic              mem_wr_valid;
+  logic              mem_wr_ready;
+  logic [  PG_W-1:0] mem_wr_page;
+  logic              mem_wr_beat;
+  logic [BEAT_W-1:0] mem_wr_data;
+  logic              mem_rd_valid;
+  logic [  PG_W-1:0] mem_rd_page;
+  logic              mem_rd_beat;
+  logic              mem_rd_next_bank_valid;
+  logic [BANK_W-1:0] mem_rd_next_bank;
+  logic              mem_rd_data_valid;
+  logic [BEAT_W-1:0] mem_rd_data;
+  logic              mem_free_valid;
+  logic [  PG_W-1:0] mem_free_page;
+  logic [    PG_W:0] mem_free_pages;
+
+  pk_page_mem #(
+    .PAGES (PAGES),
+    .BEAT_W(BEAT_W),
+    .BANKS (PAGE_BANKS)
+  ) u_page_mem (
+    .i_clk               (i_clk),
+    .i_rst_n             (i_rst_n),
+    .o_alloc_valid       (alloc_valid),
+    .o_alloc_page        (alloc_page),
+    .i_alloc_take        (alloc_take),
+    .i_wr_valid          (mem_wr_valid),
+    .o_wr_ready          (mem_wr_ready),
+    .i_wr_page           (mem_wr_page),
+    .i_wr_beat           (mem_wr_beat),
+    .i_wr_data           (mem_wr_data),
+    .i_rd_valid          (mem_rd_valid),
+    .i_rd_page           (mem_rd_page),
+    .i_rd_beat           (mem_rd_beat),
+    .i_rd_next_bank_valid(mem_rd_next_bank_valid),
+    .i_rd_next_bank      (mem_rd_next_bank),
+    .o_rd_valid          (mem_rd_data_valid),
+    .o_rd_data           (mem_rd_data),
+    .i_free_valid        (mem_free_valid),
+    .i_free_page         (mem_free_page),
+    .o_free_pages        (mem_free_pages)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Page pool
+  // ---------------------------------------------------------------------------
+
+  // A few pages are taken ahead, so the context pipeline never waits on the
+  // allocator's bank choice in the cycle it needs a page.
+  logic                            pool_push_ready;
+  logic                            pool_valid;
+  logic                            pool_pop;
+  logic [                PG_W-1:0] pool_page;
+  logic [$clog2(POOL_DEPTH+1)-1:0] pool_count;
+
+  assign alloc_take = alloc_valid && pool_push_ready;
+
+  pk_fifo #(
+    .WIDTH(PG_W),
+    .DEPTH(POOL_DEPTH)
+  ) u_pool (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_valid(alloc_take),
+    .o_ready(pool_push_ready),
+    .i_data (alloc_page),
+    .o_valid(pool_valid),
+    .i_ready(pool_pop),
+    .o_data (pool_page),
+    .o_count(pool_count)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Input and context read
+  // ---------------------------------------------------------------------------
+
+  logic                                   accept;
+  logic       [               CTXI_W-1:0] in_ctx;
+  logic                                   data_push_ready;
+  logic       [ $clog2(DATA_DEPTH+1)-1:0] data_count;
+  logic       [$clog2(ABORT_DEPTH+1)-1:0] abort_count;
+  logic       [                      1:0] in_flight;
+  logic                                   x1_valid_r;
+  beat_info_t                             x1_r;
+  logic                                   x2_valid_r;
+  beat_info_t                             x2_r;
+  logic       [               NEED_W-1:0] x2_need_r;
+  logic                                   x2_open_r;
+  logic       [             CONTEXTS-1:0] open_r;
+  ctx_state_t                             ctx_rd_data;
+
+  assign in_ctx = {i_beat.ctx[TC_W+:SRC_W], i_beat.ctx[TC_W-1:0]};
+  assign in_flight = 2'(x1_valid_r) + 2'(x2_valid_r);
+
+  // Every resource a beat may take at the execute stage is held for the two
+  // beats ahead of it as well.
+  assign o_beat_ready = i_rst_n && data_push_ready && (pool_count > ($clog2(
+      POOL_DEPTH + 1
+  ))'(in_flight)) && ((abort_count + ($clog2(
+      ABORT_DEPTH + 1
+  ))'(in_flight)) < ($clog2(
+      ABORT_DEPTH + 1
+  ))'(ABORT_DEPTH));
+  assign accept = i_beat_valid && o_beat_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      x1_valid_r <= 1'b0;
+      x2_valid_r <= 1'b0;
+    end else begin
+      x1_valid_r <= accept;
+      x2_valid_r <= x1_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (accept) begin
+      x1_r.sop         <= i_beat.sop;
+      x1_r.eop         <= i_beat.eop;
+      x1_r.drop        <= i_beat.drop;
+      x1_r.ctx         <= in_ctx;
+      x1_r.port        <= i_beat.egr_port;
+      x1_r.tc          <= i_beat.tc;
+      x1_r.src_sysport <= i_beat.src_sysport;
+      x1_r.length      <= i_beat.length;
+    end
+    if (x1_valid_r) begin
+      x2_r <= x1_r;
+      x2_open_r <= open_r[x1_r.ctx];
+      x2_need_r <= NEED_W'(({1'b0, x1_r.length} + (LEN_W + 1)'(PAGE_BYTES - 1)) >> PAGE_SHIFT) +
+                   NEED_W'(x1_r.length == '0);
+    end
+  end
+
+  logic                    ctx_wr_en;
+  logic       [CTXI_W-1:0] ctx_wr_addr;
+  ctx_state_t              ctx_wr_data;
+
+  pk_ram_1r1w #(
+    .WIDTH($bits(ctx_state_t)),
+    .DEPTH(CONTEXTS)
+  ) u_ctx_ram (
+    .i_clk    (i_clk),
+    .i_wr_en  (ctx_wr_en),
+    .i_wr_addr(ctx_wr_addr),
+    .i_wr_data(ctx_wr_data),
+    .i_rd_en  (accept),
+    .i_rd_addr(in_ctx),
+    .o_rd_data(ctx_rd_data)
+  );
+
+  // Payload FIFO
+  logic              data_valid;
+  logic              data_pop;
+  logic [BEAT_W-1:0] data_head;
+
+  pk_fifo #(
+    .WIDTH(BEAT_W),
+    .DEPTH(DATA_DEPTH)
+  ) u_data_fifo (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_valid(accept),
+    .o_ready(data_push_ready),
+    .i_data (i_beat.data),
+    .o_valid(data_valid),
+    .i_ready(data_pop),
+    .o_data (data_head),
+    .o_count(data_count)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Execute stage
+  // ---------------------------------------------------------------------------
+
+  // Context writes of the last two cycles, which the RAM read missed
+  logic                        hist1_valid_r;
+  logic       [    CTXI_W-1:0] hist1_addr_r;
+  ctx_state_t                  hist1_data_r;
+  logic                        hist1_open_r;
+  logic                        hist2_valid_r;
+  logic       [    CTXI_W-1:0] hist2_addr_r;
+  ctx_state_t                  hist2_data_r;
+
+  logic       [        PG_W:0] avail_r;
+  logic       [        PG_W:0] avail_nxt;
+  logic       [    NEED_W-1:0] ret_pages_r;
+  logic                        free_seen_r;
+
+  ctx_state_t                  cur;
+  ctx_state_t                  nxt;
+  logic                        cur_open;
+  logic                        nxt_open;
+  logic                        admit;
+  logic                        take_page;
+  logic                        link_valid;
+  logic       [      PG_W-1:0] link_from;
+  wr_cmd_t                     cmd;
+  logic                        close_normal;
+  logic       [    NEED_W-1:0] ret_pages;
+  logic                        desc_wr_valid;
+  logic       [      PG_W-1:0] desc_wr_page;
+  logic       [PKT_DESC_W-1:0] desc_wr_data;
+  occ_event_t                  add_event;
+  occ_event_t                  sub_event;
+  logic                        arrival_valid;
+  logic                        stat_overflow;
+  logic                        stat_aborted;
+  logic                        stat_protocol;
+
+  always_comb begin
+    cur = ctx_rd_data;
+    if (hist2_valid_r && (hist2_addr_r == x2_r.ctx)) begin
+      cur = hist2_data_r;
+    end
+    if (hist1_valid_r && (hist1_addr_r == x2_r.ctx)) begin
+      cur = hist1_data_r;
+    end
+    // Open flag, forwarded from the beat ahead
+    cur_open = (hist1_valid_r && (hist1_addr_r == x2_r.ctx)) ? hist1_open_r : x2_open_r;
+  end
+
+  always_comb begin
+    nxt           = cur;
+    nxt_open      = cur_open;
+    admit         = 1'b0;
+    take_page     = 1'b0;
+    link_valid    = 1'b0;
+    link_from     = cur.tail;
+    cmd           = '0;
+    cmd.qid       = {cur.port, cur.tc};
+    cmd.head      = cur.head;
+    close_normal  = 1'b0;
+    ret_pages     = '0;
+    add_event     = '0;
+    sub_event     = '0;
+    arrival_valid = 1'b0;
+    stat_overflow = 1'b0;
+    stat_aborted  = 1'b0;
+    stat_protocol = 1'b0;
+
+    if (x2_valid_r) begin
+      // A start on a context that still has a packet open discards the old one
+      if (x2_r.sop && cur_open) begin
+        stat_protocol = 1'b1;
+        if (cur.admitted) begin
+          nxt.admitted     = 1'b0;
+          cmd.drop_chain   = 1'b1;
+          cmd.head         = cur.head;
+          cmd.pages        = cur.pages;
+          ret_pages        = cur.pages_left;
+          sub_event.valid  = 1'b1;
+          sub_event.port   = cur.port;
+          sub_event.length = cur.length;
+        end
+      end
+
+      // First beat and admission
+      if (x2_r.sop) begin
+        arrival_valid   = 1'b1;
+        nxt_open        = 1'b1;
+        nxt.admitted    = 1'b0;
+        nxt.bad         = 1'b0;
+        nxt.port        = x2_r.port;
+        nxt.tc          = x2_r.tc;
+        nxt.src_sysport = x2_r.src_sysport;
+        nxt.length      = x2_r.length;
+        nxt.pages       = '0;
+        nxt.pages_left  = '0;
+        if (x2_r.drop || (cur_open && cur.admitted)) begin
+          // The new packet is discarded when its context broke the protocol
+          nxt.admitted = 1'b0;
+        end else if ((PG_W + 1)'(x2_need_r) <= avail_r) begin
+          admit            = 1'b1;
+          take_page        = 1'b1;
+          nxt.admitted     = 1'b1;
+          nxt.odd          = 1'b1;
+          nxt.head         = pool_page;
+          nxt.tail         = pool_page;
+          nxt.second       = pool_page;
+          nxt.pages        = NEED_W'(1'b1);
+          nxt.pages_left   = x2_need_r - NEED_W'(1'b1);
+          cmd.write        = 1'b1;
+          cmd.page         = pool_page;
+          cmd.beat         = 1'b0;
+          add_event.valid  = 1'b1;
+          add_event.port   = x2_r.port;
+          add_event.length = x2_r.length;
+        end else begin
+          stat_overflow = 1'b1;
+        end
+      end else if (!cur_open) begin
+        stat_protocol = 1'b1;
+      end else if (cur.admitted && !cur.bad && !x2_r.drop) begin
+        // Second beat of the page, or a new page
+        if (cur.odd) begin
+          cmd.write = 1'b1;
+          cmd.page  = cur.tail;
+          cmd.beat  = 1'b1;
+          nxt.odd   = 1'b0;
+        end else if (cur.pages_left != '0) begin
+          take_page      = 1'b1;
+          link_valid     = 1'b1;
+          cmd.write      = 1'b1;
+          cmd.page       = pool_page;
+          cmd.beat       = 1'b0;
+          nxt.odd        = 1'b1;
+          nxt.tail       = pool_page;
+          nxt.pages      = cur.pages + NEED_W'(1'b1);
+          nxt.pages_left = cur.pages_left - NEED_W'(1'b1);
+          if (cur.pages == NEED_W'(1'b1)) begin
+            nxt.second = pool_page;
+          end
+        end else begin
+          nxt.bad = 1'b1;
+        end
+      end
+
+      // Close the packet at its last beat
+      if (x2_r.eop && nxt_open) begin
+        nxt_open = 1'b0;
+        if (nxt.admitted && (x2_r.drop || nxt.bad)) begin
+          stat_aborted     = 1'b1;
+          cmd.drop_chain   = 1'b1;
+          cmd.head         = nxt.head;
+          cmd.pages        = nxt.pages;
+          ret_pages        = nxt.pages_left;
+          sub_event.valid  = 1'b1;
+          sub_event.port   = nxt.port;
+          sub_event.length = nxt.length;
+        end else if (nxt.admitted) begin
+          close_normal = 1'b1;
+          cmd.enqueue  = 1'b1;
+          cmd.qid      = {nxt.port, nxt.tc};
+          cmd.head     = nxt.head;
+          ret_pages    = nxt.pages_left;
+        end else if (x2_r.drop) begin
+          stat_aborted = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign pool_pop      = take_page;
+  assign desc_wr_valid = close_normal;
+  assign desc_wr_page  = nxt.head;
+  assign desc_wr_data  = {nxt.length, nxt.src_sysport, nxt.second};
+
+  assign ctx_wr_en     = x2_valid_r;
+  assign ctx_wr_addr   = x2_r.ctx;
+  assign ctx_wr_data   = nxt;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hist1_valid_r <= 1'b0;
+      hist2_valid_r <= 1'b0;
+      open_r        <= '0;
+    end else begin
+      hist1_valid_r <= ctx_wr_en;
+      hist2_valid_r <= hist1_valid_r;
+      if (x2_valid_r) begin
+        open_r[x2_r.ctx] <= nxt_open;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    hist1_addr_r <= ctx_wr_addr;
+    hist1_open_r <= nxt_open;
+    hist1_data_r <= ctx_wr_data;
+    hist2_addr_r <= hist1_addr_r;
+    hist2_data_r <= hist1_data_r;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Page accounting
+  // ---------------------------------------------------------------------------
+
+  // Free pages minus the pages promised to admitted packets still arriving.
+  // Frees and returned promises land a cycle late, which only delays reuse.
+  always_comb begin
+    avail_nxt = avail_r + (PG_W + 1)'(free_seen_r) + (PG_W + 1)'(ret_pages_r);
+    if (admit) begin
+      avail_nxt = avail_nxt - (PG_W + 1)'(x2_need_r);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      avail_r     <= (PG_W + 1)'(PAGES);
+      ret_pages_r <= '0;
+      free_seen_r <= 1'b0;
+    end else begin
+      avail_r     <= avail_nxt;
+      ret_pages_r <= ret_pages;
+      free_seen_r <= mem_free_valid;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Buffer writes
+  // ---------------------------------------------------------------------------
+
+  logic    cmd_push_ready;
+  logic [$clog2(DATA_DEPTH+1)-1:0] cmd_count;
+  logic    cmd_valid;
+  wr_cmd_t cmd_head;
+  logic    cmd_pop;
+  logic    abort_push;
+  logic    abort_push_ready;
+  logic    enq_valid;
+
+  pk_fifo #(
+    .WIDTH($bits(wr_cmd_t)),
+    .DEPTH(DATA_DEPTH)
+  ) u_cmd_fifo (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_valid(x2_valid_r),
+    .o_ready(cmd_push_ready),
+    .i_data (cmd),
+    .o_valid(cmd_valid),
+    .i_ready(cmd_pop),
+    .o_data (cmd_head),
+    .o_count(cmd_count)
+  );
+
+  // A packet is queued, and an aborted chain freed, only once every earlier
+  // write has reached the page memory, so no read or reuse meets a stale page.
+  assign mem_wr_valid = cmd_valid && cmd_head.write;
+  assign mem_wr_page = cmd_head.page;
+  assign mem_wr_beat = cmd_head.beat;
+  assign mem_wr_data = data_head;
+  assign abort_push = cmd_valid && cmd_head.drop_chain && !cmd_head.write;
+  assign cmd_pop      = cmd_valid && (cmd_head.write ? mem_wr_ready :
+                                      (!cmd_head.drop_chain || abort_push_ready));
+  assign data_pop = cmd_pop;
+  assign enq_valid = cmd_pop && cmd_head.enqueue;
+
+  // ---------------------------------------------------------------------------
+  // Queues and transmit
+  // ---------------------------------------------------------------------------
+
+  logic                 pkt_valid;
+  logic                 pkt_ready;
+  logic [     PG_W-1:0] pkt_head;
+  logic [     PG_W-1:0] pkt_second;
+  logic [    LEN_W-1:0] pkt_length;
+  logic [SYSPORT_W-1:0] pkt_src_sysport;
+  logic [   PORT_W-1:0] pkt_port;
+  logic [     TC_W-1:0] pkt_tc;
+
+  pk_egr_tx_queue #(
+    .PAGES(PAGES)
+  ) u_queue (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_enq_valid    (enq_valid),
+    .i_enq_qid      (cmd_head.qid),
+    .i_enq_page     (cmd_head.head),
+    .i_desc_wr_valid(desc_wr_valid),
+    .i_desc_wr_page (desc_wr_page),
+    .i_desc_wr_data (desc_wr_data),
+    .i_xoff         (i_xoff),
+    .o_pkt_valid    (pkt_valid),
+    .i_pkt_ready    (pkt_ready),
+    .o_pkt_head     (pkt_head),
+    .o_pkt_second   (pkt_second),
+    .o_pkt_length   (pkt_length),
+    .o_pkt_src      (pkt_src_sysport),
+    .o_pkt_port     (pkt_port),
+    .o_pkt_tc       (pkt_tc)
+  );
+
+  logic                    next_rd_en;
+  logic       [  PG_W-1:0] next_rd_addr;
+  logic       [  PG_W-1:0] next_rd_data;
+  occ_event_t              done_event;
+  logic                    abort_valid;
+  logic                    abort_ready;
+  logic       [  PG_W-1:0] abort_head;
+  logic       [NEED_W-1:0] abort_pages;
+  logic                    stat_sent;
+
+  pk_ram_1r1w #(
+    .WIDTH(PG_W),
+    .DEPTH(PAGES)
+  ) u_next_ram (
+    .i_clk    (i_clk),
+    .i_wr_en  (link_valid),
+    .i_wr_addr(link_from),
+    .i_wr_data(pool_page),
+    .i_rd_en  (next_rd_en),
+    .i_rd_addr(next_rd_addr),
+    .o_rd_data(next_rd_data)
+  );
+
+  pk_fifo #(
+    .WIDTH(PG_W + NEED_W),
+    .DEPTH(ABORT_DEPTH)
+  ) u_abort_fifo (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_valid(abort_push),
+    .o_ready(abort_push_ready),
+    .i_data ({cmd_head.head, cmd_head.pages}),
+    .o_valid(abort_valid),
+    .i_ready(abort_ready),
+    .o_data ({abort_head, abort_pages}),
+    .o_count(abort_count)
+  );
+
+  pk_egr_tx_read #(
+    .PAGES (PAGES),
+    .BANK_W(BANK_W)
+  ) u_read (
+    .i_clk                (i_clk),
+    .i_rst_n              (i_rst_n),
+    .i_pkt_valid          (pkt_valid),
+    .o_pkt_ready          (pkt_ready),
+    .i_pkt_head           (pkt_head),
+    .i_pkt_second         (pkt_second),
+    .i_pkt_length         (pkt_length),
+    .i_pkt_src            (pkt_src_sysport),
+    .i_pkt_port           (pkt_port),
+    .i_pkt_tc             (pkt_tc),
+    .i_abort_valid        (abort_valid),
+    .o_abort_ready        (abort_ready),
+    .i_abort_head         (abort_head),
+    .i_abort_pages        (abort_pages),
+    .o_next_rd_en         (next_rd_en),
+    .o_next_rd_addr       (next_rd_addr),
+    .i_next_rd_data       (next_rd_data),
+    .o_mem_rd_valid       (mem_rd_valid),
+    .o_mem_rd_page        (mem_rd_page),
+    .o_mem_rd_beat        (mem_rd_beat),
+    .o_mem_next_bank_valid(mem_rd_next_bank_valid),
+    .o_mem_next_bank      (mem_rd_next_bank),
+    .i_mem_rd_valid       (mem_rd_data_valid),
+    .i_mem_rd_data        (mem_rd_data),
+    .o_free_valid         (mem_free_valid),
+    .o_free_page          (mem_free_page),
+    .o_done_valid         (done_event.valid),
+    .o_done_port          (done_event.port),
+    .o_done_length        (done_event.length),
+    .o_tvalid             (o_tvalid),
+    .i_tready             (i_tready),
+    .o_tdata              (o_tdata),
+    .o_tkeep              (o_tkeep),
+    .o_tlast              (o_tlast),
+    .o_tuser              (o_tuser),
+    .o_sent               (stat_sent)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Port occupancy and arrival report
+  // ---------------------------------------------------------------------------
+
+  // Events pass two register stages to the counters, and the arrival report is
+  // delayed to leave in the cycle the occupancy first includes the packet.
+  occ_event_t                              add_r;
+  occ_event_t                              sub_r;
+  occ_event_t                              done_r;
+  logic         [EGR_PORTS-1:0][LEN_W-1:0] plus_r;
+  logic         [EGR_PORTS-1:0][  LEN_W:0] minus_r;
+  logic         [EGR_PORTS-1:0][OCC_W-1:0] occ_r;
+  logic         [          2:0]            arrival_valid_r;
+  egr_arrival_t [          2:0]            arrival_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      add_r           <= '0;
+      sub_r           <= '0;
+      done_r          <= '0;
+      plus_r          <= '0;
+      minus_r         <= '0;
+      occ_r           <= '0;
+      arrival_valid_r <= '0;
+    end else begin
+      add_r  <= add_event;
+      sub_r  <= sub_event;
+      done_r <= done_event;
+      for (int unsigned port = 0; port < EGR_PORTS; port++) begin
+        plus_r[port] <= (add_r.valid && (add_r.port == PORT_W'(port))) ? add_r.length : '0;
+        minus_r[port] <=
+          ((sub_r.valid && (sub_r.port == PORT_W'(port))) ? (LEN_W + 1)'(sub_r.length) : '0) +
+          ((done_r.valid && (done_r.port == PORT_W'(port))) ? (LEN_W + 1)'(done_r.length) : '0);
+        occ_r[port] <= occ_r[port] + OCC_W'(plus_r[port]) - OCC_W'(minus_r[port]);
+      end
+      arrival_valid_r <= {arrival_valid_r[1:0], arrival_valid};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    arrival_r[0].port    <= x2_r.port;
+    arrival_r[0].tc      <= x2_r.tc;
+    arrival_r[0].src_dev <= x2_r.src_sysport[SYSPORT_W-1-:DEV_W];
+    arrival_r[0].length  <= x2_r.length;
+    arrival_r[1]         <= arrival_r[0];
+    arrival_r[2]         <= arrival_r[1];
+  end
+
+  assign o_port_occupancy = occ_r;
+  assign o_arrival_valid  = arrival_valid_r[2];
+  assign o_arrival        = arrival_r[2];
+
+  // ---------------------------------------------------------------------------
+  // Statistics
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_stats <= '0;
+    end else begin
+      o_stats.pkt_sent      <= stat_sent;
+      o_stats.drop_overflow <= stat_overflow;
+      o_stats.pkt_aborted   <= stat_aborted;
+    end
+  end
+
+  // verilator lint_off UNUSEDSIGNAL
+  // The configuration serves other units, and the FIFO counts and the page
+  // memory's free count are read by the checks only
+  logic unused;
+  assign unused = ^{i_cfg, mem_free_pages, data_count, cmd_count, data_valid, cmd_push_ready};
+  // verilator lint_on UNUSEDSIGNAL
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  a_page_when_needed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take_page |-> pool_valid)
+  else $error("pk_egr_tx: page pool empty at the execute stage");
+
+  a_cmd_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) x2_valid_r |-> cmd_push_ready)
+  else $error("pk_egr_tx: write command FIFO overflow");
+
+  a_cmd_behind_data :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_count <= data_count)
+  else $error("pk_egr_tx: more write commands than payload beats");
+
+  a_data_matches_cmd :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_valid |-> data_valid)
+  else $error("pk_egr_tx: write command without its data");
+
+  a_context_protocol :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !stat_protocol)
+  else $error("pk_egr_tx: beat breaks the one-open-packet rule of its context");
+
+  a_no_overrun :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) x2_valid_r |-> !(nxt.bad && !cur.bad))
+  else $error("pk_egr_tx: packet longer than its length field");
+
+  a_avail_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) avail_r <= (PG_W + 1)'(PAGES))
+  else $error("pk_egr_tx: page accounting out of range");
+
+  a_avail_covers_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    avail_r <= mem_free_pages + (PG_W + 1)'(pool_count))
+  else $error("pk_egr_tx: more pages promised than the memory holds");
+
+  a_input_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_beat_valid && !o_beat_ready) |=> (i_beat_valid && $stable(
+      i_beat
+  )))
+  else $error("pk_egr_tx: input beat changed while waiting");
+`endif
+
+endmodule

@@ -1,0 +1,395 @@
+// =============================================================================
+// pk_egr_tx_read.sv : egress page reader, chain free and AXI transmit
+// =============================================================================
+
+module pk_egr_tx_read
+  import pk_pkg::*;
+#(
+  parameter int unsigned PAGES = 1024,
+  parameter int unsigned BANK_W = 2,
+  localparam int unsigned PG_W = $clog2(PAGES),
+  localparam int unsigned PAGE_SHIFT = $clog2(PAGE_BYTES),
+  localparam int unsigned NEED_W = LEN_W + 1 - PAGE_SHIFT
+) (
+  input  logic                   i_clk,
+  input  logic                   i_rst_n,
+  input  logic                   i_pkt_valid,
+  output logic                   o_pkt_ready,
+  input  logic [       PG_W-1:0] i_pkt_head,
+  input  logic [       PG_W-1:0] i_pkt_second,
+  input  logic [      LEN_W-1:0] i_pkt_length,
+  input  logic [  SYSPORT_W-1:0] i_pkt_src,
+  input  logic [     PORT_W-1:0] i_pkt_port,
+  input  logic [       TC_W-1:0] i_pkt_tc,
+  input  logic                   i_abort_valid,
+  output logic                   o_abort_ready,
+  input  logic [       PG_W-1:0] i_abort_head,
+  input  logic [     NEED_W-1:0] i_abort_pages,
+  output logic                   o_next_rd_en,
+  output logic [       PG_W-1:0] o_next_rd_addr,
+  input  logic [       PG_W-1:0] i_next_rd_data,
+  output logic                   o_mem_rd_valid,
+  output logic [       PG_W-1:0] o_mem_rd_page,
+  output logic                   o_mem_rd_beat,
+  output logic                   o_mem_next_bank_valid,
+  output logic [     BANK_W-1:0] o_mem_next_bank,
+  input  logic                   i_mem_rd_valid,
+  input  logic [     BEAT_W-1:0] i_mem_rd_data,
+  output logic                   o_free_valid,
+  output logic [       PG_W-1:0] o_free_page,
+  output logic                   o_done_valid,
+  output logic [     PORT_W-1:0] o_done_port,
+  output logic [      LEN_W-1:0] o_done_length,
+  output logic                   o_tvalid,
+  input  logic                   i_tready,
+  output logic [     BEAT_W-1:0] o_tdata,
+  output logic [ BEAT_BYTES-1:0] o_tkeep,
+  output logic                   o_tlast,
+  output logic [EGR_TUSER_W-1:0] o_tuser,
+  output logic                   o_sent
+);
+
+  localparam int unsigned OUT_DEPTH = 8;
+  localparam int unsigned OUT_CNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int unsigned KEEP_CNT_W = $clog2(BEAT_BYTES) + 1;
+
+  typedef struct packed {
+    logic [KEEP_CNT_W-1:0] bytes;
+    logic                  last;
+    egr_tuser_t            tuser;
+    logic                  free;
+    logic [PG_W-1:0]       page;
+  } meta_t;
+
+  typedef struct packed {
+    logic [BEAT_W-1:0]     data;
+    logic [KEEP_CNT_W-1:0] bytes;
+    logic                  last;
+    egr_tuser_t            tuser;
+  } out_t;
+
+  // ---------------------------------------------------------------------------
+  // Packet state
+  // ---------------------------------------------------------------------------
+
+  // The chain is followed one page ahead. q0 is the page after the current
+  // one and q1 the page after that, each either held or still on its way
+  // from the next-pointer RAM.
+  logic                 busy_r;
+  logic [     PG_W-1:0] cur_r;
+  logic [     PG_W-1:0] q0_r;
+  logic                 q0_pending_r;
+  logic [     PG_W-1:0] q1_r;
+  logic                 q1_pending_r;
+  logic                 beat_r;
+  logic [    LEN_W-1:0] remaining_r;
+  logic [   NEED_W-1:0] prem_r;
+  logic [   PORT_W-1:0] port_r;
+  logic [     TC_W-1:0] tc_r;
+  logic [SYSPORT_W-1:0] src_r;
+  logic [    LEN_W-1:0] length_r;
+  logic [          1:0] due_r;
+
+  logic [OUT_CNT_W-1:0] meta_count;
+  logic [OUT_CNT_W-1:0] out_count;
+  logic                 credit_ok;
+  logic                 issue;
+  logic                 last;
+  logic                 advance;
+  logic                 load;
+  logic                 chain_read;
+  logic                 due_now;
+  logic [     PG_W-1:0] q0_eff;
+  logic [   NEED_W-1:0] load_pages;
+
+  assign credit_ok   = (meta_count + out_count) < OUT_CNT_W'(OUT_DEPTH);
+  assign issue       = busy_r && credit_ok;
+  assign last        = (remaining_r <= LEN_W'(BEAT_BYTES));
+  assign advance     = issue && !last && beat_r;
+  assign load        = i_pkt_valid && (!busy_r || (issue && last));
+  assign due_now     = due_r[1];
+  assign q0_eff      = (q0_pending_r && due_now) ? i_next_rd_data : q0_r;
+
+  // Reading page k asks for the page two ahead of it
+  assign chain_read  = issue && !beat_r && (prem_r >= NEED_W'(2'd2));
+
+  assign load_pages  = NEED_W'(({1'b0, i_pkt_length} + (LEN_W + 1)'(PAGE_BYTES - 1)) >> PAGE_SHIFT);
+  assign o_pkt_ready = load;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_r       <= 1'b0;
+      q0_pending_r <= 1'b0;
+      q1_pending_r <= 1'b0;
+      due_r        <= '0;
+    end else begin
+      due_r <= {due_r[0], chain_read};
+      if (load) begin
+        busy_r <= 1'b1;
+      end else if (issue && last) begin
+        busy_r <= 1'b0;
+      end
+
+      if (load) begin
+        q0_pending_r <= 1'b0;
+        q1_pending_r <= 1'b0;
+      end else if (advance) begin
+        q0_pending_r <= q1_pending_r && !due_now;
+        q1_pending_r <= 1'b0;
+      end else begin
+        if (due_now) begin
+          q0_pending_r <= 1'b0;
+          q1_pending_r <= q1_pending_r && q0_pending_r;
+        end
+        if (chain_read) begin
+          q1_pending_r <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (load) begin
+      cur_r       <= i_pkt_head;
+      q0_r        <= i_pkt_second;
+      beat_r      <= 1'b0;
+      remaining_r <= i_pkt_length;
+      prem_r      <= load_pages - NEED_W'(1'b1);
+      port_r      <= i_pkt_port;
+      tc_r        <= i_pkt_tc;
+      src_r       <= i_pkt_src;
+      length_r    <= i_pkt_length;
+    end else begin
+      if (due_now) begin
+        if (q0_pending_r) begin
+          q0_r <= i_next_rd_data;
+        end else begin
+          q1_r <= i_next_rd_data;
+        end
+      end
+      if (issue) begin
+        remaining_r <= remaining_r - LEN_W'(BEAT_BYTES);
+        beat_r      <= !beat_r;
+      end
+      if (advance) begin
+        cur_r  <= q0_eff;
+        q0_r   <= (q1_pending_r && due_now) ? i_next_rd_data : q1_r;
+        prem_r <= prem_r - NEED_W'(1'b1);
+      end
+    end
+  end
+
+  // The bank read after the current page is published for the allocator
+  always_comb begin
+    o_mem_next_bank_valid = 1'b0;
+    o_mem_next_bank       = i_pkt_head[BANK_W-1:0];
+    if (busy_r && (prem_r != '0)) begin
+      o_mem_next_bank_valid = !q0_pending_r || due_now;
+      o_mem_next_bank       = q0_eff[BANK_W-1:0];
+    end else if (i_pkt_valid) begin
+      o_mem_next_bank_valid = 1'b1;
+    end
+  end
+
+  assign o_mem_rd_valid = issue;
+  assign o_mem_rd_page = cur_r;
+  assign o_mem_rd_beat = beat_r;
+
+  assign o_done_valid = issue && last;
+  assign o_done_port = port_r;
+  assign o_done_length = length_r;
+
+  // ---------------------------------------------------------------------------
+  // Read returns and transmit
+  // ---------------------------------------------------------------------------
+
+  meta_t meta_in;
+  meta_t meta_out;
+  logic  meta_valid;
+  logic  meta_push_ready;
+  out_t  out_in;
+  out_t  out_head;
+  logic  out_valid;
+  logic  out_push_ready;
+  logic  out_pop;
+
+  // Read metadata
+  always_comb begin
+    meta_in                   = '0;
+    meta_in.bytes             = last ? KEEP_CNT_W'(remaining_r) : KEEP_CNT_W'(BEAT_BYTES);
+    meta_in.last              = last;
+    meta_in.tuser.src_sysport = src_r;
+    meta_in.tuser.tc          = tc_r;
+    meta_in.tuser.port        = port_r;
+    meta_in.free              = last || beat_r;
+    meta_in.page              = cur_r;
+  end
+
+  pk_fifo #(
+    .WIDTH($bits(meta_t)),
+    .DEPTH(OUT_DEPTH)
+  ) u_meta_fifo (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_valid(issue),
+    .o_ready(meta_push_ready),
+    .i_data (meta_in),
+    .o_valid(meta_valid),
+    .i_ready(i_mem_rd_valid),
+    .o_data (meta_out),
+    .o_count(meta_count)
+  );
+
+  assign out_in.data  = i_mem_rd_data;
+  assign out_in.bytes = meta_out.bytes;
+  assign out_in.last  = meta_out.last;
+  assign out_in.tuser = meta_out.tuser;
+
+  pk_fifo #(
+    .WIDTH($bits(out_t)),
+    .DEPTH(OUT_DEPTH)
+  ) u_out_fifo (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_valid(i_mem_rd_valid),
+    .o_ready(out_push_ready),
+    .i_data (out_in),
+    .o_valid(out_valid),
+    .i_ready(out_pop),
+    .o_data (out_head),
+    .o_count(out_count)
+  );
+
+  // Host stream
+  assign o_tvalid = i_rst_n && out_valid;
+  assign out_pop  = o_tvalid && i_tready;
+  assign o_tdata  = out_head.data;
+  assign o_tlast  = out_head.last;
+  assign o_tuser  = out_head.tuser;
+  assign o_sent   = out_pop && out_head.last;
+
+  // Keep from the byte count
+  always_comb begin
+    for (int unsigned index = 0; index < BEAT_BYTES; index++) begin
+      o_tkeep[index] = (KEEP_CNT_W'(index) < out_head.bytes);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Chain free after a drop
+  // ---------------------------------------------------------------------------
+
+  // Pages of a dropped packet are followed with the read slots and free
+  // cycles that the reader leaves unused.
+  logic              walk_busy_r;
+  logic [  PG_W-1:0] walk_page_r;
+  logic [NEED_W-1:0] walk_left_r;
+  logic [  PG_W-1:0] walk_next_r;
+  logic              walk_have_next_r;
+  logic              walk_freed_r;
+  logic [       1:0] walk_due_r;
+  logic              walk_read;
+  logic              walk_free;
+  logic              walk_step;
+  logic              reader_free;
+
+  assign reader_free = i_mem_rd_valid && meta_out.free;
+  assign walk_read     = walk_busy_r && (walk_left_r > NEED_W'(1'b1)) && !walk_have_next_r &&
+                         (walk_due_r == '0) && !chain_read;
+  assign walk_free = walk_busy_r && !walk_freed_r && !reader_free;
+  assign walk_step     = walk_busy_r && walk_freed_r &&
+                         ((walk_left_r == NEED_W'(1'b1)) || walk_have_next_r);
+  assign o_abort_ready = !walk_busy_r && i_rst_n;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      walk_busy_r      <= 1'b0;
+      walk_have_next_r <= 1'b0;
+      walk_freed_r     <= 1'b0;
+      walk_due_r       <= '0;
+    end else begin
+      walk_due_r <= {walk_due_r[0], walk_read};
+      if (i_abort_valid && o_abort_ready) begin
+        walk_busy_r      <= 1'b1;
+        walk_have_next_r <= 1'b0;
+        walk_freed_r     <= 1'b0;
+      end else begin
+        if (walk_due_r[1]) begin
+          walk_have_next_r <= 1'b1;
+        end
+        if (walk_free) begin
+          walk_freed_r <= 1'b1;
+        end
+        if (walk_step) begin
+          walk_have_next_r <= 1'b0;
+          walk_freed_r     <= 1'b0;
+          if (walk_left_r == NEED_W'(1'b1)) begin
+            walk_busy_r <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_abort_valid && o_abort_ready) begin
+      walk_page_r <= i_abort_head;
+      walk_left_r <= i_abort_pages;
+    end else begin
+      if (walk_due_r[1]) begin
+        walk_next_r <= i_next_rd_data;
+      end
+      if (walk_step) begin
+        walk_page_r <= walk_next_r;
+        walk_left_r <= walk_left_r - NEED_W'(1'b1);
+      end
+    end
+  end
+
+  // Shared next-pointer read and free port
+  assign o_next_rd_en = chain_read || walk_read;
+  assign o_next_rd_addr = chain_read ? q0_eff : walk_page_r;
+
+  assign o_free_valid = reader_free || walk_free;
+  assign o_free_page = reader_free ? meta_out.page : walk_page_r;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  a_meta_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> meta_push_ready)
+  else $error("pk_egr_tx_read: read metadata FIFO overflow");
+
+  a_return_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_mem_rd_valid |-> meta_valid)
+  else $error("pk_egr_tx_read: read data without a request");
+
+  a_out_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_mem_rd_valid |-> out_push_ready)
+  else $error("pk_egr_tx_read: output FIFO overflow");
+
+  a_chain_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) advance |-> (!q0_pending_r || due_now))
+  else $error("pk_egr_tx_read: next page not known when the current page ends");
+
+  a_one_chain_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) chain_read |-> !due_r[0])
+  else $error("pk_egr_tx_read: two chain reads in flight");
+
+  a_tvalid_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_tvalid && !i_tready) |=> (o_tvalid && $stable(
+      o_tdata
+  ) && $stable(
+      o_tkeep
+  ) && $stable(
+      o_tlast
+  ) && $stable(
+      o_tuser
+  )))
+  else $error("pk_egr_tx_read: AXI beat changed before it was taken");
+`endif
+
+endmodule
