@@ -7,13 +7,21 @@ Pukaki-FIC Register Reference
 
 The registers are 32 bits wide at word-aligned byte addresses on the APB4 port.
 ``i_pstrb`` selects the bytes a write changes. An access to an address that is not
-listed, and every access while the core is in reset, completes with ``o_pslverr``
-high and no effect. Every access crosses into the core clock domain, so
-``o_pready`` stays low for a few cycles of both clocks.
+listed or not word-aligned, and every access while the core is in reset, completes
+with ``o_pslverr`` high, read data zero and no effect. Every access crosses into the
+core clock domain, so ``o_pready`` stays low for a few cycles of both clocks (about
+ten ``i_pclk`` cycles at 100 MHz). An access that finds the core in reset waits up to
+16 ``i_pclk`` cycles for it to come up before it completes with ``o_pslverr``.
+
+A write to a read-only register is ignored and completes without error. A write-only
+register reads zero. In write-only and write-one-to-clear registers the bytes whose
+strobe is low are taken as zero. Bits outside a register's field read zero and ignore
+writes.
 
 Configuration, tables and counters live in the core clock domain. A core reset
 returns them to the reset values below. An APB reset alone changes none of them.
-The C header ``sw/pk_fic_regs.h`` gives the same map.
+What each reset does to an access in flight is given in pk_regs Registers and
+Statistics, section 4. The C header ``sw/pk_fic_regs.h`` gives the same map.
 
 2 Configuration
 ===============
@@ -21,39 +29,39 @@ The C header ``sw/pk_fic_regs.h`` gives the same map.
 The following table lists the configuration registers. The access is RW unless
 stated.
 
-=======  =======================  ========  ===========  ==============================================
-Offset   Name                     Bits      Reset        Function
-=======  =======================  ========  ===========  ==============================================
-0x0000   ``ID``                   [31:0]    0x504B4643   block identifier, RO
-0x0004   ``BUILD``                [31:0]    build        [0] mesh, [1] reduced, [11:8] links,
-                                                         [23:16] devices, RO
-0x0008   ``SCRATCH``              [31:0]    0            free for software
-0x0010   ``DEV_ID``               [6:0]     0            own device id
-0x0014   ``PKT_OVERHEAD``         [7:0]     20           bytes added to each packet's credit cost
-0x0018   ``STATUS_INTERVAL``      [15:0]    64           cycles between flow-status walker steps
-0x001C   ``KEEPALIVE``            [15:0]    256          cycles between credit frames on a quiet link
-0x0020   ``LINK_CREDITS``         [15:0]    0x0410       [7:0] data, [15:8] control cell credits
-0x0024   ``SPRAY_THRESHOLD``      [7:0]     32           spray queue cells that clear device ready
-0x0028   ``REACH_AGE``            [15:0]    4096         cycles before a silent link ages out
-0x002C   ``LOSS_TIMEOUT``         [15:0]    1200         reorder loss timeout in cycles
-0x0030   ``LOSS_TICK``            [15:0]    200          reorder age tick in cycles
-0x0034   ``SYNC_GUARD``           [15:0]    8192         sync guard time in cycles
-0x0038   ``SETUP_TIMEOUT``        [15:0]    16384        guaranteed-flow setup timeout in cycles
-0x003C   ``RTT_INTERVAL``         [15:0]    2048         credit round-trip interval in cycles
-0x0040   ``REO_QUOTA``            [15:0]    2048         bytes a reorder context releases per turn
-0x0044   ``MESH_PEER``            [22:0]    0            mesh peer device of group 0 [6:0], 1 [14:8],
-                                                         2 [22:16]
-0x0048   ``ALPHA``                [31:0]    0x22222222   admission exponent of class c at [4c+3:4c]
-0x0050   ``PEER_ENABLE0..3``      [31:0]    0            peer device d enabled at bit d mod 32 of word
-                                                         d / 32, stride 4
-0x0080   ``MC_PAGE_LIMIT0..7``    [14:0]    0            multicast page limit per class, stride 4
-0x00A0   ``MC_DESC_LIMIT0..7``    [14:0]    0            multicast descriptor limit per class, stride 4
-0x00C0   ``QUANTUM0..7``          [15:0]    2048         DWRR quantum per class in bytes, stride 4
-0x0100   ``PORT_RATE0..31``       [15:0]    0x5355       credit rate per egress port in bytes per
-                                                         cycle, 8.8 fixed point, stride 4
-0x0180   ``PAUSE_THRESHOLD0..31`` [20:0]    32768        pause threshold per egress port in bytes,
-                                                         stride 4
-=======  =======================  ========  ===========  ==============================================
+=======  =========================  ========  ===========  ==============================================
+Offset   Name                       Bits      Reset        Function
+=======  =========================  ========  ===========  ==============================================
+0x0000   ``ID``                     [31:0]    0x504B4643   block identifier, RO
+0x0004   ``BUILD``                  [31:0]    build        [0] mesh, [1] reduced, [11:8] links,
+                                                           [23:16] devices, RO
+0x0008   ``SCRATCH``                [31:0]    0            free for software
+0x0010   ``DEV_ID``                 [6:0]     0            own device id
+0x0014   ``PKT_OVERHEAD``           [7:0]     20           bytes added to each packet's credit cost
+0x0018   ``STATUS_INTERVAL``        [15:0]    64           cycles between flow-status walker steps
+0x001C   ``KEEPALIVE``              [15:0]    256          cycles between credit frames on a quiet link
+0x0020   ``LINK_CREDITS``           [15:0]    0x0410       [7:0] data, [15:8] control cell credits
+0x0024   ``SPRAY_THRESHOLD``        [7:0]     32           spray queue cells that clear device ready
+0x0028   ``REACH_AGE``              [15:0]    4096         cycles before a silent link ages out
+0x002C   ``LOSS_TIMEOUT``           [15:0]    1200         reorder loss timeout in cycles
+0x0030   ``LOSS_TICK``              [15:0]    200          reorder age tick in cycles
+0x0034   ``SYNC_GUARD``             [15:0]    8192         sync guard time in cycles
+0x0038   ``SETUP_TIMEOUT``          [15:0]    16384        guaranteed-flow setup timeout in cycles
+0x003C   ``RTT_INTERVAL``           [15:0]    2048         credit round-trip interval in cycles
+0x0040   ``REO_QUOTA``              [15:0]    2048         bytes a reorder context releases per turn
+0x0044   ``MESH_PEER``              [22:0]    0            mesh peer device of group 0 [6:0], 1 [14:8],
+                                                           2 [22:16]
+0x0048   ``ALPHA``                  [31:0]    0x22222222   admission exponent of class c at [4c+3:4c]
+0x0050   ``PEER_ENABLE0..3``        [31:0]    0            peer device d enabled at bit d mod 32 of word
+                                                           d / 32, stride 4
+0x0080   ``MC_PAGE_LIMIT0..7``      [14:0]    0            multicast page limit per class, stride 4
+0x00A0   ``MC_DESC_LIMIT0..7``      [14:0]    0            multicast descriptor limit per class, stride 4
+0x00C0   ``QUANTUM0..7``            [15:0]    2048         DWRR quantum per class in bytes, stride 4
+0x0100   ``PORT_RATE0..31``         [15:0]    0x5355       credit rate per egress port in bytes per
+                                                           cycle, 8.8 fixed point, stride 4
+0x0180   ``PAUSE_THRESHOLD0..31``   [20:0]    32768        pause threshold per egress port in bytes,
+                                                           stride 4
+=======  =========================  ========  ===========  ==============================================
 
 3 Commands and tables
 =====================
@@ -80,12 +88,26 @@ Offset   Name                     Bits      Reset        Function
 0x0414   ``FREE_DESCS``           [14:0]    descs        free packet descriptors, RO
 0x0418   ``REO_FREE_SLOTS``       [11:0]    slots        free reorder slots, RO
 0x041C   ``LINK_UP``              [11:0]    0            link status, RO
-0x0420   ``PEER_SYNCED0..3``      [31:0]    0            synchronized peers, as PEER_ENABLE, RO
+0x0420   ``PEER_SYNCED0..3``      [31:0]    0            synchronized peers, as PEER_ENABLE, own
+                                                         device's bit zero, RO
 =======  =======================  ========  ===========  ==============================================
 
+A write to ``FLUSH`` of a VOQ that the build does not have (at or above 1,024 in the
+reduced profile, 8,192 in the full profile) completes with ``o_pslverr`` and no
+effect. A write to ``SETUP_CMD`` sends the request made of ``SETUP_VOQ``,
+``SETUP_PEER``, ``SETUP_RATE``, ``SETUP_MIN`` and the flow and release bits of the
+written value. ``SETUP_STATUS`` holds the last answer: bit 31 is set by every answer
+and cleared by a ``SETUP_CMD`` write, and an answer in the same cycle as that write
+keeps it set.
+
 A write to ``TBL_CMD`` performs one access on the table named in ``TBL_ADDR``, and the
-APB write completes when the table has answered. The following table gives the
-tables. The unit documents give each entry's word.
+APB write completes when the table has answered. ``TBL_RDATA`` takes the answer of
+reads and writes. A command other than 1 or 2, or a table number outside 1 to 7,
+completes with ``o_pslverr`` and performs nothing. An access that gets no answer
+within 2,048 core cycles (reduced profile) or 32,768 (full profile) completes with
+``o_pslverr`` and leaves ``TBL_RDATA`` unchanged. The bound is twice the table clear
+that follows a core reset, during which the owners hold table accesses. The
+following table gives the tables. The unit documents give each entry's word.
 
 =====  =================  ==========================================================
 Id     Table              Entry
@@ -101,13 +123,31 @@ Id     Table              Entry
 
 The interrupt causes are setup done (bit 0), setup refused or timed out (1), link
 down (2), frame CRC error (3), loss-timeout drop (4) and egress overflow (5).
-``o_irq`` is high while any enabled cause is set.
+``o_irq`` is high while any enabled cause is set. The following table gives the
+event that sets each cause.
+
+====  ==========================  ==============================================================
+Bit   Cause                       Set by
+====  ==========================  ==============================================================
+0     setup done                  every guaranteed-flow answer, the one ``SETUP_STATUS`` shows
+1     setup refused or timed out  an event of ``CTL_SETUP_REFUSED`` or ``CTL_SETUP_TIMEOUT``
+2     link down                   a link's status falling
+3     frame CRC error             an event of any ``FRX_CRC_ERROR`` counter
+4     loss-timeout drop           an event of any ``REO_LOSS_DROP`` counter
+5     egress overflow             an event of ``EGR_DROP_OVERFLOW``
+====  ==========================  ==============================================================
+
+A cause that is set in the same cycle as a write of one clears it stays set.
+``LINK_UP`` bits of links and ``PEER_SYNCED`` bits of devices that the build does not
+have read zero.
 
 4 Counters
 ==========
 
-Counters are 32 bits, read only, wrap at 2^32 and clear on core reset. The following
-table lists them.
+Counters are 32 bits, read only, wrap at 2^32 and clear on core reset. An event is
+counted two core cycles after it occurs, and every event is counted when many occur
+in one cycle. The per-link counters of links that the build does not have read zero.
+The following table lists them.
 
 =======  ===========================  ==================================================
 Offset   Name                         Event
@@ -140,8 +180,13 @@ Offset   Name                         Event
 0x10B8   ``CTL_SETUP_REFUSED``        guaranteed-flow setup refused
 0x10BC   ``CTL_SETUP_TIMEOUT``        guaranteed-flow setup timed out
 0x10C0   ``CTL_SYNC_DONE``            peer synchronization completed
+0x10C4   ``CTL_PROTOCOL_ERROR``       control message or cell that the protocol does
+                                      not expect
+0x10C8   ``CTL_NO_ROUTE``             control cell dropped with no usable link
 0x10D0   ``EGR_PKT_SENT``             packet sent on the egress stream
 0x10D4   ``EGR_DROP_OVERFLOW``        egress buffer full
+0x10D8   ``EGR_PKT_ABORTED``          open egress packet freed by a drop beat
+0x10E0   ``REO_DROP_RESET``           reorder cell flushed by a peer reset
 0x1100   ``FTX_CELL_SENT0..11``       cells sent per link, stride 4
 0x1140   ``FTX_LINK_DOWN0..11``       TX FIFO cells discarded at link down, stride 4
 0x1180   ``FRX_CELL_RECEIVED0..11``   cells received per link, stride 4
