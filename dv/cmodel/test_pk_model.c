@@ -1,0 +1,101 @@
+// =============================================================================
+// test_pk_model.c : self-test of the reference model
+// =============================================================================
+
+#include <stdio.h>
+#include <stdlib.h>
+
+#include "pk_model.h"
+
+static int failures;
+
+#define CHECK(cond, ...)                       \
+  do {                                         \
+    if (!(cond)) {                             \
+      if (!failures) printf("FAIL cmodel seed=0: "); \
+      else printf("  also: ");                 \
+      printf(__VA_ARGS__);                     \
+      printf("\n");                            \
+      failures++;                              \
+    }                                          \
+  } while (0)
+
+static void table_write(int dev, int table, int entry, uint32_t data) {
+  pkm_apb_write(dev, 0x0300, ((uint32_t)table << 16) | (uint32_t)entry, 0xF);
+  pkm_apb_write(dev, 0x0304, data, 0xF);
+  pkm_apb_write(dev, 0x0308, 2, 0xF);
+}
+
+static uint64_t tuser_of(int dst_dev, int port, int tc, int mc, int group, int src_port) {
+  return ((uint64_t)src_port << 28) | ((uint64_t)group << 16) | ((uint64_t)mc << 15) |
+         ((uint64_t)tc << 12) | ((uint64_t)dst_dev << 5) | (uint64_t)port;
+}
+
+int main(void) {
+  uint32_t v;
+  pkm_replica_t r[64];
+  int n;
+
+  pkm_init(2, 0, 1);
+
+  // Reset values
+  CHECK(pkm_expect_read(0, 0x0000, &v) && v == 0x504B4643u, "ID %08x", v);
+  CHECK(pkm_expect_read(0, 0x0004, &v) && v == 0x00100402u, "BUILD %08x", v);
+  CHECK(pkm_expect_read(0, 0x0020, &v) && v == 0x0410, "LINK_CREDITS %08x", v);
+  CHECK(pkm_expect_read(1, 0x0048, &v) && v == 0x22222222u, "ALPHA %08x", v);
+  CHECK(pkm_expect_read(1, 0x01FC, &v) && v == 32768, "PAUSE_THRESHOLD31 %08x", v);
+  CHECK(!pkm_expect_read(0, 0x0410, &v), "FREE_PAGES must not be predicted");
+  CHECK(!pkm_addr_listed(0x000C), "0x000C is not listed");
+  CHECK(!pkm_addr_listed(0x0012), "unaligned address is not listed");
+  CHECK(pkm_addr_listed(0x126C), "FRX_LOST_CELL11 is listed");
+  CHECK(!pkm_addr_listed(0x1270), "0x1270 is not listed");
+
+  // Masks and strobes
+  pkm_apb_write(0, 0x0010, 0xFFFFFFFFu, 0xF);
+  CHECK(pkm_expect_read(0, 0x0010, &v) && v == 0x7F, "DEV_ID mask %08x", v);
+  pkm_apb_write(0, 0x0008, 0x11223344u, 0xF);
+  pkm_apb_write(0, 0x0008, 0xAABBCCDDu, 0x5);
+  CHECK(pkm_expect_read(0, 0x0008, &v) && v == 0x11BB33DDu, "SCRATCH strobes %08x", v);
+  CHECK(pkm_expect_read(1, 0x0008, &v) && v == 0, "devices are separate %08x", v);
+
+  // Unicast prediction
+  pkm_apb_write(0, 0x0010, 1, 0xF);
+  table_write(0, 1, (2 << 5) | 7, 0x8000 | 40);
+  table_write(0, 2, 40, (9 << 8) | 2);
+  CHECK(pkm_predict(0, tuser_of(2, 7, 5, 0, 0, 3), 64, r, 64, &n) == PKM_DELIVER && n == 1,
+        "mapped unicast");
+  CHECK(r[0].dst_dev == 2 && r[0].port == 9 && r[0].tc == 5 && r[0].src_sysport == ((1 << 5) | 3) &&
+            r[0].voq == ((40 << 3) | 5),
+        "unicast replica %d %d %d %x %x", r[0].dst_dev, r[0].port, r[0].tc, r[0].src_sysport, r[0].voq);
+  CHECK(pkm_predict(0, tuser_of(2, 8, 5, 0, 0, 3), 64, r, 64, &n) == PKM_DROP_UNMAPPED, "unmapped");
+  CHECK(pkm_predict(0, tuser_of(2, 7, 0, 0, 0, 0), 9216, r, 64, &n) == PKM_DELIVER, "9216 bytes");
+  CHECK(pkm_predict(0, tuser_of(2, 7, 0, 0, 0, 0), 9217, r, 64, &n) == PKM_DROP_OVERSIZE, "9217 bytes");
+  CHECK(pkm_predict(0, tuser_of(2, 8, 0, 0, 0, 0), 9217, r, 64, &n) == PKM_DROP_UNMAPPED,
+        "unmapped wins over oversize");
+
+  // Table read-back
+  pkm_apb_write(0, 0x0300, (1 << 16) | ((2 << 5) | 7), 0xF);
+  pkm_apb_write(0, 0x0308, 1, 0xF);
+  CHECK(pkm_expect_read(0, 0x030C, &v) && v == (0x8000u | 40), "MAP read-back %08x", v);
+  pkm_apb_write(0, 0x0300, (7 << 16) | 3, 0xF);
+  pkm_apb_write(0, 0x0308, 1, 0xF);
+  CHECK(!pkm_expect_read(0, 0x030C, &v), "VOQ_STATE read is not predicted");
+
+  // Multicast
+  table_write(0, 4, 17, (3u << 16) | 100);
+  table_write(0, 5, 100, 40);
+  table_write(0, 5, 101, 41);
+  table_write(0, 5, 102, 40);
+  table_write(0, 2, 41, (4 << 8) | 1);
+  CHECK(pkm_predict(0, tuser_of(0, 0, 6, 1, 17, 2), 300, r, 64, &n) == PKM_DELIVER && n == 3, "mc count %d", n);
+  CHECK(r[1].dst_dev == 1 && r[1].port == 4 && r[2].dst_dev == 2 && r[2].port == 9, "mc replicas");
+  CHECK(pkm_predict(0, tuser_of(0, 0, 6, 1, 18, 2), 300, r, 64, &n) == PKM_DROP_MC_EMPTY, "mc empty");
+
+  // Core reset clears configuration and tables
+  pkm_core_reset(0);
+  CHECK(pkm_expect_read(0, 0x0010, &v) && v == 0, "DEV_ID after reset %08x", v);
+  CHECK(pkm_predict(0, tuser_of(2, 7, 5, 0, 0, 3), 64, r, 64, &n) == PKM_DROP_UNMAPPED, "map cleared");
+
+  if (!failures) printf("PASS cmodel seed=0\n");
+  return failures ? 1 : 0;
+}

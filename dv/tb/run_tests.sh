@@ -1,0 +1,100 @@
+#!/usr/bin/env bash
+# =============================================================================
+# run_tests.sh : runs the top-level test list and prints one line per run
+# =============================================================================
+# Usage: run_tests.sh <simulator binary> <test list> <log folder> <jobs> <build log>
+set -u
+
+bin=$1
+list=$2
+logs=$3
+jobs=$4
+build_log=$5
+limit=${TB_RUN_LIMIT:-900}
+
+mkdir -p "$logs"
+runs=$logs/runs.txt
+: > "$runs"
+
+# Each listed test runs once from the default state and once from random state
+while read -r name seeds; do
+  case "$name" in ''|'#'*) continue ;; esac
+  reason=""
+  if [[ "$seeds" == *xfail:* ]]; then
+    reason=${seeds#*xfail:}
+    reason=${reason# }
+    seeds=${seeds%%xfail:*}
+  fi
+  extra=""
+  list_seeds=""
+  for token in $seeds; do
+    case "$token" in
+      +*) extra="$extra $token" ;;
+      *) list_seeds="$list_seeds $token" ;;
+    esac
+  done
+  for seed in $list_seeds; do
+    printf '%s|%s|%s|%s|%s\n' "$name" "$seed" "zero" "$reason" "$extra" >> "$runs"
+    printf '%s|%s|%s|%s|%s\n' "$name" "$seed" "rand" "$reason" "$extra" >> "$runs"
+  done
+done < "$list"
+
+run_one() {
+  local name=$1 seed=$2 init=$3 reason=$4 extra=$5
+  local label=$name
+  local args="+test=$name +seed=$seed $extra"
+  if [ "$init" = rand ]; then
+    label=$name/rinit
+    args="$args +verilator+rand+reset+2 +verilator+seed+$seed"
+  else
+    args="$args +verilator+rand+reset+0"
+  fi
+  local log=$logs/${name}_${seed}_${init}.log
+  local line
+  if [ ! -x "$bin" ]; then
+    line="FAIL $label seed=$seed: testbench did not build (log $build_log)"
+  else
+    timeout "$limit" "$bin" $args > "$log" 2>&1
+    local rc=$?
+    line=$(grep -E '^(PASS|FAIL) ' "$log" | tail -n 1)
+    if [ -z "$line" ]; then
+      local why
+      why=$(grep -m1 -E '%Error|Assertion|ERROR' "$log" | cut -c1-200)
+      [ $rc -eq 124 ] && why="no result within ${limit} s"
+      [ -z "$why" ] && why="simulator exited with status $rc and no result"
+      line="FAIL $name seed=$seed: $why"
+    elif [ $rc -ne 0 ] && [[ "$line" == PASS* ]]; then
+      line="FAIL $name seed=$seed: simulator exited with status $rc after PASS"
+    fi
+    line=${line/ $name / $label }
+    case "$line" in
+      PASS*) ;;
+      *) line="$line (log $log)" ;;
+    esac
+  fi
+  if [ -n "$reason" ]; then
+    case "$line" in
+      PASS*) line="XPASS${line#PASS} known issue no longer seen: $reason" ;;
+      FAIL*) line="XFAIL${line#FAIL} [known issue: $reason]" ;;
+    esac
+  fi
+  echo "$line"
+}
+export -f run_one
+export bin logs build_log limit
+
+results=$logs/results.txt
+tr '\n' '\0' < "$runs" | xargs -0 -P "$jobs" -I{} bash -c 'IFS="|" read -r n s i r e <<< "{}"; run_one "$n" "$s" "$i" "$r" "$e"' \
+  | tee "$results"
+
+passed=$(grep -c '^PASS ' "$results")
+failed=$(grep -c '^FAIL ' "$results")
+xfailed=$(grep -c '^XFAIL ' "$results")
+xpassed=$(grep -c '^XPASS ' "$results")
+echo "top: $xfailed known issues, $xpassed known issues not seen"
+echo "top: $passed passed, $failed failed"
+# A known issue that no longer shows fails the run when TB_XPASS_FAILS is set
+if [ -n "${TB_XPASS_FAILS:-}" ] && [ "$xpassed" -ne 0 ]; then
+  exit 1
+fi
+[ "$failed" -eq 0 ]

@@ -1,0 +1,821 @@
+// =============================================================================
+// tb_env.svh : two-device environment, configuration and end checks
+// =============================================================================
+
+// -----------------------------------------------------------------------------
+// Register offsets
+// -----------------------------------------------------------------------------
+
+localparam int R_ID                  = 'h0000;
+localparam int R_BUILD               = 'h0004;
+localparam int R_SCRATCH             = 'h0008;
+localparam int R_DEV_ID              = 'h0010;
+localparam int R_PKT_OVERHEAD        = 'h0014;
+localparam int R_KEEPALIVE           = 'h001C;
+localparam int R_SYNC_GUARD          = 'h0034;
+localparam int R_LINK_CREDITS        = 'h0020;
+localparam int R_MESH_PEER           = 'h0044;
+localparam int R_PEER_ENABLE         = 'h0050;
+localparam int R_TBL_ADDR            = 'h0300;
+localparam int R_TBL_WDATA           = 'h0304;
+localparam int R_TBL_CMD             = 'h0308;
+localparam int R_TBL_RDATA           = 'h030C;
+localparam int R_IRQ_STATUS          = 'h0400;
+localparam int R_IRQ_ENABLE          = 'h0404;
+localparam int R_FREE_PAGES          = 'h0410;
+localparam int R_FREE_DESCS          = 'h0414;
+localparam int R_REO_FREE_SLOTS      = 'h0418;
+localparam int R_LINK_UP             = 'h041C;
+localparam int R_PEER_SYNCED         = 'h0420;
+
+localparam int C_ING_PKT_ACCEPTED    = 'h1000;
+localparam int C_ING_DROP_UNMAPPED   = 'h1004;
+localparam int C_ING_DROP_ADMISSION  = 'h1008;
+localparam int C_ING_DROP_NO_DESC    = 'h100C;
+localparam int C_ING_DROP_OVERSIZE   = 'h1010;
+localparam int C_ING_DROP_MC_EMPTY   = 'h1014;
+localparam int C_BUF_PKT_DEQUEUED    = 'h1020;
+localparam int C_BUF_PKT_FLUSHED     = 'h1024;
+localparam int C_VOQ_CREDIT_IN       = 'h1030;
+localparam int C_VOQ_CREDIT_RETURNED = 'h1034;
+localparam int C_VOQ_STATUS_ON       = 'h1038;
+localparam int C_VOQ_STATUS_OFF      = 'h103C;
+localparam int C_SCHED_BURST         = 'h1040;
+localparam int C_SCHED_PARKED        = 'h1044;
+localparam int C_SEG_CELL_SENT       = 'h1050;
+localparam int C_FTX_NO_ROUTE        = 'h1060;
+localparam int C_REO_DROP_WINDOW     = 'h1070;
+localparam int C_REO_DROP_EPOCH      = 'h1074;
+localparam int C_REO_DROP_UNSYNCED   = 'h1078;
+localparam int C_REO_PKT_RELEASED    = 'h107C;
+localparam int C_REO_LOSS_DROP       = 'h1080;
+localparam int C_SCHED_CREDIT_ISSUED = 'h10A0;
+localparam int C_SCHED_CREDIT_RET    = 'h10A4;
+localparam int C_CTL_CELL_SENT       = 'h10B0;
+localparam int C_CTL_CELL_RECEIVED   = 'h10B4;
+localparam int C_CTL_SETUP_REFUSED   = 'h10B8;
+localparam int C_CTL_SETUP_TIMEOUT   = 'h10BC;
+localparam int C_CTL_SYNC_DONE       = 'h10C0;
+localparam int C_EGR_PKT_SENT        = 'h10D0;
+localparam int C_EGR_DROP_OVERFLOW   = 'h10D4;
+localparam int C_FTX_CELL_SENT       = 'h1100;
+localparam int C_FTX_LINK_DOWN       = 'h1140;
+localparam int C_FRX_CELL_RECEIVED   = 'h1180;
+localparam int C_FRX_CRC_ERROR       = 'h11C0;
+localparam int C_FRX_MALFORMED       = 'h1200;
+localparam int C_FRX_LOST_CELL       = 'h1240;
+
+localparam int TBL_MAP       = 1;
+localparam int TBL_VOQ_ATTR  = 2;
+localparam int TBL_VOQ_MIN   = 3;
+localparam int TBL_MC_GROUP  = 4;
+localparam int TBL_MC_MEMBER = 5;
+
+localparam int IRQ_LINK_DOWN = 2;
+localparam int IRQ_CRC       = 3;
+localparam int IRQ_LOSS      = 4;
+localparam int IRQ_OVERFLOW  = 5;
+
+// -----------------------------------------------------------------------------
+// Environment
+// -----------------------------------------------------------------------------
+
+class tb_env;
+  virtual tb_ctl_if ctl;
+  apb_master    apb[TB_DEVS];
+  scoreboard    sb;
+  host_driver   ing[TB_DEVS];
+  host_monitor  egr[TB_DEVS];
+  fabric_model  fe;
+  tb_rng        rng;
+  longint       cycle;
+  int           dev_id[TB_DEVS];
+
+  // Sampled at the clock edge
+  bit                       obs_rst_n[TB_DEVS];
+  bit                       obs_ing_tready[TB_DEVS];
+  bit                       obs_egr_tvalid[TB_DEVS];
+  bit [1023:0]              obs_egr_tdata[TB_DEVS];
+  bit [127:0]               obs_egr_tkeep[TB_DEVS];
+  bit                       obs_egr_tlast[TB_DEVS];
+  bit [19:0]                obs_egr_tuser[TB_DEVS];
+  bit [TB_LINKS-1:0]        obs_tx_valid[TB_DEVS];
+  bit [TB_LINKS-1:0][127:0] obs_tx_data[TB_DEVS];
+  bit                       obs_irq[TB_DEVS];
+  bit                       rst_prev[TB_DEVS];
+
+  // Progress and limits
+  longint       last_progress;
+  bit           watchdog_armed;
+  int           watchdog = 20000;
+  longint       max_cycles = 3000000;
+
+  // Guard time set before the peers are enabled. The hold-off after reset
+  // is twice this, so it sets how long bring-up takes.
+  int           sync_guard = 4096;
+
+  // Mapping in use
+  int           ports[$];
+  int           voq_port_of[TB_DEVS][int];
+
+  // Figures read after reset
+  int           reset_free_pages[TB_DEVS];
+  int           reset_free_descs[TB_DEVS];
+  int           reset_free_slots[TB_DEVS];
+
+  // What the test did, for the end checks
+  bit           faults;             // cells lost or links failed on purpose
+  bit           link_bounced[TB_DEVS][TB_LINKS];
+  bit           expect_no_overflow;
+  int           counters[TB_DEVS][int];
+
+  function new(virtual tb_ctl_if ctl_if, virtual tb_apb_if apb0, virtual tb_apb_if apb1);
+    ctl = ctl_if;
+    apb[0] = new(apb0, 0);
+    apb[1] = new(apb1, 1);
+    sb = new();
+    fe = new(sb);
+    rng = new(RS_TEST);
+    cycle = 0;
+    last_progress = 0;
+    watchdog_armed = 0;
+    faults = 0;
+    expect_no_overflow = 1;
+    for (int d = 0; d < TB_DEVS; d++) begin
+      dev_id[d] = d + 1;
+      sb.dev_id[d] = dev_id[d];
+      ing[d] = new(d, sb);
+      egr[d] = new(d, sb);
+      rst_prev[d] = 0;
+      for (int l = 0; l < TB_LINKS; l++) link_bounced[d][l] = 0;
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Cycle
+  // ---------------------------------------------------------------------------
+
+  function void tick(bit [TB_DEVS-1:0] rst_n, bit [TB_DEVS-1:0] ing_tready, bit [TB_DEVS-1:0] egr_tvalid,
+                     bit [TB_DEVS-1:0][1023:0] egr_tdata, bit [TB_DEVS-1:0][127:0] egr_tkeep,
+                     bit [TB_DEVS-1:0] egr_tlast, bit [TB_DEVS-1:0][19:0] egr_tuser,
+                     bit [TB_DEVS-1:0][TB_LINKS-1:0] tx_valid, bit [TB_DEVS-1:0][TB_LINKS-1:0][127:0] tx_data,
+                     bit [TB_DEVS-1:0] irq);
+    int falling;
+    for (int d = 0; d < TB_DEVS; d++) begin
+      obs_rst_n[d]      = rst_n[d];
+      obs_ing_tready[d] = ing_tready[d];
+      obs_egr_tvalid[d] = egr_tvalid[d];
+      obs_egr_tdata[d]  = egr_tdata[d];
+      obs_egr_tkeep[d]  = egr_tkeep[d];
+      obs_egr_tlast[d]  = egr_tlast[d];
+      obs_egr_tuser[d]  = egr_tuser[d];
+      obs_tx_valid[d]   = tx_valid[d];
+      obs_tx_data[d]    = tx_data[d];
+      obs_irq[d]        = irq[d];
+    end
+    cycle++;
+    tb_log::cycle = cycle;
+
+    falling = 0;
+    for (int d = 0; d < TB_DEVS; d++) if (rst_prev[d] && !obs_rst_n[d]) falling++;
+    if (falling == TB_DEVS) begin
+      sb.reset_all();
+      fe.clear_stats();
+    end
+    for (int d = 0; d < TB_DEVS; d++) begin
+      if (rst_prev[d] && !obs_rst_n[d]) core_reset_seen(d, falling != TB_DEVS);
+      rst_prev[d] = obs_rst_n[d];
+    end
+
+    for (int d = 0; d < TB_DEVS; d++) begin
+      ing[d].tick(cycle, obs_ing_tready[d]);
+      egr[d].tick(cycle, obs_rst_n[d], obs_egr_tvalid[d], obs_egr_tdata[d], obs_egr_tkeep[d], obs_egr_tlast[d],
+                  obs_egr_tuser[d]);
+      fe.keepalive[d] = pkm_dpi_reg(d, R_KEEPALIVE) & 'hFFFF;
+      fe.in_rst_n[d] = obs_rst_n[d];
+      fe.in_tx_valid[d] = obs_tx_valid[d];
+      fe.in_tx_data[d] = obs_tx_data[d];
+    end
+    fe.tick(cycle);
+
+    for (int d = 0; d < TB_DEVS; d++)
+      if (ing[d].last_move == cycle || egr[d].last_move == cycle) last_progress = cycle;
+    if (fe.last_cell_move == cycle) last_progress = cycle;
+    if (watchdog_armed && cycle - last_progress > longint'(watchdog))
+      tb_log::error($sformatf("watchdog: nothing moved for %0d cycles with %0d packets outstanding", watchdog,
+                              sb.outstanding()));
+    if (cycle > max_cycles) tb_log::error($sformatf("test ran past %0d cycles", max_cycles));
+  endfunction
+
+  // A core reset clears the device, so the model and the books follow it
+  function void core_reset_seen(int d, bit alone);
+    tb_log::note($sformatf("device %0d core reset", d));
+    pkm_dpi_core_reset(d);
+    ing[d].abort();
+    egr[d].abort();
+    fe.device_reset(d);
+    fe.set_depths(d, 16, 4);
+    if (alone) sb.core_reset(d);
+    for (int l = 0; l < TB_LINKS; l++) link_bounced[d][l] = 0;
+  endfunction
+
+  task wait_cycles(int n);
+    repeat (n) @(posedge ctl.clk);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Register access
+  // ---------------------------------------------------------------------------
+
+  task reg_write(int d, int addr, int data, int strb = 'hF, bit expect_error = 0);
+    int rdata;
+    bit err;
+    bit completed;
+    apb[d].access(1, addr, data, strb, rdata, err, completed);
+    if (!completed) return;
+    if (err != expect_error)
+      tb_log::error($sformatf("device %0d: APB write %04h=%08h completed with pslverr=%0d", d, addr, data, err));
+    if (!err) begin
+      pkm_dpi_apb_write(d, addr, data, strb);
+      if (addr == R_LINK_CREDITS) fe.set_depths(d, pkm_dpi_reg(d, R_LINK_CREDITS) & 'hFF,
+                                                (pkm_dpi_reg(d, R_LINK_CREDITS) >> 8) & 'hFF);
+    end
+  endtask
+
+  // Reads are checked against the model wherever it knows the value
+  task reg_read(int d, int addr, output int data, input bit expect_error = 0);
+    int expected;
+    bit err;
+    bit completed;
+    apb[d].access(0, addr, 0, 0, data, err, completed);
+    if (!completed) return;
+    if (err != expect_error)
+      tb_log::error($sformatf("device %0d: APB read %04h completed with pslverr=%0d", d, addr, err));
+    if (!err && pkm_dpi_expect_read(d, addr, expected) && data != expected) begin
+      if (addr == R_TBL_RDATA)
+        tb_log::error($sformatf("device %0d: table %0d entry %0d reads %08h, expected %08h", d,
+                                (pkm_dpi_reg(d, R_TBL_ADDR) >> 16) & 'hF, pkm_dpi_reg(d, R_TBL_ADDR) & 'hFFFF, data,
+                                expected));
+      else tb_log::error($sformatf("device %0d: register %04h reads %08h, expected %08h", d, addr, data, expected));
+    end
+  endtask
+
+  task tbl_write(int d, int table_id, int entry, int data);
+    reg_write(d, R_TBL_ADDR, (table_id << 16) | entry);
+    reg_write(d, R_TBL_WDATA, data);
+    reg_write(d, R_TBL_CMD, 2);
+  endtask
+
+  task tbl_read(int d, int table_id, int entry, output int data);
+    reg_write(d, R_TBL_ADDR, (table_id << 16) | entry);
+    reg_write(d, R_TBL_CMD, 1);
+    reg_read(d, R_TBL_RDATA, data);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Bring-up
+  // ---------------------------------------------------------------------------
+
+  // Both resets from time zero. The APB reset ends first, so its first access
+  // meets a core still in reset and must fail. The first access after the core
+  // reset ends must then complete normally.
+  task power_up();
+    int data;
+    for (int d = 0; d < TB_DEVS; d++) begin
+      ctl.rst_n[d] = 0;
+      apb[d].vif.presetn = 0;
+    end
+    wait_cycles(rng.range(10, 30));
+    fork
+      begin
+        apb_reset_release_and_access(0, 1);
+      end
+      begin
+        apb_reset_release_and_access(1, 1);
+      end
+    join
+    for (int d = 0; d < TB_DEVS; d++) reg_write(d, R_DEV_ID, 5, 'hF, 1);
+    @(negedge ctl.clk);
+    for (int d = 0; d < TB_DEVS; d++) ctl.rst_n[d] = 1;
+    fork
+      begin
+        first_access_after_core_reset(0);
+      end
+      begin
+        first_access_after_core_reset(1);
+      end
+    join
+    for (int d = 0; d < TB_DEVS; d++) begin
+      reg_read(d, R_DEV_ID, data);
+      read_reset_figures(d);
+    end
+  endtask
+
+  // Ends the APB reset with an access in the first cycle after it
+  task apb_reset_release_and_access(int d, bit core_in_reset);
+    int data;
+    bit err;
+    bit completed;
+    @(negedge apb[d].vif.pclk);
+    apb[d].vif.presetn = 1;
+    apb[d].access_now(0, R_ID, 0, 0, data, err, completed);
+    if (!completed) tb_log::error($sformatf("device %0d: first APB access after the APB reset never completed", d));
+    else if (err != core_in_reset)
+      tb_log::error($sformatf("device %0d: first APB access after the APB reset has pslverr=%0d with the core %s", d,
+                              err, core_in_reset ? "in reset" : "running"));
+    else if (!err && data != 'h504B4643)
+      tb_log::error($sformatf("device %0d: first APB access after the APB reset read ID %08h", d, data));
+  endtask
+
+  task first_access_after_core_reset(int d);
+    int data;
+    bit err;
+    bit completed;
+    @(posedge ctl.clk);
+    @(negedge apb[d].vif.pclk);
+    apb[d].access_now(0, R_ID, 0, 0, data, err, completed);
+    if (!completed || err || data != 'h504B4643)
+      tb_log::error($sformatf("device %0d: first APB access after the core reset: completed=%0d pslverr=%0d ID=%08h",
+                              d, completed, err, data));
+  endtask
+
+  task read_reset_figures(int d);
+    reg_read(d, R_FREE_PAGES, reset_free_pages[d]);
+    reg_read(d, R_FREE_DESCS, reset_free_descs[d]);
+    reg_read(d, R_REO_FREE_SLOTS, reset_free_slots[d]);
+    if (reset_free_pages[d] != int'(TB_BUILD.buf_pages) || reset_free_descs[d] != int'(TB_BUILD.descriptors) ||
+        reset_free_slots[d] != int'(TB_BUILD.reo_slots))
+      tb_log::error($sformatf("device %0d after reset: FREE_PAGES %0d FREE_DESCS %0d REO_FREE_SLOTS %0d, expected %0d %0d %0d",
+                              d, reset_free_pages[d], reset_free_descs[d], reset_free_slots[d], TB_BUILD.buf_pages,
+                              TB_BUILD.descriptors, TB_BUILD.reo_slots));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Configuration
+  // ---------------------------------------------------------------------------
+
+  // Picks the egress ports in use and a VOQ port for every system port each
+  // source device can send to
+  function void plan_mapping(int nports);
+    int all[$];
+    ports.delete();
+    for (int p = 0; p < TB_PORTS; p++) all.push_back(p);
+    all.shuffle();
+    for (int i = 0; i < nports; i++) ports.push_back(all[i]);
+    ports.sort();
+    for (int s = 0; s < TB_DEVS; s++) begin
+      int voq_ports[$];
+      int k;
+      for (int v = 0; v < int'(TB_BUILD.voq_ports); v++) voq_ports.push_back(v);
+      for (int i = voq_ports.size() - 1; i > 0; i--) begin
+        int j;
+        int t;
+        j = rng.range(0, i);
+        t = voq_ports[i];
+        voq_ports[i] = voq_ports[j];
+        voq_ports[j] = t;
+      end
+      k = 0;
+      voq_port_of[s].delete();
+      for (int e = 0; e < TB_DEVS; e++)
+        foreach (ports[i]) begin
+          voq_port_of[s][sysport(e, ports[i])] = voq_ports[k];
+          k++;
+        end
+    end
+  endfunction
+
+  function int sysport(int d, int port);
+    return (dev_id[d] << 5) | port;
+  endfunction
+
+  function int unused_port();
+    for (int p = TB_PORTS - 1; p >= 0; p--) begin
+      bit used;
+      used = 0;
+      foreach (ports[i]) if (ports[i] == p) used = 1;
+      if (!used) return p;
+    end
+    return 0;
+  endfunction
+
+  task configure_device(int d);
+    int words[4];
+    int data;
+    reg_write(d, R_DEV_ID, dev_id[d]);
+    if (sync_guard != 0) reg_write(d, R_SYNC_GUARD, sync_guard);
+    for (int w = 0; w < 4; w++) words[w] = 0;
+    for (int e = 0; e < TB_DEVS; e++) if (e != d) words[dev_id[e] / 32] |= 1 << (dev_id[e] % 32);
+    for (int w = 0; w < 4; w++) if (words[w] != 0) reg_write(d, R_PEER_ENABLE + 4 * w, words[w]);
+    foreach (voq_port_of[d][sp]) begin
+      int e;
+      e = sb.index_of(sp >> 5);
+      tbl_write(d, TBL_MAP, sp, 'h8000 | voq_port_of[d][sp]);
+      tbl_write(d, TBL_VOQ_ATTR, voq_port_of[d][sp], ((sp & 'h1F) << 8) | dev_id[e]);
+    end
+    reg_write(d, R_IRQ_ENABLE, (1 << IRQ_LINK_DOWN) | (1 << IRQ_CRC) | (1 << IRQ_LOSS) | (1 << IRQ_OVERFLOW));
+    begin
+      int keys[$];
+      foreach (voq_port_of[d][sp]) keys.push_back(sp);
+      if (keys.size() != 0) tbl_read(d, TBL_MAP, keys[rng.range(0, keys.size() - 1)], data);
+    end
+  endtask
+
+  task configure_all();
+    fork
+      begin
+        configure_device(0);
+      end
+      begin
+        configure_device(1);
+      end
+    join
+  endtask
+
+  // Every device must report every other one synchronized
+  task wait_synced(int limit = 60000);
+    longint deadline;
+    deadline = cycle + longint'(limit);
+    for (int d = 0; d < TB_DEVS; d++) begin
+      forever begin
+        bit all;
+        all = 1;
+        for (int e = 0; e < TB_DEVS; e++) begin
+          int data;
+          if (e == d) continue;
+          reg_read(d, R_PEER_SYNCED + 4 * (dev_id[e] / 32), data);
+          if (((data >> (dev_id[e] % 32)) & 1) == 0) all = 0;
+        end
+        if (all) break;
+        if (cycle > deadline) begin
+          tb_log::error($sformatf("device %0d did not report its peers synchronized within %0d cycles", dev_id[d],
+                                  limit));
+          return;
+        end
+        wait_cycles(256);
+      end
+    end
+    tb_log::note("peers synchronized");
+  endtask
+
+  task bring_up(int nports, int max_skew);
+    fe.set_skew(max_skew);
+    plan_mapping(nports);
+    power_up();
+    configure_all();
+    wait_synced();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Traffic
+  // ---------------------------------------------------------------------------
+
+  function void traffic(int d, int packets, bit to_self, bit to_others);
+    traffic_cfg cfg;
+    cfg = ing[d].cfg;
+    cfg.dests.delete();
+    cfg.unmapped.delete();
+    for (int e = 0; e < TB_DEVS; e++) begin
+      if ((e == d && !to_self) || (e != d && !to_others)) continue;
+      foreach (ports[i]) cfg.dests.push_back(sysport(e, ports[i]));
+      cfg.unmapped.push_back(sysport(e, unused_port()));
+    end
+    cfg.remaining = packets;
+    cfg.enabled = 1;
+  endfunction
+
+  function void backpressure(int ready_permille, int stall_permille, int xoff_permille);
+    for (int d = 0; d < TB_DEVS; d++) begin
+      egr[d].cfg.ready_permille = ready_permille;
+      egr[d].cfg.stall_permille = stall_permille;
+      egr[d].cfg.stall_max = 64;
+      egr[d].cfg.xoff_permille = xoff_permille;
+    end
+  endfunction
+
+  function bit drivers_idle();
+    for (int d = 0; d < TB_DEVS; d++) if (!ing[d].idle()) return 0;
+    return 1;
+  endfunction
+
+  task wait_drivers_idle();
+    watchdog_armed = 1;
+    while (!drivers_idle()) wait_cycles(32);
+  endtask
+
+  // Lifts backpressure and waits until nothing has moved for a while, long
+  // enough for a loss timeout to fire and for credit frames to settle
+  task drain(int quiet = 4000);
+    watchdog_armed = 1;
+    for (int d = 0; d < TB_DEVS; d++) begin
+      egr[d].cfg.ready_permille = 1000;
+      egr[d].cfg.stall_permille = 0;
+      egr[d].cfg.xoff_permille = 0;
+      egr[d].release_xoff();
+    end
+    wait_drivers_idle();
+    forever begin
+      wait_cycles(100);
+      if (cycle - last_progress >= longint'(quiet)) break;
+      if (sb.outstanding() == 0 && cycle - last_progress >= 1500) break;
+    end
+    watchdog_armed = 0;
+
+    // Credit frames and control messages settle after the last data cell
+    wait_cycles(1000);
+  endtask
+
+  // One packet on every context in use, so a loss at the tail of a context
+  // shows as a gap that the receiver must count
+  task sweep();
+    for (int s = 0; s < TB_DEVS; s++)
+      for (int e = 0; e < TB_DEVS; e++)
+        for (int tc = 0; tc < 8; tc++) ing[s].push(sysport(e, ports[0]), tc, 0, 64);
+    wait_drivers_idle();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // End of test
+  // ---------------------------------------------------------------------------
+
+  task read_counters(int d);
+    int addrs[$];
+    int data;
+    for (int a = C_ING_PKT_ACCEPTED; a <= C_ING_DROP_MC_EMPTY; a += 4) addrs.push_back(a);
+    addrs.push_back(C_BUF_PKT_DEQUEUED);
+    addrs.push_back(C_BUF_PKT_FLUSHED);
+    for (int a = C_VOQ_CREDIT_IN; a <= C_VOQ_STATUS_OFF; a += 4) addrs.push_back(a);
+    addrs.push_back(C_SCHED_BURST);
+    addrs.push_back(C_SCHED_PARKED);
+    addrs.push_back(C_SEG_CELL_SENT);
+    addrs.push_back(C_FTX_NO_ROUTE);
+    for (int a = C_REO_DROP_WINDOW; a <= C_REO_PKT_RELEASED; a += 4) addrs.push_back(a);
+    for (int c = 0; c < 8; c++) addrs.push_back(C_REO_LOSS_DROP + 4 * c);
+    addrs.push_back(C_SCHED_CREDIT_ISSUED);
+    addrs.push_back(C_SCHED_CREDIT_RET);
+    for (int a = C_CTL_CELL_SENT; a <= C_CTL_SYNC_DONE; a += 4) addrs.push_back(a);
+    addrs.push_back(C_EGR_PKT_SENT);
+    addrs.push_back(C_EGR_DROP_OVERFLOW);
+    for (int l = 0; l < TB_LINKS; l++) begin
+      addrs.push_back(C_FTX_CELL_SENT + 4 * l);
+      addrs.push_back(C_FTX_LINK_DOWN + 4 * l);
+      addrs.push_back(C_FRX_CELL_RECEIVED + 4 * l);
+      addrs.push_back(C_FRX_CRC_ERROR + 4 * l);
+      addrs.push_back(C_FRX_MALFORMED + 4 * l);
+      addrs.push_back(C_FRX_LOST_CELL + 4 * l);
+    end
+    addrs.push_back(R_FREE_PAGES);
+    addrs.push_back(R_FREE_DESCS);
+    addrs.push_back(R_REO_FREE_SLOTS);
+    addrs.push_back(R_LINK_UP);
+    addrs.push_back(R_IRQ_STATUS);
+    addrs.push_back(R_IRQ_ENABLE);
+    counters[d].delete();
+    foreach (addrs[i]) begin
+      reg_read(d, addrs[i], data);
+      counters[d][addrs[i]] = data;
+    end
+  endtask
+
+  function longint cnt(int d, int addr);
+    if (!counters[d].exists(addr)) return 0;
+    return longint'(unsigned'(counters[d][addr]));
+  endfunction
+
+  function longint loss_drops(int d);
+    longint n;
+    n = 0;
+    for (int c = 0; c < 8; c++) n += cnt(d, C_REO_LOSS_DROP + 4 * c);
+    return n;
+  endfunction
+
+  function void check_eq(string what, longint got, longint expected);
+    if (got != expected) tb_log::error($sformatf("%s is %0d, expected %0d", what, got, expected));
+  endfunction
+
+  function void check_ge(string what, longint got, longint floor);
+    if (got < floor) tb_log::error($sformatf("%s is %0d, expected at least %0d", what, got, floor));
+  endfunction
+
+  task end_of_test();
+    fork
+      begin
+        read_counters(0);
+      end
+      begin
+        read_counters(1);
+      end
+    join
+    if (tb_log::errors >= tb_log::max_errors) return;
+    report();
+    fe.final_check();
+    check_delivery();
+    check_devices();
+    check_links();
+    if (!sb.device_reset_seen && !$test$plusargs("no_credit_check")) check_credits();
+  endtask
+
+  // Every accepted packet delivered or counted by exactly one cause
+  function void check_delivery();
+    longint admitted;
+    longint accounted;
+    longint undelivered;
+    longint counted;
+    longint diff;
+    longint passed;
+    passed = 0;
+    for (int d = 0; d < TB_DEVS; d++) passed += sb.passed_over[d];
+    undelivered = passed + sb.close_books();
+    admitted = 0;
+    accounted = 0;
+    counted = 0;
+    for (int d = 0; d < TB_DEVS; d++) begin
+      string dev;
+      longint taken;
+      dev = $sformatf("device %0d", dev_id[d]);
+      taken = cnt(d, C_ING_PKT_ACCEPTED) + cnt(d, C_ING_DROP_UNMAPPED) + cnt(d, C_ING_DROP_ADMISSION) +
+              cnt(d, C_ING_DROP_NO_DESC) + cnt(d, C_ING_DROP_OVERSIZE) + cnt(d, C_ING_DROP_MC_EMPTY);
+      check_eq({dev, " ING_PKT_ACCEPTED plus ingress drops"}, taken, sb.sent[d]);
+      check_eq({dev, " ING_DROP_UNMAPPED"}, cnt(d, C_ING_DROP_UNMAPPED), sb.pred_unmapped[d]);
+      check_eq({dev, " ING_DROP_MC_EMPTY"}, cnt(d, C_ING_DROP_MC_EMPTY), sb.pred_mc_empty[d]);
+      if (cnt(d, C_ING_DROP_OVERSIZE) > sb.pred_oversize[d])
+        tb_log::error($sformatf("%s ING_DROP_OVERSIZE is %0d with %0d oversize packets sent", dev,
+                                cnt(d, C_ING_DROP_OVERSIZE), sb.pred_oversize[d]));
+      check_eq({dev, " EGR_PKT_SENT"}, cnt(d, C_EGR_PKT_SENT), sb.delivered[d]);
+      check_eq({dev, " REO_PKT_RELEASED"}, cnt(d, C_REO_PKT_RELEASED), sb.delivered[d] + cnt(d, C_EGR_DROP_OVERFLOW));
+      check_eq({dev, " BUF_PKT_DEQUEUED"}, cnt(d, C_BUF_PKT_DEQUEUED),
+               cnt(d, C_ING_PKT_ACCEPTED) - cnt(d, C_BUF_PKT_FLUSHED));
+      admitted += cnt(d, C_ING_PKT_ACCEPTED) - cnt(d, C_BUF_PKT_FLUSHED);
+      accounted += longint'(sb.delivered[d]) + loss_drops(d) + cnt(d, C_EGR_DROP_OVERFLOW);
+      counted += cnt(d, C_ING_DROP_ADMISSION) + cnt(d, C_ING_DROP_NO_DESC) + cnt(d, C_ING_DROP_OVERSIZE) +
+                 cnt(d, C_BUF_PKT_FLUSHED) + loss_drops(d) + cnt(d, C_EGR_DROP_OVERFLOW);
+    end
+    accounted -= sb.exposed_delivered;
+    diff = admitted - accounted;
+    if (diff < -sb.slack_lo || diff > sb.slack_hi)
+      tb_log::error($sformatf("%0d admitted packets are neither delivered nor counted (%0d undelivered, %0d counted drops, reset allowance %0d to %0d)",
+                              diff, undelivered, counted, -sb.slack_lo, sb.slack_hi));
+    tb_log::info($sformatf("delivery: %0d delivered, %0d undelivered, %0d counted drops, %0d seen on the fabric",
+                           sb.delivered[0] + sb.delivered[1], undelivered, counted, sb.wire_matched));
+  endfunction
+
+  // Buffers back to their reset figures, and no drop of a cause the test did
+  // not provoke
+  function void check_devices();
+    for (int d = 0; d < TB_DEVS; d++) begin
+      string dev;
+      dev = $sformatf("device %0d", dev_id[d]);
+      check_eq({dev, " FREE_PAGES once quiet"}, cnt(d, R_FREE_PAGES), reset_free_pages[d]);
+      check_eq({dev, " FREE_DESCS once quiet"}, cnt(d, R_FREE_DESCS), reset_free_descs[d]);
+      check_eq({dev, " REO_FREE_SLOTS once quiet"}, cnt(d, R_REO_FREE_SLOTS), reset_free_slots[d]);
+      // A peer reset flushes VOQs and drops cells of the old session
+      if (!sb.device_reset_seen) begin
+        check_eq({dev, " BUF_PKT_FLUSHED"}, cnt(d, C_BUF_PKT_FLUSHED), 0);
+        check_eq({dev, " REO_DROP_EPOCH"}, cnt(d, C_REO_DROP_EPOCH), 0);
+        check_eq({dev, " REO_DROP_UNSYNCED"}, cnt(d, C_REO_DROP_UNSYNCED), 0);
+      end
+      if (expect_no_overflow) check_eq({dev, " EGR_DROP_OVERFLOW"}, cnt(d, C_EGR_DROP_OVERFLOW), 0);
+      if (!faults && !sb.device_reset_seen) begin
+        check_eq({dev, " REO_DROP_WINDOW"}, cnt(d, C_REO_DROP_WINDOW), 0);
+        check_eq({dev, " REO_LOSS_DROP total"}, loss_drops(d), 0);
+        check_eq({dev, " FTX_NO_ROUTE"}, cnt(d, C_FTX_NO_ROUTE), 0);
+      end
+      check_eq({dev, " IRQ_STATUS crc error"}, (cnt(d, R_IRQ_STATUS) >> IRQ_CRC) & 1, crc_errors(d) != 0);
+      check_eq({dev, " IRQ_STATUS loss drop"}, (cnt(d, R_IRQ_STATUS) >> IRQ_LOSS) & 1, loss_drops(d) != 0);
+      check_eq({dev, " IRQ_STATUS egress overflow"}, (cnt(d, R_IRQ_STATUS) >> IRQ_OVERFLOW) & 1,
+               cnt(d, C_EGR_DROP_OVERFLOW) != 0);
+      for (int l = 0; l < TB_LINKS; l++)
+        if (link_bounced[d][l])
+          check_eq({dev, " IRQ_STATUS link down"}, (cnt(d, R_IRQ_STATUS) >> IRQ_LINK_DOWN) & 1, 1);
+    end
+  endfunction
+
+  function longint crc_errors(int d);
+    longint n;
+    n = 0;
+    for (int l = 0; l < TB_LINKS; l++) n += cnt(d, C_FRX_CRC_ERROR + 4 * l);
+    return n;
+  endfunction
+
+  // Per-link counters against what the fabric saw
+  function void check_links();
+    for (int d = 0; d < TB_DEVS; d++) begin
+      int up_mask;
+      up_mask = 0;
+      for (int l = 0; l < TB_LINKS; l++) begin
+        string where;
+        link_endpoint e;
+        e = fe.ep[d][l];
+        where = $sformatf("device %0d link %0d", dev_id[d], l);
+        if (fe.up[d][l]) up_mask |= 1 << l;
+        check_eq({where, " FRX_CRC_ERROR"}, cnt(d, C_FRX_CRC_ERROR + 4 * l), e.st_tx_corrupt_frames);
+        check_eq({where, " FRX_LOST_CELL"}, cnt(d, C_FRX_LOST_CELL + 4 * l), e.st_tx_corrupt_cells);
+        check_eq({where, " FRX_MALFORMED"}, cnt(d, C_FRX_MALFORMED + 4 * l), e.st_tx_junk);
+        if (link_bounced[d][l]) continue;
+        check_eq({where, " FTX_CELL_SENT (data and control)"}, cnt(d, C_FTX_CELL_SENT + 4 * l),
+                 e.st_rx_cells[FT_DATA] + e.st_rx_cells[FT_CTRL]);
+        check_eq({where, " FRX_CELL_RECEIVED (data and control)"}, cnt(d, C_FRX_CELL_RECEIVED + 4 * l),
+                 e.st_tx_cells[FT_DATA] + e.st_tx_cells[FT_CTRL] - e.st_tx_corrupt_cells);
+        check_eq({where, " FTX_LINK_DOWN"}, cnt(d, C_FTX_LINK_DOWN + 4 * l), 0);
+      end
+      check_eq($sformatf("device %0d LINK_UP", dev_id[d]), cnt(d, R_LINK_UP), up_mask);
+      if (((cnt(d, R_IRQ_STATUS) & cnt(d, R_IRQ_ENABLE)) != 0) != obs_irq[d])
+        tb_log::error($sformatf("device %0d o_irq is %0d with IRQ_STATUS %02h and IRQ_ENABLE %02h", dev_id[d],
+                                obs_irq[d], cnt(d, R_IRQ_STATUS), cnt(d, R_IRQ_ENABLE)));
+    end
+  endfunction
+
+  // Credits issued equal credits consumed plus returned plus outstanding.
+  // Consumption is exact for delivered packets and bounded for lost ones. An
+  // empty VOQ holds at most one credit, and at least minus the cost of the
+  // last packet it sent, because only that packet could overdraw it. That is
+  // the last one delivered from the VOQ or a lost one after it.
+  function void check_credits();
+    for (int s = 0; s < TB_DEVS; s++) begin
+      for (int d = 0; d < TB_DEVS; d++) begin
+        longint issued;
+        longint returned;
+        longint low;
+        longint high;
+        longint bal_min;
+        longint bal_max;
+        int nvoq;
+        if (s == d) continue;
+        issued = fe.msg_arg[d][s][MSG_CREDIT] * TB_CREDIT;
+        returned = fe.msg_arg[s][d][MSG_CREDIT_RET];
+        nvoq = sb.voq_used[s][d].size();
+        bal_max = issued - returned - sb.cost_delivered[s][d];
+        bal_min = bal_max - sb.cost_missing[s][d];
+        low = 0;
+        foreach (sb.voq_tail_cost[s][d][v]) low -= longint'(sb.voq_tail_cost[s][d][v]);
+        high = longint'(nvoq) * TB_CREDIT;
+        if (bal_max < low || bal_min > high)
+          tb_log::error($sformatf("credits %0d->%0d: %0d bytes issued, %0d returned, %0d to %0d consumed, leaving %0d to %0d outside [%0d, %0d] for %0d VOQs",
+                                  dev_id[d], dev_id[s], issued, returned, sb.cost_delivered[s][d],
+                                  sb.cost_delivered[s][d] + sb.cost_missing[s][d], bal_min, bal_max, low, high, nvoq));
+      end
+    end
+
+    // Counters against the messages on the fabric. Loopback traffic adds
+    // messages the fabric never sees.
+    for (int d = 0; d < TB_DEVS; d++) begin
+      longint units_out;
+      longint credits_in;
+      longint returns_out;
+      longint returns_in;
+      longint on_out;
+      longint off_out;
+      longint ctrl_out;
+      longint ctrl_in;
+      bit exact;
+      string dev;
+      dev = $sformatf("device %0d", dev_id[d]);
+      units_out = 0;
+      credits_in = 0;
+      returns_out = 0;
+      returns_in = 0;
+      on_out = 0;
+      off_out = 0;
+      ctrl_out = 0;
+      ctrl_in = 0;
+      for (int e = 0; e < TB_DEVS; e++) begin
+        units_out += fe.msg_arg[d][e][MSG_CREDIT];
+        credits_in += fe.msg_count[e][d][MSG_CREDIT];
+        returns_out += fe.msg_count[d][e][MSG_CREDIT_RET];
+        returns_in += fe.msg_count[e][d][MSG_CREDIT_RET];
+      end
+      for (int l = 0; l < TB_LINKS; l++) begin
+        ctrl_out += fe.ep[d][l].st_rx_cells[FT_CTRL];
+        ctrl_in += fe.ep[d][l].st_tx_cells[FT_CTRL];
+      end
+      exact = sb.pair_packets[d][d] == 0;
+      if (exact) begin
+        check_eq({dev, " SCHED_CREDIT_ISSUED"}, cnt(d, C_SCHED_CREDIT_ISSUED), units_out);
+        check_eq({dev, " VOQ_CREDIT_IN"}, cnt(d, C_VOQ_CREDIT_IN), credits_in);
+        check_eq({dev, " VOQ_CREDIT_RETURNED"}, cnt(d, C_VOQ_CREDIT_RETURNED), returns_out);
+        check_eq({dev, " SCHED_CREDIT_RETURNED"}, cnt(d, C_SCHED_CREDIT_RET), returns_in);
+      end else begin
+        check_ge({dev, " SCHED_CREDIT_ISSUED"}, cnt(d, C_SCHED_CREDIT_ISSUED), units_out);
+        check_ge({dev, " VOQ_CREDIT_IN"}, cnt(d, C_VOQ_CREDIT_IN), credits_in);
+        check_ge({dev, " VOQ_CREDIT_RETURNED"}, cnt(d, C_VOQ_CREDIT_RETURNED), returns_out);
+        check_ge({dev, " SCHED_CREDIT_RETURNED"}, cnt(d, C_SCHED_CREDIT_RET), returns_in);
+      end
+      check_ge({dev, " CTL_CELL_SENT"}, cnt(d, C_CTL_CELL_SENT), ctrl_out);
+      check_ge({dev, " CTL_CELL_RECEIVED"}, cnt(d, C_CTL_CELL_RECEIVED), ctrl_in);
+    end
+  endfunction
+
+  function void report();
+    for (int d = 0; d < TB_DEVS; d++) begin
+      tb_log::info($sformatf("device %0d: sent %0d accepted %0d unmapped %0d admission %0d nodesc %0d oversize %0d delivered %0d loss %0d",
+                             dev_id[d], sb.sent[d], cnt(d, C_ING_PKT_ACCEPTED), cnt(d, C_ING_DROP_UNMAPPED),
+                             cnt(d, C_ING_DROP_ADMISSION), cnt(d, C_ING_DROP_NO_DESC), cnt(d, C_ING_DROP_OVERSIZE),
+                             sb.delivered[d], loss_drops(d)));
+      for (int l = 0; l < TB_LINKS; l++)
+        tb_log::info($sformatf("device %0d link %0d: %0d data and %0d control cells out, %0d and %0d in, longest wait %0d, %0d strobes without credit",
+                               dev_id[d], l, fe.ep[d][l].st_rx_cells[FT_DATA], fe.ep[d][l].st_rx_cells[FT_CTRL],
+                               fe.ep[d][l].st_tx_cells[FT_DATA], fe.ep[d][l].st_tx_cells[FT_CTRL], fe.ep[d][l].st_max_wait,
+                               fe.ep[d][l].st_credit_blocked));
+    end
+  endfunction
+endclass

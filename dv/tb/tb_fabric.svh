@@ -1,0 +1,493 @@
+// =============================================================================
+// tb_fabric.svh : fabric-element model joining the devices
+// =============================================================================
+
+// One fabric element per link index (plane). Link l of every device attaches
+// to plane l. The element is the link peer of each device: it takes cells
+// against link credits, frees their buffers on arrival, queues them per
+// output with the plane's skew, and sends them on with control cells first.
+class fabric_model extends pkt_sink;
+  scoreboard    sb;
+  tb_rng        rng;
+  link_endpoint ep[TB_DEVS][TB_LINKS];
+
+  // Link state
+  bit           up[TB_DEVS][TB_LINKS];
+  longint       down_at[TB_DEVS][TB_LINKS];
+  int           down_grace = 2000;
+  longint       up_at[TB_DEVS][TB_LINKS];
+  bit           fail_req[TB_DEVS][TB_LINKS];
+  int           fail_len[TB_DEVS][TB_LINKS];
+  bit           rst_prev[TB_DEVS];
+  int           up_delay_min = 8;
+  int           up_delay_max = 120;
+
+  // Buffers are freed a random time after a cell arrives, so the credit
+  // window of a link is exercised
+  int           free_delay_max = 40;
+  longint       free_hold_until[TB_DEVS][TB_LINKS];   // data buffers only
+  int           hold_permille = 0;      // chance per cycle of holding one link's returns
+  int           hold_max = 600;
+  longint       free_data_due[TB_DEVS][TB_LINKS][$];
+  longint       free_ctrl_due[TB_DEVS][TB_LINKS][$];
+
+  // Skew and rate
+  int           skew[TB_DEVS][TB_LINKS];
+  int           jitter = 4;
+  longint       last_ready[TB_DEVS][TB_LINKS];
+  int           rate_num = 13;
+  int           rate_den = 20;
+  int           acc_tx[TB_DEVS][TB_LINKS];
+  int           acc_rx[TB_DEVS][TB_LINKS];
+
+  // Credit frames must come at least once per keepalive interval of the
+  // device, give or take a frame in flight
+  int           keepalive[TB_DEVS];
+  int           keepalive_slack = 64;
+
+  // Inputs sampled at the clock edge
+  bit                       in_rst_n[TB_DEVS];
+  bit [TB_LINKS-1:0]        in_tx_valid[TB_DEVS];
+  bit [TB_LINKS-1:0][127:0] in_tx_data[TB_DEVS];
+
+  // Driven values
+  bit           tx_ready[TB_DEVS][TB_LINKS];
+  bit           rx_valid[TB_DEVS][TB_LINKS];
+  bit [127:0]   rx_data[TB_DEVS][TB_LINKS];
+
+  // Reachability
+  bit [127:0]   reach_sent[TB_LINKS];
+  longint       reach_last[TB_LINKS];
+  bit           reach_dirty[TB_LINKS];
+  int           reach_period = 1024;
+
+  // Stream checkers
+  ctx_stream    streams[int];
+
+  // Fault hooks
+  int           corrupt_to_dev[TB_DEVS][TB_LINKS];   // next data cells toward the device
+  int           drop_ctrl[TB_DEVS][TB_LINKS];        // next control cells from the device
+  bit           allow_unroutable;
+
+  // Statistics
+  longint       unroutable;
+  longint       late_for_down;
+  longint       discarded_down;
+  longint       ctrl_dropped;
+  longint       msg_count[TB_DEVS][TB_DEVS][16];
+  longint       msg_arg[TB_DEVS][TB_DEVS][16];
+  longint       msg_lost[TB_DEVS][TB_DEVS][16];
+  longint       last_cell_move;   // data cells only
+  longint       st_wire_packets;
+  longint       st_wire_lost;
+
+  function new(scoreboard board);
+    sb = board;
+    rng = new(RS_FE);
+    allow_unroutable = 0;
+    for (int d = 0; d < TB_DEVS; d++) begin
+      rst_prev[d] = 0;
+      keepalive[d] = 256;
+      in_rst_n[d] = 0;
+      in_tx_valid[d] = '0;
+      in_tx_data[d] = '0;
+      for (int l = 0; l < TB_LINKS; l++) begin
+        ep[d][l] = new($sformatf("fabric plane %0d, device %0d", l, d));
+        up[d][l] = 0;
+        down_at[d][l] = -1;
+        up_at[d][l] = -1;
+        fail_req[d][l] = 0;
+        fail_len[d][l] = 0;
+        skew[d][l] = 0;
+        free_hold_until[d][l] = 0;
+        last_ready[d][l] = 0;
+        acc_tx[d][l] = rng.range(0, rate_den - 1);
+        acc_rx[d][l] = rng.range(0, rate_den - 1);
+        tx_ready[d][l] = 0;
+        rx_valid[d][l] = 0;
+        rx_data[d][l] = '0;
+        corrupt_to_dev[d][l] = 0;
+        drop_ctrl[d][l] = 0;
+      end
+    end
+    for (int l = 0; l < TB_LINKS; l++) begin
+      reach_sent[l] = '0;
+      reach_last[l] = 0;
+      reach_dirty[l] = 0;
+    end
+    clear_stats();
+  endfunction
+
+  function void clear_stats();
+    unroutable = 0;
+    late_for_down = 0;
+    discarded_down = 0;
+    ctrl_dropped = 0;
+    last_cell_move = 0;
+    st_wire_packets = 0;
+    st_wire_lost = 0;
+    for (int a = 0; a < TB_DEVS; a++)
+      for (int b = 0; b < TB_DEVS; b++)
+        for (int t = 0; t < 16; t++) begin
+          msg_count[a][b][t] = 0;
+          msg_arg[a][b][t] = 0;
+          msg_lost[a][b][t] = 0;
+        end
+  endfunction
+
+  // Counters of a device restart with its core reset, and so do the
+  // figures kept here to match them
+  function void device_reset(int d);
+    int keys[$];
+    for (int l = 0; l < TB_LINKS; l++) begin
+      if (ep[d][l].peer_id_valid)
+        foreach (streams[k]) if ((k >> 10) == ep[d][l].peer_id) keys.push_back(k);
+      ep[d][l].clear_stats();
+    end
+    foreach (keys[i]) streams.delete(keys[i]);
+    for (int e = 0; e < TB_DEVS; e++)
+      for (int t = 0; t < 16; t++) begin
+        msg_count[d][e][t] = 0;
+        msg_arg[d][e][t] = 0;
+        msg_lost[d][e][t] = 0;
+        msg_count[e][d][t] = 0;
+        msg_arg[e][d][t] = 0;
+        msg_lost[e][d][t] = 0;
+      end
+  endfunction
+
+  // Skew of each output link, at most max_skew cycles apart
+  function void set_skew(int max_skew);
+    for (int d = 0; d < TB_DEVS; d++)
+      for (int l = 0; l < TB_LINKS; l++) skew[d][l] = rng.range(0, max_skew);
+    if (max_skew > 0) begin
+      skew[rng.range(0, TB_DEVS - 1)][rng.range(0, TB_LINKS - 1)] = 0;
+      skew[rng.range(0, TB_DEVS - 1)][rng.range(0, TB_LINKS - 1)] = max_skew;
+    end
+  endfunction
+
+  function void set_depths(int d, int data_credits, int ctrl_credits);
+    for (int l = 0; l < TB_LINKS; l++) begin
+      ep[d][l].depth_data = data_credits;
+      ep[d][l].depth_ctrl = ctrl_credits;
+    end
+  endfunction
+
+  function void fail_link(int d, int l, int cycles);
+    fail_req[d][l] = 1;
+    fail_len[d][l] = cycles;
+  endfunction
+
+  function bit link_up_mask(int d, int l);
+    return up[d][l];
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Cycle
+  // ---------------------------------------------------------------------------
+
+  function void tick(longint now);
+    for (int d = 0; d < TB_DEVS; d++) begin
+      for (int l = 0; l < TB_LINKS; l++) begin
+        link_state(now, d, l);
+        while (free_data_due[d][l].size() != 0 && free_data_due[d][l][0] <= now && now >= free_hold_until[d][l]) begin
+          void'(free_data_due[d][l].pop_front());
+          ep[d][l].free_data(1);
+        end
+        while (free_ctrl_due[d][l].size() != 0 && free_ctrl_due[d][l][0] <= now) begin
+          void'(free_ctrl_due[d][l].pop_front());
+          ep[d][l].free_ctrl(1);
+        end
+        if (up[d][l] && tx_ready[d][l] && in_tx_valid[d][l]) begin
+          ep[d][l].rx_word(now, in_tx_data[d][l]);
+          while (ep[d][l].rx_lost_q.size() != 0) lost_on_wire(now, ep[d][l].rx_lost_q.pop_front());
+          while (ep[d][l].rx_q.size() != 0) route(now, d, l, ep[d][l].rx_q.pop_front());
+        end
+        if (up[d][l] && now - ep[d][l].last_credit_rx > longint'(keepalive[d] + keepalive_slack)) begin
+          tb_log::error($sformatf("device %0d link %0d sent no credit frame for %0d cycles (KEEPALIVE %0d)", d, l,
+                                  now - ep[d][l].last_credit_rx, keepalive[d]));
+          ep[d][l].last_credit_rx = now;
+        end
+      end
+      rst_prev[d] = in_rst_n[d];
+    end
+
+    for (int l = 0; l < TB_LINKS; l++) announce(now, l);
+
+    // Now and then one element stops returning buffers for a while, as a
+    // congested output would, so the devices run out of link credit
+    if (hold_permille != 0 && rng.chance(hold_permille))
+      free_hold_until[rng.range(0, TB_DEVS - 1)][rng.range(0, TB_LINKS - 1)] = now + longint'(rng.range(50, hold_max));
+
+    for (int d = 0; d < TB_DEVS; d++) begin
+      for (int l = 0; l < TB_LINKS; l++) begin
+        bit strobe;
+        bit [127:0] word;
+        acc_rx[d][l] += rate_num;
+        strobe = acc_rx[d][l] >= rate_den;
+        if (strobe) acc_rx[d][l] -= rate_den;
+        rx_valid[d][l] = ep[d][l].tx_word(now, strobe && up[d][l], word);
+        if (rx_valid[d][l]) rx_data[d][l] = word;
+        acc_tx[d][l] += rate_num;
+        tx_ready[d][l] = acc_tx[d][l] >= rate_den && up[d][l];
+        if (acc_tx[d][l] >= rate_den) acc_tx[d][l] -= rate_den;
+      end
+    end
+
+    if (now % 64 == 0) foreach (streams[k]) streams[k].poll(now);
+  endfunction
+
+  // The links of a device in core reset are held down, and come up a few
+  // cycles after the reset ends. A failed link goes down between frames.
+  function void link_state(longint now, int d, int l);
+    if (!in_rst_n[d]) begin
+      if (up[d][l]) take_down(now, d, l);
+      up_at[d][l] = -1;
+      return;
+    end
+    if (!rst_prev[d]) up_at[d][l] = now + longint'(rng.range(up_delay_min, up_delay_max));
+    if (fail_req[d][l] && (!up[d][l] || !ep[d][l].busy)) begin
+      fail_req[d][l] = 0;
+      if (up[d][l]) take_down(now, d, l);
+      up_at[d][l] = now + longint'(fail_len[d][l]);
+    end
+    if (!up[d][l] && up_at[d][l] >= 0 && now >= up_at[d][l]) begin
+      up[d][l] = 1;
+      ep[d][l].restart(now);
+      last_ready[d][l] = now;
+      reach_dirty[l] = 1;
+      tb_log::note($sformatf("plane %0d: device %0d link up", l, d));
+    end
+  endfunction
+
+  function void take_down(longint now, int d, int l);
+    discarded_down += longint'(ep[d][l].q_data.size() + ep[d][l].q_ctrl.size());
+    up[d][l] = 0;
+    down_at[d][l] = now;
+    free_data_due[d][l].delete();
+    free_ctrl_due[d][l].delete();
+    ep[d][l].restart(now);
+    reach_dirty[l] = 1;
+    tb_log::note($sformatf("plane %0d: device %0d link down", l, d));
+  endfunction
+
+  function int output_of(int l, int dst_id);
+    for (int d = 0; d < TB_DEVS; d++)
+      if (up[d][l] && ep[d][l].peer_id_valid && ep[d][l].peer_id == dst_id) return d;
+    return -1;
+  endfunction
+
+  function void route(longint now, int d, int l, frame_t f);
+    int out;
+    int src_id;
+    src_id = ep[d][l].peer_id;
+    if (f.kind == FT_REACH) begin
+      tb_log::error($sformatf("device %0d sent a reachability cell on link %0d", d, l));
+      return;
+    end
+    if (f.kind != FT_DATA && f.kind != FT_CTRL) return;
+
+    f.src_dev = hdr_src(f.data);
+    f.dst_dev = hdr_dst(f.data);
+    if (!ep[d][l].peer_id_valid || f.src_dev != src_id)
+      tb_log::error($sformatf("cell from source %0d on device %0d link %0d, which announced %0d", f.src_dev, d, l,
+                              src_id));
+
+    // Cells for the own id take the internal loopback, never a link
+    if (f.dst_dev == f.src_dev)
+      tb_log::error($sformatf("device %0d sent a cell to itself on link %0d", f.src_dev, l));
+    if (f.kind == FT_DATA) last_cell_move = now;
+    schedule_free(now, d, l, f.kind == FT_CTRL);
+    if (f.kind == FT_DATA) begin
+      stream_of(f.src_dev, f.dst_dev, hdr_tc(f.data)).add(f, now);
+    end else begin
+      control_cell(d, f);
+      if (drop_ctrl[d][l] > 0) begin
+        drop_ctrl[d][l]--;
+        ctrl_dropped++;
+        control_lost(d, f);
+        return;
+      end
+    end
+
+    out = output_of(l, f.dst_dev);
+    if (out < 0) begin
+      int target;
+      if (f.kind == FT_CTRL) control_lost(d, f);
+      target = sb.index_of(f.dst_dev);
+
+      // A cell already on its way when the link of its device went down is
+      // lost in the fabric, as it would be in a real element
+      if (target >= 0 && !up[target][l] && (down_at[target][l] < 0 || now - down_at[target][l] <= down_grace)) begin
+        late_for_down++;
+        return;
+      end
+      unroutable++;
+      if (!allow_unroutable)
+        tb_log::error($sformatf("cell from device %0d to %0d on plane %0d, which does not reach it", f.src_dev,
+                                f.dst_dev, l));
+      return;
+    end
+    f.ready = now + longint'(skew[out][l] + rng.range(0, jitter));
+    if (f.ready < last_ready[out][l]) f.ready = last_ready[out][l];
+    last_ready[out][l] = f.ready;
+    f.corrupt = 0;
+    if (f.kind == FT_DATA) begin
+      if (corrupt_to_dev[out][l] > 0) begin
+        corrupt_to_dev[out][l]--;
+        f.corrupt = 1;
+      end
+      ep[out][l].q_data.push_back(f);
+    end else begin
+      ep[out][l].q_ctrl.push_back(f);
+    end
+  endfunction
+
+  function void schedule_free(longint now, int d, int l, bit ctrl);
+    longint due;
+    due = now + longint'(rng.range(0, free_delay_max));
+    if (ctrl) begin
+      if (free_ctrl_due[d][l].size() != 0 && due < free_ctrl_due[d][l][$]) due = free_ctrl_due[d][l][$];
+      free_ctrl_due[d][l].push_back(due);
+    end else begin
+      if (free_data_due[d][l].size() != 0 && due < free_data_due[d][l][$]) due = free_data_due[d][l][$];
+      free_data_due[d][l].push_back(due);
+    end
+  endfunction
+
+  // A data cell dropped at this end as corrupted
+  function void lost_on_wire(longint now, frame_t f);
+    if (f.kind == FT_DATA) stream_of(hdr_src(f.data), hdr_dst(f.data), hdr_tc(f.data)).mark_lost(hdr_seq(f.data), now);
+  endfunction
+
+  function ctx_stream stream_of(int src, int dst, int tc);
+    int key;
+    key = (src << 10) | (dst << 3) | tc;
+    if (!streams.exists(key))
+      streams[key] = new($sformatf("context %0d->%0d tc %0d", src, dst, tc), src, dst, tc, this, 0);
+    return streams[key];
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Control cells
+  // ---------------------------------------------------------------------------
+
+  function void control_cell(int d, frame_t f);
+    int count;
+    int to;
+    count = hdr_payload(f.data);
+    to = sb.index_of(f.dst_dev);
+    if (count < 1 || count > 5)
+      tb_log::error($sformatf("control cell from device %0d with %0d messages", d, count));
+    if (f.data[127:96] != 0)
+      tb_log::error($sformatf("control cell from device %0d with reserved header bytes set", d));
+    for (int i = 0; i < 5; i++) begin
+      bit [63:0] m;
+      int kind;
+      m = f.data[8*(16+8*i) +: 64];
+      if (i >= count) begin
+        if (m != 0) tb_log::error($sformatf("control cell from device %0d: unused message slot %0d not zero", d, i));
+        continue;
+      end
+      kind = int'(m[7:0]);
+      if (kind < MSG_FLOW_STATUS || kind > MSG_CREDIT_RET) begin
+        tb_log::error($sformatf("control cell from device %0d: message type %0d", d, kind));
+        continue;
+      end
+      if (m[15:13] != 0 || m[23:20] != 0)
+        tb_log::error($sformatf("control message %0d from device %0d with reserved bits set %016h", kind, d, m));
+      if (to >= 0) begin
+        msg_count[d][to][kind]++;
+        msg_arg[d][to][kind] += longint'(m[63:32]);
+      end
+      tb_log::note($sformatf("control %0d->%0d: type %0d port %0d tc %0d on %0d tag %0d arg %08h", f.src_dev, f.dst_dev,
+                             kind, m[12:8], m[18:16], m[19], m[31:24], m[63:32]));
+    end
+  endfunction
+
+  function void control_lost(int d, frame_t f);
+    int to;
+    to = sb.index_of(hdr_dst(f.data));
+    if (to < 0) return;
+    for (int i = 0; i < hdr_payload(f.data) && i < 5; i++) begin
+      bit [63:0] m;
+      m = f.data[8*(16+8*i) +: 64];
+      if (m[7:0] < 16) msg_lost[d][to][m[7:0]]++;
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Reachability
+  // ---------------------------------------------------------------------------
+
+  function void announce(longint now, int l);
+    bit [127:0] bitmap;
+    bitmap = '0;
+    for (int d = 0; d < TB_DEVS; d++)
+      if (up[d][l] && ep[d][l].peer_id_valid) bitmap[ep[d][l].peer_id] = 1'b1;
+    if (bitmap == reach_sent[l] && !reach_dirty[l] && now - reach_last[l] < longint'(reach_period)) return;
+    reach_sent[l] = bitmap;
+    reach_last[l] = now;
+    reach_dirty[l] = 0;
+    for (int d = 0; d < TB_DEVS; d++) begin
+      frame_t f;
+      if (!up[d][l]) continue;
+      f.data = '0;
+      f.data[7:0] = 8'(FT_REACH);
+      f.data[15:8] = 8'd4;
+      f.data[23:16] = 8'(TB_FE_ID);
+      f.data[30:24] = ep[d][l].peer_id_valid ? 7'(ep[d][l].peer_id) : 7'd0;
+      f.data[255:128] = bitmap;
+      f.data = frame_seal(f.data, 4);
+      f.words = 4;
+      f.kind = FT_REACH;
+      f.ready = now;
+      f.corrupt = 0;
+      ep[d][l].q_reach.delete();
+      ep[d][l].q_reach.push_back(f);
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Packet sink of the stream checkers
+  // ---------------------------------------------------------------------------
+
+  virtual function void packet(wire_pkt_t p, ref byte unsigned bytes[$]);
+    st_wire_packets++;
+    sb.wire_packet(p);
+  endfunction
+
+  virtual function void lost(int src_dev, int dst_dev, int tc, int packets);
+    st_wire_lost += longint'(packets);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // End of test
+  // ---------------------------------------------------------------------------
+
+  // Once the system is quiet every link holds no cell and owes no credit
+  function void final_check();
+    for (int d = 0; d < TB_DEVS; d++) begin
+      for (int l = 0; l < TB_LINKS; l++) begin
+        if (!up[d][l]) continue;
+        if (ep[d][l].queued() != 0)
+          tb_log::error($sformatf("plane %0d: frames still queued toward device %0d: %0d data, %0d control, %0d reach, with %0d data and %0d control credits unreturned",
+                                  l, d, ep[d][l].q_data.size(), ep[d][l].q_ctrl.size(), ep[d][l].q_reach.size(),
+                                  ep[d][l].data_outstanding(), ep[d][l].ctrl_outstanding()));
+        if (ep[d][l].data_outstanding() != 0 || ep[d][l].ctrl_outstanding() != 0)
+          tb_log::error($sformatf("plane %0d: device %0d never returned %0d data and %0d control credits", l, d,
+                                  ep[d][l].data_outstanding(), ep[d][l].ctrl_outstanding()));
+        if (ep[d][l].peer_data_unfreed() != 0 || ep[d][l].peer_ctrl_unfreed() != 0)
+          tb_log::error($sformatf("plane %0d: device %0d counts %0d data and %0d control cells sent that never arrived",
+                                  l, d, ep[d][l].peer_data_unfreed(), ep[d][l].peer_ctrl_unfreed()));
+      end
+    end
+    foreach (streams[k]) begin
+      if (streams[k].pending.size() != 0)
+        tb_log::error($sformatf("%s: %0d cells wait behind sequence %0d that never came", streams[k].name,
+                                streams[k].pending.size(), streams[k].next_seq));
+    end
+    if (unroutable != 0 && !allow_unroutable)
+      tb_log::error($sformatf("%0d cells reached a plane with no way to their device", unroutable));
+  endfunction
+endclass
