@@ -135,7 +135,7 @@ Bits       Field                    Meaning
 Ports are served round-robin among ports with a packet queued and ``i_egr_xoff``
 low, and within a port the highest non-empty class goes first. A port whose xoff
 bit is high is not chosen again. Packets already chosen for it before xoff was
-seen, at most 18, still start, and a packet already started completes. Once
+seen, at most 15, still start, and a packet already started completes. Once
 ``o_egr_tvalid`` is high the beat stays until it is taken.
 
 5 Link frames

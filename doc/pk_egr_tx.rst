@@ -136,8 +136,10 @@ page is freed when its last beat's data returns. Read metadata (byte count, last
 sideband, page to free) waits in a FIFO beside the fixed read latency.
 
 ``i_xoff`` is registered and sampled when a packet is selected at S0. Packets already
-selected still start: at most 18 of them, three in the pop stages, six in the packet
-FIFO, one in the reader and eight beats in the output FIFO.
+selected still start: at most 15 of them. The pop stages and the packet FIFO hold
+six between them, because a pop needs a free FIFO entry for every packet in the
+stages, the reader holds one, and the beats read from the page memory and waiting
+in the output FIFO are at most eight.
 
 3.5 Dropped chains
 ------------------

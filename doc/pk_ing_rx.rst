@@ -197,7 +197,7 @@ Table          Address      Word                                 Storage
                                                                  devices x 32 words of 11 bits
 ``VOQ_MIN``    VOQ          write [14:0] minimum pages, 0        flop slots
                             releases; read and write answer
-                            [31] in effect, [14:0] minimum
+                            [14:0] minimum
 ``MC_GROUP``   group        [26:16] replica count, written       one-read one-write RAM,
                             only; pk_voq answers                 groups x 11 bits
 =============  ===========  ===================================  =================================

@@ -216,6 +216,13 @@ total, and no message is sent, because the peer has restarted its scheduler. A
 credit that the restarted peer issues before a VOQ's flush is reported is cleared
 with the old balance.
 
+The enqueue side takes no new enqueue or replica into its pipeline while the walk
+set is not empty, so ``o_enq_ready`` falls once one request is held. A packet
+accepted after the peer reset therefore reaches its VOQ only after the flush, and
+sends ON only when the old balance is gone. The stall lasts one pass, at most two
+cycles per VOQ (2,048 cycles in the reduced profile, 16,384 in the full profile)
+plus the last flush.
+
 9 Operations that meet
 ======================
 

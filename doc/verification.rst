@@ -144,7 +144,7 @@ Check                                           Source of the rule
 egress beat held until taken, ``tkeep`` full    interface specification, section 4.2
 before the last beat and contiguous on it,
 ``tuser`` constant within a packet
-at most 18 packets start on a port after its    interface specification, section 4.2
+at most 15 packets start on a port after its    interface specification, section 4.2
 xoff bit rises, while it stays high
 in-order, exactly-once delivery with the        interface specification, section 7.1
 accepted bytes, class and source system port
@@ -237,7 +237,7 @@ Test                 Stimulus and checks                                     Cov
                                                                              section 4.1
 ``xoff_hold``        one port of device 2 held in xoff for 5,000 cycles      interface specification,     passes
                      while both devices send to it and to a second port.     section 4.2
-                     At most 18 packets start on it, the second port keeps
+                     At most 15 packets start on it, the second port keeps
                      flowing, and nothing overflows.
 ``oversize``         packets of 9,217 to 12,216 bytes among normal traffic   interface specification,     passes
                                                                              section 7.2

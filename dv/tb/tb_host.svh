@@ -64,7 +64,7 @@ class egress_cfg;
   int xoff_permille  = 0;         // chance per cycle of raising one port's xoff
   int xoff_min       = 16;
   int xoff_max       = 512;
-  int xoff_chosen    = 18;        // packets already chosen that may still start after xoff
+  int xoff_chosen    = 15;        // packets already chosen that may still start after xoff
 endclass
 
 // -----------------------------------------------------------------------------

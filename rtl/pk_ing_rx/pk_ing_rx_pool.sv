@@ -501,7 +501,7 @@ module pk_ing_rx_pool
         o_tbl_rsp.rdata <= '0;
         for (int unsigned s = 0; s < SLOTS; s++) begin
           if (used_r[s] && (voq_r[s] == i_tbl_req.addr[VOQ_W-1:0])) begin
-            o_tbl_rsp.rdata <= {valid_r[s], 16'd0, min_r[s]};
+            o_tbl_rsp.rdata <= 32'(min_r[s]);
           end
         end
       end

@@ -525,7 +525,7 @@ module pk_regs
       reo_free_slots_r <= i_reo_free_slots;
       peer_synced_r    <= '0;
       // The own device is not a peer, although pk_ctl keeps its bit set
-      peer_synced_r[DEVICES-1:0] <= i_peer_synced & ~(DEVICES'(1) << o_cfg.dev_id);
+      peer_synced_r[DEVICES-1:0] <= i_peer_synced & ~(DEVICES'(1'b1) << o_cfg.dev_id);
     end
   end
 

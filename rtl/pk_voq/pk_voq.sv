@@ -279,6 +279,7 @@ module pk_voq
     .i_rsv_valid   (rsv_valid_r),
     .i_rsv_voq     (rsv_voq_r),
     .i_peer_synced (synced_r),
+    .i_hold        (|resetting),
     .o_evt_valid   (enq_evt_valid),
     .i_evt_pop     (enq_evt_pop),
     .o_evt         (enq_evt),

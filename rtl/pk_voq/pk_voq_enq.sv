@@ -65,6 +65,9 @@ module pk_voq_enq
   input logic [  SLOTS-1:0][VOQ_W-1:0] i_rsv_voq,
   input logic [DEVICES-1:0]            i_peer_synced,
 
+  // Peer reset pass in progress
+  input logic                          i_hold,
+
   // Events and flow status
   output logic      o_evt_valid,
   input  logic      i_evt_pop,
@@ -284,7 +287,10 @@ module pk_voq_enq
   op_t                          q2_resolved;
 
   assign q_last         = !q_req_r.mc || (q_index_r == q_count_r - 1'b1);
-  assign q_emit         = q_valid_r && (q_state_r == SEQ_EMIT) && gate && !tbl_rd_r;
+  // Nothing is enqueued while a peer reset pass runs, so that the pass
+  // flushes only packets of the old session and no new packet sends ON before
+  // the old balance is cleared.
+  assign q_emit         = q_valid_r && (q_state_r == SEQ_EMIT) && gate && !tbl_rd_r && !i_hold;
   assign q_done         = q_emit && q_last;
 
   assign o_enq_ready    = i_rst_n && !i_init_valid && !tbl_rd_r && (!q_valid_r || q_done);

@@ -1,0 +1,81 @@
+========================
+Pukaki-FIC Known Issues
+========================
+
+1 Failing tests
+===============
+
+A test listed here stays in the suite. It runs in ``make test`` and is reported as
+``XFAIL`` with its reason, so it does not stop the run. The following table lists
+the top-level tests that fail on the design as it stands.
+
+.. The rows below are kept in step with the xfail entries of dv/tb/tests.list.
+
+=======================  ==========================================================================
+Test                     Reason
+=======================  ==========================================================================
+(filled from the run)
+=======================  ==========================================================================
+
+2 Features and targets not yet shown
+====================================
+
+The following table lists what is built but not yet measured or tested, and what is
+not built.
+
+==========================================  ==================================================================
+Item                                        State
+==========================================  ==================================================================
+Throughput target (400 Gb/s, 64 to 9,216    not measured: no full-size throughput test yet. The reduced
+bytes)                                      profile has four links, 200 Gb/s of fabric.
+129- to 146-byte packets at 400 Gb/s        cannot be met on a 1,024-bit bus, because each packet takes two
+                                            beats (architecture plan, section 3). Not measured yet.
+Fairness target (1:2:4:8 within 3 %)        the scheduler unit test meets it over 200,000 cycles. Over
+                                            30,000-cycle windows one 2 KiB credit is about 5 % of the
+                                            lowest-weight source's share, so the window target is at risk.
+                                            No top-level fairness test yet.
+Reserved-flow latency target                not measured
+Isolation target                            not measured
+Three-card mesh bandwidth (design review    not measured. Four links per peer carry 199.7 Gb/s against the
+B7)                                         216.7 Gb/s needed at 9,216 bytes.
+Multicast                                   structures built (group table, member lists, replica count,
+                                            reference counts), no test drives multicast traffic
+Mesh build                                  lint and elaboration only. The link unit test runs the reduced
+                                            mesh build on request (``make -C dv/unit/pk_link mesh``).
+Guaranteed-flow setup at the top level      built and model-checked, no top-level test yet
+Coverage, formal, mutants in CI, synthesis  not in CI yet. ``make model`` runs the protocol models outside CI.
+and layout
+Review rows without a test                  see the design review table: O1, O4, O5, L1, L4, R1 (many-source
+                                            case), R2 (top-level case), R4, R6 (top-level case)
+==========================================  ==================================================================
+
+3 Weaknesses found in design and review
+=======================================
+
+The following list gives weaknesses that the designers found by reasoning or in
+their own benches and that no test yet shows.
+
+- The Setup message carries the low five bits of the VOQ port as its egress port,
+  because the reservation request has no destination port field. A reserved flow whose
+  VOQ port differs from its egress port is set up on the wrong port.
+- pk_voq takes credits only while its own outgoing message queue has room. A pair of
+  saturated devices could in principle stall through pk_ctl and the links.
+- After a peer reset, a credit that the restarted peer issued before a VOQ's flush was
+  reported is cleared with the old balance, so that credit is lost at the peer's
+  scheduler.
+- Up to 15 packets already chosen for an egress port still start after its xoff rises.
+- pk_egr_sched charges one worst-case packet for every source that holds credit, so the
+  reset pause threshold of 32 KiB lets only two sources hold credit on an idle port.
+- Egress occupancy is counted in bytes while the buffer is allocated in 256-byte pages,
+  so many small packets can overflow the buffer below the byte threshold (counted as
+  egress overflow).
+- A single reorder context reaches 0.73 beats per cycle (about 450 Gb/s), below the
+  one-slot-read-per-cycle bound of the design.
+- The 600 MHz target has been checked by synthesis for some units only (``make synth``,
+  see the timing document). The designers name long paths in pk_reo (walk loop, header
+  parse, forwarding), pk_seg (lookup and add), pk_ftx (reach lookup and round-robin) and
+  pk_buf (pop loop).
+- ``pk_realign`` stalls all stages together, so its ready depends combinationally on
+  the downstream ready.
+- A word crossing ``pk_cdc_req`` can be lost when two source resets come closer than one
+  handshake round trip.
