@@ -47,10 +47,10 @@ Row   Failing case                                         Severity  Fix        
 ====  ===================================================  ========  ==================================================  ===================================================
 L1    A lost flow-status OFF keeps a source in the         serious   a credit that reaches a VOQ whose status is OFF     no test yet (dropped control cell), listed in the
       active bitmap for ever                                        resends OFF, and a walker resends ON                known issues
-L2    A cell corrupted on the wire never returns its       serious   credit frames carry cumulative sent counts, and the pk_link ``corrupt`` and ``flap``, top-level
-      link credit                                                   receiver counts lost cells as freed                 ``crc_recovery``
-L3    A reset device reuses its epoch, and a late Sync     serious   the answering peer owns and advances both epochs,   ``make model`` (pk_sync), top-level
-      retry resets the pair twice                                   and a request within the guard time is a late       ``reset_core_one``
+L2    A cell corrupted on the wire never returns its       serious   credit frames carry cumulative sent counts, and the pk_link ``corrupt`` and ``flap``; top-level
+      link credit                                                   receiver counts lost cells as freed                 ``crc_recovery`` fails (known issue)
+L3    A reset device reuses its epoch, and a late Sync     serious   the answering peer owns and advances both epochs,   ``make model`` (pk_sync); top-level
+      retry resets the pair twice                                   and a request within the guard time is a late       ``reset_core_one`` fails (known issue)
                                                                     retry
 L4    A mesh source below the port rate banks credit and   serious   flow status OFF once the balance reaches two        no mesh top-level test yet, listed in the known
       floods the egress buffer after a pause                        credits                                             issues
@@ -84,7 +84,7 @@ B6    One scheduler decision per 25 cycles is below the    minor     at least on
       24.6 that a 400 Gb/s port needs
 B7    Three-card mesh to two peers needs 216.7 Gb/s per    minor     none, because four links per peer are the           not measured yet, listed in the known issues
       peer and four links carry 199.7 Gb/s                          customer's
-B8    Cells for a device that loses every link block the   serious   a spray head cell with no usable link is discarded  pk_link ``no_route``, top-level ``link_loss_all``
+B8    Cells for a device that loses every link block the   serious   a spray head cell with no usable link is discarded  pk_link ``no_route``; ``link_loss_all`` fails
       single spray queue                                            and counted
 ====  ===================================================  ========  ==================================================  ===================================================
 

@@ -6,15 +6,29 @@ Pukaki-FIC Known Issues
 ===============
 
 A test listed here stays in the suite. It runs in ``make test`` and is reported as
-``XFAIL`` with its reason, so it does not stop the run. The following table lists
-the top-level tests that fail on the design as it stands.
-
-.. The rows below are kept in step with the xfail entries of dv/tb/tests.list.
+``XFAIL`` with its reason, so it does not stop the run. The same reasons stand in
+``dv/tb/tests.list``. The following table lists the top-level tests that fail on the
+design as it stands (``make test-top``).
 
 =======================  ==========================================================================
 Test                     Reason
 =======================  ==========================================================================
-(filled from the run)
+``regs``                 A ``VOQ_MIN`` write that the shared pool cannot cover, or that finds every
+                         reserved-flow slot used, is not kept and reads back zero. The
+                         specification does not yet say what such a write does.
+``b2b_64``               The end-of-test check of the fabric model reports a frame queued toward
+                         device 0 with every count zero. The cause is not found yet.
+``jumbo`` (random        Cells reach a reorder context after it declared them lost and are
+initial state),          counted in ``REO_DROP_WINDOW``, under egress backpressure. The cause is
+``xoff_hold``,           not found yet, so the loss timeout can drop packets that were only late.
+``reset_apb``
+``crc_recovery``         Packets stay in their VOQs after corrupted cells. A lost flow-status ON
+                         is repaired only by the walker, whose period is longer than the drain of
+                         the test.
+``link_loss_all``        Traffic to the device's own ports stops while it has no link, and
+                         nothing is counted as ``FTX_NO_ROUTE`` or ``FTX_LINK_DOWN``. This breaks
+                         the isolation requirement for the B8 case.
+``reset_core_one``       Packets stay in their VOQs after the core reset of one device.
 =======================  ==========================================================================
 
 2 Features and targets not yet shown

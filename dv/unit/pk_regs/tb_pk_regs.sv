@@ -962,7 +962,10 @@ module tb_pk_regs;
       check_read('h0418, 32'(reo_free_slots), "REO_FREE_SLOTS");
       check_read('h041C, 32'(link_up), "LINK_UP");
       for (int w = 0; w < 4; w++) begin
-        check_read('h0420 + 4 * w, 32'(128'(peer_synced) >> (32 * w)), "PEER_SYNCED");
+        // The own device's bit reads zero
+        check_read('h0420 + 4 * w,
+                   32'((128'(peer_synced) & ~(128'(1) << model['h0010][6:0])) >> (32 * w)),
+                   "PEER_SYNCED");
       end
     end
 

@@ -73,11 +73,38 @@ Verilator 5.052, slang, Yosys with `read_slang`, and a C compiler with zlib.
 
 ## Measured results
 
-Results will be filled in as the targets are measured.
+The customer's targets (throughput, fairness, reserved-flow latency, isolation) are
+not yet measured at the top level. The following figures come from the unit
+testbenches and the last full run.
+
+| Figure | Result | Measured by |
+|---|---|---|
+| Lint, all four builds | clean (Verilator `-Wall`, slang `-Weverything -Werror`) | `make lint` |
+| Elaboration, all four builds | no latch, loop, undriven or multiply driven net | `make elab` |
+| Page memory, one write and one read per cycle | 20,000 writes and 20,000 reads in 20,000 cycles | `make -C dv/unit/pk_page_mem` |
+| Ingress buffer, one VOQ of 64-byte packets | 256 packets in 256 consecutive cycles | `make -C dv/unit/pk_buf` |
+| pk_seg, 101-byte packets | one cell per cycle, 1,000 cells for 1,000 packets | `make -C dv/unit/pk_link` |
+| Reorder, one context | 0.73 beats per cycle, about 450 Gb/s | `make -C dv/unit/pk_reo` |
+| Reorder, eight lost cells on one link | recovered in 1,621 cycles | `make -C dv/unit/pk_reo` |
+| Credit scheduler, 16 sources at 1:2:4:8 | every source within one credit of its share over 200,000 cycles | `make -C dv/unit/pk_egr_sched` |
+| Credit scheduler decision rate | one credit every 2 cycles | `make -C dv/unit/pk_egr_sched` |
+| Protocol models | pk_setup 34,844 states, pk_sync 569,039 states, no error | `make model` |
+| Top-level tests | 12 of 24 runs pass, the rest are known issues | `make test-top` |
+| CI run time | about 19 minutes on 8 cores while other builds ran, against an aim of 10 | `.ci/run` |
 
 ## Known issues
 
-See `doc/known_issues.rst`.
+`doc/known_issues.rst` lists every failing test with its reason, the targets and
+features not yet shown, and the weaknesses found in design and review. The main
+ones are these:
+
+- Six top-level tests fail and run as known failures: lost-cell drops under egress
+  backpressure, packets left in VOQs after corrupted cells or a one-device reset,
+  own-port traffic stopping while a device has no link, a table read-back rule and
+  a fabric-model drain check.
+- No target is measured at the top level yet, and the mesh build and multicast are
+  not simulated at the top level.
+- Synthesis timing at 600 MHz has been run for some units only.
 
 ## Documents
 
