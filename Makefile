@@ -31,7 +31,7 @@ ELAB_SCRIPT = read_slang -DSYNTHESIS -f syn/asap7/macro_models.f -f rtl/pk_fic_$
   hierarchy -top pk_fic; proc; flatten; opt_clean; check -assert; \
   select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr
 
-.PHONY: all ci lint elab test test-units test-top model clean
+.PHONY: all ci lint elab test test-units test-top model synth clean
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix unit-,$(UNIT_TBS))
 
 all: ci
@@ -61,6 +61,13 @@ test-top:
 
 model:
 	@$(MAKE) --no-print-directory -C dv/model model
+
+# Synthesis and timing of one unit or the whole block, not in CI
+UNIT    ?= pk_fic
+PROFILE ?= reduced
+
+synth:
+	@$(MAKE) --no-print-directory -C syn synth UNIT=$(UNIT) PROFILE=$(PROFILE)
 
 clean:
 	rm -rf $(OUT)

@@ -85,10 +85,11 @@ their own benches and that no test yet shows.
   egress overflow).
 - A single reorder context reaches 0.73 beats per cycle (about 450 Gb/s), below the
   one-slot-read-per-cycle bound of the design.
-- The 600 MHz target has been checked by synthesis for some units only (``make synth``,
-  see the timing document). The designers name long paths in pk_reo (walk loop, header
-  parse, forwarding), pk_seg (lookup and add), pk_ftx (reach lookup and round-robin) and
-  pk_buf (pop loop).
+- Synthesis at 600 MHz, slow corner, reduced profile, without wire delay (``make synth``,
+  see the timing document): pk_reo fails by 1,201.8 ps (header parse and the context and
+  walk loop), pk_egr_sched passes by only 43.7 ps, and pk_fic as a whole was not timed.
+  Six units need the flow's memory limit raised because wide flop FIFOs are inferred as
+  memories.
 - ``pk_realign`` stalls all stages together, so its ready depends combinationally on
   the downstream ready.
 - A word crossing ``pk_cdc_req`` can be lost when two source resets come closer than one

@@ -1,0 +1,50 @@
+# =============================================================================
+# Makefile : synthesis and slow-corner timing of one design
+# =============================================================================
+
+# make -C syn synth UNIT=pk_reo PROFILE=reduced
+
+ROOT     := $(abspath $(CURDIR)/..)
+UNIT     ?= pk_fic
+PROFILE  ?= reduced
+TOPOLOGY ?= fabric
+VARIANT  := $(TOPOLOGY)_$(PROFILE)
+WORK     := $(ROOT)/build/synth/$(UNIT)
+RESULTS  := $(WORK)/results/asap7/$(UNIT)/$(VARIANT)
+SUMMARY  := $(WORK)/timing_$(VARIANT).rpt
+
+FLOW = $(MAKE) --no-print-directory -C $(FLOW_HOME) \
+  DESIGN_CONFIG=$(CURDIR)/config.mk WORK_HOME=$(WORK) FLOW_VARIANT=$(VARIANT) \
+  UNIT=$(UNIT) PROFILE=$(PROFILE) TOPOLOGY=$(TOPOLOGY)
+
+.PHONY: synth timing check-setup clean
+
+synth: check-setup
+	$(FLOW) synth
+	@$(MAKE) --no-print-directory timing
+
+# Timing of the netlist that synth left, without running synthesis again
+timing:
+	PK_LIBS="$$($(FLOW) -s print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
+	PK_DB=$(RESULTS)/1_synth.odb \
+	PK_SDC=$(CURDIR)/constraint.sdc \
+	PK_TOP=$(UNIT) \
+	PK_VARIANT=$(VARIANT) \
+	PK_MEMORY_LIMIT="$(or $(SYNTH_MEMORY_MAX_BITS),4096 (flow default))" \
+	PK_SUMMARY=$(SUMMARY) \
+	  openroad -no_init -no_splash -exit $(CURDIR)/sta.tcl > $(WORK)/sta_$(VARIANT).log 2>&1 || \
+	  { tail -n 20 $(WORK)/sta_$(VARIANT).log; exit 1; }
+	@sed -n '1,/^$$/p' $(SUMMARY)
+
+# A unit is built with its default BUILD, so it must be the reduced fabric build
+check-setup:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	@test "$(UNIT)" = pk_fic -o -f $(ROOT)/rtl/$(UNIT)/$(UNIT).f || \
+	  { echo "no file list for $(UNIT)"; exit 1; }
+	@test "$(UNIT)" = pk_fic -o "$(VARIANT)" = fabric_reduced || \
+	  { echo "$(UNIT) takes only PROFILE=reduced TOPOLOGY=fabric"; exit 1; }
+	@mkdir -p $(WORK)
+	@slang -q --top pk_syn_build_check $(ROOT)/rtl/pkg/pk_pkg.sv $(CURDIR)/pk_syn_build_check.sv
+
+clean:
+	rm -rf $(WORK)

@@ -70,6 +70,7 @@ Verilator 5.052, slang, Yosys with `read_slang`, and a C compiler with zlib.
 | `make elab` | Yosys reads each build and fails on a latch, loop, undriven or multiply driven net |
 | `make test` | every unit testbench in `dv/unit/` and the two-device testbench in `dv/tb/` |
 | `make model` | the rumur models in `dv/model/` (not in CI, needs the Debian package rumur) |
+| `make synth UNIT=<unit>` | OpenROAD synthesis and timing of one unit at 600 MHz (not in CI), results in `doc/timing.rst` |
 
 ## Measured results
 
@@ -104,7 +105,8 @@ ones are these:
   a fabric-model drain check.
 - No target is measured at the top level yet, and the mesh build and multicast are
   not simulated at the top level.
-- Synthesis timing at 600 MHz has been run for some units only.
+- Synthesis at 600 MHz (`make synth`, reduced profile, no wire delay): pk_reo misses
+  by 1.2 ns, and the whole pk_fic has not been timed.
 
 ## Documents
 
