@@ -50,7 +50,7 @@ L1    A lost flow-status OFF keeps a source in the         serious   a credit th
 L2    A cell corrupted on the wire never returns its       serious   credit frames carry cumulative sent counts, and the pk_link ``corrupt`` and ``flap``; top-level
       link credit                                                   receiver counts lost cells as freed                 ``crc_recovery`` fails (known issue)
 L3    A reset device reuses its epoch, and a late Sync     serious   the answering peer owns and advances both epochs,   ``make model`` (pk_sync); top-level
-      retry resets the pair twice                                   and a request within the guard time is a late       ``reset_core_one`` fails (known issue)
+      retry resets the pair twice                                   and a request within the guard time is a late       ``reset_core_one``
                                                                     retry
 L4    A mesh source below the port rate banks credit and   serious   flow status OFF once the balance reaches two        no mesh top-level test yet, listed in the known
       floods the egress buffer after a pause                        credits                                             issues

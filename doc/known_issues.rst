@@ -16,19 +16,12 @@ Test                     Reason
 ``regs``                 A ``VOQ_MIN`` write that the shared pool cannot cover, or that finds every
                          reserved-flow slot used, is not kept and reads back zero. The
                          specification does not yet say what such a write does.
-``b2b_64``               The end-of-test check of the fabric model reports a frame queued toward
-                         device 0 with every count zero. The cause is not found yet.
-``jumbo`` (random        Cells reach a reorder context after it declared them lost and are
-initial state),          counted in ``REO_DROP_WINDOW``, under egress backpressure. The cause is
-``xoff_hold``,           not found yet, so the loss timeout can drop packets that were only late.
-``reset_apb``
-``crc_recovery``         Packets stay in their VOQs after corrupted cells. A lost flow-status ON
-                         is repaired only by the walker, whose period is longer than the drain of
-                         the test.
-``link_loss_all``        Traffic to the device's own ports stops while it has no link, and
-                         nothing is counted as ``FTX_NO_ROUTE`` or ``FTX_LINK_DOWN``. This breaks
-                         the isolation requirement for the B8 case.
-``reset_core_one``       Packets stay in their VOQs after the core reset of one device.
+``crc_recovery``         Packets lost to the loss timeout never retire their credit at
+                         pk_egr_sched, so the exposure of the ports they were sent to stays above
+                         the pause limit and those ports never get credit again.
+``link_loss_all``        Credit held by the other device for ports it cannot reach fills the pause
+                         limit of those ports, so traffic to the device's own ports stops while it
+                         has no link. This breaks the isolation requirement for the B8 case.
 =======================  ==========================================================================
 
 2 Features and targets not yet shown

@@ -212,6 +212,15 @@ not one timeout per gap. A context that holds only the cell of an unfinished bea
 (section 4) also waits on the timer, so a lost last cell does not keep its packet
 open.
 
+The parser ends a turn some cycles after the walker, and by then the walker may
+have run the context's next turn, which reads the same cell again. The parser
+therefore reports every turn end, and a resume timer is set only while the
+context is neither queued nor in a turn. The end of a later turn without a resume
+cell clears a timer that is still only a resume timer. A gap that opens while a
+resume timer runs restarts the timer from the first cell of the gap, so an
+overtaken resume timer cannot expire the gap early. A lost last cell is then
+noticed up to one timeout later than a gap would be.
+
 6 Drops and peer reset
 ======================
 
@@ -288,7 +297,9 @@ Slot write and slot read in one bank               never, the allocator avoids t
 Window drop and a free from the parser             the drop frees first, the parser waits
 Two turns of one context on the read side          the second waits for the first's write-back
 Expiry tick and an arrival on one context          the arrival wins, the context is ready
-Resume-cell timer request and a table update       the request waits one cycle
+Turn end report and an arrival or load of one      the report is dropped, the arrival or
+context                                            load sets the flags
+Turn end report and a write-back of one context    the report waits one cycle
 =================================================  ===========================================
 
 10 Verification

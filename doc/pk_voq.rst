@@ -132,7 +132,8 @@ burst report    dequeued totals += packets and bytes, consumed += cost; if empty
 flush report    dequeued totals += packets and bytes, cost ignored; return the whole
                 positive balance; flow status sent (ON only if packets arrived after
                 the flush and the balance is below two credits); event without
-                ``burst_done``; mark the VOQ flushed if empty
+                ``burst_done``; mark the VOQ flushed if empty. In a peer reset pass
+                a negative balance is cleared too and added to the credited total
 credit          credited += 2,048 x ``arg``; if empty, return all of it when flushed,
                 otherwise all but one credit; OFF resent whenever the status after
                 the credit is OFF; eligible event when a non-empty VOQ's balance
@@ -213,8 +214,14 @@ shared evenly with burst requests. Every VOQ whose destination device is in the 
 is flushed. While a pass runs or any flush is outstanding, a credit return toward a
 device in the set is silent: the balance is cleared and counted in the returned
 total, and no message is sent, because the peer has restarted its scheduler. A
-credit that the restarted peer issues before a VOQ's flush is reported is cleared
-with the old balance.
+negative balance is cleared as well, because the restarted peer has written off the
+debt of the packet that overdrew it. Kept, it would absorb the first credits of the
+new session, which the peer counts as held by the VOQ. A credit that the restarted
+peer issues before a VOQ's flush is reported is cleared with the old balance.
+
+No flow status is sent toward a device in the set while the pass runs, because an
+ON would draw credit from the restarted peer that the pass would then clear
+without a message. The walker announces a non-empty VOQ once the pass has ended.
 
 The enqueue side takes no new enqueue or replica into its pipeline while the walk
 set is not empty, so ``o_enq_ready`` falls once one request is held. A packet

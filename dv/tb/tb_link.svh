@@ -132,8 +132,11 @@ class link_endpoint;
     last_credit_rx = now;
   endfunction
 
+  // A reachability or credit frame still being sent at the end of a test is
+  // periodic link traffic, not a cell left behind
   function int queued();
-    return q_ctrl.size() + q_data.size() + q_reach.size() + (busy ? 1 : 0);
+    return q_ctrl.size() + q_data.size() + q_reach.size() +
+           ((busy && (cur.kind == FT_DATA || cur.kind == FT_CTRL)) ? 1 : 0);
   endfunction
 
   function int data_outstanding();

@@ -248,10 +248,11 @@ module pk_reo
   logic               ready_valid;
   logic [CTX_W-1:0]   ready_ctx;
   logic               ready_pop;
-  logic               hold_valid;
-  logic               hold_ready;
-  logic [CTX_W-1:0]   hold_ctx;
-  logic               hold_owned;
+  logic               turn_end_valid;
+  logic               turn_end_ready;
+  logic [CTX_W-1:0]   turn_end_ctx;
+  logic               turn_end_owned;
+  logic               turn_end_resume;
 
   logic               walk_valid;
   logic [ENTRY_W-1:0] walk_entry;
@@ -312,8 +313,8 @@ module pk_reo
     .i_ready_valid         (ready_valid),
     .i_ready_ctx           (ready_ctx),
     .o_ready_pop           (ready_pop),
-    .i_query_ctx           (hold_ctx),
-    .o_query_owned         (hold_owned),
+    .i_query_ctx           (turn_end_ctx),
+    .o_query_owned         (turn_end_owned),
     .i_busy_dev            (a0_header.src_dev),
     .o_busy_dev            (busy_dev),
     .o_walk_valid          (walk_valid),
@@ -366,10 +367,11 @@ module pk_reo
     .i_store_requeue   (age_store_requeue),
     .i_store_held      (age_store_held),
     .i_store_oldest    (age_store_oldest),
-    .i_hold_valid      (hold_valid),
-    .o_hold_ready      (hold_ready),
-    .i_hold_ctx        (hold_ctx),
-    .i_hold_owned      (hold_owned),
+    .i_end_valid       (turn_end_valid),
+    .o_end_ready       (turn_end_ready),
+    .i_end_ctx         (turn_end_ctx),
+    .i_end_owned       (turn_end_owned),
+    .i_end_resume      (turn_end_resume),
     .o_ready_valid     (ready_valid),
     .o_ready_ctx       (ready_ctx),
     .i_ready_pop       (ready_pop),
@@ -484,9 +486,10 @@ module pk_reo
     .o_str_wr_valid (str_wr_valid),
     .o_str_wr_ctx   (str_wr_ctx),
     .o_str_wr_data  (str_wr_data),
-    .o_hold_valid   (hold_valid),
-    .i_hold_ready   (hold_ready),
-    .o_hold_ctx     (hold_ctx),
+    .o_end_valid    (turn_end_valid),
+    .i_end_ready    (turn_end_ready),
+    .o_end_ctx      (turn_end_ctx),
+    .o_end_resume   (turn_end_resume),
     .o_loss_drop    (loss_drop),
     .o_reset_drop   (reset_drop),
     .o_stale_drop   (stale_drop)

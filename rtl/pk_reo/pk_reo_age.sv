@@ -33,11 +33,12 @@ module pk_reo_age
   input  logic               i_store_held,
   input  logic [STAMP_W-1:0] i_store_oldest,
 
-  // Resume cell left by a turn
-  input  logic               i_hold_valid,
-  output logic               o_hold_ready,
-  input  logic [CTX_W-1:0]   i_hold_ctx,
-  input  logic               i_hold_owned,
+  // Turn end from the parser, and whether it left a resume cell
+  input  logic               i_end_valid,
+  output logic               o_end_ready,
+  input  logic [CTX_W-1:0]   i_end_ctx,
+  input  logic               i_end_owned,
+  input  logic               i_end_resume,
 
   // Ready contexts
   output logic               o_ready_valid,
@@ -141,22 +142,25 @@ module pk_reo_age
 
   logic [CONTEXTS-1:0]              queued_r;
   logic [CONTEXTS-1:0]              hold_r;
+  logic [CONTEXTS-1:0]              resume_r;
   logic [CONTEXTS-1:0]              expired_r;
   logic [CONTEXTS-1:0][STAMP_W-1:0] oldest_r;
 
   logic [CTX_INDEX_W-1:0] arrive_index;
   logic [CTX_INDEX_W-1:0] load_index;
   logic [CTX_INDEX_W-1:0] store_index;
-  logic [CTX_INDEX_W-1:0] hold_index;
+  logic [CTX_INDEX_W-1:0] end_index;
   logic                   store_late;
-  logic                   hold_take;
+  logic                   end_take;
+  logic                   resume_take;
+  logic                   resume_clear;
   logic                   push;
   logic [CTX_INDEX_W-1:0] push_index;
 
   assign arrive_index = i_arrive_ctx[CTX_INDEX_W-1:0];
   assign load_index   = i_load_ctx[CTX_INDEX_W-1:0];
   assign store_index  = i_store_ctx[CTX_INDEX_W-1:0];
-  assign hold_index   = i_hold_ctx[CTX_INDEX_W-1:0];
+  assign end_index    = i_end_ctx[CTX_INDEX_W-1:0];
 
   // A stored context whose oldest cell is already past the timeout expires
   // at once instead of waiting for its stamp to come round.
@@ -165,11 +169,19 @@ module pk_reo_age
   assign store_age  = expiry_now_r - i_store_oldest;
   assign store_late = expiry_run_r && i_store_held && (store_age != '0) && (store_age < AGE_LIMIT);
 
-  assign o_hold_ready = !(i_arrive_valid && (i_arrive_ctx == i_hold_ctx)) &&
-                        !(i_load_valid && (i_load_ctx == i_hold_ctx)) &&
-                        !(i_store_valid && (i_store_ctx == i_hold_ctx));
-  assign hold_take    = i_hold_valid && o_hold_ready && !i_hold_owned &&
-                        !queued_r[hold_index] && !hold_r[hold_index];
+  // The parser ends a turn after the walker, and the walker may already have
+  // run the context's next turn. A resume timer is therefore set only while
+  // the context is idle, and the end of a later turn without a resume cell
+  // clears one that is still only a resume timer, because that turn has
+  // consumed the cell. An arrival or a load of the same context in the same
+  // cycle rewrites the flags itself, so the report is taken and dropped. Only
+  // a write-back makes it wait, because it may be the reporting turn's own.
+  assign o_end_ready  = !(i_store_valid && (i_store_ctx == i_end_ctx));
+  assign end_take     = i_end_valid && o_end_ready && !i_end_owned && !queued_r[end_index] &&
+                        !(i_arrive_valid && (i_arrive_ctx == i_end_ctx)) &&
+                        !(i_load_valid && (i_load_ctx == i_end_ctx));
+  assign resume_take  = end_take && i_end_resume && (!hold_r[end_index] || resume_r[end_index]);
+  assign resume_clear = end_take && !i_end_resume && resume_r[end_index];
 
   always_comb begin
     push       = 1'b0;
@@ -188,6 +200,7 @@ module pk_reo_age
     if (!i_rst_n) begin
       queued_r  <= '0;
       hold_r    <= '0;
+      resume_r  <= '0;
       expired_r <= '0;
       oldest_r  <= '0;
     end else begin
@@ -199,14 +212,20 @@ module pk_reo_age
         end
       end
 
+      // A gap that opens under a resume timer restarts the timer from its
+      // first cell. The resume timer may belong to a turn already overtaken,
+      // so its older stamp could expire the gap early.
       if (i_arrive_valid) begin
+        resume_r[arrive_index] <= 1'b0;
         if (i_arrive_in_order) begin
           queued_r[arrive_index]  <= 1'b1;
           hold_r[arrive_index]    <= 1'b0;
           expired_r[arrive_index] <= 1'b0;
-        end else if (!queued_r[arrive_index] && !hold_r[arrive_index]) begin
-          hold_r[arrive_index]   <= 1'b1;
-          oldest_r[arrive_index] <= i_arrive_stamp;
+        end else if (!queued_r[arrive_index] &&
+                     (!hold_r[arrive_index] || resume_r[arrive_index])) begin
+          hold_r[arrive_index]    <= 1'b1;
+          oldest_r[arrive_index]  <= i_arrive_stamp;
+          expired_r[arrive_index] <= 1'b0;
         end
       end
 
@@ -215,10 +234,12 @@ module pk_reo_age
           queued_r[load_index] <= 1'b0;
         end
         hold_r[load_index]    <= 1'b0;
+        resume_r[load_index]  <= 1'b0;
         expired_r[load_index] <= 1'b0;
       end
 
       if (i_store_valid) begin
+        resume_r[store_index] <= 1'b0;
         if (i_store_requeue) begin
           queued_r[store_index]  <= 1'b1;
           hold_r[store_index]    <= 1'b0;
@@ -230,10 +251,17 @@ module pk_reo_age
         end
       end
 
-      if (hold_take) begin
-        hold_r[hold_index]    <= 1'b1;
-        oldest_r[hold_index]  <= now_r;
-        expired_r[hold_index] <= 1'b0;
+      if (resume_take) begin
+        hold_r[end_index]    <= 1'b1;
+        resume_r[end_index]  <= 1'b1;
+        oldest_r[end_index]  <= now_r;
+        expired_r[end_index] <= 1'b0;
+      end
+
+      if (resume_clear) begin
+        hold_r[end_index]    <= 1'b0;
+        resume_r[end_index]  <= 1'b0;
+        expired_r[end_index] <= 1'b0;
       end
     end
   end
@@ -329,6 +357,10 @@ module pk_reo_age
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_store_valid && i_arrive_valid) |-> (i_store_ctx != i_arrive_ctx))
   else $error("pk_reo_age: store and arrival on one context");
+
+  a_resume_has_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (resume_r & ~hold_r) == '0)
+  else $error("pk_reo_age: resume timer without a hold");
 
   a_expired_has_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (expired_r & ~hold_r) == '0)

@@ -31,10 +31,11 @@ module pk_reo_parse
   output logic [CTX_W-1:0]   o_str_wr_ctx,
   output stream_t            o_str_wr_data,
 
-  // Resume cells for the loss timer
-  output logic               o_hold_valid,
-  input  logic               i_hold_ready,
-  output logic [CTX_W-1:0]   o_hold_ctx,
+  // Turn ends for the loss timer, with or without a resume cell
+  output logic               o_end_valid,
+  input  logic               i_end_ready,
+  output logic [CTX_W-1:0]   o_end_ctx,
+  output logic               o_end_resume,
 
   // Statistics
   output logic [CLASSES-1:0] o_loss_drop,
@@ -374,8 +375,7 @@ module pk_reo_parse
   assign step_valid = i_item_valid && !end_pending_r;
   assign step_ok    = step_valid && (!step_chunk || i_chunk_ready) && (!step_free || i_free_ready);
   assign end_needed = step_valid && step_done && i_item.last;
-  assign end_fits   = (!end_free || i_free_ready) && (!end_drop || i_chunk_ready) &&
-                      (!end_hold || i_hold_ready);
+  assign end_fits   = (!end_free || i_free_ready) && (!end_drop || i_chunk_ready) && i_end_ready;
   assign end_ok     = end_pending_r ? end_fits :
                       (step_ok && end_needed && end_fits && !(end_free && step_free) &&
                        !(end_drop && step_chunk));
@@ -407,8 +407,9 @@ module pk_reo_parse
   assign o_str_wr_valid = end_now;
   assign o_str_wr_ctx   = end_source ? ctx_r : ctx;
   assign o_str_wr_data  = end_stream;
-  assign o_hold_valid   = end_ok && end_hold;
-  assign o_hold_ctx     = end_source ? ctx_r : ctx;
+  assign o_end_valid    = end_ok;
+  assign o_end_ctx      = end_source ? ctx_r : ctx;
+  assign o_end_resume   = end_hold;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

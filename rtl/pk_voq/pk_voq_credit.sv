@@ -122,7 +122,8 @@ module pk_voq_credit
   typedef enum logic [1:0] {
     RET_NONE,
     RET_KEEP,
-    RET_ALL
+    RET_ALL,
+    RET_WRITE_OFF
   } ret_e;
 
   typedef struct packed {
@@ -159,10 +160,12 @@ module pk_voq_credit
 
   // e: the VOQ is empty after the operation. An empty VOQ keeps at most one
   // credit, and returns all of it after a flush or once it has been idle.
+  // A peer reset flush also clears a negative balance, because the restarted
+  // peer has written off that debt.
   function automatic decision_t decide(voq_op_e kind, logic e, logic ne_before, logic flushed,
                                        logic mark, logic pos_mid, logic over_one, logic low_mid,
                                        logic old_le0, logic low_old, logic snap_ok, logic can_ret,
-                                       logic can_msg);
+                                       logic can_msg, logic write_off);
     decision_t d;
     d         = '0;
     d.wr      = (kind != VOQ_OP_READ);
@@ -187,6 +190,8 @@ module pk_voq_credit
       VOQ_OP_FLUSH: begin
         if (pos_mid && can_ret) begin
           d.ret = RET_ALL;
+        end else if (write_off) begin
+          d.ret = RET_WRITE_OFF;
         end
         d.st_valid = can_msg;
         d.st_on    = !e && ((d.ret == RET_ALL) || low_mid);
@@ -501,14 +506,18 @@ module pk_voq_credit
     logic old_le0;
     logic low_old;
     logic snap_ok;
+    logic write_off;
+    // No flow status goes to a device in a peer reset pass. An ON would draw
+    // credit from the restarted peer that the pass then clears unseen.
     can_ret = c3_resetting || (msg_room_r && c3_synced);
-    can_msg = msg_room_r && c3_synced;
+    can_msg = msg_room_r && c3_synced && !c3_resetting;
     pos_mid = (c3_bal > 0);
     over_one = (c3_bal > ONE_CREDIT);
     low_mid = (c3_bal < ON_LIMIT);
     old_le0 = (c3_bal_old <= 0);
     low_old = (c3_bal_old < ON_LIMIT);
     snap_ok = (c3_enq == c3_snap);
+    write_off = c3_resetting && (c3_bal < 0);
     c3_seen = decide(
       c3_kind,
       c3_empty,
@@ -522,7 +531,8 @@ module pk_voq_credit
       low_old,
       snap_ok,
       can_ret,
-      can_msg
+      can_msg,
+      write_off
     );
     c3_busy = decide(
       c3_kind,
@@ -537,7 +547,8 @@ module pk_voq_credit
       low_old,
       1'b0,
       can_ret,
-      can_msg
+      can_msg,
+      write_off
     );
   end
 
@@ -614,6 +625,11 @@ module pk_voq_credit
         c4_ret      = $unsigned(c4_base.bal);
         c4_word.bal = '0;
       end
+      RET_WRITE_OFF: begin
+        c4_ret           = '0;
+        c4_word.bal      = '0;
+        c4_word.credited = c4_base.credited - $unsigned(c4_base.bal);
+      end
       RET_NONE: begin
         c4_ret = '0;
       end
@@ -682,7 +698,7 @@ module pk_voq_credit
     msg_in.tc         = c4_voq[TC_W-1:0];
     msg_in.status     = c4_dec.st_valid;
     msg_in.on         = c4_dec.st_on;
-    msg_in.ret        = (c4_dec.ret != RET_NONE) && !c4_silent;
+    msg_in.ret        = ((c4_dec.ret == RET_KEEP) || (c4_dec.ret == RET_ALL)) && !c4_silent;
     msg_in.arg        = c4_ret;
   end
 

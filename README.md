@@ -90,7 +90,7 @@ testbenches and the last full run.
 | Credit scheduler, 16 sources at 1:2:4:8 | every source within one credit of its share over 200,000 cycles | `make -C dv/unit/pk_egr_sched` |
 | Credit scheduler decision rate | one credit every 2 cycles | `make -C dv/unit/pk_egr_sched` |
 | Protocol models | pk_setup 34,844 states, pk_sync 569,039 states, no error | `make model` |
-| Top-level tests | 12 of 24 runs pass, the rest are known issues | `make test-top` |
+| Top-level tests | see the known issues for the tests that fail | `make test-top` |
 | CI run time | about 19 minutes on 8 cores while other builds ran, against an aim of 10 | `.ci/run` |
 
 ## Known issues
@@ -99,10 +99,10 @@ testbenches and the last full run.
 features not yet shown, and the weaknesses found in design and review. The main
 ones are these:
 
-- Six top-level tests fail and run as known failures: lost-cell drops under egress
-  backpressure, packets left in VOQs after corrupted cells or a one-device reset,
-  own-port traffic stopping while a device has no link, a table read-back rule and
-  a fabric-model drain check.
+- Three top-level tests fail and run as known failures: credit of packets lost to
+  the loss timeout is never retired at the egress scheduler (`crc_recovery`), credit
+  held for an unreachable device blocks its own ports (`link_loss_all`), and a table
+  read-back rule the specification does not settle (`regs`).
 - No target is measured at the top level yet, and the mesh build and multicast are
   not simulated at the top level.
 - Synthesis at 600 MHz (`make synth`, reduced profile, no wire delay): pk_reo misses
