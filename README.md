@@ -91,7 +91,7 @@ testbenches and the last full run.
 | Credit scheduler decision rate | one credit every 2 cycles | `make -C dv/unit/pk_egr_sched` |
 | Protocol models | pk_setup 34,844 states, pk_sync 569,039 states, no error | `make model` |
 | Top-level tests | see the known issues for the tests that fail | `make test-top` |
-| CI run time | about 19 minutes on 8 cores while other builds ran, against an aim of 10 | `.ci/run` |
+| CI run time | about 9 minutes on 8 cores | `.ci/run` |
 
 ## Known issues
 
