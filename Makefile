@@ -5,7 +5,6 @@
 BUILDS   := fabric_full fabric_reduced mesh_full mesh_reduced
 OUT      := build
 UNIT_TBS := $(sort $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/Makefile)))))
-JOBS     ?= $(shell nproc)
 
 # Runs one check, keeps its log and prints one PASS or FAIL line
 CHECK = check() { name=$$1; log=$$2; shift 2; mkdir -p $$(dirname $$log); \
