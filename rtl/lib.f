@@ -7,5 +7,4 @@ rtl/lib/pk_cdc_req.sv
 rtl/lib/pk_crc32_step.sv
 rtl/lib/pk_find_next.sv
 rtl/lib/pk_rr_arb.sv
-rtl/lib/pk_realign.sv
 rtl/lib/pk_page_mem.sv

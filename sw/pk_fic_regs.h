@@ -32,7 +32,10 @@
 #define PK_REG_REO_QUOTA            0x0040u
 #define PK_REG_MESH_PEER            0x0044u
 #define PK_REG_ALPHA                0x0048u
+#define PK_REG_SETTLE_WAIT          0x004Cu
 #define PK_REG_PEER_ENABLE(w)       (0x0050u + 4u * (unsigned)(w))  /* w = 0..3 */
+#define PK_REG_PAGE_FACTOR          0x0060u
+#define PK_REG_PEER_LOSS_TICK       0x0064u
 #define PK_REG_MC_PAGE_LIMIT(c)     (0x0080u + 4u * (unsigned)(c))  /* c = 0..7 */
 #define PK_REG_MC_DESC_LIMIT(c)     (0x00A0u + 4u * (unsigned)(c))  /* c = 0..7 */
 #define PK_REG_QUANTUM(c)           (0x00C0u + 4u * (unsigned)(c))  /* c = 0..7 */
@@ -62,6 +65,8 @@
 #define PK_SETUP_TIMEOUT_MASK       0x0000FFFFu
 #define PK_RTT_INTERVAL_MASK        0x0000FFFFu
 #define PK_REO_QUOTA_MASK           0x0000FFFFu
+#define PK_SETTLE_WAIT_MASK         0x0000FFFFu
+#define PK_PEER_LOSS_TICK_MASK      0x0000FFFFu
 #define PK_MC_PAGE_LIMIT_MASK       0x00007FFFu
 #define PK_MC_DESC_LIMIT_MASK       0x00007FFFu
 #define PK_QUANTUM_MASK             0x0000FFFFu
@@ -77,6 +82,13 @@
 /* MESH_PEER: peer device of spray group g = 0..2 */
 #define PK_MESH_PEER_SHIFT(g)       (8u * (unsigned)(g))
 #define PK_MESH_PEER_MASK(g)        (0x7Fu << PK_MESH_PEER_SHIFT(g))
+
+/* PAGE_FACTOR: K = 2^a + 2^b, a and b from -3 to 4 in two's complement */
+#define PK_PAGE_FACTOR_A_SHIFT      0u
+#define PK_PAGE_FACTOR_A_MASK       0x0000000Fu
+#define PK_PAGE_FACTOR_B_SHIFT      4u
+#define PK_PAGE_FACTOR_B_MASK       0x000000F0u
+#define PK_PAGE_FACTOR_B_ENABLE     0x00000100u
 
 /* ALPHA: admission exponent of class c = 0..7 */
 #define PK_ALPHA_SHIFT(c)           (4u * (unsigned)(c))
@@ -99,10 +111,13 @@
 #define PK_RESET_SETUP_TIMEOUT      16384u
 #define PK_RESET_RTT_INTERVAL       2048u
 #define PK_RESET_REO_QUOTA          2048u
+#define PK_RESET_SETTLE_WAIT        8192u
+#define PK_RESET_PAGE_FACTOR        0x00000002u
+#define PK_RESET_PEER_LOSS_TICK     128u
 #define PK_RESET_ALPHA              0x22222222u
 #define PK_RESET_QUANTUM            2048u
 #define PK_RESET_PORT_RATE          0x00005355u
-#define PK_RESET_PAUSE_THRESHOLD    32768u
+#define PK_RESET_PAUSE_THRESHOLD    262144u
 
 /* -----------------------------------------------------------------------------
  * Commands, tables, interrupts and status
@@ -129,7 +144,10 @@
 
 #define PK_FLUSH_VOQ_MASK           0x00001FFFu
 #define PK_SETUP_VOQ_MASK           0x00001FFFu
-#define PK_SETUP_PEER_MASK          0x0000007Fu
+#define PK_SETUP_PEER_MASK          0x00001F7Fu
+#define PK_SETUP_PEER_DEV_MASK      0x0000007Fu
+#define PK_SETUP_PEER_PORT_SHIFT    8u
+#define PK_SETUP_PEER_PORT_MASK     0x00001F00u
 #define PK_SETUP_RATE_MASK          0x0000FFFFu
 #define PK_SETUP_MIN_MASK           0x00007FFFu
 
@@ -236,6 +254,8 @@
 #define PK_CNT_REO_LOSS_DROP(c)       (0x1080u + 4u * (unsigned)(c))  /* c = 0..7 */
 #define PK_CNT_SCHED_CREDIT_ISSUED    0x10A0u
 #define PK_CNT_SCHED_CREDIT_RETURNED  0x10A4u
+#define PK_CNT_SCHED_CREDIT_SETTLED   0x10A8u
+#define PK_CNT_SCHED_SETTLE_DROPPED   0x10ACu
 #define PK_CNT_CTL_CELL_SENT          0x10B0u
 #define PK_CNT_CTL_CELL_RECEIVED      0x10B4u
 #define PK_CNT_CTL_SETUP_REFUSED      0x10B8u
@@ -243,10 +263,12 @@
 #define PK_CNT_CTL_SYNC_DONE          0x10C0u
 #define PK_CNT_CTL_PROTOCOL_ERROR     0x10C4u
 #define PK_CNT_CTL_NO_ROUTE           0x10C8u
+#define PK_CNT_CTL_PEER_LOST          0x10CCu
 #define PK_CNT_EGR_PKT_SENT           0x10D0u
 #define PK_CNT_EGR_DROP_OVERFLOW      0x10D4u
 #define PK_CNT_EGR_PKT_ABORTED        0x10D8u
 #define PK_CNT_REO_DROP_RESET         0x10E0u
+#define PK_CNT_SCHED_SETTLED_BYTES    0x10E4u
 
 /* Per link l = 0..11; links that the build does not have read zero */
 #define PK_CNT_FTX_CELL_SENT(l)       (0x1100u + 4u * (unsigned)(l))

@@ -36,15 +36,19 @@ timing:
 	  { tail -n 20 $(WORK)/sta_$(VARIANT).log; exit 1; }
 	@sed -n '1,/^$$/p' $(SUMMARY)
 
-# A unit is built with its default BUILD, so it must be the reduced fabric build
+# A unit is built with its default BUILD, which PK_UNIT_PROFILE_FULL turns
+# from the reduced into the full fabric build
+UNIT_DEFINES := $(if $(filter full,$(PROFILE)),-DPK_UNIT_PROFILE_FULL)
+
 check-setup:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	@test "$(UNIT)" = pk_fic -o -f $(ROOT)/rtl/$(UNIT)/$(UNIT).f || \
 	  { echo "no file list for $(UNIT)"; exit 1; }
-	@test "$(UNIT)" = pk_fic -o "$(VARIANT)" = fabric_reduced || \
-	  { echo "$(UNIT) takes only PROFILE=reduced TOPOLOGY=fabric"; exit 1; }
+	@test "$(UNIT)" = pk_fic -o "$(TOPOLOGY)" = fabric || \
+	  { echo "$(UNIT) takes only TOPOLOGY=fabric"; exit 1; }
 	@mkdir -p $(WORK)
-	@slang -q --top pk_syn_build_check $(ROOT)/rtl/pkg/pk_pkg.sv $(CURDIR)/pk_syn_build_check.sv
+	@slang -q --top pk_syn_build_check $(if $(filter pk_fic,$(UNIT)),,$(UNIT_DEFINES)) \
+	  $(ROOT)/rtl/pkg/pk_pkg.sv $(CURDIR)/pk_syn_build_check.sv
 
 clean:
 	rm -rf $(WORK)

@@ -4,8 +4,8 @@
 
 # Pass UNIT (pk_fic or one unit), PROFILE (reduced or full) and TOPOLOGY
 # (fabric or mesh) on the flow's command line. A unit is built with its
-# default BUILD, the reduced fabric build, so only pk_fic takes the full
-# profile or the mesh topology.
+# default BUILD, the fabric build of PROFILE, so only pk_fic takes the mesh
+# topology.
 
 PK_SYN_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
 PK_ROOT    := $(patsubst %/,%,$(dir $(PK_SYN_DIR)))
@@ -30,6 +30,7 @@ ifeq ($(UNIT),pk_fic)
   export VERILOG_FILES      = $(call pk_list_files,$(PK_FILE_LIST))
   export VERILOG_TOP_PARAMS = $(patsubst -G%,%,$(call pk_list_params,$(PK_FILE_LIST)))
 else
+  export VERILOG_DEFINES    = $(if $(filter full,$(PROFILE)),-DPK_UNIT_PROFILE_FULL)
   export VERILOG_FILES      = $(PK_ROOT)/rtl/pkg/pk_pkg.sv \
                               $(call pk_list_files,rtl/lib.f) \
                               $(call pk_list_files,rtl/$(UNIT)/$(UNIT).f)

@@ -1,17 +1,22 @@
 // =============================================================================
-// pk_syn_build_check.sv : confirms the default build is reduced fabric
+// pk_syn_build_check.sv : confirms the default build of unit synthesis
 // =============================================================================
 
-// Unit synthesis takes each unit's default BUILD, so the default must stay
-// the reduced fabric build for the unit results to mean what they say.
+// Unit synthesis takes each unit's default BUILD, so the default must be the
+// fabric build of the profile asked for, or the unit results would not mean
+// what they say.
 module pk_syn_build_check
   import pk_pkg::*;
 ();
 
-  localparam build_t REDUCED_FABRIC = make_build(TOPO_FABRIC, PROFILE_REDUCED);
+`ifdef PK_UNIT_PROFILE_FULL
+  localparam build_t EXPECTED = make_build(TOPO_FABRIC, PROFILE_FULL);
+`else
+  localparam build_t EXPECTED = make_build(TOPO_FABRIC, PROFILE_REDUCED);
+`endif
 
-  if (BUILD_DEFAULT != REDUCED_FABRIC) begin : g_default_check
-    $error("BUILD_DEFAULT is not the reduced fabric build");
+  if (BUILD_DEFAULT != EXPECTED) begin : g_default_check
+    $error("BUILD_DEFAULT is not the fabric build of the requested profile");
   end
 
 endmodule

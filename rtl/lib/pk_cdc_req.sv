@@ -17,9 +17,16 @@
 //   A word taken before the reset is therefore delivered at most once, no later
 //   than STAGES + 1 destination cycles after the reset is asserted, and never
 //   after. The source rises again only after the echo shows that the
-//   destination saw it down. Two source resets closer together than one
-//   round trip of the echo are not covered and can drop a word taken between
-//   them.
+//   destination saw it down.
+//
+//   Two close source resets. A source reset must not start while the source
+//   is up and still waits for the echo, unless the destination is in reset.
+//   The source keeps nothing across its reset, so the echo of the up flag it
+//   raised before such a reset can reach it after the next reset, while the
+//   destination has not yet seen it go down again. The source then takes a
+//   word that the destination discards. The window closes about two round
+//   trips after the source reset ends, and a user that spaces resets of one
+//   domain by 16 cycles of the slower clock stays out of it.
 //
 //   Destination reset. The destination discards until its synchronizers hold
 //   live values, copying the request toggle into its acknowledge, so a word in
@@ -192,6 +199,13 @@ module pk_cdc_req #(
   assert property (@(posedge i_src_clk) disable iff (!i_src_rst_n)
     (ack_sync != req_r) |-> !o_src_ready)
   else $error("pk_cdc_req: source ready with a word outstanding");
+
+  // The destination reset is sampled on the source clock here, which is
+  // close enough for a check
+  a_src_reset_spacing :
+  assert property (@(posedge i_src_clk)
+    (i_src_rst_n && i_dst_rst_n && src_up_r && !echo_sync) |=> i_src_rst_n)
+  else $error("pk_cdc_req: source reset while the crossing comes up");
 
   a_dst_valid_held :
   assert property (@(posedge i_dst_clk) disable iff (!i_dst_rst_n)

@@ -3,9 +3,12 @@
 // =============================================================================
 
 module pk_fifo_ram #(
-  parameter  int WIDTH   = 32,
-  parameter  int DEPTH   = 64,
-  localparam int COUNT_W = $clog2(DEPTH + 1)
+  parameter  int WIDTH        = 32,
+  parameter  int DEPTH        = 64,
+  parameter  int PREFETCH     = 4,
+  parameter  bit FORCE_MACROS = 1'b0,
+  parameter  bit HOLD_OUTPUT  = 1'b1,
+  localparam int COUNT_W      = $clog2(DEPTH + 1)
 ) (
   input  logic               i_clk,
   input  logic               i_rst_n,
@@ -19,8 +22,8 @@ module pk_fifo_ram #(
 );
 
   // Four prefetch slots cover the two-cycle RAM read plus one word, so a pop
-  // every cycle finds a word ready.
-  localparam int PREFETCH = 4;
+  // every cycle finds a word ready. With two, a FIFO that has spilled into
+  // the RAM gives two words in three cycles until the RAM is empty again.
   localparam int SLOT_W   = $clog2(PREFETCH);
   localparam int USED_W   = $clog2(PREFETCH + 1);
   localparam int ADDR_W   = $clog2(DEPTH);
@@ -162,9 +165,13 @@ module pk_fifo_ram #(
   // Storage
   // ---------------------------------------------------------------------------
 
+  // The prefetch takes each word exactly two cycles after its read, so a
+  // user may drop the hold enable of the RAM output register
   pk_ram_1r1w #(
-    .WIDTH(WIDTH),
-    .DEPTH(DEPTH)
+    .WIDTH       (WIDTH),
+    .DEPTH       (DEPTH),
+    .FORCE_MACROS(FORCE_MACROS),
+    .HOLD_OUTPUT (HOLD_OUTPUT)
   ) u_ram (
     .i_clk    (i_clk),
     .i_wr_en  (ram_write),
@@ -199,11 +206,13 @@ module pk_fifo_ram #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pop |-> (count_r != '0))
   else $error("pk_fifo_ram: pop when empty");
 
-  // The prefetch never runs dry while words are stored, so the FIFO shows a
-  // word whenever it holds one
-  a_valid_when_stored :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid == (count_r != '0))
-  else $error("pk_fifo_ram: stored word not shown");
+  // With four slots the prefetch never runs dry while words are stored, so
+  // the FIFO shows a word whenever it holds one
+  if (PREFETCH >= 4) begin : g_valid_check
+    a_valid_when_stored :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid == (count_r != '0))
+    else $error("pk_fifo_ram: stored word not shown");
+  end
 
   a_landing_slot_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -215,5 +224,13 @@ module pk_fifo_ram #(
     count_r == ram_count_r + COUNT_W'(used_r))
   else $error("pk_fifo_ram: count does not match RAM and prefetch contents");
 `endif
+
+  // ---------------------------------------------------------------------------
+  // Parameter checks
+  // ---------------------------------------------------------------------------
+
+  if ((PREFETCH < 2) || ((PREFETCH & (PREFETCH - 1)) != 0)) begin : g_prefetch_check
+    $error("pk_fifo_ram needs a prefetch of a power of two, at least two");
+  end
 
 endmodule

@@ -36,9 +36,9 @@ module pk_page_mem #(
   output logic [  PAGE_W:0] o_free_pages
 );
 
-  // Read data appears four cycles after the request: input register, two
-  // cycles of RAM, and the bank and forward select register.
-  localparam int RD_LATENCY = 4;
+  // Read data appears three cycles after the request: input register, the
+  // bank or skid read, and the output register behind the source select.
+  localparam int RD_LATENCY = 3;
 
   localparam int ROWS         = PAGES / BANKS;
   localparam int ROW_W        = $clog2(ROWS);
@@ -46,11 +46,14 @@ module pk_page_mem #(
   localparam int BANK_DEPTH   = 2 * ROWS;
   localparam int BANK_ADDR_W  = ROW_W + 1;
   localparam int SLOT_W       = (SKID > 1) ? $clog2(SKID) : 1;
-  localparam int SKID_COUNT_W = $clog2(SKID + 1);
 
-  localparam logic [SKID_COUNT_W-1:0] SKID_FULL  = SKID_COUNT_W'(SKID);
-  localparam logic [FRESH_W-1:0]      ALL_ROWS   = FRESH_W'(ROWS);
-  localparam logic [PAGE_W:0]         PAGE_COUNT = (PAGE_W + 1)'(PAGES);
+  // Macro rows per bank. Every row is one more input of the read select on
+  // each of the 1,024 bits, so the banks take the tallest macro (2,048 words)
+  // even where that leaves most of its words unused.
+  localparam int BANK_MAX_ROWS = (BANK_DEPTH + 2047) / 2048;
+
+  localparam logic [FRESH_W-1:0] ALL_ROWS   = FRESH_W'(ROWS);
+  localparam logic [ PAGE_W:0]   PAGE_COUNT = (PAGE_W + 1)'(PAGES);
 
   // A beat is named by its page and beat number. The bank is the low page bits.
   typedef struct packed {
@@ -60,25 +63,25 @@ module pk_page_mem #(
   } key_t;
 
   // ---------------------------------------------------------------------------
-  // Request registers
+  // Requests
   // ---------------------------------------------------------------------------
 
-  logic              rd_valid_r;
-  key_t              rd_key_r;
-  logic              wr_valid_r;
-  key_t              wr_key_r;
-  logic [BEAT_W-1:0] wr_data_r;
-  logic              wr_take;
+  // A read is registered and takes its bank in the next cycle. A write goes
+  // to its bank or to the skid in the cycle it is accepted, so its beat can
+  // be read from that cycle on with no forward of its own.
+  logic rd_valid_r;
+  key_t rd_key_r;
+  logic wr_take;
+  key_t wr_key;
 
   assign wr_take = i_wr_valid && o_wr_ready;
+  assign wr_key  = {i_wr_page, i_wr_beat};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rd_valid_r <= 1'b0;
-      wr_valid_r <= 1'b0;
     end else begin
       rd_valid_r <= i_rd_valid;
-      wr_valid_r <= wr_take;
     end
   end
 
@@ -86,37 +89,53 @@ module pk_page_mem #(
     if (i_rd_valid) begin
       rd_key_r <= {i_rd_page, i_rd_beat};
     end
-    if (wr_take) begin
-      wr_key_r  <= {i_wr_page, i_wr_beat};
-      wr_data_r <= i_wr_data;
-    end
   end
 
   // ---------------------------------------------------------------------------
   // Skid buffer
   // ---------------------------------------------------------------------------
 
+  // A write that meets a read in its bank waits in the skid. The keys, the
+  // valid bits and the age order are flops, the beats sit in a small RAM.
   // older_r[i][j] is set when slot i was filled before slot j. Each bank
   // drains its oldest slot first, and a read takes its youngest match.
-  logic [        SKID-1:0] skid_valid_r;
-  logic [        SKID-1:0] skid_valid_nxt;
-  key_t                    skid_key_r     [SKID];
-  logic [      BEAT_W-1:0] skid_data_r    [SKID];
-  logic [        SKID-1:0] older_r        [SKID];
-  logic [        SKID-1:0] older_nxt      [SKID];
-  logic [SKID_COUNT_W-1:0] skid_count;
+  logic [  SKID-1:0] skid_valid_r;
+  logic [  SKID-1:0] skid_valid_nxt;
+  key_t              skid_key_r      [SKID];
+  logic [  SKID-1:0] older_r         [SKID];
+  logic [  SKID-1:0] older_nxt       [SKID];
 
-  logic [       BANKS-1:0] bank_read;
-  logic [       BANKS-1:0] bank_skid_busy;
-  logic [        SKID-1:0] drain;
-  logic                    wr_direct;
-  logic                    wr_to_skid;
-  logic [      SLOT_W-1:0] insert_slot;
-  logic                    slot_free;
+  logic [ BANKS-1:0] bank_read;
+  logic [ BANKS-1:0] bank_read_next;
+  logic [ BANKS-1:0] bank_skid_busy;
+  logic              wr_direct;
+  logic              wr_to_skid;
+  logic [SLOT_W-1:0] insert_slot;
+  logic              slot_free;
+
+  // A drain reads the skid RAM one cycle before its bank write. The read
+  // request of this cycle names the only bank read in the next one, so a
+  // drain is started only into a bank that is then free, and always lands.
+  logic [  SKID-1:0] in_flight;
+  logic [  SKID-1:0] drain_candidate;
+  logic              drain_issue;
+  logic [SLOT_W-1:0] drain_slot;
+  logic              land_r;
+  logic [SLOT_W-1:0] land_slot_r;
+  logic [BANK_W-1:0] land_bank;
+
+  // Forward of a read that finds its beat in the skid
+  logic              forward_hit;
+  logic [SLOT_W-1:0] forward_slot;
+  logic              forward_read;
+  logic [BEAT_W-1:0] skid_rdata;
 
   always_comb begin
     bank_read = '0;
     bank_read[rd_key_r.bank] = rd_valid_r;
+
+    bank_read_next = '0;
+    bank_read_next[i_rd_page[BANK_W-1:0]] = i_rd_valid;
 
     bank_skid_busy = '0;
     for (int slot = 0; slot < SKID; slot++) begin
@@ -125,20 +144,9 @@ module pk_page_mem #(
       end
     end
 
-    // Oldest slot of each bank whose bank has no read this cycle
-    for (int slot = 0; slot < SKID; slot++) begin
-      drain[slot] = skid_valid_r[slot] && !bank_read[skid_key_r[slot].bank];
-      for (int other = 0; other < SKID; other++) begin
-        if (skid_valid_r[other] && older_r[other][slot] &&
-            (skid_key_r[other].bank == skid_key_r[slot].bank)) begin
-          drain[slot] = 1'b0;
-        end
-      end
-    end
-
-    // A staged write goes behind any slot of its own bank
-    wr_direct   = wr_valid_r && !bank_read[wr_key_r.bank] && !bank_skid_busy[wr_key_r.bank];
-    wr_to_skid  = wr_valid_r && !wr_direct;
+    // A write goes behind any slot of its own bank
+    wr_direct  = wr_take && !bank_read[wr_key.bank] && !bank_skid_busy[wr_key.bank];
+    wr_to_skid = wr_take && !wr_direct;
 
     insert_slot = '0;
     slot_free   = 1'b0;
@@ -148,14 +156,41 @@ module pk_page_mem #(
         slot_free   = 1'b1;
       end
     end
+  end
 
-    skid_count = '0;
+  // A slot may start when every older slot of its bank has landed or lands
+  // in this cycle, so the copies of a beat reach the bank in age order.
+  always_comb begin
     for (int slot = 0; slot < SKID; slot++) begin
-      skid_count = skid_count + SKID_COUNT_W'(skid_valid_r[slot]);
+      in_flight[slot]       = land_r && (int'(land_slot_r) == slot);
+      drain_candidate[slot] = skid_valid_r[slot] && !in_flight[slot] &&
+                              !bank_read_next[skid_key_r[slot].bank];
+      for (int other = 0; other < SKID; other++) begin
+        if (skid_valid_r[other] && !in_flight[other] && older_r[other][slot] &&
+            (skid_key_r[other].bank == skid_key_r[slot].bank)) begin
+          drain_candidate[slot] = 1'b0;
+        end
+      end
     end
 
-    skid_valid_nxt = skid_valid_r & ~drain;
+    drain_slot = '0;
+    for (int slot = SKID - 1; slot >= 0; slot--) begin
+      if (drain_candidate[slot]) begin
+        drain_slot = SLOT_W'(unsigned'(slot));
+      end
+    end
+  end
+
+  // The skid RAM read port serves the forward first
+  assign drain_issue = (drain_candidate != '0) && !forward_read;
+  assign land_bank   = skid_key_r[land_slot_r].bank;
+
+  always_comb begin
+    skid_valid_nxt = skid_valid_r;
     older_nxt      = older_r;
+    if (land_r) begin
+      skid_valid_nxt[land_slot_r] = 1'b0;
+    end
     if (wr_to_skid) begin
       skid_valid_nxt[insert_slot] = 1'b1;
       for (int slot = 0; slot < SKID; slot++) begin
@@ -168,77 +203,25 @@ module pk_page_mem #(
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       skid_valid_r <= '0;
+      land_r       <= 1'b0;
       for (int slot = 0; slot < SKID; slot++) begin
         older_r[slot] <= '0;
       end
     end else begin
       skid_valid_r <= skid_valid_nxt;
       older_r      <= older_nxt;
+      land_r       <= drain_issue;
     end
   end
 
   always_ff @(posedge i_clk) begin
+    land_slot_r <= drain_slot;
     if (wr_to_skid) begin
-      skid_key_r[insert_slot]  <= wr_key_r;
-      skid_data_r[insert_slot] <= wr_data_r;
+      skid_key_r[insert_slot] <= wr_key;
     end
   end
 
-  // The staged request may still need a slot, so it counts against the space
-  assign o_wr_ready = (skid_count + SKID_COUNT_W'(wr_valid_r)) < SKID_FULL;
-
-  // ---------------------------------------------------------------------------
-  // Banks
-  // ---------------------------------------------------------------------------
-
-  logic [BEAT_W-1:0] bank_rdata[BANKS];
-
-  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
-    logic                   write;
-    logic [BANK_ADDR_W-1:0] write_addr;
-    logic [     BEAT_W-1:0] write_data;
-
-    always_comb begin
-      write      = 1'b0;
-      write_addr = '0;
-      write_data = '0;
-      if (wr_direct && (int'(wr_key_r.bank) == bank)) begin
-        write      = 1'b1;
-        write_addr = {wr_key_r.row, wr_key_r.beat};
-        write_data = wr_data_r;
-      end
-      for (int slot = 0; slot < SKID; slot++) begin
-        if (drain[slot] && (int'(skid_key_r[slot].bank) == bank)) begin
-          write      = 1'b1;
-          write_addr = {skid_key_r[slot].row, skid_key_r[slot].beat};
-          write_data = skid_data_r[slot];
-        end
-      end
-    end
-
-    pk_ram_sp #(
-      .WIDTH(BEAT_W),
-      .DEPTH(BANK_DEPTH)
-    ) u_ram (
-      .i_clk  (i_clk),
-      .i_en   (bank_read[bank] || write),
-      .i_we   (!bank_read[bank]),
-      .i_addr (bank_read[bank] ? {rd_key_r.row, rd_key_r.beat} : write_addr),
-      .i_wdata(write_data),
-      .o_rdata(bank_rdata[bank])
-    );
-  end
-
-  // ---------------------------------------------------------------------------
-  // Read pipeline and forwarding
-  // ---------------------------------------------------------------------------
-
-  // A read that finds its beat in the skid, or in the staged write, takes the
-  // youngest copy. The matched slot cannot drain in the read cycle, because
-  // its bank is busy, and it is not refilled before the select stage.
-  logic              forward_hit;
-  logic [SLOT_W-1:0] forward_slot;
-
+  // A slot filled in the cycle before has its beat in the skid RAM already
   always_comb begin
     forward_hit  = 1'b0;
     forward_slot = '0;
@@ -250,45 +233,88 @@ module pk_page_mem #(
         forward_hit = 1'b1;
       end
     end
-    if (wr_valid_r && (wr_key_r == rd_key_r)) begin
-      forward_hit  = 1'b1;
-      forward_slot = insert_slot;
-    end
   end
 
+  assign forward_read = rd_valid_r && forward_hit;
+
+  pk_ram_1r1w #(
+    .WIDTH       (BEAT_W),
+    .DEPTH       (SKID),
+    .FORCE_MACROS(1'b1),
+    .OUTPUT_REG  (1'b0)
+  ) u_skid (
+    .i_clk    (i_clk),
+    .i_wr_en  (wr_to_skid),
+    .i_wr_addr(insert_slot),
+    .i_wr_data(i_wr_data),
+    .i_rd_en  (forward_read || drain_issue),
+    .i_rd_addr(forward_read ? forward_slot : drain_slot),
+    .o_rd_data(skid_rdata)
+  );
+
+  // A write is taken only while a slot is free, whether or not it needs one,
+  // so the ready depends on no input
+  assign o_wr_ready = slot_free;
+
+  // ---------------------------------------------------------------------------
+  // Banks
+  // ---------------------------------------------------------------------------
+
+  // The banks and the skid RAM leave their words unregistered. Only the
+  // source select lies between a macro output and the output register, and
+  // a drained beat goes from the skid RAM through the bank's write select.
+  // Write data goes to the macros in the cycle it is accepted.
+  logic [BEAT_W-1:0] bank_rdata[BANKS];
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+    logic                   direct;
+    logic                   drained;
+    logic [BANK_ADDR_W-1:0] write_addr;
+
+    assign direct     = wr_direct && (int'(wr_key.bank) == bank);
+    assign drained    = land_r && (int'(land_bank) == bank);
+    assign write_addr = drained ? {skid_key_r[land_slot_r].row, skid_key_r[land_slot_r].beat}
+                                : {wr_key.row, wr_key.beat};
+
+    pk_ram_sp #(
+      .WIDTH     (BEAT_W),
+      .DEPTH     (BANK_DEPTH),
+      .OUTPUT_REG(1'b0),
+      .MAX_ROWS  (BANK_MAX_ROWS)
+    ) u_ram (
+      .i_clk  (i_clk),
+      .i_en   (bank_read[bank] || direct || drained),
+      .i_we   (!bank_read[bank]),
+      .i_addr (bank_read[bank] ? {rd_key_r.row, rd_key_r.beat} : write_addr),
+      .i_wdata(drained ? skid_rdata : i_wr_data),
+      .o_rdata(bank_rdata[bank])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Read pipeline
+  // ---------------------------------------------------------------------------
+
   logic              read_s2_r;
-  logic              read_s3_r;
   logic [BANK_W-1:0] bank_s2_r;
-  logic [BANK_W-1:0] bank_s3_r;
   logic              forward_s2_r;
-  logic              forward_s3_r;
-  logic [SLOT_W-1:0] slot_s2_r;
-  logic [SLOT_W-1:0] slot_s3_r;
   logic              out_valid_r;
   logic [BEAT_W-1:0] out_data_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       read_s2_r   <= 1'b0;
-      read_s3_r   <= 1'b0;
       out_valid_r <= 1'b0;
     end else begin
       read_s2_r   <= rd_valid_r;
-      read_s3_r   <= read_s2_r;
-      out_valid_r <= read_s3_r;
+      out_valid_r <= read_s2_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     bank_s2_r    <= rd_key_r.bank;
-    bank_s3_r    <= bank_s2_r;
-    forward_s2_r <= rd_valid_r && forward_hit;
-    forward_s3_r <= forward_s2_r;
-    slot_s2_r    <= forward_slot;
-    slot_s3_r    <= slot_s2_r;
-    if (read_s3_r) begin
-      out_data_r <= forward_s3_r ? skid_data_r[slot_s3_r] : bank_rdata[bank_s3_r];
-    end
+    forward_s2_r <= forward_read;
+    out_data_r   <= forward_s2_r ? skid_rdata : bank_rdata[bank_s2_r];
   end
 
   assign o_rd_valid = out_valid_r;
@@ -365,8 +391,9 @@ module pk_page_mem #(
     end
 
     pk_fifo_ram #(
-      .WIDTH(ROW_W),
-      .DEPTH(ROWS)
+      .WIDTH       (ROW_W),
+      .DEPTH       (ROWS),
+      .FORCE_MACROS(1'b1)
     ) u_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -503,6 +530,14 @@ module pk_page_mem #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_valid |-> ##RD_LATENCY o_rd_valid)
   else $error("pk_page_mem: read data late");
 
+  a_drain_slot_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) land_r |-> skid_valid_r[land_slot_r])
+  else $error("pk_page_mem: skid slot drained while empty");
+
+  a_drain_bank_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) land_r |-> !bank_read[land_bank])
+  else $error("pk_page_mem: skid drain meets a read of its bank");
+
   a_skid_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_to_skid |-> slot_free)
   else $error("pk_page_mem: skid overflow");
@@ -512,12 +547,9 @@ module pk_page_mem #(
 
   always_comb begin
     for (int bank = 0; bank < BANKS; bank++) begin
-      int accesses;
-      accesses = int'(bank_read[bank]) + int'(wr_direct && (int'(wr_key_r.bank) == bank));
-      for (int slot = 0; slot < SKID; slot++) begin
-        accesses += int'(drain[slot] && (int'(skid_key_r[slot].bank) == bank));
-      end
-      bank_overbooked[bank] = (accesses > 1);
+      bank_overbooked[bank] = (int'(bank_read[bank]) +
+                               int'(wr_direct && (int'(wr_key.bank) == bank)) +
+                               int'(land_r && (int'(land_bank) == bank))) > 1;
     end
   end
 

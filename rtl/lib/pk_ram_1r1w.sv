@@ -3,9 +3,12 @@
 // =============================================================================
 
 module pk_ram_1r1w #(
-  parameter  int WIDTH  = 32,
-  parameter  int DEPTH  = 256,
-  localparam int ADDR_W = $clog2(DEPTH)
+  parameter  int WIDTH        = 32,
+  parameter  int DEPTH        = 256,
+  parameter  bit FORCE_MACROS = 1'b0,
+  parameter  bit HOLD_OUTPUT  = 1'b1,
+  parameter  bit OUTPUT_REG   = 1'b1,
+  localparam int ADDR_W       = $clog2(DEPTH)
 ) (
   input  logic              i_clk,
   input  logic              i_wr_en,
@@ -21,7 +24,8 @@ module pk_ram_1r1w #(
   // ---------------------------------------------------------------------------
 
   // Arrays up to this size stay in flops, because the flow rejects larger
-  // inferred memories.
+  // inferred memories. FORCE_MACROS puts a smaller array on macros where
+  // that saves more flops than the macro costs.
   localparam int FLOP_LIMIT_BITS = 4096;
 
 `ifdef SYNTHESIS
@@ -32,7 +36,7 @@ module pk_ram_1r1w #(
   localparam bit MACROS_ENABLED = 1'b0;
 `endif
 
-  localparam bit USE_MACROS = MACROS_ENABLED && (WIDTH * DEPTH > FLOP_LIMIT_BITS);
+  localparam bit USE_MACROS = MACROS_ENABLED && (FORCE_MACROS || (WIDTH * DEPTH > FLOP_LIMIT_BITS));
 
   // ASAP7 fakeregfile macros: words, bits, and LEF size in units of 10 nm
   localparam int KINDS          = 3;
@@ -84,8 +88,6 @@ module pk_ram_1r1w #(
   // ---------------------------------------------------------------------------
 
   logic [WIDTH-1:0] read_word;
-  logic             read_pending_r;
-  logic [WIDTH-1:0] rd_data_r;
 
   if (USE_MACROS) begin : g_macro
     logic [            ROWS-1:0] wr_row_enable;
@@ -202,14 +204,26 @@ module pk_ram_1r1w #(
 
   // The enable flop has no reset because the wrapper has no reset port. Its
   // value only matters after the first read, when it is always known.
-  always_ff @(posedge i_clk) begin
-    read_pending_r <= i_rd_en;
-    if (read_pending_r) begin
-      rd_data_r <= read_word;
-    end
-  end
+  // Without HOLD_OUTPUT the register loads in every cycle and the word is
+  // valid only in the second cycle after its read, which saves the enable
+  // on wide data that is always taken at that time. Without OUTPUT_REG the
+  // row select drives o_rd_data, valid only in the cycle after the read, and
+  // the user registers it behind its own select.
+  if (OUTPUT_REG) begin : g_output_reg
+    logic             read_pending_r;
+    logic [WIDTH-1:0] rd_data_r;
 
-  assign o_rd_data = rd_data_r;
+    always_ff @(posedge i_clk) begin
+      read_pending_r <= i_rd_en;
+      if (read_pending_r || !HOLD_OUTPUT) begin
+        rd_data_r <= read_word;
+      end
+    end
+
+    assign o_rd_data = rd_data_r;
+  end else begin : g_no_output_reg
+    assign o_rd_data = read_word;
+  end
 
   // ---------------------------------------------------------------------------
   // Parameter checks

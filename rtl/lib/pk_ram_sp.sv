@@ -3,9 +3,12 @@
 // =============================================================================
 
 module pk_ram_sp #(
-  parameter  int WIDTH  = 32,
-  parameter  int DEPTH  = 256,
-  localparam int ADDR_W = $clog2(DEPTH)
+  parameter  int WIDTH       = 32,
+  parameter  int DEPTH       = 256,
+  parameter  bit HOLD_OUTPUT = 1'b1,
+  parameter  bit OUTPUT_REG  = 1'b1,
+  parameter  int MAX_ROWS    = 0,
+  localparam int ADDR_W      = $clog2(DEPTH)
 ) (
   input  logic              i_clk,
   input  logic              i_en,
@@ -56,20 +59,30 @@ module pk_ram_sp #(
   localparam longint HALO = 300;
 
   // Pick the macro whose tiling has the smallest footprint including halos.
-  // Halos make many small macros cost more than a few large ones.
+  // Halos make many small macros cost more than a few large ones. MAX_ROWS
+  // keeps to kinds deep enough for that many macro rows, because every row
+  // adds a select stage in front of the output register.
   function automatic int best_kind();
     longint lowest_cost;
     longint kind_cost;
     int     best_index;
+    int     kind_rows  [KINDS];
     int     kind_tiles;
+    bit     allowed;
+    bit     any_allowed;
+    any_allowed = 1'b0;
+    for (int kind = 0; kind < KINDS; kind++) begin
+      kind_rows[kind] = (DEPTH + KIND_DEPTH[kind] - 1) / KIND_DEPTH[kind];
+      any_allowed |= (MAX_ROWS == 0) || (kind_rows[kind] <= MAX_ROWS);
+    end
     best_index  = 0;
     lowest_cost = -1;
     for (int kind = 0; kind < KINDS; kind++) begin
-      kind_tiles = ((WIDTH + KIND_WIDTH[kind] - 1) / KIND_WIDTH[kind]) *
-                   ((DEPTH + KIND_DEPTH[kind] - 1) / KIND_DEPTH[kind]);
+      allowed    = !any_allowed || (MAX_ROWS == 0) || (kind_rows[kind] <= MAX_ROWS);
+      kind_tiles = ((WIDTH + KIND_WIDTH[kind] - 1) / KIND_WIDTH[kind]) * kind_rows[kind];
       kind_cost  = longint'(kind_tiles) * (longint'(KIND_SIZE_X[kind]) + 2 * HALO) *
                    (longint'(KIND_SIZE_Y[kind]) + 2 * HALO);
-      if (lowest_cost < 0 || kind_cost < lowest_cost) begin
+      if (allowed && (lowest_cost < 0 || kind_cost < lowest_cost)) begin
         best_index  = kind;
         lowest_cost = kind_cost;
       end
@@ -90,8 +103,6 @@ module pk_ram_sp #(
   // ---------------------------------------------------------------------------
 
   logic [WIDTH-1:0] read_word;
-  logic             read_pending_r;
-  logic [WIDTH-1:0] rdata_r;
 
   if (USE_MACROS) begin : g_macro
     logic [            ROWS-1:0] row_enable;
@@ -241,14 +252,26 @@ module pk_ram_sp #(
 
   // The enable flop has no reset because the wrapper has no reset port. Its
   // value only matters after the first read, when it is always known.
-  always_ff @(posedge i_clk) begin
-    read_pending_r <= i_en && !i_we;
-    if (read_pending_r) begin
-      rdata_r <= read_word;
-    end
-  end
+  // Without HOLD_OUTPUT the register loads in every cycle and the word is
+  // valid only in the second cycle after its read, which saves the enable
+  // on wide data that is always taken at that time. Without OUTPUT_REG the
+  // row select drives o_rdata, valid only in the cycle after the read, and
+  // the user registers it behind its own select.
+  if (OUTPUT_REG) begin : g_output_reg
+    logic             read_pending_r;
+    logic [WIDTH-1:0] rdata_r;
 
-  assign o_rdata = rdata_r;
+    always_ff @(posedge i_clk) begin
+      read_pending_r <= i_en && !i_we;
+      if (read_pending_r || !HOLD_OUTPUT) begin
+        rdata_r <= read_word;
+      end
+    end
+
+    assign o_rdata = rdata_r;
+  end else begin : g_no_output_reg
+    assign o_rdata = read_word;
+  end
 
   // ---------------------------------------------------------------------------
   // Parameter checks

@@ -64,10 +64,20 @@ module pk_buf_rd
   output buf_stats_t o_stats
 );
 
-  // Beats read and not yet taken by pk_seg. Eight cover the seven cycles
-  // from the read decision to the credit return.
+  // Beats read and not yet taken by pk_seg. Eight cover the eight cycles
+  // from the read decision through the page memory, the output queue RAM
+  // and the output register to the credit return.
   localparam int unsigned OUT_DEPTH  = 8;
   localparam int unsigned CREDIT_W   = $clog2(OUT_DEPTH + 1);
+
+  // Page memory data returns three cycles after the read, which leaves one
+  // cycle after the decision
+  localparam int unsigned READ_DELAY = 4;
+  localparam int unsigned META_CNT_W = $clog2(READ_DELAY + 1);
+
+  // Output queue RAM, holding the credits that the two output slots do not
+  localparam int unsigned OUT_RAM_DEPTH = OUT_DEPTH - 2;
+  localparam int unsigned OUT_CNT_W     = $clog2(OUT_RAM_DEPTH + 4);
   localparam int unsigned BEAT_SHIFT = $clog2(BEAT_BYTES);
   localparam int unsigned BEAT_IDX_W = LEN_W - BEAT_SHIFT;
 
@@ -263,9 +273,10 @@ module pk_buf_rd
   // verilator lint_on UNUSEDSIGNAL
   entry_t                  pq_head;
 
-  pk_fifo #(
-    .WIDTH(ENTRY_W),
-    .DEPTH(PQ_DEPTH)
+  pk_fifo_ram #(
+    .WIDTH       (ENTRY_W),
+    .DEPTH       (PQ_DEPTH),
+    .FORCE_MACROS(1'b1)
   ) u_packets (
     .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
@@ -440,14 +451,12 @@ module pk_buf_rd
   // ---------------------------------------------------------------------------
 
   meta_t                     issue_meta;
-  logic                      meta_ready;
-  logic                      meta_valid;
-  logic  [       META_W-1:0] meta_data;
-  logic  [     CREDIT_W-1:0] meta_count;
-  logic                      out_ready;
+  logic  [   READ_DELAY-1:0] meta_valid_r;
+  meta_t                     meta_r       [READ_DELAY];
+  logic  [   META_CNT_W-1:0] meta_count;
   logic                      out_valid;
   logic  [BEAT_W+META_W-1:0] out_data;
-  logic  [     CREDIT_W-1:0] out_count;
+  logic  [    OUT_CNT_W-1:0] out_count;
   meta_t                     out_meta;
 
   always_comb begin
@@ -463,30 +472,37 @@ module pk_buf_rd
     issue_meta.mc        = cur_r.mc;
   end
 
-  pk_fifo #(
-    .WIDTH(META_W),
-    .DEPTH(OUT_DEPTH)
-  ) u_meta (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_valid(issue && reads),
-    .o_ready(meta_ready),
-    .i_data (issue_meta),
-    .o_valid(meta_valid),
-    .i_ready(i_mem_rd_valid),
-    .o_data (meta_data),
-    .o_count(meta_count)
-  );
+  // The beat's metadata follows its read at the fixed read delay
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      meta_valid_r <= '0;
+    end else begin
+      meta_valid_r <= {meta_valid_r[READ_DELAY-2:0], issue && reads};
+    end
+  end
 
-  pk_fifo #(
+  always_ff @(posedge i_clk) begin
+    meta_r[0] <= issue_meta;
+    for (int unsigned stage = 1; stage < READ_DELAY; stage++) begin
+      meta_r[stage] <= meta_r[stage-1];
+    end
+  end
+
+  always_comb begin
+    meta_count = '0;
+    for (int unsigned stage = 0; stage < READ_DELAY; stage++) begin
+      meta_count = meta_count + META_CNT_W'(meta_valid_r[stage]);
+    end
+  end
+
+  pk_buf_out #(
     .WIDTH(BEAT_W + META_W),
-    .DEPTH(OUT_DEPTH)
+    .DEPTH(OUT_RAM_DEPTH)
   ) u_out (
     .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
     .i_valid(i_mem_rd_valid),
-    .o_ready(out_ready),
-    .i_data ({i_mem_rd_data, meta_data}),
+    .i_data ({i_mem_rd_data, meta_r[READ_DELAY-1]}),
     .o_valid(out_valid),
     .i_ready(i_seg_ready),
     .o_data (out_data),
@@ -521,17 +537,10 @@ module pk_buf_rd
   assert property (@(posedge i_clk) disable iff (!i_rst_n) r3_valid_r |-> pq_ready)
   else $error("pk_buf_rd: packet queue overflows");
 
-  a_meta_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (issue && reads) |-> meta_ready)
-  else $error("pk_buf_rd: read metadata queue overflows");
-
   a_meta_with_data :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_mem_rd_valid |-> meta_valid)
-  else $error("pk_buf_rd: read data without metadata");
-
-  a_out_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_mem_rd_valid |-> out_ready)
-  else $error("pk_buf_rd: output queue overflows");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_mem_rd_valid == meta_valid_r[READ_DELAY-1])
+  else $error("pk_buf_rd: read data out of step with its metadata");
 
   a_credit_matches_queues :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -80,7 +80,9 @@ module pk_ctl
   localparam int unsigned DOUBLE_TICKS  = 9;
   localparam int unsigned TIMEOUT_TICKS = 5;
   localparam int unsigned RETRY_TICKS   = 2;
+  localparam int unsigned LOSS_TICKS    = 8;
   localparam int unsigned AGE_W         = 4;
+  localparam int unsigned DEV_AW        = $clog2(DEVICES);
 
   // Message sources of the transmit side
   localparam int unsigned SRC_VOQ       = 0;
@@ -116,11 +118,36 @@ module pk_ctl
     end
   end
 
+  // Loss ticks every PEER_LOSS_TICK cycles, none at zero
+  logic [15:0]        loss_count_r;
+  logic               loss_tick_r;
+  logic [DEVICES-1:0] linked_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      loss_count_r <= '0;
+      loss_tick_r  <= 1'b0;
+      linked_r     <= '0;
+    end else begin
+      loss_tick_r  <= 1'b0;
+      loss_count_r <= loss_count_r + 1'b1;
+      if ((i_cfg.peer_loss_tick == '0) || (loss_count_r >= i_cfg.peer_loss_tick - 1'b1)) begin
+        loss_tick_r  <= (i_cfg.peer_loss_tick != '0);
+        loss_count_r <= '0;
+      end
+      for (int unsigned d = 0; d < DEVICES; d++) begin
+        linked_r[d] <= |i_usable_links[d];
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Receive and dispatch
   // ---------------------------------------------------------------------------
 
-  logic [DEVICES-1:0] synced;
+  logic [DEVICES-1:0]              synced;
+  logic [DEVICES-1:0][EPOCH_W-1:0] tx_epoch;
+  logic [DEVICES-1:0][EPOCH_W-1:0] rx_epoch;
   logic               sync_in_valid;
   logic               sync_busy;
   logic               src_in_valid;
@@ -138,6 +165,7 @@ module pk_ctl
     .i_rst_n          (i_rst_n),
     .i_dev_id         (i_cfg.dev_id),
     .i_synced         (synced),
+    .i_rx_epoch       (rx_epoch),
     .i_ctrl_valid     (i_ctrl_valid),
     .o_ctrl_ready     (o_ctrl_ready),
     .i_ctrl           (i_ctrl),
@@ -166,6 +194,7 @@ module pk_ctl
   logic [TX_INPUTS-1:0]      tx_ready;
   peer_msg_t [TX_INPUTS-1:0] tx_msg;
   logic                      sync_done;
+  logic                      peer_lost;
   logic                      sync_error;
 
   pk_ctl_sync #(
@@ -173,6 +202,7 @@ module pk_ctl
     .HOLD_TICKS  (DOUBLE_TICKS),
     .GUARD_TICKS (GUARD_TICKS),
     .RETRY_TICKS (RETRY_TICKS),
+    .LOSS_TICKS  (LOSS_TICKS),
     .AGE_W       (AGE_W)
   ) u_sync (
     .i_clk            (i_clk),
@@ -180,6 +210,8 @@ module pk_ctl
     .i_dev_id         (i_cfg.dev_id),
     .i_peer_enable    (i_cfg.peer_enable),
     .i_tick           (guard_tick),
+    .i_linked         (linked_r),
+    .i_loss_tick      (loss_tick_r),
     .i_rx_valid       (sync_in_valid),
     .i_rx             (hs_msg),
     .o_busy           (sync_busy),
@@ -187,11 +219,12 @@ module pk_ctl
     .i_tx_ready       (tx_ready[SRC_SYNC]),
     .o_tx             (tx_msg[SRC_SYNC]),
     .o_synced         (synced),
-    .o_tx_epoch       (o_tx_epoch),
-    .o_rx_epoch       (o_rx_epoch),
+    .o_tx_epoch       (tx_epoch),
+    .o_rx_epoch       (rx_epoch),
     .o_reset_valid    (o_peer_reset_valid),
     .o_reset_dev      (o_peer_reset_dev),
     .o_sync_done      (sync_done),
+    .o_peer_lost      (peer_lost),
     .o_protocol_error (sync_error)
   );
 
@@ -218,6 +251,7 @@ module pk_ctl
     .i_setup_tick        (setup_tick),
     .i_cmd_valid         (i_cmd.setup_valid),
     .i_cmd               (i_cmd.setup),
+    .i_cmd_port          (i_cmd.setup_port),
     .i_rx_valid          (src_in_valid),
     .o_rx_ready          (src_in_ready),
     .i_rx                (hs_msg),
@@ -268,12 +302,27 @@ module pk_ctl
   logic tx_cell_sent;
   logic tx_no_route;
 
+  // Credit messages take the epoch of the session they were made in, so the
+  // stamp goes on as they enter, not when their cell is built
+  function automatic peer_msg_t stamp_epoch(peer_msg_t message,
+                                            logic [DEVICES-1:0][EPOCH_W-1:0] epochs);
+    peer_msg_t stamped;
+    stamped = message;
+    if (msg_has_epoch(message.msg.msg_type)) begin
+      stamped.msg.reserved_port = 3'(epochs[message.peer[DEV_AW-1:0]]);
+    end
+    return stamped;
+  endfunction
+
   assign tx_valid[SRC_VOQ]   = i_voq_msg_valid;
-  assign tx_msg[SRC_VOQ]     = i_voq_msg;
+  assign tx_msg[SRC_VOQ]     = stamp_epoch(i_voq_msg, tx_epoch);
   assign o_voq_msg_ready     = tx_ready[SRC_VOQ];
   assign tx_valid[SRC_SCHED] = i_sched_msg_valid;
-  assign tx_msg[SRC_SCHED]   = i_sched_msg;
+  assign tx_msg[SRC_SCHED]   = stamp_epoch(i_sched_msg, tx_epoch);
   assign o_sched_msg_ready   = tx_ready[SRC_SCHED];
+
+  assign o_tx_epoch = tx_epoch;
+  assign o_rx_epoch = rx_epoch;
 
   pk_ctl_tx #(
     .BUILD  (BUILD),
@@ -311,6 +360,7 @@ module pk_ctl
       o_stats.sync_done          <= sync_done;
       o_stats.protocol_error     <= rx_error || sync_error || src_error;
       o_stats.no_route_drop      <= tx_no_route;
+      o_stats.peer_lost          <= peer_lost;
     end
   end
 

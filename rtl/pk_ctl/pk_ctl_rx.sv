@@ -13,6 +13,7 @@ module pk_ctl_rx
   input  logic               i_rst_n,
   input  logic [DEV_W-1:0]   i_dev_id,
   input  logic [DEVICES-1:0] i_synced,
+  input  logic [DEVICES-1:0][EPOCH_W-1:0] i_rx_epoch,
 
   // Cells from pk_frx
   input  logic               i_ctrl_valid,
@@ -24,7 +25,7 @@ module pk_ctl_rx
   input  logic               i_voq_ready,
   output peer_msg_t          o_voq,
 
-  // Flow status and credit returns to pk_egr_sched
+  // Flow status, credit returns and settles to pk_egr_sched
   output logic               o_sched_valid,
   input  logic               i_sched_ready,
   output peer_msg_t          o_sched,
@@ -98,10 +99,12 @@ module pk_ctl_rx
   logic              cell_bad;
   logic [DEV_AW-1:0] src;
   logic              src_synced;
+  logic [EPOCH_W-1:0] src_epoch;
 
   assign hdr        = cell_hdr_t'(head.data[WORD_W-1:0]);
   assign src        = hdr.src_dev[DEV_AW-1:0];
   assign src_synced = i_synced[src];
+  assign src_epoch  = i_rx_epoch[src];
 
   assign cell_bad = (hdr.cell_type != CELL_CTRL)
                  || (hdr.dst_dev != i_dev_id)
@@ -122,6 +125,7 @@ module pk_ctl_rx
   logic              voq_in_ready;
   logic              sched_in_ready;
   logic              go;
+  logic              epoch_ok;
 
   always_comb begin
     msg = '0;
@@ -136,21 +140,27 @@ module pk_ctl_rx
   assign msg_peer.msg  = msg;
   assign last          = (8'(index_r) + 8'd1) >= hdr.payload_bytes;
 
+  // A credit message of another session is a protocol error, because the
+  // credit counts restart at every full sync
+  assign epoch_ok = !msg_has_epoch(msg.msg_type) ||
+                    (msg.reserved_port == 3'(src_epoch));
+
   // Everything but Sync from a peer outside a session is dropped silently
   always_comb begin
     case (msg.msg_type)
       MSG_SYNC_REQ,
-      MSG_SYNC_ACK:    target = TARGET_SYNC;
-      MSG_CREDIT:      target = src_synced ? TARGET_VOQ : TARGET_DROP;
-      MSG_FLOW_STATUS,
-      MSG_CREDIT_RET:  target = src_synced ? TARGET_SCHED : TARGET_DROP;
+      MSG_SYNC_ACK:      target = TARGET_SYNC;
+      MSG_CREDIT:        target = !src_synced ? TARGET_DROP : epoch_ok ? TARGET_VOQ : TARGET_ERROR;
+      MSG_FLOW_STATUS:   target = src_synced ? TARGET_SCHED : TARGET_DROP;
+      MSG_CREDIT_RET,
+      MSG_CREDIT_SETTLE: target = !src_synced ? TARGET_DROP : epoch_ok ? TARGET_SCHED : TARGET_ERROR;
       MSG_SETUP,
-      MSG_RELEASE:     target = src_synced ? TARGET_DST : TARGET_DROP;
+      MSG_RELEASE:       target = src_synced ? TARGET_DST : TARGET_DROP;
       MSG_ACCEPT,
       MSG_REFUSE,
-      MSG_RELEASE_ACK: target = src_synced ? TARGET_SRC : TARGET_DROP;
-      MSG_NONE:        target = TARGET_ERROR;
-      default:         target = TARGET_ERROR;
+      MSG_RELEASE_ACK:   target = src_synced ? TARGET_SRC : TARGET_DROP;
+      MSG_NONE:          target = TARGET_ERROR;
+      default:           target = TARGET_ERROR;
     endcase
   end
 
@@ -270,6 +280,12 @@ module pk_ctl_rx
   a_sync_not_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sync_valid |-> !i_sync_busy)
   else $error("pk_ctl_rx: Sync message issued while the previous one is decided");
+
+  a_credit_epoch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (dispatch && msg_has_epoch(msg.msg_type) && (target != TARGET_DROP)) |->
+      ((target == TARGET_ERROR) == (msg.reserved_port != 3'(src_epoch))))
+  else $error("pk_ctl_rx: credit message passed with the wrong epoch");
 
   a_index_in_cell :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -22,6 +22,7 @@ module pk_ctl_src
   // Software requests and teardowns
   input  logic               i_cmd_valid,
   input  rsv_req_t           i_cmd,
+  input  logic [PORT_W-1:0]  i_cmd_port,
 
   // Answers from the receive side, issued only while there is room
   input  logic               i_rx_valid,
@@ -57,6 +58,12 @@ module pk_ctl_src
   // ---------------------------------------------------------------------------
   // Sizes and local types
   // ---------------------------------------------------------------------------
+
+  // Software request with the egress port that Setup names
+  typedef struct packed {
+    rsv_req_t          req;
+    logic [PORT_W-1:0] port;
+  } cmd_entry_t;
 
   localparam int unsigned CMD_DEPTH   = 2;
   localparam int unsigned CMD_CNT_W   = $clog2(CMD_DEPTH + 1);
@@ -126,6 +133,7 @@ module pk_ctl_src
   logic                   cmd_in_ready;
   logic                   cmd_valid;
   rsv_req_t               cmd;
+  logic [PORT_W-1:0]      cmd_port;
   logic                   cmd_pop;
   logic [CMD_CNT_W-1:0]   cmd_count;
   logic                   rx_in_ready;
@@ -135,17 +143,17 @@ module pk_ctl_src
   logic [QUEUE_CNT_W-1:0] rx_count;
 
   pk_fifo #(
-    .WIDTH ($bits(rsv_req_t)),
+    .WIDTH ($bits(cmd_entry_t)),
     .DEPTH (CMD_DEPTH)
   ) u_cmd (
     .i_clk   (i_clk),
     .i_rst_n (i_rst_n),
     .i_valid (i_cmd_valid),
     .o_ready (cmd_in_ready),
-    .i_data  (i_cmd),
+    .i_data  ({i_cmd, i_cmd_port}),
     .o_valid (cmd_valid),
     .i_ready (cmd_pop),
-    .o_data  (cmd),
+    .o_data  ({cmd, cmd_port}),
     .o_count (cmd_count)
   );
 
@@ -699,13 +707,11 @@ module pk_ctl_src
       end
 
       case (flow_op)
-        // The request names no egress port at the destination, so the low
-        // bits of the VOQ port stand for it.
         FLOW_OP_LOAD: begin
           flow_state_r[flow_op_idx]         <= FLOW_BUSY;
           flow_tag_r[flow_op_idx]           <= free_pick_r;
           flow_req_r[flow_op_idx].voq       <= cmd.voq;
-          flow_req_r[flow_op_idx].port      <= cmd.voq[TC_W+:PORT_W];
+          flow_req_r[flow_op_idx].port      <= cmd_port;
           flow_req_r[flow_op_idx].peer      <= cmd.peer;
           flow_req_r[flow_op_idx].rate      <= cmd.rate;
           flow_req_r[flow_op_idx].min_pages <= cmd.min_pages;

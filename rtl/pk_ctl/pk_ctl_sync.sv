@@ -9,6 +9,7 @@ module pk_ctl_sync
   parameter  int unsigned HOLD_TICKS  = 9,
   parameter  int unsigned GUARD_TICKS = 5,
   parameter  int unsigned RETRY_TICKS = 2,
+  parameter  int unsigned LOSS_TICKS  = 8,
   parameter  int unsigned AGE_W       = 4,
   localparam int unsigned DEVICES     = BUILD.devices
 ) (
@@ -17,6 +18,10 @@ module pk_ctl_sync
   input  logic [DEV_W-1:0]                i_dev_id,
   input  logic [MAX_DEVICES-1:0]          i_peer_enable,
   input  logic                            i_tick,
+
+  // Peers with a usable link, and the tick of the loss timers
+  input  logic [DEVICES-1:0]              i_linked,
+  input  logic                            i_loss_tick,
 
   // Sync messages from the receive side
   input  logic                            i_rx_valid,
@@ -36,6 +41,7 @@ module pk_ctl_sync
   output logic [DEV_W-1:0]                o_reset_dev,
 
   output logic                            o_sync_done,
+  output logic                            o_peer_lost,
   output logic                            o_protocol_error
 );
 
@@ -51,6 +57,7 @@ module pk_ctl_sync
   localparam logic [AGE_W-1:0] HOLD_AGE    = AGE_W'(HOLD_TICKS);
   localparam logic [AGE_W-1:0] GUARD_AGE   = AGE_W'(GUARD_TICKS);
   localparam logic [AGE_W-1:0] RETRY_AGE   = AGE_W'(RETRY_TICKS);
+  localparam logic [AGE_W-1:0] LOSS_AGE    = AGE_W'(LOSS_TICKS);
   localparam logic [TAG_W-1:0] TAG_MAX     = '1;
 
   typedef enum logic [1:0] {
@@ -72,6 +79,8 @@ module pk_ctl_sync
   logic [DEVICES-1:0][EPOCH_W-1:0] rx_epoch_r;
   logic [DEVICES-1:0]              send_r;
   logic [DEVICES-1:0]              synced_r;
+  logic [DEVICES-1:0][AGE_W-1:0]   loss_age_r;
+  logic [DEVICES-1:0]              lost_pend_r;
 
   peer_state_e [DEVICES-1:0]       state_nxt;
   logic [DEVICES-1:0][AGE_W-1:0]   age_nxt;
@@ -81,7 +90,13 @@ module pk_ctl_sync
   logic [DEVICES-1:0][EPOCH_W-1:0] rx_epoch_nxt;
   logic [DEVICES-1:0]              send_nxt;
   logic [DEVICES-1:0]              synced_nxt;
+  logic [DEVICES-1:0][AGE_W-1:0]   loss_age_nxt;
+  logic [DEVICES-1:0]              lost_pend_nxt;
+  logic [DEVICES-1:0]              declare;
   logic [DEVICES-1:0]              enabled;
+  logic                            sync_reset;
+  logic                            lost_fire;
+  logic [DEV_AW-1:0]               lost_index_r;
 
   // The own device takes no part in Sync and counts as synced, which keeps
   // loopback traffic running with epoch 0 both ways.
@@ -277,15 +292,19 @@ module pk_ctl_sync
       tag_nxt[d]      = tag_r[d];
       tx_epoch_nxt[d] = tx_epoch_r[d];
       rx_epoch_nxt[d] = rx_epoch_r[d];
-      send_nxt[d]     = send_r[d];
+      send_nxt[d]      = send_r[d];
+      loss_age_nxt[d]  = '0;
+      lost_pend_nxt[d] = lost_pend_r[d];
+      declare[d]       = 1'b0;
 
       case (state_r[d])
         PEER_OFF: begin
           state_nxt[d] = PEER_HOLD;
           age_nxt[d]   = '0;
         end
+        // A loss reset still waiting for its pulse keeps the peer in HOLD
         PEER_HOLD: begin
-          if (age_r[d] >= HOLD_AGE) begin
+          if ((age_r[d] >= HOLD_AGE) && !lost_pend_r[d]) begin
             state_nxt[d] = PEER_REQUEST;
             tag_nxt[d]   = '0;
             send_nxt[d]  = 1'b1;
@@ -309,6 +328,21 @@ module pk_ctl_sync
           end else if (guard_r[d] && i_tick && (age_r[d] != AGE_MAX)) begin
             age_nxt[d] = age_r[d] + 1'b1;
           end
+
+          // Loss: the path of a core reset toward the peer, hold-off first
+          if (!i_linked[d]) begin
+            loss_age_nxt[d] = loss_age_r[d] + AGE_W'(i_loss_tick);
+          end
+          if (!i_linked[d] && (loss_age_r[d] >= LOSS_AGE)) begin
+            declare[d]       = 1'b1;
+            state_nxt[d]     = PEER_HOLD;
+            age_nxt[d]       = '0;
+            guard_nxt[d]     = 1'b0;
+            tx_epoch_nxt[d]  = '0;
+            rx_epoch_nxt[d]  = '0;
+            loss_age_nxt[d]  = '0;
+            lost_pend_nxt[d] = 1'b1;
+          end
         end
         default: begin
         end
@@ -318,13 +352,22 @@ module pk_ctl_sync
         send_nxt[d] = 1'b0;
       end
 
+      if (lost_fire && (lost_index_r == DEV_AW'(d))) begin
+        lost_pend_nxt[d] = 1'b0;
+      end
+
+      // A Sync message of the peer decided in the same cycle wins, because
+      // it shows that the peer reaches this device
       if (dec_write && (in_peer == DEV_AW'(d))) begin
-        state_nxt[d]    = PEER_SYNCED;
-        tx_epoch_nxt[d] = dec_tx;
-        rx_epoch_nxt[d] = dec_rx;
-        guard_nxt[d]    = 1'b1;
-        age_nxt[d]      = '0;
-        send_nxt[d]     = 1'b0;
+        declare[d]       = 1'b0;
+        state_nxt[d]     = PEER_SYNCED;
+        tx_epoch_nxt[d]  = dec_tx;
+        rx_epoch_nxt[d]  = dec_rx;
+        guard_nxt[d]     = 1'b1;
+        age_nxt[d]       = '0;
+        send_nxt[d]      = 1'b0;
+        loss_age_nxt[d]  = '0;
+        lost_pend_nxt[d] = 1'b0;
       end
 
       if (!enabled[d]) begin
@@ -335,6 +378,9 @@ module pk_ctl_sync
         tx_epoch_nxt[d] = '0;
         rx_epoch_nxt[d] = '0;
         send_nxt[d]     = 1'b0;
+        loss_age_nxt[d] = '0;
+        declare[d]      = 1'b0;
+        lost_pend_nxt[d] = 1'b0;
       end
 
       synced_nxt[d] = (state_nxt[d] == PEER_SYNCED) || (DEV_W'(d) == i_dev_id);
@@ -353,6 +399,8 @@ module pk_ctl_sync
       rx_epoch_r <= '0;
       send_r     <= '0;
       synced_r   <= '0;
+      loss_age_r  <= '0;
+      lost_pend_r <= '0;
     end else begin
       state_r    <= state_nxt;
       age_r      <= age_nxt;
@@ -362,6 +410,8 @@ module pk_ctl_sync
       rx_epoch_r <= rx_epoch_nxt;
       send_r     <= send_nxt;
       synced_r   <= synced_nxt;
+      loss_age_r  <= loss_age_nxt;
+      lost_pend_r <= lost_pend_nxt;
     end
   end
 
@@ -375,20 +425,33 @@ module pk_ctl_sync
 
   // Taking an ack restarts the traffic state toward the answerer as well,
   // which matters when software disabled and enabled the peer again.
+  // Declarations wait in lost_pend_r for a cycle without a Sync reset and
+  // leave one per cycle, because every receiver of the pulse keeps its own
+  // set of devices to reset. A pointer visits one device per cycle, so all
+  // peers lost at once are reset within DEVICES cycles.
+  assign sync_reset = full_sync || take_ack;
+  assign lost_fire  = lost_pend_r[lost_index_r] && enabled[lost_index_r] && !sync_reset;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_reset_valid    <= 1'b0;
       o_sync_done      <= 1'b0;
+      o_peer_lost      <= 1'b0;
       o_protocol_error <= 1'b0;
+      lost_index_r     <= '0;
     end else begin
-      o_reset_valid    <= full_sync || take_ack;
-      o_sync_done      <= full_sync || take_ack;
+      o_reset_valid    <= sync_reset || lost_fire;
+      o_sync_done      <= sync_reset;
+      o_peer_lost      <= lost_fire;
       o_protocol_error <= dec_error;
+      if (lost_fire || !lost_pend_r[lost_index_r]) begin
+        lost_index_r <= lost_index_r + 1'b1;
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    o_reset_dev <= in_r.peer;
+    o_reset_dev <= sync_reset ? in_r.peer : DEV_W'(lost_index_r);
   end
 
   // verilator lint_off UNUSEDSIGNAL
@@ -432,6 +495,16 @@ module pk_ctl_sync
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (state_r[d] != PEER_SYNCED) |-> ((tx_epoch_r[d] == '0) && (rx_epoch_r[d] == '0)))
     else $error("pk_ctl_sync: epochs set outside a session");
+
+    a_declare_synced :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      declare[d] |-> ((state_r[d] == PEER_SYNCED) && enabled[d] && !i_linked[d]))
+    else $error("pk_ctl_sync: peer declared lost outside a session or with a link");
+
+    a_lost_pending_hold :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      lost_pend_r[d] |-> (state_r[d] != PEER_SYNCED) || !enabled[d])
+    else $error("pk_ctl_sync: loss reset still pending in a new session");
 
     a_send_in_request :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -37,18 +37,21 @@ module pk_egr_sched
   localparam int unsigned FLOWS = BUILD.rsv_flows;
   localparam int unsigned FLOW_W = $clog2(FLOWS);
   localparam int unsigned EXP_W = OCC_W + 3;
-  localparam int unsigned SUM_W = EXP_W + 2;
+  localparam int unsigned PAGES_W = EXP_W - 8 + 2;
   localparam int unsigned CAPACITY = BUILD.egr_pages * PAGE_BYTES;
+  localparam int unsigned HOLDERS = 1 << $clog2((CAPACITY + MAX_PKT_BYTES - 1) / MAX_PKT_BYTES);
+  localparam int unsigned SETTLE_DEPTH = 2 * HOLDERS;
   localparam int unsigned REO_LOW = BUILD.reo_slots / 16;
-  localparam int unsigned TOKEN_W = 21;
+  localparam int unsigned TOKEN_W = 18;
   localparam int unsigned DEF_W = 17;
   localparam int unsigned CREDIT_DEPTH = 8;
   localparam int unsigned CREDIT_CNT_W = $clog2(CREDIT_DEPTH + 1);
-  localparam int unsigned ISSUE_LATENCY = 5;
+  localparam int unsigned ISSUE_LATENCY = 8;
   localparam int unsigned RESET_DELAY = 8;
+  localparam int unsigned STAMP_W = 16;
 
-  localparam logic [TOKEN_W-1:0] TOKENS_CREDIT = TOKEN_W'(CREDIT_BYTES * 256);
-  localparam logic [TOKEN_W-1:0] TOKENS_CAP = TOKEN_W'(2 * CREDIT_BYTES * 256);
+  localparam logic [TOKEN_W-1:0] TOKENS_CREDIT = TOKEN_W'(CREDIT_BYTES * 32);
+  localparam logic [TOKEN_W-1:0] TOKENS_CAP = TOKEN_W'(2 * CREDIT_BYTES * 32);
   localparam logic [DEF_W-1:0] DEF_CREDIT = DEF_W'(CREDIT_BYTES);
 
   typedef enum logic [1:0] {
@@ -59,14 +62,29 @@ module pk_egr_sched
 
   // One decision after its class is known
   typedef struct packed {
-    logic                    valid;
-    logic [PORT_W-1:0]       port;
-    pick_e                   pick;
-    logic [TC_W-1:0]         tc;
-    logic [SRC_W-1:0]        src;
+    logic              valid;
+    logic [PORT_W-1:0] port;
+    pick_e             pick;
+    logic [TC_W-1:0]   tc;
+    logic [SRC_W-1:0]  src;
     logic [FLOW_W-1:0] flow;
-    logic                    fail;
+    logic              fail;
   } dec_t;
+
+  // DWRR state of one port
+  typedef struct packed {
+    logic [TC_W-1:0]                ptr;
+    logic [CLASSES-1:0][DEF_W-1:0] deficit;
+  } dwrr_t;
+
+  // A settle waiting for its time
+  typedef struct packed {
+    logic                      generation;
+    logic [STAMP_W-1:0]        stamp;
+    logic [KEY_W-1:0]          key;
+    logic [CREDIT_COUNT_W-1:0] count;
+    logic [31:0]               balance;
+  } settle_t;
 
   // ---------------------------------------------------------------------------
   // Sub-units
@@ -151,45 +169,73 @@ module pk_egr_sched
     .i_consume_flow (consume_flow)
   );
 
-  logic                            issue_valid;
-  logic [    KEY_W-1:0]            issue_key;
-  logic                            issue_done;
-  logic                            issue_ok;
-  logic                            ret_valid;
-  logic                            ret_ready;
-  logic [    KEY_W-1:0]            ret_key;
-  logic [         31:0]            ret_bytes;
-  logic                            walk_acct_valid;
-  logic                            walk_acct_ready;
-  logic [    KEY_W-1:0]            walk_acct_key;
-  logic                            init_done;
-  logic [  DEVICES-1:0]            reset_block_r;
-  logic [EGR_PORTS-1:0][EXP_W-1:0] exposure;
-  logic [    EXP_W-1:0]            exposure_total;
+  logic                                 issue_valid;
+  logic [         KEY_W-1:0]            issue_key;
+  logic                                 issue_done;
+  logic                                 issue_ok;
+  logic [CREDIT_COUNT_W-1:0]            issue_count;
+  logic                                 ret_valid;
+  logic                                 ret_ready;
+  logic [         KEY_W-1:0]            ret_key;
+  logic [              31:0]            ret_bytes;
+  logic                                 settle_valid;
+  logic                                 settle_ready;
+  settle_t                              settle_head;
+  logic                                 walk_acct_valid;
+  logic                                 walk_acct_ready;
+  logic [         KEY_W-1:0]            walk_acct_key;
+  logic                                 round_r;
+  logic                                 probes_on_r;
+  logic                                 probe_ready;
+  logic                                 probe_valid;
+  logic [         KEY_W-1:0]            probe_key;
+  logic [CREDIT_COUNT_W-1:0]            probe_count;
+  logic                                 account_ready;
+  logic [       DEVICES-1:0]            reset_block_r;
+  logic [     EGR_PORTS-1:0][EXP_W-1:0] exposure;
+  logic [         EXP_W-1:0]            exposure_total;
+  logic                                 settled;
+  logic                                 settle_stale;
+  logic [              22:0]            settled_bytes;
 
   pk_egr_sched_account #(
     .BUILD(BUILD)
   ) u_account (
-    .i_clk          (i_clk),
-    .i_rst_n        (i_rst_n),
-    .i_cfg          (i_cfg),
-    .i_arrival_valid(i_arrival_valid),
-    .i_arrival      (i_arrival),
-    .i_issue_valid  (issue_valid),
-    .i_issue_key    (issue_key),
-    .o_issue_done   (issue_done),
-    .o_issue_ok     (issue_ok),
-    .i_return_valid (ret_valid),
-    .o_return_ready (ret_ready),
-    .i_return_key   (ret_key),
-    .i_return_bytes (ret_bytes),
-    .i_reset_valid  (walk_acct_valid),
-    .o_reset_ready  (walk_acct_ready),
-    .i_reset_key    (walk_acct_key),
-    .i_block        (reset_block_r),
-    .o_init_done    (init_done),
-    .o_exposure     (exposure),
-    .o_total        (exposure_total)
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_cfg           (i_cfg),
+    .i_arrival_valid (i_arrival_valid),
+    .i_arrival       (i_arrival),
+    .i_issue_valid   (issue_valid),
+    .i_issue_key     (issue_key),
+    .o_issue_done    (issue_done),
+    .o_issue_ok      (issue_ok),
+    .o_issue_count   (issue_count),
+    .i_return_valid  (ret_valid),
+    .o_return_ready  (ret_ready),
+    .i_return_key    (ret_key),
+    .i_return_bytes  (ret_bytes),
+    .i_settle_valid  (settle_valid),
+    .o_settle_ready  (settle_ready),
+    .i_settle_key    (settle_head.key),
+    .i_settle_count  (settle_head.count),
+    .i_settle_balance(settle_head.balance),
+    .i_reset_valid   (walk_acct_valid),
+    .o_reset_ready   (walk_acct_ready),
+    .i_reset_key     (walk_acct_key),
+    .i_block         (reset_block_r),
+    .i_probe_round   (round_r),
+    .i_probe_enable  (probes_on_r),
+    .i_probe_ready   (probe_ready),
+    .o_probe_valid   (probe_valid),
+    .o_probe_key     (probe_key),
+    .o_probe_count   (probe_count),
+    .o_init_done     (account_ready),
+    .o_exposure      (exposure),
+    .o_total         (exposure_total),
+    .o_settled       (settled),
+    .o_settle_stale  (settle_stale),
+    .o_settled_bytes (settled_bytes)
   );
 
   // ---------------------------------------------------------------------------
@@ -200,6 +246,7 @@ module pk_egr_sched
   logic            msg_known;
   logic            msg_flow;
   logic            msg_return;
+  logic            msg_settle;
   logic            msg_take;
   logic            ret_push;
   logic            ret_push_ready;
@@ -210,6 +257,7 @@ module pk_egr_sched
   assign msg_known = ({1'b0, i_ctl_msg.peer} < (DEV_W + 1)'(DEVICES));
   assign msg_flow = (msg.msg_type == MSG_FLOW_STATUS);
   assign msg_return = (msg.msg_type == MSG_CREDIT_RET);
+  assign msg_settle = (msg.msg_type == MSG_CREDIT_SETTLE);
 
   // The reset walker and reserved-flow refreshes go first on the bitmap port.
   // Other message types are not for this unit and are dropped.
@@ -257,6 +305,92 @@ module pk_egr_sched
   );
 
   // ---------------------------------------------------------------------------
+  // Settles
+  // ---------------------------------------------------------------------------
+
+  // A settle waits settle_wait cycles from its arrival, so that everything
+  // its source sent before it has arrived or is lost. A settle of a device
+  // reset since its arrival is dropped, and one that finds the queue full is
+  // dropped too, because the next probe round asks again.
+  logic [     STAMP_W-1:0] now_r;
+  logic [     STAMP_W-1:0] settle_wait_r;
+  logic [     DEVICES-1:0] generation_r;
+  logic                    settle_push;
+  logic                    settle_push_ready;
+  settle_t                 settle_in;
+  logic                    settle_head_valid;
+  logic                    settle_due_r;
+  logic                    settle_old;
+  logic                    settle_pop;
+  logic                    settle_refused;
+  logic [$clog2(SETTLE_DEPTH+1)-1:0] settle_count;
+
+  always_ff @(posedge i_clk) begin
+    settle_wait_r <= i_cfg.settle_wait;
+  end
+
+  assign settle_in.generation = generation_r[i_ctl_msg.peer[SRC_W-1:0]];
+  assign settle_in.stamp      = now_r;
+  assign settle_in.key        = {msg.port, msg.tc, i_ctl_msg.peer[SRC_W-1:0]};
+  assign settle_in.count      = {msg.reserved_tc, msg.tag};
+  assign settle_in.balance    = msg.arg;
+  assign settle_push          = msg_take && msg_settle && probes_on_r;
+  assign settle_refused       = (msg_take && msg_settle && !(probes_on_r && settle_push_ready));
+
+  pk_fifo_ram #(
+    .WIDTH       ($bits(settle_t)),
+    .DEPTH       (SETTLE_DEPTH),
+    .FORCE_MACROS(1'b1)
+  ) u_settle_fifo (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_valid(settle_push),
+    .o_ready(settle_push_ready),
+    .i_data (settle_in),
+    .o_valid(settle_head_valid),
+    .i_ready(settle_pop),
+    .o_data (settle_head),
+    .o_count(settle_count)
+  );
+
+  assign settle_old   = (generation_r[settle_head.key[SRC_W-1:0]] != settle_head.generation) ||
+                        reset_block_r[settle_head.key[SRC_W-1:0]];
+  assign settle_valid = settle_due_r && !settle_old;
+  assign settle_pop   = settle_due_r && (settle_old || settle_ready);
+
+  // The head is found due one cycle after it is at the head
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      now_r        <= '0;
+      settle_due_r <= 1'b0;
+    end else begin
+      now_r        <= now_r + 1'b1;
+      settle_due_r <= settle_head_valid && !settle_pop &&
+                      ((now_r - settle_head.stamp) >= settle_wait_r);
+    end
+  end
+
+  // Probe rounds last settle_wait cycles. Without a wait there are no probes
+  // and no settles.
+  logic [STAMP_W-1:0] round_timer_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      round_r       <= 1'b0;
+      round_timer_r <= '0;
+      probes_on_r   <= 1'b0;
+    end else begin
+      probes_on_r <= (settle_wait_r != '0);
+      if (round_timer_r >= settle_wait_r) begin
+        round_timer_r <= '0;
+        round_r       <= !round_r;
+      end else begin
+        round_timer_r <= round_timer_r + 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Peer reset walker
   // ---------------------------------------------------------------------------
 
@@ -280,6 +414,7 @@ module pk_egr_sched
   logic                walk_step_done;
   logic                pending_found;
   logic  [  DEV_W-1:0] pending_dev;
+  logic                reset_known;
 
   // Next device to walk
   always_comb begin
@@ -292,6 +427,7 @@ module pk_egr_sched
     end
   end
 
+  assign reset_known = i_peer_reset_valid && ({1'b0, i_peer_reset_dev} < (DEV_W + 1)'(DEVICES));
   assign walk_rsv_needed = ({1'b0, walk_step_r} < (QID_W + 1)'(FLOWS));
   assign walk_b = (walk_state_r == WALK_STEP) && !walk_b_done_r;
   assign walk_acct_valid = (walk_state_r == WALK_STEP) && !walk_acct_done_r;
@@ -307,6 +443,7 @@ module pk_egr_sched
       walk_state_r     <= WALK_IDLE;
       reset_pending_r  <= '0;
       reset_block_r    <= '0;
+      generation_r     <= '0;
       walk_step_r      <= '0;
       walk_wait_r      <= '0;
       walk_dev_r       <= '0;
@@ -353,12 +490,35 @@ module pk_egr_sched
           walk_state_r <= WALK_IDLE;
         end
       endcase
-      if (i_peer_reset_valid && ({1'b0, i_peer_reset_dev} < (DEV_W + 1)'(DEVICES))) begin
+      if (reset_known) begin
         reset_pending_r[i_peer_reset_dev[SRC_W-1:0]] <= 1'b1;
         reset_block_r[i_peer_reset_dev[SRC_W-1:0]]   <= 1'b1;
+        generation_r[i_peer_reset_dev[SRC_W-1:0]]    <= !generation_r[i_peer_reset_dev[SRC_W-1:0]];
       end
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Clearing of the DWRR and pointer tables after reset
+  // ---------------------------------------------------------------------------
+
+  logic             table_init_r;
+  logic [QID_W-1:0] table_addr_r;
+  logic             init_done;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      table_init_r <= 1'b1;
+      table_addr_r <= '0;
+    end else if (table_init_r) begin
+      table_addr_r <= table_addr_r + 1'b1;
+      if (table_addr_r == QID_W'(QUEUES - 1)) begin
+        table_init_r <= 1'b0;
+      end
+    end
+  end
+
+  assign init_done = account_ready && !table_init_r;
 
   // ---------------------------------------------------------------------------
   // Port shapers and eligibility
@@ -367,15 +527,17 @@ module pk_egr_sched
   logic [   EGR_PORTS-1:0][TOKEN_W-1:0] tokens_r;
   logic [   EGR_PORTS-1:0]              busy_r;
   logic [   EGR_PORTS-1:0]              eligible_r;
+  logic [   EGR_PORTS-1:0]              room_r;
   logic [       EXP_W-1:0]              charge_r;
-  logic [   EGR_PORTS-1:0][  SUM_W-1:0] limit_r;
-  logic [   EGR_PORTS-1:0]              limit_ok_r;
-  logic [       SUM_W-1:0]              global_limit_r;
-  logic [   EGR_PORTS-1:0][  OCC_W-1:0] occ_in_r;
-  logic [             7:0][  OCC_W+1:0] occ_quad_r;
-  logic [             1:0][  OCC_W+3:0] occ_half_r;
-  logic [       EXP_W-1:0]              occ_sum_r;
-  logic [       SUM_W-1:0]              claimed_r;
+  logic [       EXP_W+7:0]              credit_scaled;
+  logic [     PAGES_W-1:0]              global_limit_r;
+  logic [     PAGES_W-1:0]              charge_pages_r;
+  logic [     PAGES_W-1:0]              margin_pages_r;
+  logic [   EGR_PORTS-1:0][OCC_W-9:0]   occ_in;
+  logic [             7:0][OCC_W-7:0]   occ_quad_r;
+  logic [             1:0][OCC_W-5:0]   occ_half_r;
+  logic [     PAGES_W-1:0]              occ_sum_r;
+  logic [     PAGES_W-1:0]              claimed_r;
   logic [       EXP_W-1:0]              pend_r;
   logic [CREDIT_CNT_W-1:0]              inflight_r;
   logic [CREDIT_CNT_W-1:0]              credit_count;
@@ -386,34 +548,85 @@ module pk_egr_sched
   logic [      PORT_W-1:0]              release_port_r;
   logic                                 done_ok;
 
-  // A credit is charged at its own size plus one worst-case packet, which is
-  // the most it can add to a source's exposure. The charge and the limits
-  // follow the static configuration through registers. The global limit
-  // keeps a second charge because its inputs can lag one decision.
+  // A credit can add at most K x 2,048 plus one largest packet to its port's
+  // charge. Checks count in pages and round the occupancy and the charge up
+  // by a page each. The global limit keeps a second charge because its
+  // inputs can lag one decision.
+  assign credit_scaled = ((EXP_W + 8)'(CREDIT_BYTES) << (i_cfg.page_factor[2:0] + 3'd3)) +
+                         (i_cfg.page_factor[8] ?
+                          ((EXP_W + 8)'(CREDIT_BYTES) << (i_cfg.page_factor[6:4] + 3'd3)) : '0);
+
   always_ff @(posedge i_clk) begin
-    charge_r       <= EXP_W'(CREDIT_BYTES + MAX_PKT_BYTES - 1) + EXP_W'(i_cfg.pkt_overhead);
-    global_limit_r <= SUM_W'(CAPACITY) - (SUM_W'(charge_r) << 1);
-    for (int unsigned port = 0; port < EGR_PORTS; port++) begin
-      limit_ok_r[port] <= (SUM_W'(i_cfg.pause_threshold[port]) >= SUM_W'(charge_r));
-      limit_r[port]    <= SUM_W'(i_cfg.pause_threshold[port]) - SUM_W'(charge_r);
+    charge_r       <= EXP_W'(credit_scaled >> 3) + EXP_W'(MAX_PKT_BYTES);
+    charge_pages_r <= PAGES_W'(charge_r[EXP_W-1:8]) + PAGES_W'(1'b1);
+    margin_pages_r <= charge_pages_r + PAGES_W'(2'd2);
+    global_limit_r <= PAGES_W'(CAPACITY / PAGE_BYTES) - (charge_pages_r << 1) -
+                      PAGES_W'(EGR_PORTS + 2);
+  end
+
+  // Port shapers. Four fill lanes each serve eight ports in turn, adding
+  // eight times the port's rate, so four adders serve all ports and the
+  // rates are registered first. Tokens count 1/32 bytes, so a fill adds the
+  // 8.8 rate as it is and a credit only lowers the top two bits. A fill that
+  // meets the port's credit in the same cycle waits a cycle.
+  localparam int unsigned LANES = 4;
+  localparam int unsigned LANE_PORTS = EGR_PORTS / LANES;
+  localparam int unsigned LANE_W = $clog2(LANES);
+
+  // The turn is kept one-hot because it selects among all the shapers
+  logic [LANE_PORTS-1:0]                      fill_turn_r;
+  logic [LANE_PORTS-1:0]                      fill_next;
+  logic [     LANES-1:0][            15:0]    fill_rate_r;
+  logic [     LANES-1:0][            15:0]    fill_rate_next;
+  logic                                       fill_hold;
+  logic [     LANES-1:0][     TOKEN_W-1:0]    fill_value;
+
+  assign fill_next = {fill_turn_r[LANE_PORTS-2:0], fill_turn_r[LANE_PORTS-1]};
+  assign fill_hold = done_ok && fill_turn_r[done_dec.port[PORT_W-1:LANE_W]];
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      logic [TOKEN_W-1:0] current;
+      logic [TOKEN_W:0]   sum;
+      current              = '0;
+      fill_rate_next[lane] = '0;
+      for (int unsigned turn = 0; turn < LANE_PORTS; turn++) begin
+        current = current | (fill_turn_r[turn] ? tokens_r[turn*LANES+lane] : '0);
+        fill_rate_next[lane] = fill_rate_next[lane] |
+                               (fill_next[turn] ? i_cfg.port_rate[turn*LANES+lane] : '0);
+      end
+      sum              = (TOKEN_W + 1)'(current) + (TOKEN_W + 1)'(fill_rate_r[lane]);
+      fill_value[lane] = (sum > (TOKEN_W + 1)'(TOKENS_CAP)) ? TOKENS_CAP : TOKEN_W'(sum);
     end
   end
 
-  // Port shapers
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      tokens_r <= '0;
+      tokens_r    <= '0;
+      fill_turn_r <= LANE_PORTS'(1);
+      fill_rate_r <= '0;
     end else begin
-      for (int unsigned port = 0; port < EGR_PORTS; port++) begin
-        logic [  TOKEN_W:0] sum;
-        logic [TOKEN_W-1:0] filled;
-        sum    = (TOKEN_W + 1)'(tokens_r[port]) + (TOKEN_W + 1)'(i_cfg.port_rate[port]);
-        filled = (sum > (TOKEN_W + 1)'(TOKENS_CAP)) ? TOKENS_CAP : TOKEN_W'(sum);
-        if (done_ok && (done_dec.port == PORT_W'(port))) begin
-          filled = filled - TOKENS_CREDIT;
+      if (!fill_hold) begin
+        fill_turn_r <= fill_next;
+        fill_rate_r <= fill_rate_next;
+        for (int unsigned port = 0; port < EGR_PORTS; port++) begin
+          if (fill_turn_r[port/LANES]) begin
+            tokens_r[port] <= fill_value[port%LANES];
+          end
         end
-        tokens_r[port] <= filled;
       end
+      for (int unsigned port = 0; port < EGR_PORTS; port++) begin
+        if (done_ok && (done_dec.port == PORT_W'(port))) begin
+          tokens_r[port][TOKEN_W-1-:2] <= tokens_r[port][TOKEN_W-1-:2] - 2'd1;
+        end
+      end
+    end
+  end
+
+  // The occupancy comes from flops in the egress buffer, whole pages only
+  always_comb begin
+    for (int unsigned port = 0; port < EGR_PORTS; port++) begin
+      occ_in[port] = i_port_occupancy[port][OCC_W-1:8];
     end
   end
 
@@ -421,7 +634,6 @@ module pk_egr_sched
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       eligible_r  <= '0;
-      occ_in_r    <= '0;
       occ_quad_r  <= '0;
       occ_half_r  <= '0;
       occ_sum_r   <= '0;
@@ -429,27 +641,25 @@ module pk_egr_sched
       global_ok_r <= 1'b0;
       reo_ok_r    <= 1'b0;
     end else begin
-      occ_in_r <= i_port_occupancy;
       for (int unsigned port = 0; port < EGR_PORTS; port++) begin
-        eligible_r[port] <= !busy_r[port] && (tokens_r[port] >= TOKENS_CREDIT) &&
+        eligible_r[port] <= !busy_r[port] && (|tokens_r[port][TOKEN_W-1-:2]) &&
                             (rsv_port_ready[port] || (|active[port*CLASSES+:CLASSES])) &&
-                            limit_ok_r[port] &&
-                            ((SUM_W'(occ_in_r[port]) + SUM_W'(exposure[port])) <= limit_r[port]);
+                            room_r[port];
       end
       for (int unsigned quad = 0; quad < 8; quad++) begin
-        occ_quad_r[quad] <= (OCC_W + 2)'(occ_in_r[quad*4]) + (OCC_W + 2)'(occ_in_r[quad*4+1]) +
-                            (OCC_W + 2)'(occ_in_r[quad*4+2]) + (OCC_W + 2)'(occ_in_r[quad*4+3]);
+        occ_quad_r[quad] <= (OCC_W - 6)'(occ_in[quad*4]) + (OCC_W - 6)'(occ_in[quad*4+1]) +
+                            (OCC_W - 6)'(occ_in[quad*4+2]) + (OCC_W - 6)'(occ_in[quad*4+3]);
       end
       for (int unsigned half = 0; half < 2; half++) begin
-        occ_half_r[half] <= (OCC_W + 4)'(occ_quad_r[half*4]) + (OCC_W + 4)'(occ_quad_r[half*4+1]) +
-                            (OCC_W + 4)'(occ_quad_r[half*4+2]) + (OCC_W + 4)'(occ_quad_r[half*4+3]);
+        occ_half_r[half] <= (OCC_W - 4)'(occ_quad_r[half*4]) + (OCC_W - 4)'(occ_quad_r[half*4+1]) +
+                            (OCC_W - 4)'(occ_quad_r[half*4+2]) + (OCC_W - 4)'(occ_quad_r[half*4+3]);
       end
-      occ_sum_r <= EXP_W'(occ_half_r[0]) + EXP_W'(occ_half_r[1]);
-      claimed_r <= SUM_W'(exposure_total) + SUM_W'(pend_r);
+      occ_sum_r <= PAGES_W'(occ_half_r[0]) + PAGES_W'(occ_half_r[1]);
+      claimed_r <= PAGES_W'((exposure_total + pend_r) >> 8);
       reo_ok_r <= (i_reo_free_slots >= (SLOT_W + 1)'(REO_LOW));
       global_ok_r <= init_done && reo_ok_r &&
                      ((credit_count + inflight_r) < CREDIT_CNT_W'(CREDIT_DEPTH)) &&
-                     ((SUM_W'(occ_sum_r) + claimed_r) <= global_limit_r);
+                     ((occ_sum_r + claimed_r) <= global_limit_r);
     end
   end
 
@@ -500,6 +710,72 @@ module pk_egr_sched
     end
   end
 
+  // Pause rule, one port per cycle in two stages. Between two decisions of a
+  // port its occupancy plus charge never grows, so a port's room stays true
+  // until its next decision, which clears it. A released port is checked
+  // first, once its commit has reached the charge, and otherwise the next
+  // port without room that is not busy. A check is written only for a port
+  // that was not busy in either stage, because a busy port's charge may
+  // still lack its decision.
+  logic [   PORT_W-1:0] check_next_r;
+  logic                 rel1_valid_r;
+  logic [   PORT_W-1:0] rel1_port_r;
+  logic [   PORT_W-1:0] check_port;
+  logic [   PORT_W-1:0] check_port_r;
+  logic [  PAGES_W-1:0] check_occ_r;
+  logic [  PAGES_W-1:0] check_claim_r;
+  logic [  PAGES_W-1:0] check_limit_r;
+  logic                 check_busy_r;
+  logic [EGR_PORTS-1:0] check_want;
+  logic                 check_want_valid;
+  logic                 check_found;
+  logic [   PORT_W-1:0] check_found_port;
+
+  assign check_port = rel1_valid_r ? rel1_port_r : check_next_r;
+  assign check_want = ~room_r & ~busy_r;
+
+  pk_find_next #(
+    .N       (EGR_PORTS),
+    .PIPELINE(0)
+  ) u_check_find (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_valid(1'b1),
+    .i_vec  (check_want),
+    .i_start(check_next_r + 1'b1),
+    .o_valid(check_want_valid),
+    .o_found(check_found),
+    .o_index(check_found_port)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rel1_valid_r <= 1'b0;
+      check_next_r <= '0;
+      room_r       <= '0;
+    end else begin
+      rel1_valid_r <= release_valid_r;
+      if (!rel1_valid_r) begin
+        check_next_r <= check_found ? check_found_port : (check_next_r + 1'b1);
+      end
+      if (!check_busy_r && !busy_r[check_port_r]) begin
+        room_r[check_port_r] <= ((check_occ_r + check_claim_r) <= check_limit_r);
+      end
+      if (start) begin
+        room_r[arb_index] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    rel1_port_r      <= release_port_r;
+    check_port_r     <= check_port;
+    check_busy_r     <= busy_r[check_port];
+    check_occ_r      <= PAGES_W'(occ_in[check_port]);
+    check_claim_r    <= PAGES_W'(exposure[check_port][EXP_W-1:8]) + margin_pages_r;
+    check_limit_r    <= PAGES_W'(i_cfg.pause_threshold[check_port][OCC_W-1:8]);
+  end
+
   // The accounting applies a credit's charge one cycle after its answer, so
   // the port and its reserved charge are released one cycle later too
   always_ff @(posedge i_clk) begin
@@ -510,50 +786,90 @@ module pk_egr_sched
   // Class choice
   // ---------------------------------------------------------------------------
 
-  // Reserved flows of the port with a credit of tokens go first. Otherwise
-  // DWRR over the active classes: the class at the pointer is served while
-  // its deficit covers a credit, and moving on adds the next class's quantum.
-  logic [EGR_PORTS-1:0][CLASSES-1:0][DEF_W-1:0] deficit_r;
-  logic [EGR_PORTS-1:0][   TC_W-1:0]            ptr_r;
-  logic [   FLOW_W-1:0]                         rsv_ptr_r;
+  // The port's DWRR word is read in D1 and arrives in D3. D3 finds the next
+  // active class after the pointer, and D4 adds its quantum, picks the class
+  // and writes the word back. Reserved flows of the port with a credit of
+  // tokens go first and leave the word as it was. A port has one decision in
+  // flight, so its next read sees the write.
+  logic                                  d1_valid_r;
+  logic [    PORT_W-1:0]                 d1_port_r;
+  logic                                  d2_valid_r;
+  logic [    PORT_W-1:0]                 d2_port_r;
+  logic                                  d3_valid_r;
+  logic [    PORT_W-1:0]                 d3_port_r;
+  logic [   CLASSES-1:0]                 d3_act_r;
+  logic [     FLOWS-1:0]                 d3_rsv_mask_r;
+  logic [    FLOW_W-1:0]                 rsv_ptr_r;
+  dwrr_t                                 dwrr_rd_data;
+  logic [ EGR_PORTS-1:0]                 refund_r;
+  logic [ EGR_PORTS-1:0][      TC_W-1:0] refund_tc_r;
+  logic                                  d3_refund_r;
+  logic [      TC_W-1:0]                 d3_refund_tc_r;
+  dwrr_t                                 d3_word;
+  logic                                  d3_cur_ok;
+  logic                                  d3_moved;
+  logic [      TC_W-1:0]                 d3_next;
 
-  logic                                         d1_valid_r;
-  logic [   PORT_W-1:0]                         d1_port_r;
-  logic                                         d2_valid_r;
-  logic [   PORT_W-1:0]                         d2_port_r;
-  logic [  CLASSES-1:0]                         d2_act_r;
-  logic [  CLASSES-1:0][  DEF_W-1:0]            d2_def_r;
-  logic [     TC_W-1:0]                         d2_ptr_r;
-  logic [    FLOWS-1:0]                         d2_rsv_mask_r;
+  logic                                  d4_valid_r;
+  logic [    PORT_W-1:0]                 d4_port_r;
+  dwrr_t                                 d4_word_r;
+  logic                                  d4_cur_ok_r;
+  logic                                  d4_moved_r;
+  logic [      TC_W-1:0]                 d4_next_r;
+  logic [     DEF_W-1:0]                 d4_next_def_r;
+  logic [          15:0]                 d4_quantum_r;
+  logic                                  d4_rsv_found_r;
+  logic [    FLOW_W-1:0]                 d4_rsv_flow_r;
+  logic                                  rsv_found;
+  logic [    FLOW_W-1:0]                 rsv_flow;
+  logic                                  rsv_search_valid;
+
+  logic                                  dwrr_pick;
+  logic [      TC_W-1:0]                 dwrr_tc;
+  dwrr_t                                 dwrr_new;
+  logic                                  dwrr_wr_en;
+  logic [    PORT_W-1:0]                 dwrr_wr_addr;
+  dwrr_t                                 dwrr_wr_data;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       d1_valid_r <= 1'b0;
       d2_valid_r <= 1'b0;
+      d3_valid_r <= 1'b0;
+      d4_valid_r <= 1'b0;
     end else begin
       d1_valid_r <= start;
       d2_valid_r <= d1_valid_r;
+      d3_valid_r <= d2_valid_r;
+      d4_valid_r <= d3_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     d1_port_r <= arb_index;
     d2_port_r <= d1_port_r;
-    d2_act_r  <= active[d1_port_r*CLASSES+:CLASSES];
-    d2_def_r  <= deficit_r[d1_port_r];
-    d2_ptr_r  <= ptr_r[d1_port_r];
-    for (int unsigned flow = 0; flow < FLOWS; flow ++) begin
-      d2_rsv_mask_r[flow] <= flow_ready[flow] && (flow_qid[flow][QID_W-1-:PORT_W] == d1_port_r);
+    d3_port_r <= d2_port_r;
+    d3_act_r  <= active[d2_port_r*CLASSES+:CLASSES];
+    d3_refund_r    <= refund_r[d2_port_r];
+    d3_refund_tc_r <= refund_tc_r[d2_port_r];
+    for (int unsigned flow = 0; flow < FLOWS; flow++) begin
+      d3_rsv_mask_r[flow] <= flow_ready[flow] && (flow_qid[flow][QID_W-1-:PORT_W] == d2_port_r);
     end
   end
 
-  logic                          rsv_found;
-  logic [ FLOW_W-1:0]            rsv_flow;
-  logic                          rsv_search_valid;
-  logic                          dwrr_pick;
-  logic [   TC_W-1:0]            dwrr_tc;
-  logic [   TC_W-1:0]            dwrr_ptr;
-  logic [CLASSES-1:0][DEF_W-1:0] dwrr_def;
+  pk_ram_1r1w #(
+    .WIDTH       ($bits(dwrr_t)),
+    .DEPTH       (EGR_PORTS),
+    .FORCE_MACROS(1'b1)
+  ) u_dwrr_ram (
+    .i_clk    (i_clk),
+    .i_wr_en  (dwrr_wr_en),
+    .i_wr_addr(dwrr_wr_addr),
+    .i_wr_data(dwrr_wr_data),
+    .i_rd_en  (d1_valid_r),
+    .i_rd_addr(d1_port_r),
+    .o_rd_data(dwrr_rd_data)
+  );
 
   pk_find_next #(
     .N       (FLOWS),
@@ -561,100 +877,152 @@ module pk_egr_sched
   ) u_rsv_find (
     .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
-    .i_valid(d2_valid_r),
-    .i_vec  (d2_rsv_mask_r),
+    .i_valid(d3_valid_r),
+    .i_vec  (d3_rsv_mask_r),
     .i_start(rsv_ptr_r),
     .o_valid(rsv_search_valid),
     .o_found(rsv_found),
     .o_index(rsv_flow)
   );
 
+  // A refund from the port's last decision first, then classes without
+  // active sources lose their deficit
   always_comb begin
-    logic             moved;
-    logic [ TC_W-1:0] next_tc;
-    logic [ TC_W-1:0] candidate;
-    logic [DEF_W-1:0] sum;
-
-    dwrr_pick = 1'b0;
-    dwrr_tc   = d2_ptr_r;
-    dwrr_ptr  = d2_ptr_r;
-    dwrr_def  = d2_def_r;
-    moved     = 1'b0;
-    next_tc   = d2_ptr_r;
-    candidate = d2_ptr_r;
-    sum       = '0;
-
+    d3_word   = dwrr_rd_data;
+    if (d3_refund_r) begin
+      d3_word.deficit[d3_refund_tc_r] = dwrr_rd_data.deficit[d3_refund_tc_r] + DEF_CREDIT;
+    end
+    d3_moved  = |d3_act_r;
+    d3_next   = d3_word.ptr;
     for (int unsigned tc = 0; tc < CLASSES; tc++) begin
-      if (!d2_act_r[tc]) begin
-        dwrr_def[tc] = '0;
+      if (!d3_act_r[tc]) begin
+        d3_word.deficit[tc] = '0;
       end
     end
-
-    if (d2_act_r[d2_ptr_r] && (d2_def_r[d2_ptr_r] >= DEF_CREDIT)) begin
-      dwrr_pick = 1'b1;
-    end else if (|d2_act_r) begin
-      // Next active class after the pointer, the pointer itself last
-      for (int unsigned step = CLASSES; step >= 1; step--) begin
-        candidate = d2_ptr_r + TC_W'(step);
-        if (d2_act_r[candidate]) begin
-          next_tc = candidate;
-          moved   = 1'b1;
-        end
+    d3_cur_ok = d3_act_r[d3_word.ptr] && (d3_word.deficit[d3_word.ptr] >= DEF_CREDIT);
+    // Next active class after the pointer, the pointer itself last
+    for (int unsigned step = CLASSES; step >= 1; step--) begin
+      if (d3_act_r[TC_W'(d3_word.ptr + TC_W'(step))]) begin
+        d3_next = TC_W'(d3_word.ptr + TC_W'(step));
       end
-      sum               = dwrr_def[next_tc] + DEF_W'(i_cfg.quantum[next_tc]);
-      dwrr_def[next_tc] = sum;
-      dwrr_ptr          = next_tc;
-      dwrr_tc           = next_tc;
-      dwrr_pick         = moved && (sum >= DEF_CREDIT);
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    d4_port_r      <= d3_port_r;
+    d4_word_r      <= d3_word;
+    d4_cur_ok_r    <= d3_cur_ok;
+    d4_moved_r     <= d3_moved;
+    d4_next_r      <= d3_next;
+    d4_next_def_r  <= d3_word.deficit[d3_next];
+    d4_quantum_r   <= i_cfg.quantum[d3_next];
+    d4_rsv_found_r <= rsv_found;
+    d4_rsv_flow_r  <= rsv_flow;
+  end
+
+  // The class at the pointer is served while its deficit covers a credit.
+  // Otherwise the next active class gains its quantum and is served if that
+  // covers a credit. The credit is taken from the deficit here, also for a
+  // decision that fails later.
+  always_comb begin
+    logic [DEF_W-1:0] sum;
+    sum       = d4_next_def_r + DEF_W'(d4_quantum_r);
+    dwrr_new  = d4_word_r;
+    dwrr_pick = 1'b0;
+    dwrr_tc   = d4_word_r.ptr;
+    if (d4_cur_ok_r) begin
+      dwrr_pick                          = 1'b1;
+      dwrr_new.deficit[d4_word_r.ptr] = d4_word_r.deficit[d4_word_r.ptr] - DEF_CREDIT;
+    end else if (d4_moved_r) begin
+      dwrr_tc                     = d4_next_r;
+      dwrr_pick                   = (sum >= DEF_CREDIT);
+      dwrr_new.ptr                = d4_next_r;
+      dwrr_new.deficit[d4_next_r] = (sum >= DEF_CREDIT) ? (sum - DEF_CREDIT) : sum;
+    end
+  end
+
+  assign dwrr_wr_en   = table_init_r || (d4_valid_r && !d4_rsv_found_r);
+
+  // A shared decision that fails after D4 gives its class the credit back.
+  // The port's next decision adds it in D3, because the word may only be
+  // written by the decision that holds the port.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      refund_r    <= '0;
+      refund_tc_r <= '0;
+    end else begin
+      if (d4_valid_r && !d4_rsv_found_r) begin
+        refund_r[d4_port_r] <= 1'b0;
+      end
+      if (done_dec.valid && (done_dec.pick == PICK_SHARED) && !done_ok) begin
+        refund_r[done_dec.port]    <= 1'b1;
+        refund_tc_r[done_dec.port] <= done_dec.tc;
+      end
+    end
+  end
+  assign dwrr_wr_addr = table_init_r ? table_addr_r[PORT_W-1:0] : d4_port_r;
+  assign dwrr_wr_data = table_init_r ? '0 : dwrr_new;
 
   // ---------------------------------------------------------------------------
   // Source choice
   // ---------------------------------------------------------------------------
 
-  logic [QUEUES-1:0][SRC_W-1:0] rr_r;
-  dec_t                         d3_r;
-  dec_t                         d4_r;
-  dec_t                         d5_r;
-  logic [ SRC_W-1:0]            d4_rr_r;
-  logic [ SRC_W-1:0]            d5_rr_r;
-  dec_t                         d6_r;
-  dec_t                         d6;
-  dec_t                         tail_r    [ISSUE_LATENCY];
-  logic                         src_valid;
-  logic                         src_found;
-  logic [ SRC_W-1:0]            src_index;
+  dec_t               d5_r;
+  dec_t               d6_r;
+  dec_t               d7_r;
+  dec_t               d8_r;
+  dec_t               d8;
+  dec_t               tail_r    [ISSUE_LATENCY];
+  logic               src_valid;
+  logic               src_found;
+  logic [  SRC_W-1:0] src_index;
+  logic [  SRC_W-1:0] rr_rd_data;
+  logic               rr_wr_en;
+  logic [  QID_W-1:0] rr_wr_addr;
+  logic [  SRC_W-1:0] rr_wr_data;
 
   always_ff @(posedge i_clk) begin
-    d3_r.valid <= d2_valid_r;
-    d3_r.port  <= d2_port_r;
-    d3_r.flow  <= rsv_flow;
-    d3_r.fail  <= 1'b0;
-    if (rsv_found) begin
-      d3_r.pick <= PICK_RESERVED;
-      d3_r.tc   <= flow_qid[rsv_flow][TC_W-1:0];
-      d3_r.src  <= flow_src[rsv_flow];
+    d5_r.valid <= d4_valid_r;
+    d5_r.port  <= d4_port_r;
+    d5_r.flow  <= d4_rsv_flow_r;
+    d5_r.fail  <= 1'b0;
+    if (d4_rsv_found_r) begin
+      d5_r.pick <= PICK_RESERVED;
+      d5_r.tc   <= flow_qid[d4_rsv_flow_r][TC_W-1:0];
+      d5_r.src  <= flow_src[d4_rsv_flow_r];
     end else begin
-      d3_r.pick <= dwrr_pick ? PICK_SHARED : PICK_NONE;
-      d3_r.tc   <= dwrr_tc;
-      d3_r.src  <= '0;
+      d5_r.pick <= dwrr_pick ? PICK_SHARED : PICK_NONE;
+      d5_r.tc   <= dwrr_tc;
+      d5_r.src  <= '0;
     end
-    d4_r    <= d3_r;
-    d4_rr_r <= rr_r[{d3_r.port, d3_r.tc}];
-    d5_r    <= d4_r;
-    d5_rr_r <= d4_rr_r;
-    d6_r    <= d5_r;
+    d6_r <= d5_r;
+    d7_r <= d6_r;
+    d8_r <= d7_r;
     if (!i_rst_n) begin
-      d3_r.valid <= 1'b0;
-      d4_r.valid <= 1'b0;
       d5_r.valid <= 1'b0;
       d6_r.valid <= 1'b0;
+      d7_r.valid <= 1'b0;
+      d8_r.valid <= 1'b0;
     end
   end
 
-  assign b_rd_valid = d3_r.valid && (d3_r.pick == PICK_SHARED);
-  assign b_rd_qid   = {d3_r.port, d3_r.tc};
+  assign b_rd_valid = d5_r.valid && (d5_r.pick == PICK_SHARED);
+  assign b_rd_qid   = {d5_r.port, d5_r.tc};
+
+  // Round-robin pointer per port and class
+  pk_ram_1r1w #(
+    .WIDTH       (SRC_W),
+    .DEPTH       (QUEUES),
+    .FORCE_MACROS(1'b1)
+  ) u_rr_ram (
+    .i_clk    (i_clk),
+    .i_wr_en  (rr_wr_en),
+    .i_wr_addr(rr_wr_addr),
+    .i_wr_data(rr_wr_data),
+    .i_rd_en  (b_rd_valid),
+    .i_rd_addr(b_rd_qid),
+    .o_rd_data(rr_rd_data)
+  );
 
   pk_find_next #(
     .N       (DEVICES),
@@ -662,9 +1030,9 @@ module pk_egr_sched
   ) u_src_find (
     .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
-    .i_valid(d5_r.valid),
+    .i_valid(d7_r.valid),
     .i_vec  (b_rd_word),
-    .i_start(d5_rr_r),
+    .i_start(rr_rd_data),
     .o_valid(src_valid),
     .o_found(src_found),
     .o_index(src_index)
@@ -673,27 +1041,27 @@ module pk_egr_sched
   // A device between its reset and the end of its walk gets no credit, so
   // nothing issued to it escapes the write-off
   always_comb begin
-    d6 = d6_r;
-    if (d6_r.pick == PICK_SHARED) begin
-      d6.src  = src_index;
-      d6.fail = !src_found;
-    end else if (d6_r.pick == PICK_NONE) begin
-      d6.fail = 1'b1;
+    d8 = d8_r;
+    if (d8_r.pick == PICK_SHARED) begin
+      d8.src  = src_index;
+      d8.fail = !src_found;
+    end else if (d8_r.pick == PICK_NONE) begin
+      d8.fail = 1'b1;
     end
-    if (reset_block_r[d6.src]) begin
-      d6.fail = 1'b1;
+    if (reset_block_r[d8.src]) begin
+      d8.fail = 1'b1;
     end
   end
 
-  assign issue_valid = d6.valid && !d6.fail;
-  assign issue_key   = {d6.port, d6.tc, d6.src};
+  assign issue_valid = d8.valid && !d8.fail;
+  assign issue_key   = {d8.port, d8.tc, d8.src};
 
   // ---------------------------------------------------------------------------
   // Completion
   // ---------------------------------------------------------------------------
 
   always_ff @(posedge i_clk) begin
-    tail_r[0] <= d6;
+    tail_r[0] <= d8;
     for (int unsigned stage = 1; stage < ISSUE_LATENCY; stage++) begin
       tail_r[stage] <= tail_r[stage-1];
     end
@@ -711,30 +1079,15 @@ module pk_egr_sched
   assign consume_valid = done_ok && (done_dec.pick == PICK_RESERVED);
   assign consume_flow = done_dec.flow;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      deficit_r <= '0;
-      ptr_r     <= '0;
-      rsv_ptr_r <= '0;
-    end else begin
-      if (d2_valid_r && !rsv_found) begin
-        deficit_r[d2_port_r] <= dwrr_def;
-        ptr_r[d2_port_r]     <= dwrr_ptr;
-      end
-      if (done_ok && (done_dec.pick == PICK_SHARED)) begin
-        deficit_r[done_dec.port][done_dec.tc] <= deficit_r[done_dec.port][done_dec.tc] - DEF_CREDIT;
-      end
-      if (consume_valid) begin
-        rsv_ptr_r <= done_dec.flow + 1'b1;
-      end
-    end
-  end
+  assign rr_wr_en   = table_init_r || (done_ok && (done_dec.pick == PICK_SHARED));
+  assign rr_wr_addr = table_init_r ? table_addr_r : {done_dec.port, done_dec.tc};
+  assign rr_wr_data = table_init_r ? '0 : done_dec.src + 1'b1;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rr_r <= '0;
-    end else if (done_ok && (done_dec.pick == PICK_SHARED)) begin
-      rr_r[{done_dec.port, done_dec.tc}] <= done_dec.src + 1'b1;
+      rsv_ptr_r <= '0;
+    end else if (consume_valid) begin
+      rsv_ptr_r <= done_dec.flow + 1'b1;
     end
   end
 
@@ -742,22 +1095,38 @@ module pk_egr_sched
   // Credit output
   // ---------------------------------------------------------------------------
 
-  peer_msg_t credit;
-  logic      credit_valid;
-  logic      credit_push_ready;
+  // Credits queue behind their decisions. A probe waits in its own register
+  // and goes out only when no credit waits. Both carry the VOQ's credit count,
+  // and the queues hold only the fields that vary.
+  typedef struct packed {
+    logic                      probe;
+    logic [SRC_W-1:0]          src;
+    logic [PORT_W-1:0]         port;
+    logic [TC_W-1:0]           tc;
+    logic [CREDIT_COUNT_W-1:0] count;
+  } out_t;
 
-  // Credit message
-  always_comb begin
-    credit                 = '0;
-    credit.peer[SRC_W-1:0] = done_dec.src;
-    credit.msg.msg_type    = MSG_CREDIT;
-    credit.msg.port        = done_dec.port;
-    credit.msg.tc          = done_dec.tc;
-    credit.msg.arg         = 32'd1;
-  end
+  out_t       credit;
+  out_t       credit_head;
+  out_t       probe;
+  out_t       probe_r;
+  out_t       out_r;
+  logic       credit_push_ready;
+  logic       credit_head_valid;
+  logic       probe_wait_r;
+  logic       probe_same_voq;
+  logic       out_valid_r;
+  logic       out_load;
+  logic       credit_pop;
+  logic       probe_pop;
+
+  assign credit = '{probe: 1'b0, src: done_dec.src, port: done_dec.port, tc: done_dec.tc,
+                    count: issue_count};
+  assign probe  = '{probe: 1'b1, src: probe_key[SRC_W-1:0], port: probe_key[KEY_W-1-:PORT_W],
+                    tc: probe_key[SRC_W+:TC_W], count: probe_count};
 
   pk_fifo #(
-    .WIDTH($bits(peer_msg_t)),
+    .WIDTH($bits(out_t)),
     .DEPTH(CREDIT_DEPTH)
   ) u_credit_fifo (
     .i_clk  (i_clk),
@@ -765,13 +1134,67 @@ module pk_egr_sched
     .i_valid(done_ok),
     .o_ready(credit_push_ready),
     .i_data (credit),
-    .o_valid(credit_valid),
-    .i_ready(i_credit_ready && i_rst_n),
-    .o_data (o_credit),
+    .o_valid(credit_head_valid),
+    .i_ready(credit_pop),
+    .o_data (credit_head),
     .o_count(credit_count)
   );
 
-  assign o_credit_valid = credit_valid && i_rst_n;
+  // A credit of the waiting probe's VOQ committed after the probe leaves
+  // before it, so the probe takes that credit's count. Its count then never
+  // falls behind a credit sent earlier.
+  assign probe_ready    = !probe_wait_r;
+  assign probe_same_voq = (probe_r.src == done_dec.src) && (probe_r.port == done_dec.port) &&
+                          (probe_r.tc == done_dec.tc);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      probe_wait_r <= 1'b0;
+    end else if (probe_valid) begin
+      probe_wait_r <= 1'b1;
+    end else if (probe_pop) begin
+      probe_wait_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (probe_valid) begin
+      probe_r <= probe;
+    end else if (probe_wait_r && done_ok && probe_same_voq) begin
+      probe_r.count <= issue_count;
+    end
+  end
+
+  assign out_load   = !out_valid_r || i_credit_ready;
+  assign credit_pop = out_load && credit_head_valid;
+  assign probe_pop  = out_load && !credit_head_valid && probe_wait_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_valid_r <= 1'b0;
+    end else if (out_load) begin
+      out_valid_r <= credit_head_valid || probe_wait_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (out_load) begin
+      out_r <= credit_head_valid ? credit_head : probe_r;
+    end
+  end
+
+  // Credit message
+  always_comb begin
+    o_credit                                   = '0;
+    o_credit.peer[SRC_W-1:0]                   = out_r.src;
+    o_credit.msg.msg_type                      = MSG_CREDIT;
+    o_credit.msg.port                          = out_r.port;
+    o_credit.msg.tc                            = out_r.tc;
+    {o_credit.msg.reserved_tc, o_credit.msg.tag} = out_r.count;
+    o_credit.msg.arg                           = {31'd0, !out_r.probe};
+  end
+
+  assign o_credit_valid = out_valid_r && i_rst_n;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -779,6 +1202,10 @@ module pk_egr_sched
     end else begin
       o_stats.credit_issued   <= done_ok;
       o_stats.credit_returned <= ret_push;
+      o_stats.credit_settled  <= settled;
+      o_stats.settle_dropped  <= settle_refused || settle_stale ||
+                                 (settle_due_r && settle_old);
+      o_stats.settled_bytes   <= settled_bytes;
     end
   end
 
@@ -786,7 +1213,8 @@ module pk_egr_sched
   // The configuration carries every unit's fields, and this unit reads only
   // its own. The search valids repeat the stage valids.
   logic unused;
-  assign unused = ^{i_cfg, msg, rsv_search_valid, src_valid, arb_grant, ret_count};
+  assign unused = ^{i_cfg, msg, rsv_search_valid, src_valid, check_want_valid, arb_grant, ret_count,
+                    settle_count};
   // verilator lint_on UNUSEDSIGNAL
 
   // ---------------------------------------------------------------------------
@@ -812,10 +1240,9 @@ module pk_egr_sched
     done_ok |-> (tokens_r[done_dec.port] >= TOKENS_CREDIT))
   else $error("pk_egr_sched: credit issued beyond the port rate");
 
-  a_deficit_covers_credit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (done_ok && (done_dec.pick == PICK_SHARED)) |-> (deficit_r[done_dec.port][done_dec.tc] >= DEF_CREDIT))
-  else $error("pk_egr_sched: shared credit issued without deficit");
+  a_probe_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) probe_valid |-> !probe_wait_r)
+  else $error("pk_egr_sched: probe sent while one waits");
 
   a_credit_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

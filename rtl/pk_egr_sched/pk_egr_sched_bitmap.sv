@@ -141,8 +141,9 @@ module pk_egr_sched_bitmap
   end
 
   pk_ram_1r1w #(
-    .WIDTH(DEVICES),
-    .DEPTH(QUEUES)
+    .WIDTH       (DEVICES),
+    .DEPTH       (QUEUES),
+    .FORCE_MACROS(1'b1)
   ) u_rmw_ram (
     .i_clk    (i_clk),
     .i_wr_en  (wr_en),
@@ -182,8 +183,9 @@ module pk_egr_sched_bitmap
   end
 
   pk_ram_1r1w #(
-    .WIDTH(DEVICES),
-    .DEPTH(QUEUES)
+    .WIDTH       (DEVICES),
+    .DEPTH       (QUEUES),
+    .FORCE_MACROS(1'b1)
   ) u_sched_ram (
     .i_clk    (i_clk),
     .i_wr_en  (wr_en),

@@ -38,13 +38,15 @@ module pk_egr_sched_rsv
   input  logic      [   FLOW_W-1:0]            i_consume_flow
 );
 
-  // Tokens are bytes in 8.8 fixed point, capped at two credits
+  // A bucket is filled once every FLOWS cycles with its 8.8 rate, so tokens
+  // count bytes in units of 2^(FLOW_W - 8) and a fill adds the rate as it
+  // is. They are capped at two credits, and a credit lowers the top two bits.
   localparam int unsigned RATE_W = 16;
   localparam int unsigned SUM_W = RATE_W + 1;
-  localparam int unsigned TOKEN_W = 21;
-  localparam int unsigned FILL_W = RATE_W + FLOW_W + 1;
-  localparam logic [TOKEN_W-1:0] TOKENS_CREDIT = TOKEN_W'(CREDIT_BYTES * 256);
-  localparam logic [TOKEN_W-1:0] TOKENS_CAP = TOKEN_W'(2 * CREDIT_BYTES * 256);
+  localparam int unsigned TOKEN_W = 21 - FLOW_W;
+  localparam logic [TOKEN_W-1:0] TOKENS_CREDIT = TOKEN_W'(1) << (TOKEN_W - 2);
+  localparam logic [TOKEN_W-1:0] TOKENS_CAP = TOKEN_W'(1) << (TOKEN_W - 1);
+  localparam int unsigned FILL_W = ((TOKEN_W > RATE_W) ? TOKEN_W : RATE_W) + 1;
 
   typedef struct packed {
     logic              valid;
@@ -78,6 +80,7 @@ module pk_egr_sched_rsv
   flow_t                             r1_entry_r;
   logic  [     SUM_W-1:0]            r1_reserved_r;
   logic  [    RATE_W-1:0]            r1_port_rate_r;
+  logic  [     SUM_W-1:0]            r1_entry_reserved_r;
   logic  [     QID_W-1:0]            req_qid;
   logic  [    FLOW_W-1:0]            req_flow;
 
@@ -94,17 +97,18 @@ module pk_egr_sched_rsv
   end
 
   always_ff @(posedge i_clk) begin
-    r1_walk_r      <= !i_rsv_valid;
-    r1_release_r   <= !i_rsv_valid || i_rsv.release_flow;
-    r1_in_range_r  <= !i_rsv_valid || ({1'b0, i_rsv.flow} < (RSV_FLOW_W + 1)'(FLOWS));
-    r1_req_flow_r  <= i_rsv.flow;
-    r1_flow_r      <= req_flow;
-    r1_qid_r       <= req_qid;
-    r1_peer_r      <= i_rsv_valid ? i_rsv.peer : i_walk_dev;
-    r1_rate_r      <= i_rsv.rate;
-    r1_entry_r     <= flow_r[req_flow];
-    r1_reserved_r  <= reserved_r[req_qid[QID_W-1-:PORT_W]];
-    r1_port_rate_r <= i_cfg.port_rate[req_qid[QID_W-1-:PORT_W]];
+    r1_walk_r           <= !i_rsv_valid;
+    r1_release_r        <= !i_rsv_valid || i_rsv.release_flow;
+    r1_in_range_r       <= !i_rsv_valid || ({1'b0, i_rsv.flow} < (RSV_FLOW_W + 1)'(FLOWS));
+    r1_req_flow_r       <= i_rsv.flow;
+    r1_flow_r           <= req_flow;
+    r1_qid_r            <= req_qid;
+    r1_peer_r           <= i_rsv_valid ? i_rsv.peer : i_walk_dev;
+    r1_rate_r           <= i_rsv.rate;
+    r1_entry_r          <= flow_r[req_flow];
+    r1_reserved_r       <= reserved_r[req_qid[QID_W-1-:PORT_W]];
+    r1_port_rate_r      <= i_cfg.port_rate[req_qid[QID_W-1-:PORT_W]];
+    r1_entry_reserved_r <= reserved_r[flow_r[req_flow].qid[QID_W-1-:PORT_W]];
   end
 
   logic               last_valid_r;
@@ -123,16 +127,39 @@ module pk_egr_sched_rsv
   logic  [ SUM_W-1:0] rate_value;
   logic  [ SUM_W-1:0] release_reserved;
 
+  // Both forwarding choices are added and compared in parallel, and the
+  // forwarded one is selected after the sums
+  logic             entry_forward;
+  logic             req_forward;
+  logic [SUM_W-1:0] req_sum;
+  logic [SUM_W-1:0] req_sum_forward;
+  logic             req_fits;
+  logic             req_fits_forward;
+
+  assign entry_forward    = last_valid_r && (last_flow_r == r1_flow_r);
+  assign req_forward      = last_port_valid_r && (last_port_r == r1_qid_r[QID_W-1-:PORT_W]);
+  assign req_sum          = r1_reserved_r + SUM_W'(r1_rate_r);
+  assign req_sum_forward  = last_reserved_r + SUM_W'(r1_rate_r);
+  assign req_fits         = req_sum <= SUM_W'(r1_port_rate_r);
+  assign req_fits_forward = req_sum_forward <= SUM_W'(r1_port_rate_r);
+
   always_comb begin
-    entry = r1_entry_r;
-    if (last_valid_r && (last_flow_r == r1_flow_r)) begin
-      entry = last_entry_r;
+    logic [SUM_W-1:0] add_value;
+    logic             add_fits;
+
+    entry        = entry_forward ? last_entry_r : r1_entry_r;
+    req_reserved = req_forward ? last_reserved_r : r1_reserved_r;
+    add_value    = req_forward ? req_sum_forward : req_sum;
+    add_fits     = req_forward ? req_fits_forward : req_fits;
+
+    // A forwarded valid entry was granted by the last commit, which left its
+    // port's reserved rate in last_reserved_r
+    if (entry_forward ||
+        (last_port_valid_r && (last_port_r == r1_entry_r.qid[QID_W-1-:PORT_W]))) begin
+      release_reserved = last_reserved_r;
+    end else begin
+      release_reserved = r1_entry_reserved_r;
     end
-    req_reserved = r1_reserved_r;
-    if (last_port_valid_r && (last_port_r == r1_qid_r[QID_W-1-:PORT_W])) begin
-      req_reserved = last_reserved_r;
-    end
-    release_reserved = reserved_r[entry.qid[QID_W-1-:PORT_W]];
 
     grant            = 1'b0;
     write_entry      = 1'b0;
@@ -156,8 +183,7 @@ module pk_egr_sched_rsv
     end else if (entry.valid) begin
       // A repeated setup gets the same answer
       grant = (entry.qid == r1_qid_r) && (entry.peer == r1_peer_r) && (entry.rate == r1_rate_r);
-    end else if (({1'b0, r1_peer_r} < (DEV_W + 1)'(BUILD.devices)) &&
-                 ((req_reserved + SUM_W'(r1_rate_r)) <= SUM_W'(r1_port_rate_r))) begin
+    end else if (({1'b0, r1_peer_r} < (DEV_W + 1)'(BUILD.devices)) && add_fits) begin
       grant           = 1'b1;
       write_entry     = 1'b1;
       new_entry.valid = 1'b1;
@@ -165,7 +191,7 @@ module pk_egr_sched_rsv
       new_entry.peer  = r1_peer_r;
       new_entry.rate  = r1_rate_r;
       change_rate     = 1'b1;
-      rate_value      = req_reserved + SUM_W'(r1_rate_r);
+      rate_value      = add_value;
     end
   end
 
@@ -249,31 +275,59 @@ module pk_egr_sched_rsv
   // Token buckets
   // ---------------------------------------------------------------------------
 
-  // One bucket is filled per cycle, in turn, with its rate times the number
-  // of flows, so one adder serves them all.
+  // One bucket is filled per cycle, in turn, so one adder serves them all.
+  // Stage 1 selects the bucket and its rate, stage 2 adds and caps. A credit
+  // taken from the bucket while it is selected is taken off the registered
+  // copy, and a bucket cleared for a new flow skips this fill.
   logic [ FLOW_W-1:0] fill_r;
-  logic [ FILL_W+4:0] fill_sum;
+  logic               sel_valid_r;
+  logic [ FLOW_W-1:0] sel_flow_r;
+  logic [TOKEN_W-1:0] sel_tokens_r;
+  logic [ RATE_W-1:0] sel_rate_r;
+  logic [TOKEN_W-1:0] sel_tokens;
+  logic [ FILL_W-1:0] fill_sum;
   logic [TOKEN_W-1:0] fill_value;
 
-  assign fill_sum   = (FILL_W + 5)'(tokens_r[fill_r]) +
-                      ((FILL_W + 5)'(flow_r[fill_r].rate) << FLOW_W);
-  assign fill_value = (fill_sum > (FILL_W + 5)'(TOKENS_CAP)) ? TOKENS_CAP : TOKEN_W'(fill_sum);
+  always_comb begin
+    sel_tokens = tokens_r[fill_r];
+    if (i_consume_valid && (i_consume_flow == fill_r)) begin
+      sel_tokens = {sel_tokens[TOKEN_W-1-:2] - 2'd1, sel_tokens[TOKEN_W-3:0]};
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      fill_r <= '0;
+      fill_r      <= '0;
+      sel_valid_r <= 1'b0;
+    end else begin
+      fill_r      <= fill_r + 1'b1;
+      sel_valid_r <= flow_r[fill_r].valid && !(granted_new && (r1_flow_r == fill_r));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    sel_flow_r   <= fill_r;
+    sel_tokens_r <= sel_tokens;
+    sel_rate_r   <= flow_r[fill_r].rate;
+  end
+
+  assign fill_sum   = FILL_W'(sel_tokens_r) + FILL_W'(sel_rate_r);
+  assign fill_value = (fill_sum > FILL_W'(TOKENS_CAP)) ? TOKENS_CAP : TOKEN_W'(fill_sum);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
       for (int unsigned flow = 0; flow < FLOWS; flow ++) begin
         tokens_r[flow] <= '0;
       end
     end else begin
-      fill_r <= fill_r + 1'b1;
       for (int unsigned flow = 0; flow < FLOWS; flow ++) begin
         logic [TOKEN_W-1:0] base;
-        base = (FLOW_W'(flow) == fill_r && flow_r[flow].valid) ? fill_value : tokens_r[flow];
+        base = (sel_valid_r && (FLOW_W'(flow) == sel_flow_r) && flow_r[flow].valid) ?
+               fill_value : tokens_r[flow];
         if (granted_new && (FLOW_W'(flow) == r1_flow_r)) begin
           tokens_r[flow] <= '0;
         end else if (i_consume_valid && (FLOW_W'(flow) == i_consume_flow)) begin
-          tokens_r[flow] <= base - TOKENS_CREDIT;
+          tokens_r[flow] <= {base[TOKEN_W-1-:2] - 2'd1, base[TOKEN_W-3:0]};
         end else begin
           tokens_r[flow] <= base;
         end
@@ -284,8 +338,7 @@ module pk_egr_sched_rsv
   always_comb begin
     o_port_ready = '0;
     for (int unsigned flow = 0; flow < FLOWS; flow ++) begin
-      o_flow_ready[flow] = flow_r[flow].valid && active_r[flow] &&
-                           (tokens_r[flow] >= TOKENS_CREDIT);
+      o_flow_ready[flow] = flow_r[flow].valid && active_r[flow] && (|tokens_r[flow][TOKEN_W-1-:2]);
       o_flow_qid[flow] = flow_r[flow].qid;
       o_flow_src[flow] = flow_r[flow].peer[SRC_W-1:0];
       if (o_flow_ready[flow]) begin

@@ -36,7 +36,8 @@ module pk_egr_tx
   localparam int unsigned NEED_W = LEN_W + 1 - PAGE_SHIFT;
   localparam int unsigned PAGE_BANKS = 4;
   localparam int unsigned BANK_W = $clog2(PAGE_BANKS);
-  localparam int unsigned DATA_DEPTH = 6;
+  localparam int unsigned WRITE_SLOTS = 16;
+  localparam int unsigned WRITE_SLOT_W = $clog2(WRITE_SLOTS);
   localparam int unsigned POOL_DEPTH = 6;
   localparam int unsigned ABORT_DEPTH = 4;
   localparam int unsigned PKT_DESC_W = LEN_W + SYSPORT_W + PG_W;
@@ -62,6 +63,7 @@ module pk_egr_tx
     logic                 sop;
     logic                 eop;
     logic                 drop;
+    logic [WRITE_SLOT_W-1:0]    slot;
     logic [CTXI_W-1:0]    ctx;
     logic [PORT_W-1:0]    port;
     logic [TC_W-1:0]      tc;
@@ -81,10 +83,11 @@ module pk_egr_tx
     logic [NEED_W-1:0] pages;
   } wr_cmd_t;
 
+  // Occupancy change of one port in pages
   typedef struct packed {
     logic              valid;
     logic [PORT_W-1:0] port;
-    logic [LEN_W-1:0]  length;
+    logic [NEED_W-1:0] pages;
   } occ_event_t;
 
   // ---------------------------------------------------------------------------
@@ -170,42 +173,63 @@ module pk_egr_tx
   // Input and context read
   // ---------------------------------------------------------------------------
 
-  logic                                   accept;
-  logic       [               CTXI_W-1:0] in_ctx;
-  logic                                   data_push_ready;
-  logic       [ $clog2(DATA_DEPTH+1)-1:0] data_count;
-  logic       [$clog2(ABORT_DEPTH+1)-1:0] abort_count;
-  logic       [                      1:0] in_flight;
-  logic                                   x1_valid_r;
-  beat_info_t                             x1_r;
-  logic                                   x2_valid_r;
-  beat_info_t                             x2_r;
-  logic       [               NEED_W-1:0] x2_need_r;
-  logic                                   x2_open_r;
-  logic       [             CONTEXTS-1:0] open_r;
-  ctx_state_t                             ctx_rd_data;
+  logic                      accept;
+  logic       [  CTXI_W-1:0] in_ctx;
+  logic       [         1:0] in_flight;
+  logic                      x1_valid_r;
+  beat_info_t                x1_r;
+  logic                      x2_valid_r;
+  beat_info_t                x2_r;
+  logic       [  NEED_W-1:0] x2_need_r;
+  logic                      x2_open_r;
+  logic       [CONTEXTS-1:0] open_r;
+  ctx_state_t                ctx_rd_data;
 
-  assign in_ctx = {i_beat.ctx[TC_W+:SRC_W], i_beat.ctx[TC_W-1:0]};
-  assign in_flight = 2'(x1_valid_r) + 2'(x2_valid_r);
+  // Slot pointers of the write path, one bit wider than a slot index
+  logic       [    WRITE_SLOT_W:0] in_ptr_r;
+  logic       [    WRITE_SLOT_W:0] done_ptr_r;
+  logic       [    WRITE_SLOT_W:0] issue_ptr_r;
+  logic       [    WRITE_SLOT_W:0] commit_ptr_r;
+  logic       [    WRITE_SLOT_W:0] slots_used;
 
-  // Every resource a beat may take at the execute stage is held for the two
-  // beats ahead of it as well.
-  assign o_beat_ready = i_rst_n && data_push_ready && (pool_count > ($clog2(
-      POOL_DEPTH + 1
-  ))'(in_flight)) && ((abort_count + ($clog2(
-      ABORT_DEPTH + 1
-  ))'(in_flight)) < ($clog2(
-      ABORT_DEPTH + 1
-  ))'(ABORT_DEPTH));
-  assign accept = i_beat_valid && o_beat_ready;
+  assign in_ctx     = {i_beat.ctx[TC_W+:SRC_W], i_beat.ctx[TC_W-1:0]};
+  assign in_flight  = 2'(x1_valid_r) + 2'(x2_valid_r);
+  assign slots_used = in_ptr_r - commit_ptr_r;
+
+  // A beat holds its slot from X0 until its write command is committed. The
+  // ready flop looks one cycle ahead, so it counts the beat taken in this
+  // cycle and ignores this cycle's commit. Pages are held for the two beats
+  // ahead in the same way.
+  logic ready_r;
+  logic ready_nxt;
+  logic queue_init_done;
+
+  assign ready_nxt = queue_init_done &&
+                     ((slots_used + (WRITE_SLOT_W + 1)'(accept)) < (WRITE_SLOT_W + 1)'(WRITE_SLOTS)) &&
+                     (pool_count > ($clog2(POOL_DEPTH + 1))'(in_flight + 2'(accept)));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ready_r <= 1'b0;
+    end else begin
+      ready_r <= ready_nxt;
+    end
+  end
+
+  assign o_beat_ready = ready_r;
+  assign accept = i_beat_valid && ready_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       x1_valid_r <= 1'b0;
       x2_valid_r <= 1'b0;
+      in_ptr_r   <= '0;
     end else begin
       x1_valid_r <= accept;
       x2_valid_r <= x1_valid_r;
+      if (accept) begin
+        in_ptr_r <= in_ptr_r + 1'b1;
+      end
     end
   end
 
@@ -214,6 +238,7 @@ module pk_egr_tx
       x1_r.sop         <= i_beat.sop;
       x1_r.eop         <= i_beat.eop;
       x1_r.drop        <= i_beat.drop;
+      x1_r.slot        <= in_ptr_r[WRITE_SLOT_W-1:0];
       x1_r.ctx         <= in_ctx;
       x1_r.port        <= i_beat.egr_port;
       x1_r.tc          <= i_beat.tc;
@@ -245,24 +270,23 @@ module pk_egr_tx
     .o_rd_data(ctx_rd_data)
   );
 
-  // Payload FIFO
-  logic              data_valid;
-  logic              data_pop;
-  logic [BEAT_W-1:0] data_head;
+  // Payload store, read again when the write command is issued
+  logic              payload_rd_en;
+  logic [WRITE_SLOT_W-1:0] payload_rd_slot;
+  logic [BEAT_W-1:0] payload_rd_data;
 
-  pk_fifo #(
-    .WIDTH(BEAT_W),
-    .DEPTH(DATA_DEPTH)
-  ) u_data_fifo (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_valid(accept),
-    .o_ready(data_push_ready),
-    .i_data (i_beat.data),
-    .o_valid(data_valid),
-    .i_ready(data_pop),
-    .o_data (data_head),
-    .o_count(data_count)
+  pk_ram_1r1w #(
+    .WIDTH      (BEAT_W),
+    .DEPTH      (WRITE_SLOTS),
+    .HOLD_OUTPUT(1'b0)
+  ) u_payload_ram (
+    .i_clk    (i_clk),
+    .i_wr_en  (accept),
+    .i_wr_addr(in_ptr_r[WRITE_SLOT_W-1:0]),
+    .i_wr_data(i_beat.data),
+    .i_rd_en  (payload_rd_en),
+    .i_rd_addr(payload_rd_slot),
+    .o_rd_data(payload_rd_data)
   );
 
   // ---------------------------------------------------------------------------
@@ -294,11 +318,12 @@ module pk_egr_tx
   wr_cmd_t                     cmd;
   logic                        close_normal;
   logic       [    NEED_W-1:0] ret_pages;
+  logic       [    PORT_W-1:0] ret_port;
   logic                        desc_wr_valid;
   logic       [      PG_W-1:0] desc_wr_page;
   logic       [PKT_DESC_W-1:0] desc_wr_data;
   occ_event_t                  add_event;
-  occ_event_t                  sub_event;
+  occ_event_t                  ret_event;
   logic                        arrival_valid;
   logic                        stat_overflow;
   logic                        stat_aborted;
@@ -328,8 +353,8 @@ module pk_egr_tx
     cmd.head      = cur.head;
     close_normal  = 1'b0;
     ret_pages     = '0;
+    ret_port      = cur.port;
     add_event     = '0;
-    sub_event     = '0;
     arrival_valid = 1'b0;
     stat_overflow = 1'b0;
     stat_aborted  = 1'b0;
@@ -345,9 +370,7 @@ module pk_egr_tx
           cmd.head         = cur.head;
           cmd.pages        = cur.pages;
           ret_pages        = cur.pages_left;
-          sub_event.valid  = 1'b1;
-          sub_event.port   = cur.port;
-          sub_event.length = cur.length;
+          ret_port         = cur.port;
         end
       end
 
@@ -381,7 +404,7 @@ module pk_egr_tx
           cmd.beat         = 1'b0;
           add_event.valid  = 1'b1;
           add_event.port   = x2_r.port;
-          add_event.length = x2_r.length;
+          add_event.pages  = x2_need_r;
         end else begin
           stat_overflow = 1'b1;
         end
@@ -418,24 +441,28 @@ module pk_egr_tx
         if (nxt.admitted && (x2_r.drop || nxt.bad)) begin
           stat_aborted     = 1'b1;
           cmd.drop_chain   = 1'b1;
+          cmd.qid          = {nxt.port, nxt.tc};
           cmd.head         = nxt.head;
           cmd.pages        = nxt.pages;
           ret_pages        = nxt.pages_left;
-          sub_event.valid  = 1'b1;
-          sub_event.port   = nxt.port;
-          sub_event.length = nxt.length;
+          ret_port         = nxt.port;
         end else if (nxt.admitted) begin
           close_normal = 1'b1;
           cmd.enqueue  = 1'b1;
           cmd.qid      = {nxt.port, nxt.tc};
           cmd.head     = nxt.head;
           ret_pages    = nxt.pages_left;
+          ret_port     = nxt.port;
         end else if (x2_r.drop) begin
           stat_aborted = 1'b1;
         end
       end
     end
   end
+
+  assign ret_event.valid = (ret_pages != '0);
+  assign ret_event.port  = ret_port;
+  assign ret_event.pages = ret_pages;
 
   assign pool_pop      = take_page;
   assign desc_wr_valid = close_normal;
@@ -497,41 +524,121 @@ module pk_egr_tx
   // Buffer writes
   // ---------------------------------------------------------------------------
 
-  logic    cmd_push_ready;
-  logic [$clog2(DATA_DEPTH+1)-1:0] cmd_count;
-  logic    cmd_valid;
-  wr_cmd_t cmd_head;
-  logic    cmd_pop;
-  logic    abort_push;
-  logic    abort_push_ready;
-  logic    enq_valid;
+  // Each slot's command is written at X2 and read together with its payload
+  // when it is issued. A command commits at W2, two cycles after its issue.
+  // A slot may issue as soon as its payload is written, at X1, and a command
+  // that is not yet in the RAM at issue is taken from the X2 result registers,
+  // so an input that keeps up commits at X3. A write that the page memory
+  // refuses is issued again from its own slot, and the younger command already
+  // in W1 is dropped with it.
+  localparam logic [1:0] CMD_FROM_RAM   = 2'd0;
+  localparam logic [1:0] CMD_FROM_LATE  = 2'd1;
+  localparam logic [1:0] CMD_FROM_EARLY = 2'd2;
 
-  pk_fifo #(
-    .WIDTH($bits(wr_cmd_t)),
-    .DEPTH(DATA_DEPTH)
-  ) u_cmd_fifo (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_valid(x2_valid_r),
-    .o_ready(cmd_push_ready),
-    .i_data (cmd),
-    .o_valid(cmd_valid),
-    .i_ready(cmd_pop),
-    .o_data (cmd_head),
-    .o_count(cmd_count)
+  logic                  issue;
+  logic [           1:0] issue_from;
+  logic                  w1_valid_r;
+  logic [WRITE_SLOT_W:0] w1_ptr_r;
+  logic [           1:0] w1_from_r;
+  logic                  w2_valid_r;
+  logic [WRITE_SLOT_W:0] w2_ptr_r;
+  logic [           1:0] w2_from_r;
+  wr_cmd_t               cmd_ram_rd;
+  wr_cmd_t               x3_cmd_r;
+  wr_cmd_t               x4_cmd_r;
+  wr_cmd_t               cmd_head;
+  logic                  commit;
+  logic                  refuse;
+  logic                  abort_push;
+  logic                  abort_push_ready;
+  logic                  enq_valid;
+
+  pk_ram_1r1w #(
+    .WIDTH       ($bits(wr_cmd_t)),
+    .DEPTH       (WRITE_SLOTS),
+    .FORCE_MACROS(1'b1),
+    .HOLD_OUTPUT (1'b0)
+  ) u_cmd_ram (
+    .i_clk    (i_clk),
+    .i_wr_en  (x2_valid_r),
+    .i_wr_addr(x2_r.slot),
+    .i_wr_data(cmd),
+    .i_rd_en  (issue),
+    .i_rd_addr(issue_ptr_r[WRITE_SLOT_W-1:0]),
+    .o_rd_data(cmd_ram_rd)
   );
+
+  // A slot at X2 now finds its command two registers on at W2, and a slot at
+  // X1 one register on
+  always_comb begin
+    if (issue_ptr_r == done_ptr_r) begin
+      issue_from = x2_valid_r ? CMD_FROM_LATE : CMD_FROM_EARLY;
+    end else if (issue_ptr_r == done_ptr_r + 1'b1) begin
+      issue_from = CMD_FROM_EARLY;
+    end else begin
+      issue_from = CMD_FROM_RAM;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    x3_cmd_r <= cmd;
+    x4_cmd_r <= x3_cmd_r;
+  end
+
+  always_comb begin
+    case (w2_from_r)
+      CMD_FROM_LATE:  cmd_head = x4_cmd_r;
+      CMD_FROM_EARLY: cmd_head = x3_cmd_r;
+      default:        cmd_head = cmd_ram_rd;
+    endcase
+  end
+
+  assign issue           = (issue_ptr_r != in_ptr_r) && !refuse;
+  assign payload_rd_en   = issue;
+  assign payload_rd_slot = issue_ptr_r[WRITE_SLOT_W-1:0];
 
   // A packet is queued, and an aborted chain freed, only once every earlier
   // write has reached the page memory, so no read or reuse meets a stale page.
-  assign mem_wr_valid = cmd_valid && cmd_head.write;
-  assign mem_wr_page = cmd_head.page;
-  assign mem_wr_beat = cmd_head.beat;
-  assign mem_wr_data = data_head;
-  assign abort_push = cmd_valid && cmd_head.drop_chain && !cmd_head.write;
-  assign cmd_pop      = cmd_valid && (cmd_head.write ? mem_wr_ready :
-                                      (!cmd_head.drop_chain || abort_push_ready));
-  assign data_pop = cmd_pop;
-  assign enq_valid = cmd_pop && cmd_head.enqueue;
+  assign mem_wr_valid = w2_valid_r && cmd_head.write;
+  assign mem_wr_page  = cmd_head.page;
+  assign mem_wr_beat  = cmd_head.beat;
+  assign mem_wr_data  = payload_rd_data;
+  assign abort_push   = w2_valid_r && cmd_head.drop_chain && !cmd_head.write;
+  assign commit       = w2_valid_r && (cmd_head.write ? mem_wr_ready :
+                                       (!cmd_head.drop_chain || abort_push_ready));
+  assign refuse       = w2_valid_r && !commit;
+  assign enq_valid    = commit && cmd_head.enqueue;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      done_ptr_r   <= '0;
+      issue_ptr_r  <= '0;
+      commit_ptr_r <= '0;
+      w1_valid_r   <= 1'b0;
+      w2_valid_r   <= 1'b0;
+    end else begin
+      if (x2_valid_r) begin
+        done_ptr_r <= done_ptr_r + 1'b1;
+      end
+      if (refuse) begin
+        issue_ptr_r <= w2_ptr_r;
+      end else if (issue) begin
+        issue_ptr_r <= issue_ptr_r + 1'b1;
+      end
+      if (commit) begin
+        commit_ptr_r <= commit_ptr_r + 1'b1;
+      end
+      w1_valid_r <= issue;
+      w2_valid_r <= w1_valid_r && !refuse;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    w1_ptr_r  <= issue_ptr_r;
+    w1_from_r <= issue_from;
+    w2_ptr_r  <= w1_ptr_r;
+    w2_from_r <= w1_from_r;
+  end
 
   // ---------------------------------------------------------------------------
   // Queues and transmit
@@ -545,6 +652,26 @@ module pk_egr_tx
   logic [SYSPORT_W-1:0] pkt_src_sysport;
   logic [   PORT_W-1:0] pkt_port;
   logic [     TC_W-1:0] pkt_tc;
+  logic                 pkt_listed;
+  logic [EGR_PORTS-1:0] xoff_r;
+  logic [EGR_PORTS-1:0] held;
+  logic                 start_valid;
+  logic                 start_listed;
+  logic [   PORT_W-1:0] start_port;
+  logic                 hold_valid;
+  logic                 hold_listed;
+  logic [   PORT_W-1:0] hold_port;
+  logic [     TC_W-1:0] hold_tc;
+  logic [     PG_W-1:0] hold_page;
+
+  // One register serves the selection and the reader's check at the first beat
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      xoff_r <= '0;
+    end else begin
+      xoff_r <= i_xoff;
+    end
+  end
 
   pk_egr_tx_queue #(
     .PAGES(PAGES)
@@ -557,7 +684,7 @@ module pk_egr_tx
     .i_desc_wr_valid(desc_wr_valid),
     .i_desc_wr_page (desc_wr_page),
     .i_desc_wr_data (desc_wr_data),
-    .i_xoff         (i_xoff),
+    .i_xoff         (xoff_r),
     .o_pkt_valid    (pkt_valid),
     .i_pkt_ready    (pkt_ready),
     .o_pkt_head     (pkt_head),
@@ -565,17 +692,30 @@ module pk_egr_tx
     .o_pkt_length   (pkt_length),
     .o_pkt_src      (pkt_src_sysport),
     .o_pkt_port     (pkt_port),
-    .o_pkt_tc       (pkt_tc)
+    .o_pkt_tc       (pkt_tc),
+    .o_pkt_listed   (pkt_listed),
+    .i_start_valid  (start_valid),
+    .i_start_listed (start_listed),
+    .i_start_port   (start_port),
+    .i_hold_valid   (hold_valid),
+    .i_hold_listed  (hold_listed),
+    .i_hold_port    (hold_port),
+    .i_hold_tc      (hold_tc),
+    .i_hold_page    (hold_page),
+    .o_held         (held),
+    .o_init_done    (queue_init_done)
   );
 
   logic                    next_rd_en;
   logic       [  PG_W-1:0] next_rd_addr;
   logic       [  PG_W-1:0] next_rd_data;
-  occ_event_t              done_event;
+  logic       [PORT_W-1:0] free_port;
   logic                    abort_valid;
   logic                    abort_ready;
   logic       [  PG_W-1:0] abort_head;
   logic       [NEED_W-1:0] abort_pages;
+  logic       [PORT_W-1:0] abort_port;
+  logic [$clog2(ABORT_DEPTH+1)-1:0] abort_count;
   logic                    stat_sent;
 
   pk_ram_1r1w #(
@@ -592,17 +732,17 @@ module pk_egr_tx
   );
 
   pk_fifo #(
-    .WIDTH(PG_W + NEED_W),
+    .WIDTH(PG_W + NEED_W + PORT_W),
     .DEPTH(ABORT_DEPTH)
   ) u_abort_fifo (
     .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
     .i_valid(abort_push),
     .o_ready(abort_push_ready),
-    .i_data ({cmd_head.head, cmd_head.pages}),
+    .i_data ({cmd_head.head, cmd_head.pages, cmd_head.qid[QID_W-1-:PORT_W]}),
     .o_valid(abort_valid),
     .i_ready(abort_ready),
-    .o_data ({abort_head, abort_pages}),
+    .o_data ({abort_head, abort_pages, abort_port}),
     .o_count(abort_count)
   );
 
@@ -620,10 +760,22 @@ module pk_egr_tx
     .i_pkt_src            (pkt_src_sysport),
     .i_pkt_port           (pkt_port),
     .i_pkt_tc             (pkt_tc),
+    .i_pkt_listed         (pkt_listed),
+    .i_xoff               (xoff_r),
+    .i_held               (held),
+    .o_start_valid        (start_valid),
+    .o_start_listed       (start_listed),
+    .o_start_port         (start_port),
+    .o_hold_valid         (hold_valid),
+    .o_hold_listed        (hold_listed),
+    .o_hold_port          (hold_port),
+    .o_hold_tc            (hold_tc),
+    .o_hold_page          (hold_page),
     .i_abort_valid        (abort_valid),
     .o_abort_ready        (abort_ready),
     .i_abort_head         (abort_head),
     .i_abort_pages        (abort_pages),
+    .i_abort_port         (abort_port),
     .o_next_rd_en         (next_rd_en),
     .o_next_rd_addr       (next_rd_addr),
     .i_next_rd_data       (next_rd_data),
@@ -636,9 +788,7 @@ module pk_egr_tx
     .i_mem_rd_data        (mem_rd_data),
     .o_free_valid         (mem_free_valid),
     .o_free_page          (mem_free_page),
-    .o_done_valid         (done_event.valid),
-    .o_done_port          (done_event.port),
-    .o_done_length        (done_event.length),
+    .o_free_port          (free_port),
     .o_tvalid             (o_tvalid),
     .i_tready             (i_tready),
     .o_tdata              (o_tdata),
@@ -652,39 +802,49 @@ module pk_egr_tx
   // Port occupancy and arrival report
   // ---------------------------------------------------------------------------
 
-  // Events pass two register stages to the counters, and the arrival report is
-  // delayed to leave in the cycle the occupancy first includes the packet.
-  occ_event_t                              add_r;
-  occ_event_t                              sub_r;
-  occ_event_t                              done_r;
-  logic         [EGR_PORTS-1:0][LEN_W-1:0] plus_r;
-  logic         [EGR_PORTS-1:0][  LEN_W:0] minus_r;
-  logic         [EGR_PORTS-1:0][OCC_W-1:0] occ_r;
-  logic         [          2:0]            arrival_valid_r;
-  egr_arrival_t [          2:0]            arrival_r;
+  // A packet is charged its whole page count at admission. Pages it never
+  // took come back when it closes or is dropped, and every page it took comes
+  // back when the reader or the chain walker frees it. Events pass two
+  // register stages to the counters, and the arrival report is delayed to
+  // leave in the cycle the occupancy first includes the packet.
+  localparam int unsigned OCC_PG_W = PG_W + 1;
+
+  occ_event_t                                 add_r;
+  occ_event_t                                 ret_r;
+  logic                                       free_r;
+  logic         [   PORT_W-1:0]               free_port_r;
+  logic         [EGR_PORTS-1:0][  NEED_W-1:0] plus_r;
+  logic         [EGR_PORTS-1:0][    NEED_W:0] minus_r;
+  logic         [EGR_PORTS-1:0][OCC_PG_W-1:0] occ_r;
+  logic         [          2:0]               arrival_valid_r;
+  egr_arrival_t [          2:0]               arrival_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       add_r           <= '0;
-      sub_r           <= '0;
-      done_r          <= '0;
+      ret_r           <= '0;
+      free_r          <= 1'b0;
       plus_r          <= '0;
       minus_r         <= '0;
       occ_r           <= '0;
       arrival_valid_r <= '0;
     end else begin
       add_r  <= add_event;
-      sub_r  <= sub_event;
-      done_r <= done_event;
+      ret_r  <= ret_event;
+      free_r <= mem_free_valid;
       for (int unsigned port = 0; port < EGR_PORTS; port++) begin
-        plus_r[port] <= (add_r.valid && (add_r.port == PORT_W'(port))) ? add_r.length : '0;
+        plus_r[port] <= (add_r.valid && (add_r.port == PORT_W'(port))) ? add_r.pages : '0;
         minus_r[port] <=
-          ((sub_r.valid && (sub_r.port == PORT_W'(port))) ? (LEN_W + 1)'(sub_r.length) : '0) +
-          ((done_r.valid && (done_r.port == PORT_W'(port))) ? (LEN_W + 1)'(done_r.length) : '0);
-        occ_r[port] <= occ_r[port] + OCC_W'(plus_r[port]) - OCC_W'(minus_r[port]);
+          ((ret_r.valid && (ret_r.port == PORT_W'(port))) ? (NEED_W + 1)'(ret_r.pages) : '0) +
+          (NEED_W + 1)'(free_r && (free_port_r == PORT_W'(port)));
+        occ_r[port] <= occ_r[port] + OCC_PG_W'(plus_r[port]) - OCC_PG_W'(minus_r[port]);
       end
       arrival_valid_r <= {arrival_valid_r[1:0], arrival_valid};
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    free_port_r <= free_port;
   end
 
   always_ff @(posedge i_clk) begin
@@ -696,7 +856,12 @@ module pk_egr_tx
     arrival_r[2]         <= arrival_r[1];
   end
 
-  assign o_port_occupancy = occ_r;
+  always_comb begin
+    for (int unsigned port = 0; port < EGR_PORTS; port++) begin
+      o_port_occupancy[port] = OCC_W'({occ_r[port], PAGE_SHIFT'(0)});
+    end
+  end
+
   assign o_arrival_valid  = arrival_valid_r[2];
   assign o_arrival        = arrival_r[2];
 
@@ -715,10 +880,10 @@ module pk_egr_tx
   end
 
   // verilator lint_off UNUSEDSIGNAL
-  // The configuration serves other units, and the FIFO counts and the page
-  // memory's free count are read by the checks only
+  // The configuration serves other units, and the page memory's free count
+  // is read by the checks only
   logic unused;
-  assign unused = ^{i_cfg, mem_free_pages, data_count, cmd_count, data_valid, cmd_push_ready};
+  assign unused = ^{i_cfg, mem_free_pages, abort_count};
   // verilator lint_on UNUSEDSIGNAL
 
   // ---------------------------------------------------------------------------
@@ -730,17 +895,16 @@ module pk_egr_tx
   assert property (@(posedge i_clk) disable iff (!i_rst_n) take_page |-> pool_valid)
   else $error("pk_egr_tx: page pool empty at the execute stage");
 
-  a_cmd_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) x2_valid_r |-> cmd_push_ready)
-  else $error("pk_egr_tx: write command FIFO overflow");
+  a_slot_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((in_ptr_r - done_ptr_r) <= (WRITE_SLOT_W + 1)'(2'd2)) &&
+    ((issue_ptr_r - commit_ptr_r) <= (in_ptr_r - commit_ptr_r)) &&
+    (slots_used <= (WRITE_SLOT_W + 1)'(WRITE_SLOTS)))
+  else $error("pk_egr_tx: write slot pointers out of order");
 
-  a_cmd_behind_data :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_count <= data_count)
-  else $error("pk_egr_tx: more write commands than payload beats");
-
-  a_data_matches_cmd :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_valid |-> data_valid)
-  else $error("pk_egr_tx: write command without its data");
+  a_commit_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) w2_valid_r |-> (w2_ptr_r == commit_ptr_r))
+  else $error("pk_egr_tx: write command committed out of order");
 
   a_context_protocol :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !stat_protocol)

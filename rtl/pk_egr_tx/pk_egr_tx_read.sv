@@ -21,10 +21,22 @@ module pk_egr_tx_read
   input  logic [  SYSPORT_W-1:0] i_pkt_src,
   input  logic [     PORT_W-1:0] i_pkt_port,
   input  logic [       TC_W-1:0] i_pkt_tc,
+  input  logic                   i_pkt_listed,
+  input  logic [  EGR_PORTS-1:0] i_xoff,
+  input  logic [  EGR_PORTS-1:0] i_held,
+  output logic                   o_start_valid,
+  output logic                   o_start_listed,
+  output logic [     PORT_W-1:0] o_start_port,
+  output logic                   o_hold_valid,
+  output logic                   o_hold_listed,
+  output logic [     PORT_W-1:0] o_hold_port,
+  output logic [       TC_W-1:0] o_hold_tc,
+  output logic [       PG_W-1:0] o_hold_page,
   input  logic                   i_abort_valid,
   output logic                   o_abort_ready,
   input  logic [       PG_W-1:0] i_abort_head,
   input  logic [     NEED_W-1:0] i_abort_pages,
+  input  logic [     PORT_W-1:0] i_abort_port,
   output logic                   o_next_rd_en,
   output logic [       PG_W-1:0] o_next_rd_addr,
   input  logic [       PG_W-1:0] i_next_rd_data,
@@ -37,9 +49,7 @@ module pk_egr_tx_read
   input  logic [     BEAT_W-1:0] i_mem_rd_data,
   output logic                   o_free_valid,
   output logic [       PG_W-1:0] o_free_page,
-  output logic                   o_done_valid,
-  output logic [     PORT_W-1:0] o_done_port,
-  output logic [      LEN_W-1:0] o_done_length,
+  output logic [     PORT_W-1:0] o_free_port,
   output logic                   o_tvalid,
   input  logic                   i_tready,
   output logic [     BEAT_W-1:0] o_tdata,
@@ -49,7 +59,10 @@ module pk_egr_tx_read
   output logic                   o_sent
 );
 
-  localparam int unsigned OUT_DEPTH = 8;
+  // A beat holds a credit for the five cycles from its read to the output
+  // register, and a read needs a free credit in its own cycle, so one beat
+  // per cycle takes six.
+  localparam int unsigned OUT_DEPTH = 6;
   localparam int unsigned OUT_CNT_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned KEEP_CNT_W = $clog2(BEAT_BYTES) + 1;
 
@@ -62,11 +75,10 @@ module pk_egr_tx_read
   } meta_t;
 
   typedef struct packed {
-    logic [BEAT_W-1:0]     data;
     logic [KEEP_CNT_W-1:0] bytes;
     logic                  last;
     egr_tuser_t            tuser;
-  } out_t;
+  } side_t;
 
   // ---------------------------------------------------------------------------
   // Packet state
@@ -87,12 +99,14 @@ module pk_egr_tx_read
   logic [   PORT_W-1:0] port_r;
   logic [     TC_W-1:0] tc_r;
   logic [SYSPORT_W-1:0] src_r;
-  logic [    LEN_W-1:0] length_r;
+  logic                 first_r;
+  logic                 listed_r;
   logic [          1:0] due_r;
 
   logic [OUT_CNT_W-1:0] meta_count;
   logic [OUT_CNT_W-1:0] out_count;
   logic                 credit_ok;
+  logic                 hold;
   logic                 issue;
   logic                 last;
   logic                 advance;
@@ -102,11 +116,15 @@ module pk_egr_tx_read
   logic [     PG_W-1:0] q0_eff;
   logic [   NEED_W-1:0] load_pages;
 
+  // xoff is checked again at the first beat. A packet of a port in xoff, or
+  // one that would overtake a held packet of its port, goes back to the queue
+  // unit unread.
   assign credit_ok   = (meta_count + out_count) < OUT_CNT_W'(OUT_DEPTH);
-  assign issue       = busy_r && credit_ok;
+  assign hold        = busy_r && first_r && (i_xoff[port_r] || (!listed_r && i_held[port_r]));
+  assign issue       = busy_r && credit_ok && !hold;
   assign last        = (remaining_r <= LEN_W'(BEAT_BYTES));
   assign advance     = issue && !last && beat_r;
-  assign load        = i_pkt_valid && (!busy_r || (issue && last));
+  assign load        = i_pkt_valid && (!busy_r || (issue && last) || hold);
   assign due_now     = due_r[1];
   assign q0_eff      = (q0_pending_r && due_now) ? i_next_rd_data : q0_r;
 
@@ -126,7 +144,7 @@ module pk_egr_tx_read
       due_r <= {due_r[0], chain_read};
       if (load) begin
         busy_r <= 1'b1;
-      end else if (issue && last) begin
+      end else if ((issue && last) || hold) begin
         busy_r <= 1'b0;
       end
 
@@ -158,7 +176,8 @@ module pk_egr_tx_read
       port_r      <= i_pkt_port;
       tc_r        <= i_pkt_tc;
       src_r       <= i_pkt_src;
-      length_r    <= i_pkt_length;
+      first_r     <= 1'b1;
+      listed_r    <= i_pkt_listed;
     end else begin
       if (due_now) begin
         if (q0_pending_r) begin
@@ -170,6 +189,7 @@ module pk_egr_tx_read
       if (issue) begin
         remaining_r <= remaining_r - LEN_W'(BEAT_BYTES);
         beat_r      <= !beat_r;
+        first_r     <= 1'b0;
       end
       if (advance) begin
         cur_r  <= q0_eff;
@@ -195,23 +215,33 @@ module pk_egr_tx_read
   assign o_mem_rd_page = cur_r;
   assign o_mem_rd_beat = beat_r;
 
-  assign o_done_valid = issue && last;
-  assign o_done_port = port_r;
-  assign o_done_length = length_r;
+  assign o_start_valid  = issue && first_r;
+  assign o_start_listed = listed_r;
+  assign o_start_port   = port_r;
+
+  assign o_hold_valid   = hold;
+  assign o_hold_listed  = listed_r;
+  assign o_hold_port    = port_r;
+  assign o_hold_tc      = tc_r;
+  assign o_hold_page    = cur_r;
 
   // ---------------------------------------------------------------------------
   // Read returns and transmit
   // ---------------------------------------------------------------------------
 
-  meta_t meta_in;
-  meta_t meta_out;
-  logic  meta_valid;
-  logic  meta_push_ready;
-  out_t  out_in;
-  out_t  out_head;
-  logic  out_valid;
-  logic  out_push_ready;
-  logic  out_pop;
+  meta_t             meta_in;
+  meta_t             meta_out;
+  logic              meta_valid;
+  logic              meta_push_ready;
+  side_t             side_in;
+  side_t             side_head;
+  logic              side_valid;
+  logic              side_push_ready;
+  logic              data_valid;
+  logic              data_push_ready;
+  logic [OUT_CNT_W-1:0] data_count;
+  logic [BEAT_W-1:0] data_head;
+  logic              out_load;
 
   // Read metadata
   always_comb begin
@@ -240,38 +270,70 @@ module pk_egr_tx_read
     .o_count(meta_count)
   );
 
-  assign out_in.data  = i_mem_rd_data;
-  assign out_in.bytes = meta_out.bytes;
-  assign out_in.last  = meta_out.last;
-  assign out_in.tuser = meta_out.tuser;
+  // Output FIFO: sideband in flops, beats in a RAM
+  assign side_in.bytes = meta_out.bytes;
+  assign side_in.last  = meta_out.last;
+  assign side_in.tuser = meta_out.tuser;
 
   pk_fifo #(
-    .WIDTH($bits(out_t)),
+    .WIDTH($bits(side_t)),
     .DEPTH(OUT_DEPTH)
-  ) u_out_fifo (
+  ) u_side_fifo (
     .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
     .i_valid(i_mem_rd_valid),
-    .o_ready(out_push_ready),
-    .i_data (out_in),
-    .o_valid(out_valid),
-    .i_ready(out_pop),
-    .o_data (out_head),
+    .o_ready(side_push_ready),
+    .i_data (side_in),
+    .o_valid(side_valid),
+    .i_ready(out_load),
+    .o_data (side_head),
     .o_count(out_count)
   );
 
-  // Host stream
-  assign o_tvalid = i_rst_n && out_valid;
-  assign out_pop  = o_tvalid && i_tready;
-  assign o_tdata  = out_head.data;
-  assign o_tlast  = out_head.last;
-  assign o_tuser  = out_head.tuser;
-  assign o_sent   = out_pop && out_head.last;
+  pk_fifo_ram #(
+    .WIDTH(BEAT_W),
+    .DEPTH(OUT_DEPTH)
+  ) u_data_fifo (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_valid(i_mem_rd_valid),
+    .o_ready(data_push_ready),
+    .i_data (i_mem_rd_data),
+    .o_valid(data_valid),
+    .i_ready(out_load),
+    .o_data (data_head),
+    .o_count(data_count)
+  );
 
-  // Keep from the byte count
-  always_comb begin
-    for (int unsigned index = 0; index < BEAT_BYTES; index++) begin
-      o_tkeep[index] = (KEEP_CNT_W'(index) < out_head.bytes);
+  // Host stream register. The valid is also gated by the reset input, because
+  // the stream must be idle from the first cycle of a reset.
+  logic tvalid_r;
+
+  assign out_load = side_valid && (!tvalid_r || i_tready);
+  assign o_tvalid = tvalid_r && i_rst_n;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tvalid_r <= 1'b0;
+      o_sent   <= 1'b0;
+    end else begin
+      if (out_load) begin
+        tvalid_r <= 1'b1;
+      end else if (i_tready) begin
+        tvalid_r <= 1'b0;
+      end
+      o_sent <= tvalid_r && i_tready && o_tlast;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (out_load) begin
+      o_tdata <= data_head;
+      o_tlast <= side_head.last;
+      o_tuser <= side_head.tuser;
+      for (int unsigned index = 0; index < BEAT_BYTES; index++) begin
+        o_tkeep[index] <= (KEEP_CNT_W'(index) < side_head.bytes);
+      end
     end
   end
 
@@ -284,6 +346,7 @@ module pk_egr_tx_read
   logic              walk_busy_r;
   logic [  PG_W-1:0] walk_page_r;
   logic [NEED_W-1:0] walk_left_r;
+  logic [PORT_W-1:0] walk_port_r;
   logic [  PG_W-1:0] walk_next_r;
   logic              walk_have_next_r;
   logic              walk_freed_r;
@@ -335,6 +398,7 @@ module pk_egr_tx_read
     if (i_abort_valid && o_abort_ready) begin
       walk_page_r <= i_abort_head;
       walk_left_r <= i_abort_pages;
+      walk_port_r <= i_abort_port;
     end else begin
       if (walk_due_r[1]) begin
         walk_next_r <= i_next_rd_data;
@@ -352,6 +416,7 @@ module pk_egr_tx_read
 
   assign o_free_valid = reader_free || walk_free;
   assign o_free_page = reader_free ? meta_out.page : walk_page_r;
+  assign o_free_port = reader_free ? meta_out.tuser.port : walk_port_r;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -367,8 +432,18 @@ module pk_egr_tx_read
   else $error("pk_egr_tx_read: read data without a request");
 
   a_out_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_mem_rd_valid |-> out_push_ready)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_mem_rd_valid |-> (side_push_ready && data_push_ready))
   else $error("pk_egr_tx_read: output FIFO overflow");
+
+  a_out_in_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (side_valid == data_valid) && (out_count == data_count))
+  else $error("pk_egr_tx_read: output beat and sideband out of step");
+
+  a_no_start_in_xoff :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_start_valid |-> !i_xoff[port_r])
+  else $error("pk_egr_tx_read: first beat read for a port in xoff");
 
   a_chain_ahead :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) advance |-> (!q0_pending_r || due_now))

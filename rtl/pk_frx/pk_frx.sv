@@ -51,68 +51,91 @@ module pk_frx
   // Sizes
   // ---------------------------------------------------------------------------
 
-  localparam int unsigned INPUTS       = LINKS + 1;
-  localparam int unsigned INPUT_W      = $clog2(INPUTS);
+  localparam int unsigned PHASES       = FRX_LANE_PHASES;
+  localparam int unsigned PHASE_W      = $clog2(PHASES);
+  localparam int unsigned GROUPS       = (LINKS + PHASES - 1) / PHASES;
+  localparam int unsigned STAGES       = GROUPS + 1;
+  localparam int unsigned SOURCES      = LINKS + 1;
+  localparam int unsigned INPUT_W      = $clog2(PHASES);
   localparam int unsigned LINK_IDX_W   = $clog2(LINKS);
-  localparam int unsigned OUT_CELLS    = 4;
-  localparam int unsigned OUT_COUNT_W  = $clog2(OUT_CELLS + 1);
   localparam int unsigned DATA_COUNT_W = $clog2(FRX_DATA_CELLS + 1);
   localparam int unsigned CTRL_COUNT_W = $clog2(FRX_CTRL_CELLS + 1);
-  localparam int unsigned DATA_SLOT_W  = $clog2(FRX_DATA_CELLS);
-  localparam int unsigned CTRL_SLOT_W  = $clog2(FRX_CTRL_CELLS);
 
-  localparam logic [INPUT_W-1:0]    LAST_INPUT = INPUT_W'(LINKS);
-  localparam logic [LINK_IDX_W-1:0] LAST_LINK  = LINK_IDX_W'(LINKS - 1);
-
-  // Receive link of an arbiter input, the last input being the loopback
-  function automatic logic [LINK_W-1:0] link_id(int unsigned index);
-    logic [LINK_W-1:0] id;
-    id = LOOPBACK_LINK;
-    for (int unsigned l = 0; l < LINKS; l++) begin
-      if (index == l) begin
-        id = LINK_W'(l);
-      end
-    end
-    return id;
-  endfunction
+  localparam logic [LINK_IDX_W-1:0] LAST_LINK = LINK_IDX_W'(LINKS - 1);
 
   // ---------------------------------------------------------------------------
-  // Link receivers
+  // Link groups
   // ---------------------------------------------------------------------------
 
-  logic [INPUTS-1:0][DATA_COUNT_W-1:0] data_count;
-  logic [INPUTS-1:0][CTRL_COUNT_W-1:0] ctrl_count;
-  logic [INPUTS-1:0]                   data_pop;
-  logic [INPUTS-1:0]                   ctrl_pop;
-  logic [INPUTS-1:0][      CELL_W-1:0] data_rd;
-  logic [INPUTS-1:0][ CTRL_CELL_W-1:0] ctrl_rd;
-  logic [ LINKS-1:0]                   reach_in;
-  logic [ LINKS-1:0][ MAX_DEVICES-1:0] reach_map;
-  logic [ LINKS-1:0]                   cell_received;
-  logic [ LINKS-1:0]                   crc_error;
-  logic [ LINKS-1:0]                   malformed;
-  logic [ LINKS-1:0]                   lost_cell;
+  logic [SOURCES-1:0][DATA_COUNT_W-1:0] data_count;
+  logic [SOURCES-1:0][CTRL_COUNT_W-1:0] ctrl_count;
+  logic [ STAGES-1:0]                   data_read;
+  logic [ STAGES-1:0]                   ctrl_read;
+  logic [INPUT_W-1:0]                   data_read_input;
+  logic [INPUT_W-1:0]                   ctrl_read_input;
+  logic [        1:0]                   data_read_offset;
+  logic [        1:0]                   ctrl_read_offset;
+  logic [ STAGES-1:0][      CELL_W-1:0] data_rd;
+  logic [ STAGES-1:0][ CTRL_CELL_W-1:0] ctrl_rd;
+  logic [ STAGES-1:0][     PHASE_W-1:0] data_base;
+  logic [ STAGES-1:0][     PHASE_W-1:0] ctrl_base;
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the loopback bits are read here, the links learn of their pops
+  // through their group
+  logic [SOURCES-1:0]                   data_pop;
+  logic [SOURCES-1:0]                   ctrl_pop;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [ STAGES-1:0]                   data_stage_pop;
+  logic [ STAGES-1:0]                   ctrl_stage_pop;
+  logic [INPUT_W-1:0]                   data_pop_input;
+  logic [INPUT_W-1:0]                   ctrl_pop_input;
+  logic [  LINKS-1:0]                   restart;
+  logic [  LINKS-1:0]                   reach_load;
+  logic [  LINKS-1:0]                   reach_in;
+  logic [  LINKS-1:0][ MAX_DEVICES-1:0] reach_map;
+  logic [  LINKS-1:0]                   cell_received;
+  logic [  LINKS-1:0]                   crc_error;
+  logic [  LINKS-1:0]                   malformed;
+  logic [  LINKS-1:0]                   lost_cell;
 
-  for (genvar l = 0; l < LINKS; l++) begin : g_link
-    pk_frx_link u_link (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_link_up      (i_link_up[l]),
-      .i_rx_data      (i_rx_data[l]),
-      .i_rx_valid     (i_rx_valid[l]),
-      .o_data_count   (data_count[l]),
-      .i_data_pop     (data_pop[l]),
-      .o_data_rd      (data_rd[l]),
-      .o_ctrl_count   (ctrl_count[l]),
-      .i_ctrl_pop     (ctrl_pop[l]),
-      .o_ctrl_rd      (ctrl_rd[l]),
-      .o_reach_valid  (reach_in[l]),
-      .o_reach        (reach_map[l]),
-      .o_credit       (o_link_credit[l]),
-      .o_cell_received(cell_received[l]),
-      .o_crc_error    (crc_error[l]),
-      .o_malformed    (malformed[l]),
-      .o_lost_cell    (lost_cell[l])
+  for (genvar g = 0; g < GROUPS; g++) begin : g_group
+    localparam int unsigned FIRST         = g * PHASES;
+    localparam int unsigned COUNT         = (LINKS - FIRST < PHASES) ? LINKS - FIRST : PHASES;
+    localparam int unsigned GROUP_INPUT_W = (COUNT > 1) ? $clog2(COUNT) : 1;
+
+    pk_frx_group #(
+      .LINKS(COUNT)
+    ) u_group (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_rx_data         (i_rx_data[FIRST+:COUNT]),
+      .i_rx_valid        (i_rx_valid[FIRST+:COUNT]),
+      .i_link_up         (i_link_up[FIRST+:COUNT]),
+      .o_data_count      (data_count[FIRST+:COUNT]),
+      .i_data_read       (data_read[g]),
+      .i_data_read_input (data_read_input[GROUP_INPUT_W-1:0]),
+      .i_data_read_offset(data_read_offset),
+      .o_data_rd         (data_rd[g]),
+      .o_data_base       (data_base[g]),
+      .i_data_pop        (data_stage_pop[g]),
+      .i_data_pop_input  (data_pop_input[GROUP_INPUT_W-1:0]),
+      .o_ctrl_count      (ctrl_count[FIRST+:COUNT]),
+      .i_ctrl_read       (ctrl_read[g]),
+      .i_ctrl_read_input (ctrl_read_input[GROUP_INPUT_W-1:0]),
+      .i_ctrl_read_offset(ctrl_read_offset),
+      .o_ctrl_rd         (ctrl_rd[g]),
+      .o_ctrl_base       (ctrl_base[g]),
+      .i_ctrl_pop        (ctrl_stage_pop[g]),
+      .i_ctrl_pop_input  (ctrl_pop_input[GROUP_INPUT_W-1:0]),
+      .o_restart         (restart[FIRST+:COUNT]),
+      .o_reach_load      (reach_load[FIRST+:COUNT]),
+      .o_reach           (reach_map[FIRST+:COUNT]),
+      .o_reach_valid     (reach_in[FIRST+:COUNT]),
+      .o_credit          (o_link_credit[FIRST+:COUNT]),
+      .o_cell_received   (cell_received[FIRST+:COUNT]),
+      .o_crc_error       (crc_error[FIRST+:COUNT]),
+      .o_malformed       (malformed[FIRST+:COUNT]),
+      .o_lost_cell       (lost_cell[FIRST+:COUNT])
     );
   end
 
@@ -120,240 +143,140 @@ module pk_frx
   // Loopback staging
   // ---------------------------------------------------------------------------
 
-  logic                   lb_data;
-  logic                   lb_ctrl;
-  logic [DATA_SLOT_W-1:0] lb_data_tail;
-  logic [CTRL_SLOT_W-1:0] lb_ctrl_tail;
+  // pk_ftx sends loopback cells only against the loopback credits, which
+  // equal the staging depths, so every cell is written in its cycle
+  logic lb_data;
+  logic lb_ctrl;
 
   assign lb_data = i_lb_valid && !i_lb_cell.ctrl;
   assign lb_ctrl = i_lb_valid && i_lb_cell.ctrl;
 
   pk_frx_stage #(
-    .LANES(CELL_MAX_WORDS),
-    .DEPTH(FRX_DATA_CELLS)
+    .LANES (CELL_MAX_WORDS),
+    .SLOTS (FRX_DATA_CELLS),
+    .INPUTS(1),
+    .ROTATE(1'b0)
   ) u_lb_data_stage (
-    .i_clk    (i_clk),
-    .i_rst_n  (i_rst_n),
-    .i_clear  (1'b0),
-    .i_wr_en  ({CELL_MAX_WORDS{lb_data}}),
-    .i_wr_slot(lb_data_tail),
-    .i_wr_data(i_lb_cell.data),
-    .i_commit (lb_data),
-    .i_pop    (data_pop[LINKS]),
-    .o_rd_data(data_rd[LINKS]),
-    .o_tail   (lb_data_tail),
-    .o_count  (data_count[LINKS])
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_clear      (1'b0),
+    .i_wr_en      ({CELL_MAX_WORDS{lb_data}}),
+    .i_wr_input   ('0),
+    .i_wr_data    (i_lb_cell.data),
+    .i_base_en    (1'b0),
+    .i_base       ('0),
+    .i_commit     (lb_data),
+    .o_count      (data_count[LINKS]),
+    .i_read       (data_read[GROUPS]),
+    .i_read_input (1'b0),
+    .i_read_offset(data_read_offset),
+    .o_rd_data    (data_rd[GROUPS]),
+    .o_rd_base    (data_base[GROUPS]),
+    .i_pop        (data_stage_pop[GROUPS]),
+    .i_pop_input  (1'b0)
   );
 
   pk_frx_stage #(
-    .LANES(CTRL_CELL_WORDS),
-    .DEPTH(FRX_CTRL_CELLS)
+    .LANES (CTRL_CELL_WORDS),
+    .SLOTS (FRX_CTRL_CELLS),
+    .INPUTS(1),
+    .ROTATE(1'b0)
   ) u_lb_ctrl_stage (
-    .i_clk    (i_clk),
-    .i_rst_n  (i_rst_n),
-    .i_clear  (1'b0),
-    .i_wr_en  ({CTRL_CELL_WORDS{lb_ctrl}}),
-    .i_wr_slot(lb_ctrl_tail),
-    .i_wr_data(i_lb_cell.data[CTRL_CELL_W-1:0]),
-    .i_commit (lb_ctrl),
-    .i_pop    (ctrl_pop[LINKS]),
-    .o_rd_data(ctrl_rd[LINKS]),
-    .o_tail   (lb_ctrl_tail),
-    .o_count  (ctrl_count[LINKS])
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_clear      (1'b0),
+    .i_wr_en      ({CTRL_CELL_WORDS{lb_ctrl}}),
+    .i_wr_input   ('0),
+    .i_wr_data    (i_lb_cell.data[CTRL_CELL_W-1:0]),
+    .i_base_en    (1'b0),
+    .i_base       ('0),
+    .i_commit     (lb_ctrl),
+    .o_count      (ctrl_count[LINKS]),
+    .i_read       (ctrl_read[GROUPS]),
+    .i_read_input (1'b0),
+    .i_read_offset(ctrl_read_offset),
+    .o_rd_data    (ctrl_rd[GROUPS]),
+    .o_rd_base    (ctrl_base[GROUPS]),
+    .i_pop        (ctrl_stage_pop[GROUPS]),
+    .i_pop_input  (1'b0)
   );
 
-  assign o_lb_data_return = data_pop[LINKS];
-  assign o_lb_ctrl_return = ctrl_pop[LINKS];
-
-  // ---------------------------------------------------------------------------
-  // Data cell arbitration
-  // ---------------------------------------------------------------------------
-
-  logic     [     INPUTS-1:0]              data_req;
-  logic     [    INPUT_W-1:0]              data_ptr_r;
-  logic                                    data_found;
-  logic     [    INPUT_W-1:0]              data_pick;
-  logic     [OUT_COUNT_W-1:0]              data_occ_r;
-  logic     [            1:0]              data_issue_r;
-  logic     [            1:0][INPUT_W-1:0] data_sel_r;
-  rx_cell_t                                data_out;
-  logic                                    data_fifo_ready;
-  logic                                    data_fifo_valid;
-
-  // Reads go out only while the output queue has room for them on return
-  always_comb begin
-    for (int unsigned i = 0; i < INPUTS; i++) begin
-      data_req[i] = data_count[i] != '0 && data_occ_r < OUT_COUNT_W'(OUT_CELLS);
-    end
-  end
-
-  // verilator lint_off UNUSEDSIGNAL
-  // Combinational instance, valid follows the input
-  logic data_pick_valid;
-  // verilator lint_on UNUSEDSIGNAL
-
-  pk_find_next #(
-    .N       (INPUTS),
-    .PIPELINE(0)
-  ) u_data_pick (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_valid(1'b1),
-    .i_vec  (data_req),
-    .i_start(data_ptr_r),
-    .o_valid(data_pick_valid),
-    .o_found(data_found),
-    .o_index(data_pick)
-  );
-
-  always_comb begin
-    data_pop = '0;
-    if (data_found) begin
-      data_pop[data_pick] = 1'b1;
-    end
-  end
+  logic lb_data_return_r;
+  logic lb_ctrl_return_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      data_ptr_r   <= '0;
-      data_occ_r   <= '0;
-      data_issue_r <= '0;
+      lb_data_return_r <= 1'b0;
+      lb_ctrl_return_r <= 1'b0;
     end else begin
-      if (data_found) begin
-        data_ptr_r <= (data_pick == LAST_INPUT) ? '0 : data_pick + 1'b1;
-      end
-      data_occ_r   <= data_occ_r + OUT_COUNT_W'(data_found) - OUT_COUNT_W'(o_cell_valid && i_cell_ready);
-      data_issue_r <= {data_issue_r[0], data_found};
+      lb_data_return_r <= data_pop[LINKS];
+      lb_ctrl_return_r <= ctrl_pop[LINKS];
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    data_sel_r <= {data_sel_r[0], data_pick};
-  end
-
-  // Lanes past the cell length hold stale words and are cleared
-  always_comb begin
-    data_out.data  = data_rd[data_sel_r[1]];
-    data_out.words = CELL_WORDS_W'(data_out.data[15:8]);
-    data_out.link  = link_id(32'(data_sel_r[1]));
-    for (int unsigned k = 0; k < CELL_MAX_WORDS; k++) begin
-      if (k >= 32'(data_out.words)) begin
-        data_out.data[WORD_W*k+:WORD_W] = '0;
-      end
-    end
-  end
-
-  // verilator lint_off UNUSEDSIGNAL
-  // Occupancy is counted here, reads in flight included
-  logic [$clog2(OUT_CELLS + 1)-1:0] data_out_count;
-  // verilator lint_on UNUSEDSIGNAL
-
-  pk_fifo #(
-    .WIDTH($bits(rx_cell_t)),
-    .DEPTH(OUT_CELLS)
-  ) u_data_out (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_valid(data_issue_r[1]),
-    .o_ready(data_fifo_ready),
-    .i_data (data_out),
-    .o_valid(data_fifo_valid),
-    .i_ready(i_cell_ready),
-    .o_data (o_cell),
-    .o_count(data_out_count)
-  );
-
-  assign o_cell_valid = i_rst_n && data_fifo_valid;
+  assign o_lb_data_return = lb_data_return_r;
+  assign o_lb_ctrl_return = lb_ctrl_return_r;
 
   // ---------------------------------------------------------------------------
-  // Control cell arbitration
+  // Readout
   // ---------------------------------------------------------------------------
 
-  logic     [     INPUTS-1:0]              ctrl_req;
-  logic     [    INPUT_W-1:0]              ctrl_ptr_r;
-  logic                                    ctrl_found;
-  logic     [    INPUT_W-1:0]              ctrl_pick;
-  logic     [OUT_COUNT_W-1:0]              ctrl_occ_r;
-  logic     [            1:0]              ctrl_issue_r;
-  logic     [            1:0][INPUT_W-1:0] ctrl_sel_r;
-  rx_ctrl_t                                ctrl_out;
-  logic                                    ctrl_fifo_ready;
-  logic                                    ctrl_fifo_valid;
-
-  always_comb begin
-    for (int unsigned i = 0; i < INPUTS; i++) begin
-      ctrl_req[i] = ctrl_count[i] != '0 && ctrl_occ_r < OUT_COUNT_W'(OUT_CELLS);
-    end
-  end
-
-  // verilator lint_off UNUSEDSIGNAL
-  // Combinational instance, valid follows the input
-  logic ctrl_pick_valid;
-  // verilator lint_on UNUSEDSIGNAL
-
-  pk_find_next #(
-    .N       (INPUTS),
-    .PIPELINE(0)
-  ) u_ctrl_pick (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_valid(1'b1),
-    .i_vec  (ctrl_req),
-    .i_start(ctrl_ptr_r),
-    .o_valid(ctrl_pick_valid),
-    .o_found(ctrl_found),
-    .o_index(ctrl_pick)
+  pk_frx_read #(
+    .LINKS(LINKS),
+    .LANES(CELL_MAX_WORDS),
+    .SLOTS(FRX_DATA_CELLS),
+    .TRIM (1'b1),
+    .SKID (1'b1)
+  ) u_data_read (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_count      (data_count),
+    .i_restart    (restart),
+    .o_read       (data_read),
+    .o_read_input (data_read_input),
+    .o_read_offset(data_read_offset),
+    .i_rd_data    (data_rd),
+    .i_rd_base    (data_base),
+    .o_pop        (data_pop),
+    .o_pop_stage  (data_stage_pop),
+    .o_pop_input  (data_pop_input),
+    .o_valid      (o_cell_valid),
+    .i_ready      (i_cell_ready),
+    .o_data       (o_cell.data),
+    .o_words      (o_cell.words),
+    .o_link       (o_cell.link)
   );
 
-  always_comb begin
-    ctrl_pop = '0;
-    if (ctrl_found) begin
-      ctrl_pop[ctrl_pick] = 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ctrl_ptr_r   <= '0;
-      ctrl_occ_r   <= '0;
-      ctrl_issue_r <= '0;
-    end else begin
-      if (ctrl_found) begin
-        ctrl_ptr_r <= (ctrl_pick == LAST_INPUT) ? '0 : ctrl_pick + 1'b1;
-      end
-      ctrl_occ_r   <= ctrl_occ_r + OUT_COUNT_W'(ctrl_found) - OUT_COUNT_W'(o_ctrl_valid && i_ctrl_ready);
-      ctrl_issue_r <= {ctrl_issue_r[0], ctrl_found};
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    ctrl_sel_r <= {ctrl_sel_r[0], ctrl_pick};
-  end
-
-  assign ctrl_out.data = ctrl_rd[ctrl_sel_r[1]];
-  assign ctrl_out.link = link_id(32'(ctrl_sel_r[1]));
-
   // verilator lint_off UNUSEDSIGNAL
-  // Occupancy is counted here, reads in flight included
-  logic [$clog2(OUT_CELLS + 1)-1:0] ctrl_out_count;
+  // Control cells have one fixed length
+  logic [CELL_WORDS_W-1:0] ctrl_words;
   // verilator lint_on UNUSEDSIGNAL
 
-  pk_fifo #(
-    .WIDTH($bits(rx_ctrl_t)),
-    .DEPTH(OUT_CELLS)
-  ) u_ctrl_out (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_valid(ctrl_issue_r[1]),
-    .o_ready(ctrl_fifo_ready),
-    .i_data (ctrl_out),
-    .o_valid(ctrl_fifo_valid),
-    .i_ready(i_ctrl_ready),
-    .o_data (o_ctrl),
-    .o_count(ctrl_out_count)
+  pk_frx_read #(
+    .LINKS(LINKS),
+    .LANES(CTRL_CELL_WORDS),
+    .SLOTS(FRX_CTRL_CELLS),
+    .TRIM (1'b0),
+    .SKID (1'b0)
+  ) u_ctrl_read (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_count      (ctrl_count),
+    .i_restart    (restart),
+    .o_read       (ctrl_read),
+    .o_read_input (ctrl_read_input),
+    .o_read_offset(ctrl_read_offset),
+    .i_rd_data    (ctrl_rd),
+    .i_rd_base    (ctrl_base),
+    .o_pop        (ctrl_pop),
+    .o_pop_stage  (ctrl_stage_pop),
+    .o_pop_input  (ctrl_pop_input),
+    .o_valid      (o_ctrl_valid),
+    .i_ready      (i_ctrl_ready),
+    .o_data       (o_ctrl.data),
+    .o_words      (ctrl_words),
+    .o_link       (o_ctrl.link)
   );
-
-  assign o_ctrl_valid = i_rst_n && ctrl_fifo_valid;
 
   // ---------------------------------------------------------------------------
   // Reachability announcements
@@ -386,7 +309,9 @@ module pk_frx
     .o_index(reach_pick)
   );
 
-  // A newer announcement on a link replaces one still waiting
+  // The bitmap is held from word 1 of its cell and announced once the cell
+  // passes its check. A newer cell on the link replaces a bitmap still
+  // waiting, and withdraws it if the newer one then fails.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       reach_pending_r <= '0;
@@ -399,6 +324,9 @@ module pk_frx
         reach_ptr_r                 <= (reach_pick == LAST_LINK) ? '0 : reach_pick + 1'b1;
       end
       for (int unsigned l = 0; l < LINKS; l++) begin
+        if (reach_load[l]) begin
+          reach_pending_r[l] <= 1'b0;
+        end
         if (reach_in[l]) begin
           reach_pending_r[l] <= 1'b1;
         end
@@ -408,12 +336,12 @@ module pk_frx
 
   always_ff @(posedge i_clk) begin
     for (int unsigned l = 0; l < LINKS; l++) begin
-      if (reach_in[l]) begin
+      if (reach_load[l]) begin
         reach_held_r[l] <= reach_map[l];
       end
     end
     if (reach_found) begin
-      reach_r.link  <= link_id(32'(reach_pick));
+      reach_r.link  <= LINK_W'(reach_pick);
       reach_r.reach <= reach_held_r[reach_pick];
     end
   end
@@ -425,15 +353,23 @@ module pk_frx
   // Statistics
   // ---------------------------------------------------------------------------
 
-  always_comb begin
-    o_stats = '0;
-    for (int unsigned l = 0; l < LINKS; l++) begin
-      o_stats.cell_received[l] = cell_received[l];
-      o_stats.crc_error[l]     = crc_error[l];
-      o_stats.malformed[l]     = malformed[l];
-      o_stats.lost_cell[l]     = lost_cell[l];
+  frx_stats_t stats_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stats_r <= '0;
+    end else begin
+      stats_r <= '0;
+      for (int unsigned l = 0; l < LINKS; l++) begin
+        stats_r.cell_received[l] <= cell_received[l];
+        stats_r.crc_error[l]     <= crc_error[l];
+        stats_r.malformed[l]     <= malformed[l];
+        stats_r.lost_cell[l]     <= lost_cell[l];
+      end
     end
   end
+
+  assign o_stats = stats_r;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -447,14 +383,6 @@ module pk_frx
     i_cfg.link_data_credits <= 8'(FRX_DATA_CELLS) && i_cfg.link_ctrl_credits <= 8'(FRX_CTRL_CELLS))
   else $error("pk_frx: link credits beyond the receive staging");
 
-  a_data_out_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) data_issue_r[1] |-> data_fifo_ready)
-  else $error("pk_frx: data cell read back with no output room");
-
-  a_ctrl_out_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ctrl_issue_r[1] |-> ctrl_fifo_ready)
-  else $error("pk_frx: control cell read back with no output room");
-
   a_lb_data_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     lb_data |-> data_count[LINKS] < DATA_COUNT_W'(FRX_DATA_CELLS))
@@ -464,18 +392,6 @@ module pk_frx
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     lb_ctrl |-> ctrl_count[LINKS] < CTRL_COUNT_W'(FRX_CTRL_CELLS))
   else $error("pk_frx: loopback control cell beyond its credits");
-
-  a_cell_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cell_valid && !i_cell_ready |=> o_cell_valid && $stable(
-    o_cell
-  ))
-  else $error("pk_frx: cell changed while stalled");
-
-  a_ctrl_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ctrl_valid && !i_ctrl_ready |=> o_ctrl_valid && $stable(
-    o_ctrl
-  ))
-  else $error("pk_frx: control cell changed while stalled");
 `endif
 
 endmodule

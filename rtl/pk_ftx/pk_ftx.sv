@@ -11,10 +11,7 @@ module pk_ftx
 ) (
   input logic      i_clk,
   input logic      i_rst_n,
-  // verilator lint_off UNUSEDSIGNAL
-  // Only the link, spray and device id fields are read
   input regs_cfg_t i_cfg,
-  // verilator lint_on UNUSEDSIGNAL
 
   // Table access
   input  logic     i_tbl_valid,
@@ -64,24 +61,35 @@ module pk_ftx
   localparam int unsigned DEV_IDX_W        = $clog2(DEVICES);
   localparam int unsigned LINK_IDX_W       = $clog2(LINKS);
   localparam int unsigned GROUP_IDX_W      = (GROUPS > 1) ? $clog2(GROUPS) : 1;
-  localparam int unsigned CELL_Q_W         = $bits(cell_t);
   localparam int unsigned SPRAY_CELLS      = 64;
   localparam int unsigned SIDE_CELLS       = 32;
   localparam int unsigned SIDE_READY_CELLS = 8;
-  localparam int unsigned LB_CELLS         = 8;
-  localparam int unsigned LB_READY_CELLS   = 4;
-  localparam int unsigned LB_CTRL_CELLS    = 2;
+  localparam int unsigned SIDE_SHARE_CELLS = 16;
+  localparam int unsigned STORE_CELLS      = GROUPS * SPRAY_CELLS + (MESH ? 0 : LINKS * SIDE_SHARE_CELLS);
+  localparam int unsigned STORE_SLOT_W     = $clog2(STORE_CELLS);
   localparam int unsigned SPRAY_CNT_W      = $clog2(SPRAY_CELLS + 1);
   localparam int unsigned SIDE_CNT_W       = $clog2(SIDE_CELLS + 1);
-  localparam int unsigned LB_CNT_W         = $clog2(LB_CELLS + 1);
-  localparam int unsigned LB_DATA_W        = $clog2(FRX_DATA_CELLS + 1);
-  localparam int unsigned LB_CTRL_W        = $clog2(FRX_CTRL_CELLS + 1);
 
   localparam logic [LINK_IDX_W-1:0] LAST_LINK = LINK_IDX_W'(LINKS - 1);
 
   typedef logic [LINKS-1:0] link_mask_t;
 
   typedef link_mask_t [GROUPS-1:0] group_masks_t;
+
+  // A stored cell as the queues see it
+  typedef struct packed {
+    logic [STORE_SLOT_W-1:0] slot;
+    logic [DEV_IDX_W-1:0]    dev;
+    logic [CELL_WORDS_W-1:0] words;
+  } cell_ref_t;
+
+  localparam int unsigned REF_W = $bits(cell_ref_t);
+
+  // Input classification entry. A mesh cell for no peer has no slot.
+  typedef struct packed {
+    logic      lost;
+    cell_ref_t stored;
+  } meta_t;
 
   // Links of each spray group
   function automatic group_masks_t make_group_links();
@@ -95,41 +103,71 @@ module pk_ftx
 
   localparam group_masks_t GROUP_LINKS = make_group_links();
 
+  function automatic int unsigned group_of(int unsigned link);
+    return MESH ? link / MESH_LINKS_PER_PEER : 0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Registered link status and configuration
+  // ---------------------------------------------------------------------------
+
+  // Link status and the configuration enter through one register, so that
+  // no input port reaches the spray choice or the serializers. A link that
+  // drops leaves the masks one cycle later.
+  link_mask_t link_up_r;
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the link, spray and device id fields are read
+  regs_cfg_t  cfg_r;
+  // verilator lint_on UNUSEDSIGNAL
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      link_up_r <= '0;
+    end else begin
+      link_up_r <= i_link_up;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    cfg_r <= i_cfg;
+  end
+
   // ---------------------------------------------------------------------------
   // Link transmitters
   // ---------------------------------------------------------------------------
 
-  link_mask_t             active;
-  link_mask_t             link_ok;
-  link_mask_t             txq_push;
-  cell_t      [LINKS-1:0] txq_cell;
-  link_mask_t             ctq_push;
-  link_mask_t             ctq_ready;
-  link_mask_t             side_valid;
-  link_mask_t             side_drain;
-  link_mask_t             link_cell_sent;
-  link_mask_t             link_discard;
-  // verilator lint_off UNUSEDSIGNAL
-  // pk_ctl has chosen the link, so the destination is not needed
-  ctrl_cell_t             ctrl_head;
-  // verilator lint_on UNUSEDSIGNAL
+  link_mask_t                                active;
+  link_mask_t                                start_ok;
+  link_mask_t                                link_start;
+  logic       [CELL_WORDS_W-1:0]             start_words;
+  link_mask_t                                word_valid;
+  logic       [       LINKS-1:0][WORD_W-1:0] word_data;
+  link_mask_t                                ctq_push;
+  link_mask_t                                ctq_ready;
+  link_mask_t                                side_valid;
+  link_mask_t                                side_drain;
+  link_mask_t                                link_cell_sent;
+  link_mask_t                                link_discard;
+  logic       [ CTRL_CELL_W-1:0]             ctq_cell;
 
   for (genvar l = 0; l < LINKS; l++) begin : g_link
     pk_ftx_link u_link (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_dev_id      (i_cfg.dev_id),
-      .i_keepalive   (i_cfg.keepalive),
-      .i_data_credits(i_cfg.link_data_credits),
-      .i_ctrl_credits(i_cfg.link_ctrl_credits),
-      .i_link_up     (i_link_up[l]),
+      .i_dev_id      (cfg_r.dev_id),
+      .i_keepalive   (cfg_r.keepalive),
+      .i_data_credits(cfg_r.link_data_credits),
+      .i_ctrl_credits(cfg_r.link_ctrl_credits),
+      .i_link_up     (link_up_r[l]),
       .o_active      (active[l]),
-      .o_data_ok     (link_ok[l]),
-      .i_data_valid  (txq_push[l]),
-      .i_data        (txq_cell[l]),
+      .o_start_ok    (start_ok[l]),
+      .i_start       (link_start[l]),
+      .i_start_words (start_words),
+      .i_word_valid  (word_valid[l]),
+      .i_word        (word_data[l]),
       .i_ctrl_valid  (ctq_push[l]),
       .o_ctrl_ready  (ctq_ready[l]),
-      .i_ctrl        (ctrl_head.data),
+      .i_ctrl        (ctq_cell),
       .i_side_empty  (!side_valid[l]),
       .o_side_pop    (side_drain[l]),
       .i_credit      (i_link_credit[l]),
@@ -153,8 +191,8 @@ module pk_ftx
   ) u_reach (
     .i_clk        (i_clk),
     .i_rst_n      (i_rst_n),
-    .i_reach_age  (i_cfg.reach_age),
-    .i_link_up    (i_link_up),
+    .i_reach_age  (cfg_r.reach_age),
+    .i_link_up    (link_up_r),
     .i_reach_valid(i_reach_valid),
     .i_reach      (i_reach),
     .i_tbl_valid  (i_tbl_valid),
@@ -167,6 +205,7 @@ module pk_ftx
   // Links of each device that can take cells now, and links that announce
   // any device at all. The announcing set is one cycle late because it only
   // steers the queue choice, while the up state stays immediate.
+  logic       [DEVICES-1:0][LINKS-1:0] dev_links;
   logic       [DEVICES-1:0][LINKS-1:0] route;
   link_mask_t                          live;
 
@@ -175,67 +214,236 @@ module pk_ftx
   always_comb begin
     for (int unsigned d = 0; d < DEVICES; d++) begin
       if (MESH) begin
-        route[d] = '0;
+        dev_links[d] = '0;
         for (int unsigned g = 0; g < GROUPS; g++) begin
-          if (i_cfg.mesh_peer[g] == DEV_W'(d)) begin
-            route[d] = route[d] | GROUP_LINKS[g];
+          if (cfg_r.mesh_peer[g] == DEV_W'(d)) begin
+            dev_links[d] = dev_links[d] | GROUP_LINKS[g];
           end
         end
-        route[d] = route[d] & active;
       end else begin
-        route[d] = reach[d] & active;
+        dev_links[d] = reach[d];
       end
+      route[d] = dev_links[d] & active;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Input classification
+  // Cell store and slot allocation
   // ---------------------------------------------------------------------------
 
-  logic                           in_ready;
-  logic                           in_valid;
-  cell_t                          in_head;
-  logic                           in_pop;
-  logic       [    DEV_IDX_W-1:0] in_dev;
-  logic                           in_own;
-  link_mask_t                     in_route;
-  logic       [       GROUPS-1:0] in_group_hit;
-  logic       [  GROUP_IDX_W-1:0] in_group;
-  logic                           in_shared;
-  logic                           in_no_route;
+  logic      [ STORE_CELLS-1:0] avail_r;
+  logic      [ STORE_CELLS-1:0] avail_nxt;
+  logic      [ STORE_CELLS-1:0] freed;
+  logic                         next_valid_r;
+  logic                         next_valid_nxt;
+  logic      [STORE_SLOT_W-1:0] next_slot_r;
+  logic                         refill;
+  logic                         first_found;
+  logic      [STORE_SLOT_W-1:0] first_free;
+  logic                         store_write;
+  logic                         start_valid;
+  // verilator lint_off UNUSEDSIGNAL
+  // The link is chosen, so the device is not needed any more
+  cell_ref_t                    start_ref;
+  // verilator lint_on UNUSEDSIGNAL
+  logic      [  LINK_IDX_W-1:0] start_link;
+  logic                         transfer_done;
+  logic      [STORE_SLOT_W-1:0] transfer_slot;
+
+  pk_ftx_store #(
+    .LINKS(LINKS),
+    .CELLS(STORE_CELLS)
+  ) u_store (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_wr_en      (store_write),
+    .i_wr_slot    (next_slot_r),
+    .i_wr_data    (i_cell.data),
+    .i_start_valid(start_valid),
+    .i_start_slot (start_ref.slot),
+    .i_start_words(start_ref.words),
+    .i_start_link (start_link),
+    .o_free_valid (transfer_done),
+    .o_free_slot  (transfer_slot),
+    .o_word_valid (word_valid),
+    .o_word       (word_data)
+  );
 
   // verilator lint_off UNUSEDSIGNAL
-  // Occupancy is not needed for an input skid
-  logic       [$clog2(2 + 1)-1:0] in_count;
+  // Combinational instance, valid follows the input
+  logic first_valid;
+  // verilator lint_on UNUSEDSIGNAL
+
+  pk_find_next #(
+    .N       (STORE_CELLS),
+    .PIPELINE(0)
+  ) u_first_free (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_valid(1'b1),
+    .i_vec  (avail_r),
+    .i_start('0),
+    .o_valid(first_valid),
+    .o_found(first_found),
+    .o_index(first_free)
+  );
+
+  // The next slot is taken out of the free map ahead of the cell that will
+  // use it, so allocation needs no search after the input handshake
+  assign refill         = store_write || !next_valid_r;
+  assign next_valid_nxt = refill ? first_found : 1'b1;
+
+  always_comb begin
+    avail_nxt = avail_r;
+    if (refill && first_found) begin
+      avail_nxt[first_free] = 1'b0;
+    end
+    avail_nxt = avail_nxt | freed;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      avail_r      <= '1;
+      next_valid_r <= 1'b0;
+    end else begin
+      avail_r      <= avail_nxt;
+      next_valid_r <= next_valid_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (refill) begin
+      next_slot_r <= first_free;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Input
+  // ---------------------------------------------------------------------------
+
+  logic  in_ready_r;
+  logic  in_take;
+  logic  in_own;
+  logic  in_peer;
+  logic  in_lost;
+  logic  meta_push;
+  logic  meta_ready_nxt;
+  logic  lb_push;
+  logic  lb_room_nxt;
+  meta_t in_meta;
+
+  assign o_cell_ready = i_rst_n && in_ready_r;
+
+  assign in_take      = i_cell_valid && in_ready_r;
+  assign in_own       = i_cell.dst_dev == cfg_r.dev_id;
+
+  always_comb begin
+    in_peer = 1'b0;
+    for (int unsigned g = 0; g < GROUPS; g++) begin
+      in_peer = in_peer || cfg_r.mesh_peer[g] == i_cell.dst_dev;
+    end
+  end
+
+  assign in_lost     = MESH && !in_peer;
+  assign store_write = in_take && !in_own && !in_lost;
+  assign meta_push   = in_take && !in_own;
+  assign lb_push     = in_take && in_own;
+
+  always_comb begin
+    in_meta              = '0;
+    in_meta.lost         = in_lost;
+    in_meta.stored.slot  = next_slot_r;
+    in_meta.stored.dev   = i_cell.dst_dev[DEV_IDX_W-1:0];
+    in_meta.stored.words = i_cell.words;
+  end
+
+  // The input is ready when a slot, a classification entry and a loopback
+  // credit are all sure to be there, whatever the cell
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_ready_r <= 1'b0;
+    end else begin
+      in_ready_r <= next_valid_nxt && meta_ready_nxt && lb_room_nxt;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Classification
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned META_ENTRIES = 2;
+
+  logic                                    meta_valid;
+  logic                                    meta_pop;
+  meta_t                                   meta_head;
+  logic       [$clog2(META_ENTRIES+1)-1:0] meta_count;
+  logic       [$clog2(META_ENTRIES+1)-1:0] meta_count_nxt;
+  logic                                    meta_fifo_valid;
+  logic                                    meta_fifo_pop;
+  meta_t                                   meta_fifo_head;
+  logic       [             DEV_IDX_W-1:0] meta_dev;
+  link_mask_t                              meta_links;
+  link_mask_t                              meta_route;
+  logic       [                GROUPS-1:0] meta_group_hit;
+  logic       [           GROUP_IDX_W-1:0] meta_group;
+  logic                                    meta_shared;
+  logic                                    meta_discard;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // The ready flop above bounds the FIFO
+  logic                                    meta_fifo_ready;
   // verilator lint_on UNUSEDSIGNAL
 
   pk_fifo #(
-    .WIDTH(CELL_Q_W),
-    .DEPTH(2)
-  ) u_in (
+    .WIDTH($bits(meta_t)),
+    .DEPTH(META_ENTRIES)
+  ) u_meta (
     .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
-    .i_valid(i_cell_valid),
-    .o_ready(in_ready),
-    .i_data (i_cell),
-    .o_valid(in_valid),
-    .i_ready(in_pop),
-    .o_data (in_head),
-    .o_count(in_count)
+    .i_valid(meta_push),
+    .o_ready(meta_fifo_ready),
+    .i_data (in_meta),
+    .o_valid(meta_fifo_valid),
+    .i_ready(meta_fifo_pop),
+    .o_data (meta_fifo_head),
+    .o_count(meta_count)
   );
 
-  assign o_cell_ready = i_rst_n && in_ready;
+  // The head holds its device's links, so that the queue choice does not
+  // wait for the table lookup
+  logic meta_head_ready;
 
-  assign in_dev       = in_head.dst_dev[DEV_IDX_W-1:0];
-  assign in_own       = in_head.dst_dev == i_cfg.dev_id;
-  assign in_route     = route[in_dev];
+  pk_ftx_head #(
+    .WIDTH  ($bits(meta_t)),
+    .KEYS   (DEVICES),
+    .KEY_LSB(CELL_WORDS_W),
+    .MASK_W (LINKS)
+  ) u_meta_head (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_table(dev_links),
+    .i_valid(meta_fifo_valid),
+    .o_ready(meta_head_ready),
+    .i_data (meta_fifo_head),
+    .o_valid(meta_valid),
+    .i_pop  (meta_pop),
+    .o_data (meta_head),
+    .o_mask (meta_links)
+  );
+
+  assign meta_fifo_pop  = meta_fifo_valid && meta_head_ready;
+  assign meta_count_nxt = meta_count + ($bits(meta_count))'(meta_push) - ($bits(meta_count))'(meta_fifo_pop);
+  assign meta_ready_nxt = meta_count_nxt < ($bits(meta_count))'(META_ENTRIES);
+
+  assign meta_dev       = meta_head.stored.dev;
+  assign meta_route     = meta_links & active;
 
   always_comb begin
-    in_group = '0;
+    meta_group = '0;
     for (int unsigned g = 0; g < GROUPS; g++) begin
-      in_group_hit[g] = !MESH || i_cfg.mesh_peer[g] == in_head.dst_dev;
-      if (in_group_hit[g]) begin
-        in_group = GROUP_IDX_W'(g);
+      meta_group_hit[g] = !MESH || cfg_r.mesh_peer[g] == DEV_W'(meta_dev);
+      if (meta_group_hit[g]) begin
+        meta_group = GROUP_IDX_W'(g);
       end
     end
   end
@@ -243,35 +451,62 @@ module pk_ftx
   // A device that every announcing link reaches shares the group queue.
   // One that lacks some links queues on one of its own links instead, so
   // that its cells never block the group queue.
-  assign in_shared   = MESH || in_route == '0 || in_route == live;
-  assign in_no_route = MESH && in_group_hit == '0;
+  assign meta_shared = MESH || meta_route == '0 || meta_route == live;
 
   // ---------------------------------------------------------------------------
   // Spray group queues
   // ---------------------------------------------------------------------------
 
-  logic  [GROUPS-1:0]                  gq_push;
-  logic  [GROUPS-1:0]                  gq_ready;
-  logic  [GROUPS-1:0]                  gq_valid;
-  logic  [GROUPS-1:0]                  gq_pop;
-  cell_t [GROUPS-1:0]                  gq_head;
-  logic  [GROUPS-1:0][SPRAY_CNT_W-1:0] gq_count;
+  logic      [GROUPS-1:0]                  gq_push;
+  logic      [GROUPS-1:0]                  gq_ready;
+  logic      [GROUPS-1:0]                  gq_valid;
+  logic      [GROUPS-1:0]                  gq_pop;
+  cell_ref_t [GROUPS-1:0]                  gq_head;
+  link_mask_t [GROUPS-1:0]                 gq_links;
+  logic      [GROUPS-1:0][SPRAY_CNT_W-1:0] gq_count;
 
   for (genvar g = 0; g < GROUPS; g++) begin : g_group
+    logic                   fifo_valid;
+    logic                   fifo_pop;
+    cell_ref_t              fifo_head;
+    logic [SPRAY_CNT_W-1:0] fifo_count;
+
     pk_fifo_ram #(
-      .WIDTH(CELL_Q_W),
-      .DEPTH(SPRAY_CELLS)
+      .WIDTH       (REF_W),
+      .DEPTH       (SPRAY_CELLS),
+      .FORCE_MACROS(1'b1),
+      .HOLD_OUTPUT (1'b0)
     ) u_queue (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(gq_push[g]),
       .o_ready(gq_ready[g]),
-      .i_data (in_head),
-      .o_valid(gq_valid[g]),
-      .i_ready(gq_pop[g]),
-      .o_data (gq_head[g]),
-      .o_count(gq_count[g])
+      .i_data (meta_head.stored),
+      .o_valid(fifo_valid),
+      .i_ready(fifo_pop),
+      .o_data (fifo_head),
+      .o_count(fifo_count)
     );
+
+    pk_ftx_head #(
+      .WIDTH  (REF_W),
+      .KEYS   (DEVICES),
+      .KEY_LSB(CELL_WORDS_W),
+      .MASK_W (LINKS)
+    ) u_head (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_table(dev_links),
+      .i_valid(fifo_valid),
+      .o_ready(fifo_pop),
+      .i_data (fifo_head),
+      .o_valid(gq_valid[g]),
+      .i_pop  (gq_pop[g]),
+      .o_data (gq_head[g]),
+      .o_mask (gq_links[g])
+    );
+
+    assign gq_count[g] = fifo_count + SPRAY_CNT_W'(gq_valid[g]);
   end
 
   // ---------------------------------------------------------------------------
@@ -284,10 +519,9 @@ module pk_ftx
   // The mesh build has no side queues to pop
   link_mask_t                  side_pop;
   // verilator lint_on UNUSEDSIGNAL
-  link_mask_t                  side_take;
-  cell_t      [     LINKS-1:0] side_head;
+  cell_ref_t  [     LINKS-1:0] side_head;
+  link_mask_t                  side_reach;
   link_mask_t                  side_low;
-  link_mask_t                  side_turn_r;
   logic       [LINK_IDX_W-1:0] side_ptr_r;
   link_mask_t                  side_cand;
   link_mask_t                  side_vec;
@@ -296,28 +530,57 @@ module pk_ftx
 
   if (!MESH) begin : g_side
     for (genvar l = 0; l < LINKS; l++) begin : g_queue
-      logic [SIDE_CNT_W-1:0] count;
+      logic [DEVICES-1:0]    reach_column;
+      logic                  fifo_valid;
+      logic                  fifo_pop;
+      cell_ref_t             fifo_head;
+      logic [SIDE_CNT_W-1:0] fifo_count;
 
       pk_fifo_ram #(
-        .WIDTH(CELL_Q_W),
-        .DEPTH(SIDE_CELLS)
+        .WIDTH       (REF_W),
+        .DEPTH       (SIDE_CELLS),
+        .FORCE_MACROS(1'b1),
+        .HOLD_OUTPUT (1'b0)
       ) u_queue (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
         .i_valid(side_push[l]),
         .o_ready(side_ready[l]),
-        .i_data (in_head),
-        .o_valid(side_valid[l]),
-        .i_ready(side_pop[l]),
-        .o_data (side_head[l]),
-        .o_count(count)
+        .i_data (meta_head.stored),
+        .o_valid(fifo_valid),
+        .i_ready(fifo_pop),
+        .o_data (fifo_head),
+        .o_count(fifo_count)
       );
 
-      assign side_low[l] = count <= SIDE_CNT_W'(SIDE_READY_CELLS);
+      pk_ftx_head #(
+        .WIDTH  (REF_W),
+        .KEYS   (DEVICES),
+        .KEY_LSB(CELL_WORDS_W),
+        .MASK_W (1)
+      ) u_head (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_table(reach_column),
+        .i_valid(fifo_valid),
+        .o_ready(fifo_pop),
+        .i_data (fifo_head),
+        .o_valid(side_valid[l]),
+        .i_pop  (side_pop[l]),
+        .o_data (side_head[l]),
+        .o_mask (side_reach[l])
+      );
+
+      for (genvar d = 0; d < DEVICES; d++) begin : g_column
+        assign reach_column[d] = reach[d][l];
+      end
+
+      assign side_low[l] = fifo_count + SIDE_CNT_W'(side_valid[l]) <= SIDE_CNT_W'(SIDE_READY_CELLS);
     end
   end else begin : g_no_side
     assign side_ready = '0;
     assign side_valid = '0;
+    assign side_reach = '0;
     assign side_low   = '0;
     for (genvar l = 0; l < LINKS; l++) begin : g_head
       assign side_head[l] = '0;
@@ -325,7 +588,7 @@ module pk_ftx
   end
 
   // Queues below the ready threshold are preferred
-  assign side_cand = in_route & side_ready;
+  assign side_cand = meta_route & side_ready;
   assign side_vec  = ((side_cand & side_low) != '0) ? (side_cand & side_low) : side_cand;
 
   // verilator lint_off UNUSEDSIGNAL
@@ -348,82 +611,22 @@ module pk_ftx
   );
 
   // ---------------------------------------------------------------------------
-  // Loopback queues
+  // Classification dispatch
   // ---------------------------------------------------------------------------
-
-  logic                    lb_push;
-  logic                    lb_ready;
-  logic                    lb_valid;
-  logic                    lb_pop;
-  // verilator lint_off UNUSEDSIGNAL
-  // Loopback cells all go to the own device
-  cell_t                   lb_head;
-  // verilator lint_on UNUSEDSIGNAL
-  logic  [   LB_CNT_W-1:0] lb_count;
-  logic                    lb_ctrl_push;
-  logic                    lb_ctrl_ready;
-  logic                    lb_ctrl_valid;
-  logic                    lb_ctrl_pop;
-  logic  [CTRL_CELL_W-1:0] lb_ctrl_head;
-
-  pk_fifo #(
-    .WIDTH(CELL_Q_W),
-    .DEPTH(LB_CELLS)
-  ) u_lb_queue (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_valid(lb_push),
-    .o_ready(lb_ready),
-    .i_data (in_head),
-    .o_valid(lb_valid),
-    .i_ready(lb_pop),
-    .o_data (lb_head),
-    .o_count(lb_count)
-  );
-
-  // verilator lint_off UNUSEDSIGNAL
-  // Occupancy is not needed, the ready output bounds the queue
-  logic [$clog2(LB_CTRL_CELLS + 1)-1:0] lb_ctrl_queue_count;
-  // verilator lint_on UNUSEDSIGNAL
-
-  pk_fifo #(
-    .WIDTH(CTRL_CELL_W),
-    .DEPTH(LB_CTRL_CELLS)
-  ) u_lb_ctrl_queue (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_valid(lb_ctrl_push),
-    .o_ready(lb_ctrl_ready),
-    .i_data (ctrl_head.data),
-    .o_valid(lb_ctrl_valid),
-    .i_ready(lb_ctrl_pop),
-    .o_data (lb_ctrl_head),
-    .o_count(lb_ctrl_queue_count)
-  );
-
-  // ---------------------------------------------------------------------------
-  // Input dispatch
-  // ---------------------------------------------------------------------------
-
-  logic in_discard;
 
   always_comb begin
     gq_push   = '0;
     side_push = '0;
-    lb_push   = 1'b0;
-    in_pop    = 1'b0;
-    if (in_valid) begin
-      if (in_own) begin
-        lb_push = lb_ready;
-        in_pop  = lb_ready;
-      end else if (in_no_route) begin
-        in_pop = in_discard;
-      end else if (in_shared) begin
-        gq_push[in_group] = gq_ready[in_group];
-        in_pop            = gq_ready[in_group];
+    meta_pop  = 1'b0;
+    if (meta_valid) begin
+      if (meta_head.lost) begin
+        meta_pop = meta_discard;
+      end else if (meta_shared) begin
+        gq_push[meta_group] = gq_ready[meta_group];
+        meta_pop            = gq_ready[meta_group];
       end else if (side_found) begin
         side_push[side_pick] = 1'b1;
-        in_pop               = 1'b1;
+        meta_pop             = 1'b1;
       end
     end
   end
@@ -437,202 +640,170 @@ module pk_ftx
   end
 
   // ---------------------------------------------------------------------------
-  // Spraying
+  // Transfer starts
   // ---------------------------------------------------------------------------
 
-  link_mask_t                              side_claim;
-  link_mask_t                              side_stale;
-  link_mask_t                              spray_push;
-  logic       [GROUPS-1:0]                 spray_found;
-  logic       [GROUPS-1:0][LINK_IDX_W-1:0] spray_pick;
-  logic       [GROUPS-1:0][LINK_IDX_W-1:0] spray_ptr_r;
-  logic       [GROUPS-1:0]                 no_route;
-  link_mask_t [GROUPS-1:0]                 spray_cand;
+  // One cell leaves the queues for a link per cycle, which matches the input
+  // rate and keeps the store's lane reads apart. The link is chosen round-
+  // robin among those that can start a transfer and have a waiting cell.
+  link_mask_t [     GROUPS-1:0] group_route;
+  logic       [     GROUPS-1:0] no_route;
+  link_mask_t                   group_want;
+  link_mask_t                   side_want;
+  link_mask_t                   side_stale;
+  link_mask_t                   side_turn_r;
+  link_mask_t                   start_cand;
+  logic       [ LINK_IDX_W-1:0] start_ptr_r;
+  logic                         start_found;
+  logic       [ LINK_IDX_W-1:0] start_pick;
+  logic                         start_side;
+  logic       [GROUP_IDX_W-1:0] start_group;
 
-  // A side queue that has its turn keeps its link from the group queue
-  assign side_claim = side_valid & ~side_stale & side_turn_r;
+  always_comb begin
+    for (int unsigned g = 0; g < GROUPS; g++) begin
+      group_route[g] = gq_valid[g] ? (gq_links[g] & active & GROUP_LINKS[g]) : '0;
+      no_route[g]    = gq_valid[g] && group_route[g] == '0;
+    end
+    for (int unsigned l = 0; l < LINKS; l++) begin
+      group_want[l] = group_route[group_of(l)][l];
+      side_stale[l] = !MESH && side_valid[l] && active[l] && !side_reach[l];
+      side_want[l]  = side_valid[l] && !side_stale[l];
+    end
+  end
 
-  for (genvar g = 0; g < GROUPS; g++) begin : g_spray
-    logic [DEV_IDX_W-1:0] head_dev;
+  assign start_cand = start_ok & (group_want | side_want);
 
-    assign head_dev      = gq_head[g].dst_dev[DEV_IDX_W-1:0];
-    assign no_route[g]   = gq_valid[g] && (route[head_dev] & GROUP_LINKS[g]) == '0;
-    assign spray_cand[g] = gq_valid[g] ? (route[head_dev] & GROUP_LINKS[g] & link_ok & ~side_claim) : '0;
-
-    // verilator lint_off UNUSEDSIGNAL
-    // Combinational instance, valid follows the input
-    logic pick_valid;
-    // verilator lint_on UNUSEDSIGNAL
-
-    pk_find_next #(
-      .N       (LINKS),
-      .PIPELINE(0)
-    ) u_pick (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(1'b1),
-      .i_vec  (spray_cand[g]),
-      .i_start(spray_ptr_r[g]),
-      .o_valid(pick_valid),
-      .o_found(spray_found[g]),
-      .o_index(spray_pick[g])
-    );
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        spray_ptr_r[g] <= '0;
-      end else if (spray_found[g]) begin
-        spray_ptr_r[g] <= (spray_pick[g] == LAST_LINK) ? '0 : spray_pick[g] + 1'b1;
+  always_comb begin
+    start_group = '0;
+    for (int unsigned l = 0; l < LINKS; l++) begin
+      if (start_pick == LINK_IDX_W'(l)) begin
+        start_group = GROUP_IDX_W'(group_of(l));
       end
     end
   end
 
-  // A side queue head whose device its link no longer reaches is stale
+  // verilator lint_off UNUSEDSIGNAL
+  // Combinational instance, valid follows the input
+  logic start_pick_valid;
+  // verilator lint_on UNUSEDSIGNAL
+
+  pk_find_next #(
+    .N       (LINKS),
+    .PIPELINE(0)
+  ) u_start_pick (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_valid(1'b1),
+    .i_vec  (start_cand),
+    .i_start(start_ptr_r),
+    .o_valid(start_pick_valid),
+    .o_found(start_found),
+    .o_index(start_pick)
+  );
+
+  // A link that both its side queue and the group queue want alternates
+  // between them
+  assign start_side  = side_want[start_pick] && (side_turn_r[start_pick] || !group_want[start_pick]);
+  assign start_valid = start_found;
+  assign start_link  = start_pick;
+  assign start_ref   = start_side ? side_head[start_pick] : gq_head[start_group];
+  assign start_words = start_ref.words;
+
   always_comb begin
-    for (int unsigned l = 0; l < LINKS; l++) begin
-      side_stale[l] = side_valid[l] && active[l] && !reach[side_head[l].dst_dev[DEV_IDX_W-1:0]][l];
+    link_start = '0;
+    if (start_found) begin
+      link_start[start_pick] = 1'b1;
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      start_ptr_r <= '0;
+      side_turn_r <= '0;
+    end else if (start_found) begin
+      start_ptr_r <= (start_pick == LAST_LINK) ? '0 : start_pick + 1'b1;
+      if (start_side) begin
+        side_turn_r[start_pick] <= 1'b0;
+      end else if (side_want[start_pick]) begin
+        side_turn_r[start_pick] <= 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Discards and slot release
+  // ---------------------------------------------------------------------------
+
   // One discard per cycle: group heads first, then side heads, then a mesh
-  // cell for no peer at the input
+  // cell for no peer
   localparam int unsigned DISCARDS = GROUPS + LINKS + 1;
 
   logic       [DISCARDS-1:0] discard_req;
   logic       [DISCARDS-1:0] discard_grant;
   link_mask_t                side_discard;
+  logic       [  GROUPS-1:0] group_discard;
 
-  assign discard_req   = {in_valid && !in_own && in_no_route, side_stale, no_route};
+  assign discard_req   = {meta_valid && meta_head.lost, side_stale, no_route};
   assign discard_grant = discard_req & (~discard_req + 1'b1);
+  assign group_discard = discard_grant[GROUPS-1:0];
   assign side_discard  = discard_grant[GROUPS+:LINKS];
-  assign in_discard    = discard_grant[DISCARDS-1];
-  assign gq_pop        = spray_found | discard_grant[GROUPS-1:0];
+  assign meta_discard  = discard_grant[DISCARDS-1];
 
   always_comb begin
-    spray_push = '0;
     for (int unsigned g = 0; g < GROUPS; g++) begin
-      if (spray_found[g]) begin
-        spray_push[spray_pick[g]] = 1'b1;
-      end
+      gq_pop[g] = group_discard[g] || (start_found && !start_side && start_group == GROUP_IDX_W'(g));
     end
-  end
-
-  // Link queue inputs
-  always_comb begin
     for (int unsigned l = 0; l < LINKS; l++) begin
-      side_take[l] = side_valid[l] && !side_stale[l] && link_ok[l] && !spray_push[l];
-      txq_push[l]  = spray_push[l] || side_take[l];
-      txq_cell[l]  = spray_push[l] ? gq_head[MESH?l/MESH_LINKS_PER_PEER : 0] : side_head[l];
+      side_pop[l] = side_discard[l] || side_drain[l] || (start_found && start_side && start_pick == LINK_IDX_W'(l));
     end
   end
 
-  assign side_pop = side_take | side_drain | side_discard;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      side_turn_r <= '0;
-    end else begin
-      for (int unsigned l = 0; l < LINKS; l++) begin
-        if (spray_push[l] && side_valid[l]) begin
-          side_turn_r[l] <= 1'b1;
-        end else if (side_take[l]) begin
-          side_turn_r[l] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Control input
-  // ---------------------------------------------------------------------------
-
-  logic                     ctrl_ready;
-  logic                     ctrl_valid;
-  logic                     ctrl_pop;
-  logic                     ctrl_to_lb;
-  logic                     ctrl_link_ok;
-
-  // verilator lint_off UNUSEDSIGNAL
-  // Occupancy is not needed for an input skid
-  logic [$clog2(2 + 1)-1:0] ctrl_in_count;
-  // verilator lint_on UNUSEDSIGNAL
-
-  pk_fifo #(
-    .WIDTH($bits(ctrl_cell_t)),
-    .DEPTH(2)
-  ) u_ctrl_in (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_valid(i_ctrl_valid),
-    .o_ready(ctrl_ready),
-    .i_data (i_ctrl),
-    .o_valid(ctrl_valid),
-    .i_ready(ctrl_pop),
-    .o_data (ctrl_head),
-    .o_count(ctrl_in_count)
-  );
-
-  assign o_ctrl_ready = i_rst_n && ctrl_ready;
-
-  assign ctrl_to_lb   = ctrl_head.link == LOOPBACK_LINK;
-  assign ctrl_link_ok = ctrl_head.link < LINK_W'(LINKS);
-
-  // A cell for a link outside the build is dropped
+  // Slots come back after a transfer has read its last lane, or at once for
+  // a discarded cell
   always_comb begin
-    ctq_push     = '0;
-    lb_ctrl_push = 1'b0;
-    ctrl_pop     = 1'b0;
-    if (ctrl_valid) begin
-      if (ctrl_to_lb) begin
-        lb_ctrl_push = lb_ctrl_ready;
-        ctrl_pop     = lb_ctrl_ready;
-      end else if (ctrl_link_ok) begin
-        ctq_push[ctrl_head.link[LINK_IDX_W-1:0]] = ctq_ready[ctrl_head.link[LINK_IDX_W-1:0]];
-        ctrl_pop                                 = ctq_ready[ctrl_head.link[LINK_IDX_W-1:0]];
-      end else begin
-        ctrl_pop = 1'b1;
+    freed = '0;
+    if (transfer_done) begin
+      freed[transfer_slot] = 1'b1;
+    end
+    for (int unsigned g = 0; g < GROUPS; g++) begin
+      if (group_discard[g]) begin
+        freed[gq_head[g].slot] = 1'b1;
+      end
+    end
+    for (int unsigned l = 0; l < LINKS; l++) begin
+      if (!MESH && (side_discard[l] || side_drain[l])) begin
+        freed[side_head[l].slot] = 1'b1;
       end
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Loopback output
+  // Control input and loopback
   // ---------------------------------------------------------------------------
 
-  logic     [LB_DATA_W-1:0] lb_data_out_r;
-  logic     [LB_CTRL_W-1:0] lb_ctrl_out_r;
-  logic                     lb_valid_r;
-  lb_cell_t                 lb_cell_r;
+  logic lb_low;
 
-  assign lb_ctrl_pop = lb_ctrl_valid && lb_ctrl_out_r < LB_CTRL_W'(FRX_CTRL_CELLS);
-  assign lb_pop      = !lb_ctrl_pop && lb_valid && lb_data_out_r < LB_DATA_W'(FRX_DATA_CELLS);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      lb_data_out_r <= '0;
-      lb_ctrl_out_r <= '0;
-      lb_valid_r    <= 1'b0;
-    end else begin
-      lb_data_out_r <= lb_data_out_r + LB_DATA_W'(lb_pop) - LB_DATA_W'(i_lb_data_return);
-      lb_ctrl_out_r <= lb_ctrl_out_r + LB_CTRL_W'(lb_ctrl_pop) - LB_CTRL_W'(i_lb_ctrl_return);
-      lb_valid_r    <= lb_pop || lb_ctrl_pop;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (lb_ctrl_pop) begin
-      lb_cell_r.data  <= CELL_W'(lb_ctrl_head);
-      lb_cell_r.words <= CELL_WORDS_W'(CTRL_CELL_WORDS);
-      lb_cell_r.ctrl  <= 1'b1;
-    end else if (lb_pop) begin
-      lb_cell_r.data  <= lb_head.data;
-      lb_cell_r.words <= lb_head.words;
-      lb_cell_r.ctrl  <= 1'b0;
-    end
-  end
-
-  assign o_lb_valid = i_rst_n && lb_valid_r;
-  assign o_lb_cell  = lb_cell_r;
+  pk_ftx_lb #(
+    .LINKS(LINKS)
+  ) u_lb (
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_ctrl_valid    (i_ctrl_valid),
+    .o_ctrl_ready    (o_ctrl_ready),
+    .i_ctrl          (i_ctrl),
+    .o_ctq_push      (ctq_push),
+    .i_ctq_ready     (ctq_ready),
+    .o_ctq_cell      (ctq_cell),
+    .i_data_push     (lb_push),
+    .i_data          (i_cell.data),
+    .i_data_words    (i_cell.words),
+    .o_data_room_nxt (lb_room_nxt),
+    .o_data_low      (lb_low),
+    .i_lb_data_return(i_lb_data_return),
+    .i_lb_ctrl_return(i_lb_ctrl_return),
+    .o_lb_valid      (o_lb_valid),
+    .o_lb_cell       (o_lb_cell)
+  );
 
   // ---------------------------------------------------------------------------
   // Usable links and device ready bits
@@ -641,13 +812,10 @@ module pk_ftx
   logic [DEVICES-1:0][LINKS-1:0] usable_r;
   logic [DEVICES-1:0]            dev_ready_r;
   logic [ GROUPS-1:0]            group_low;
-  logic                          lb_low;
 
   for (genvar g = 0; g < GROUPS; g++) begin : g_low
-    assign group_low[g] = gq_count[g] <= SPRAY_CNT_W'(i_cfg.spray_threshold);
+    assign group_low[g] = gq_count[g] <= SPRAY_CNT_W'(cfg_r.spray_threshold);
   end
-
-  assign lb_low = lb_count <= LB_CNT_W'(LB_READY_CELLS);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -656,14 +824,14 @@ module pk_ftx
     end else begin
       for (int unsigned d = 0; d < DEVICES; d++) begin
         usable_r[d] <= route[d];
-        if (DEV_W'(d) == i_cfg.dev_id) begin
+        if (DEV_W'(d) == cfg_r.dev_id) begin
           dev_ready_r[d] <= lb_low;
         end else if (route[d] == '0) begin
           dev_ready_r[d] <= 1'b0;
         end else if (MESH) begin
           dev_ready_r[d] <= 1'b0;
           for (int unsigned g = 0; g < GROUPS; g++) begin
-            if (i_cfg.mesh_peer[g] == DEV_W'(d) && group_low[g]) begin
+            if (cfg_r.mesh_peer[g] == DEV_W'(d) && group_low[g]) begin
               dev_ready_r[d] <= 1'b1;
             end
           end
@@ -683,14 +851,22 @@ module pk_ftx
   // Statistics
   // ---------------------------------------------------------------------------
 
-  always_comb begin
-    o_stats = '0;
-    for (int unsigned l = 0; l < LINKS; l++) begin
-      o_stats.cell_sent[l]         = link_cell_sent[l];
-      o_stats.link_down_discard[l] = link_discard[l];
+  ftx_stats_t stats_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stats_r <= '0;
+    end else begin
+      stats_r                  <= '0;
+      stats_r.no_route_discard <= discard_req != '0;
+      for (int unsigned l = 0; l < LINKS; l++) begin
+        stats_r.cell_sent[l]         <= link_cell_sent[l];
+        stats_r.link_down_discard[l] <= link_discard[l];
+      end
     end
-    o_stats.no_route_discard = discard_req != '0;
   end
+
+  assign o_stats = stats_r;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -703,32 +879,29 @@ module pk_ftx
   ))
   else $error("pk_ftx: cell changed while stalled");
 
-  a_ctrl_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ctrl_valid && !o_ctrl_ready |=> i_ctrl_valid && $stable(
-    i_ctrl
-  ))
-  else $error("pk_ftx: control cell changed while stalled");
-
   a_cell_device :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cell_valid |-> 32'(i_cell.dst_dev) < DEVICES)
   else $error("pk_ftx: destination device beyond the build");
 
-  a_ctrl_link :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ctrl_valid |-> ctrl_to_lb || ctrl_link_ok)
-  else $error("pk_ftx: control cell for a link outside the build");
+  a_cell_words :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cell_valid |-> i_cell.words == i_cell.data[8+:CELL_WORDS_W])
+  else $error("pk_ftx: cell length differs from its header");
 
-  a_one_source :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (spray_push & side_take) == '0)
-  else $error("pk_ftx: two cells for one link queue");
+  a_slot_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) store_write |-> next_valid_r && avail_r[next_slot_r] == 1'b0)
+  else $error("pk_ftx: cell written without a free slot");
 
-  a_spray_route :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (spray_push & ~link_ok) == '0)
-  else $error("pk_ftx: cell sprayed onto a link without credit or room");
+  a_free_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (freed & avail_r) == '0)
+  else $error("pk_ftx: slot released twice");
 
-  a_lb_credit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    lb_data_out_r <= LB_DATA_W'(FRX_DATA_CELLS) && lb_ctrl_out_r <= LB_CTRL_W'(FRX_CTRL_CELLS))
-  else $error("pk_ftx: loopback credit out of range");
+  a_meta_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) meta_push |-> meta_fifo_ready)
+  else $error("pk_ftx: classification entry without room");
+
+  a_start_ok :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (link_start & ~start_ok) == '0)
+  else $error("pk_ftx: transfer to a link that cannot take it");
 `endif
 
 endmodule

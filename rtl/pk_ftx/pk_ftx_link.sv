@@ -16,10 +16,12 @@ module pk_ftx_link
   input  logic i_link_up,
   output logic o_active,
 
-  // Data cells assigned to this link
-  output logic  o_data_ok,
-  input  logic  i_data_valid,
-  input  cell_t i_data,
+  // Transfers from the cell store, one word per cycle
+  output logic                    o_start_ok,
+  input  logic                    i_start,
+  input  logic [CELL_WORDS_W-1:0] i_start_words,
+  input  logic                    i_word_valid,
+  input  logic [      WORD_W-1:0] i_word,
 
   // Control cells for this link
   input  logic                   i_ctrl_valid,
@@ -42,12 +44,22 @@ module pk_ftx_link
   output logic o_discard
 );
 
-  localparam int unsigned TXQ_CELLS  = 2;
-  localparam int unsigned CTQ_CELLS  = 2;
+  // Two whole cells: one on the wire and the next one arriving behind it
+  localparam int unsigned TX_WORDS   = 2 * CELL_MAX_WORDS;
+  localparam int unsigned ROOM_LIMIT = TX_WORDS - CELL_MAX_WORDS;
+  localparam int unsigned TX_CNT_W   = $clog2(TX_WORDS + 1);
+  localparam int unsigned CTQ_CELLS  = 1;
   localparam int unsigned WORD_IDX_W = $clog2(CELL_MAX_WORDS);
   localparam logic [31:0] CRC_INIT   = 32'hFFFF_FFFF;
   localparam logic [4:0]  FULL_BYTES = 5'(WORD_BYTES);
   localparam logic [4:0]  LAST_BYTES = 5'(WORD_BYTES - CRC_BYTES);
+
+  // Words field of a cell header word
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic [CELL_WORDS_W-1:0] header_words(logic [WORD_W-1:0] header);
+    return header[8+:CELL_WORDS_W];
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   // ---------------------------------------------------------------------------
   // Link state
@@ -57,23 +69,26 @@ module pk_ftx_link
   logic                    tail_held_r;
   logic                    active;
   logic                    txq_valid;
-  logic                    txq_ready;
   logic                    txq_pop;
-  // verilator lint_off UNUSEDSIGNAL
-  // The destination travels with the cell but the link does not need it
-  cell_t                   txq_head;
-  // verilator lint_on UNUSEDSIGNAL
+  logic [      WORD_W-1:0] txq_head;
+  logic [    TX_CNT_W-1:0] txq_count;
+  logic [CELL_WORDS_W-1:0] head_left_r;
+  logic [    TX_CNT_W-1:0] reserved_r;
+  logic [CELL_WORDS_W-1:0] busy_r;
+  logic [CELL_WORDS_W-1:0] busy_nxt;
   logic                    ctq_valid;
   logic                    ctq_pop;
-  logic  [CTRL_CELL_W-1:0] ctq_head;
+  logic [ CTRL_CELL_W-1:0] ctq_head;
 
-  // A link that drops stays out of service until its queues are empty
+  // A link that drops stays out of service until every cell given to it has
+  // arrived and been discarded
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       flushing_r <= 1'b1;
     end else if (!i_link_up) begin
       flushing_r <= 1'b1;
-    end else if (!tail_held_r && !txq_valid && !ctq_valid && i_side_empty) begin
+    end else if (!tail_held_r && !txq_valid && head_left_r == '0 && reserved_r == '0 && busy_r == '0 && !ctq_valid
+                 && i_side_empty) begin
       flushing_r <= 1'b0;
     end
   end
@@ -82,28 +97,58 @@ module pk_ftx_link
   assign o_active = active;
 
   // ---------------------------------------------------------------------------
-  // Queues
+  // Transmit FIFO
   // ---------------------------------------------------------------------------
 
   // verilator lint_off UNUSEDSIGNAL
-  // Occupancy is not needed, the ready output bounds the queue
-  logic [$clog2(TXQ_CELLS + 1)-1:0] txq_count;
+  // Room is reserved at the transfer start, so the FIFO never refuses a word
+  logic txq_ready;
   // verilator lint_on UNUSEDSIGNAL
 
-  pk_fifo #(
-    .WIDTH($bits(cell_t)),
-    .DEPTH(TXQ_CELLS)
+  pk_fifo_ram #(
+    .WIDTH       (WORD_W),
+    .DEPTH       (TX_WORDS),
+    .FORCE_MACROS(1'b1),
+    .HOLD_OUTPUT (1'b0)
   ) u_txq (
     .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
-    .i_valid(i_data_valid),
+    .i_valid(i_word_valid),
     .o_ready(txq_ready),
-    .i_data (i_data),
+    .i_data (i_word),
     .o_valid(txq_valid),
     .i_ready(txq_pop),
     .o_data (txq_head),
     .o_count(txq_count)
   );
+
+  // Words still to come, and the write port held by the transfer under way
+  assign busy_nxt = i_start ? i_start_words - 1'b1 : (busy_r != '0) ? busy_r - 1'b1 : '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      reserved_r <= '0;
+      busy_r     <= '0;
+    end else begin
+      reserved_r <= reserved_r + (i_start ? TX_CNT_W'(i_start_words) : '0) - TX_CNT_W'(i_word_valid);
+      busy_r     <= busy_nxt;
+    end
+  end
+
+  // Words left of the cell at the FIFO head, zero at a header word
+  logic txq_cell_last;
+
+  assign txq_cell_last = (head_left_r == '0) ? header_words(
+    txq_head
+  ) == CELL_WORDS_W'(1'b1) : head_left_r == CELL_WORDS_W'(1'b1);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_left_r <= '0;
+    end else if (txq_pop) begin
+      head_left_r <= (head_left_r == '0) ? header_words(txq_head) - 1'b1 : head_left_r - 1'b1;
+    end
+  end
 
   // verilator lint_off UNUSEDSIGNAL
   // Occupancy is not needed, the ready output bounds the queue
@@ -129,28 +174,56 @@ module pk_ftx_link
   // Credit and frame counters
   // ---------------------------------------------------------------------------
 
-  logic [LINK_CNT_W-1:0] data_assigned_r;
-  logic [LINK_CNT_W-1:0] data_sent_r;
-  logic [LINK_CNT_W-1:0] ctrl_started_r;
-  logic [LINK_CNT_W-1:0] ctrl_sent_r;
-  logic [LINK_CNT_W-1:0] told_data_returned_r;
-  logic [LINK_CNT_W-1:0] told_ctrl_returned_r;
-  logic [LINK_CNT_W-1:0] told_data_sent_r;
-  logic [LINK_CNT_W-1:0] told_ctrl_sent_r;
-  logic [          15:0] keepalive_r;
-  logic                  data_credit_r;
-  logic [LINK_CNT_W-1:0] data_assigned_nxt;
-  logic                  ctrl_credit;
+  link_credit_t                  credit_r;
+  logic         [LINK_CNT_W-1:0] data_assigned_r;
+  logic         [LINK_CNT_W-1:0] data_sent_r;
+  logic         [LINK_CNT_W-1:0] ctrl_started_r;
+  logic         [LINK_CNT_W-1:0] ctrl_sent_r;
+  logic         [LINK_CNT_W-1:0] told_data_returned_r;
+  logic         [LINK_CNT_W-1:0] told_ctrl_returned_r;
+  logic         [LINK_CNT_W-1:0] told_data_sent_r;
+  logic         [LINK_CNT_W-1:0] told_ctrl_sent_r;
+  logic         [          15:0] keepalive_r;
+  logic                          start_ok_r;
+  logic                          data_credit;
+  logic                          tx_room;
+  logic                          ctrl_credit_r;
 
-  assign data_assigned_nxt = data_assigned_r + LINK_CNT_W'(i_data_valid);
-  assign ctrl_credit       = (ctrl_started_r - i_credit.peer_ctrl_returned) < i_ctrl_credits;
-  assign o_data_ok         = active && data_credit_r && txq_ready;
+  // The peer's counts are registered once, which delays each by a cycle
+  always_ff @(posedge i_clk) begin
+    credit_r <= i_credit;
+  end
+
+  assign data_credit = (data_assigned_r - credit_r.peer_data_returned) < i_data_credits;
+  assign tx_room     = (txq_count + reserved_r) <= TX_CNT_W'(ROOM_LIMIT);
+
+  // Credit and room are one cycle old here. A start holds the link for at
+  // least CELL_MIN_WORDS - 1 cycles through busy_nxt, which covers that lag.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      start_ok_r <= 1'b0;
+    end else begin
+      start_ok_r <= active && busy_nxt == '0 && data_credit && tx_room;
+    end
+  end
+
+  assign o_start_ok = start_ok_r;
+
+  // The control credit is registered as well. A control cell keeps the
+  // serializer busy for three more loads, which covers the lag.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !active) begin
+      ctrl_credit_r <= 1'b0;
+    end else begin
+      ctrl_credit_r <= (ctrl_started_r - credit_r.peer_ctrl_returned) < i_ctrl_credits;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Serializer
   // ---------------------------------------------------------------------------
 
-  logic                         busy_r;
+  logic                         busy_word_r;
   logic                         is_ctrl_r;
   logic        [WORD_IDX_W-1:0] word_r;
   logic        [WORD_IDX_W-1:0] last_word_r;
@@ -159,6 +232,8 @@ module pk_ftx_link
   logic        [    WORD_W-1:0] out_data_r;
   logic                         frame_last_r;
 
+  logic                         slot;
+  logic                         have_word;
   logic                         load;
   logic                         ctrl_go;
   logic                         data_go;
@@ -169,51 +244,51 @@ module pk_ftx_link
   logic                         start_ctrl;
   logic                         start_data;
   link_frame_t                  frame;
-  logic        [    WORD_W-1:0] data_word;
   logic        [    WORD_W-1:0] ctrl_word;
   logic        [    WORD_W-1:0] word;
   logic                         first;
   logic                         last;
   logic                         last_data;
   logic                         last_ctrl;
+  logic                         data_pop;
   logic        [          31:0] crc;
 
-  assign load = active && (!out_valid_r || i_tx_ready);
-  assign ctrl_go = ctq_valid && ctrl_credit;
+  // A data word is taken from the FIFO as it is loaded. The transfer writes
+  // one word per cycle behind the first, so the FIFO does not run dry within
+  // a cell, and have_word only guards that rule.
+  assign slot = active && (!out_valid_r || i_tx_ready);
+  assign have_word = !(busy_word_r && !is_ctrl_r && !txq_valid);
+  assign load = slot && have_word;
+  assign ctrl_go = ctq_valid && ctrl_credit_r;
   assign data_go = txq_valid;
 
-  assign returned_changed = i_credit.own_data_returned != told_data_returned_r
-                         || i_credit.own_ctrl_returned != told_ctrl_returned_r;
+  assign returned_changed = credit_r.own_data_returned != told_data_returned_r
+                         || credit_r.own_ctrl_returned != told_ctrl_returned_r;
   assign sent_changed = data_sent_r != told_data_sent_r || ctrl_sent_r != told_ctrl_sent_r;
   assign keepalive_due = i_keepalive != '0 && keepalive_r >= i_keepalive;
 
   // A frame that returns credit goes ahead of cells, but never twice in a
   // row while a cell waits. One that only reports sent counts uses idle time.
-  assign send_frame = !busy_r && (((returned_changed || keepalive_due) && !(frame_last_r && (ctrl_go || data_go)))
-                                  || (sent_changed && !ctrl_go && !data_go));
-  assign start_ctrl = !busy_r && !send_frame && ctrl_go;
-  assign start_data = !busy_r && !send_frame && !ctrl_go && data_go;
+  assign send_frame = !busy_word_r && (((returned_changed || keepalive_due) && !(frame_last_r && (ctrl_go || data_go)))
+                                       || (sent_changed && !ctrl_go && !data_go));
+  assign start_ctrl = !busy_word_r && !send_frame && ctrl_go;
+  assign start_data = !busy_word_r && !send_frame && !ctrl_go && data_go;
 
   always_comb begin
     frame               = '0;
     frame.cell_type     = CELL_LINK;
     frame.words         = 8'd1;
     frame.src_dev       = i_dev_id;
-    frame.data_returned = i_credit.own_data_returned;
+    frame.data_returned = credit_r.own_data_returned;
     frame.data_sent     = data_sent_r;
-    frame.ctrl_returned = i_credit.own_ctrl_returned;
+    frame.ctrl_returned = credit_r.own_ctrl_returned;
     frame.ctrl_sent     = ctrl_sent_r;
   end
 
-  // Word select of the head cells
+  // Word select of the control head. The word count is zero between cells,
+  // so a starting control cell takes its header through the same select.
   always_comb begin
-    data_word = '0;
     ctrl_word = '0;
-    for (int unsigned w = 0; w < CELL_MAX_WORDS; w++) begin
-      if (word_r == WORD_IDX_W'(w)) begin
-        data_word = txq_head.data[WORD_W*w+:WORD_W];
-      end
-    end
     for (int unsigned w = 0; w < CTRL_CELL_WORDS; w++) begin
       if (word_r == WORD_IDX_W'(w)) begin
         ctrl_word = ctq_head[WORD_W*w+:WORD_W];
@@ -222,8 +297,8 @@ module pk_ftx_link
   end
 
   always_comb begin
-    if (busy_r) begin
-      word  = is_ctrl_r ? ctrl_word : data_word;
+    word = (busy_word_r ? is_ctrl_r : start_ctrl) ? ctrl_word : txq_head;
+    if (busy_word_r) begin
       first = 1'b0;
       last  = word_r == last_word_r;
     end else if (send_frame) begin
@@ -231,7 +306,6 @@ module pk_ftx_link
       first = 1'b1;
       last  = 1'b1;
     end else begin
-      word  = start_ctrl ? ctq_head[WORD_W-1:0] : txq_head.data[WORD_W-1:0];
       first = 1'b1;
       last  = 1'b0;
     end
@@ -244,30 +318,35 @@ module pk_ftx_link
     .o_crc  (crc)
   );
 
-  assign last_data = load && busy_r && !is_ctrl_r && last;
-  assign last_ctrl = load && busy_r && is_ctrl_r && last;
+  assign last_data = load && busy_word_r && !is_ctrl_r && last;
+  assign last_ctrl = load && busy_word_r && is_ctrl_r && last;
+  assign data_pop  = load && ((busy_word_r && !is_ctrl_r) || start_data);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !active) begin
-      busy_r       <= 1'b0;
+      busy_word_r  <= 1'b0;
       is_ctrl_r    <= 1'b0;
       word_r       <= '0;
       last_word_r  <= '0;
       out_valid_r  <= 1'b0;
       frame_last_r <= 1'b0;
-    end else if (load) begin
-      out_valid_r <= busy_r || send_frame || start_ctrl || start_data;
-      if (busy_r) begin
-        word_r <= word_r + 1'b1;
-        busy_r <= !last;
-      end else if (start_ctrl || start_data) begin
-        busy_r       <= 1'b1;
-        is_ctrl_r    <= start_ctrl;
-        word_r       <= WORD_IDX_W'(1);
-        last_word_r  <= start_ctrl ? WORD_IDX_W'(CTRL_CELL_WORDS - 1) : WORD_IDX_W'(txq_head.words - 1'b1);
-        frame_last_r <= 1'b0;
-      end else if (send_frame) begin
-        frame_last_r <= 1'b1;
+    end else begin
+      if (slot) begin
+        out_valid_r <= have_word && (busy_word_r || send_frame || start_ctrl || start_data);
+      end
+      if (load) begin
+        if (busy_word_r) begin
+          word_r      <= last ? '0 : word_r + 1'b1;
+          busy_word_r <= !last;
+        end else if (start_ctrl || start_data) begin
+          busy_word_r  <= 1'b1;
+          is_ctrl_r    <= start_ctrl;
+          word_r       <= WORD_IDX_W'(1);
+          last_word_r  <= start_ctrl ? WORD_IDX_W'(CTRL_CELL_WORDS - 1) : WORD_IDX_W'(header_words(txq_head) - 1'b1);
+          frame_last_r <= 1'b0;
+        end else if (send_frame) begin
+          frame_last_r <= 1'b1;
+        end
       end
     end
   end
@@ -277,8 +356,8 @@ module pk_ftx_link
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || flushing_r) begin
       tail_held_r <= 1'b0;
-    end else if (load) begin
-      tail_held_r <= busy_r && last;
+    end else if (slot) begin
+      tail_held_r <= load && busy_word_r && last;
     end
   end
 
@@ -289,7 +368,7 @@ module pk_ftx_link
     end
   end
 
-  assign o_tx_valid = i_rst_n && out_valid_r && active;
+  assign o_tx_valid = i_rst_n && out_valid_r;
   assign o_tx_data  = out_data_r;
 
   // Counters restart whenever the link is out of service
@@ -304,10 +383,10 @@ module pk_ftx_link
       told_data_sent_r     <= '0;
       told_ctrl_sent_r     <= '0;
       keepalive_r          <= '0;
-      data_credit_r        <= 1'b0;
     end else begin
-      data_assigned_r <= data_assigned_nxt;
-      data_credit_r   <= (data_assigned_nxt - i_credit.peer_data_returned) < i_data_credits;
+      if (i_start) begin
+        data_assigned_r <= data_assigned_r + 1'b1;
+      end
       if (last_data) begin
         data_sent_r <= data_sent_r + 1'b1;
       end
@@ -318,8 +397,8 @@ module pk_ftx_link
         ctrl_sent_r <= ctrl_sent_r + 1'b1;
       end
       if (load && send_frame) begin
-        told_data_returned_r <= i_credit.own_data_returned;
-        told_ctrl_returned_r <= i_credit.own_ctrl_returned;
+        told_data_returned_r <= credit_r.own_data_returned;
+        told_ctrl_returned_r <= credit_r.own_ctrl_returned;
         told_data_sent_r     <= data_sent_r;
         told_ctrl_sent_r     <= ctrl_sent_r;
         keepalive_r          <= '0;
@@ -333,21 +412,42 @@ module pk_ftx_link
   // Queue pops and discards
   // ---------------------------------------------------------------------------
 
-  assign txq_pop     = last_data || (flushing_r && !tail_held_r && txq_valid);
-  assign ctq_pop     = last_ctrl || (flushing_r && !tail_held_r && !txq_valid && ctq_valid);
+  // A link that went down empties its queues one entry per cycle: a held
+  // tail first, then the transmit FIFO word by word, then control cells,
+  // then the side queue. Each cell counts once, at its last word.
+  logic drain_word;
+  logic drain_ctrl;
+
+  assign drain_word  = flushing_r && !tail_held_r && txq_valid;
+  assign drain_ctrl  = flushing_r && !tail_held_r && !txq_valid && ctq_valid;
+
+  assign txq_pop     = data_pop || drain_word;
+  assign ctq_pop     = last_ctrl || drain_ctrl;
   assign o_side_pop  = flushing_r && !tail_held_r && !txq_valid && !ctq_valid && !i_side_empty;
 
   assign o_cell_sent = last_data || last_ctrl;
-  assign o_discard   = flushing_r && (tail_held_r || txq_valid || ctq_valid || !i_side_empty);
+  assign o_discard   = flushing_r && (tail_held_r || (drain_word && txq_cell_last) || drain_ctrl || o_side_pop);
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  a_push_allowed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_data_valid |-> o_data_ok)
-  else $error("pk_ftx_link: data cell pushed without credit or room");
+  a_start_allowed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> start_ok_r)
+  else $error("pk_ftx_link: transfer started without credit, room or write port");
+
+  a_word_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_word_valid |-> txq_ready && reserved_r != '0)
+  else $error("pk_ftx_link: word without reserved room");
+
+  a_word_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !busy_word_r |-> word_r == '0)
+  else $error("pk_ftx_link: word count left over between cells");
+
+  a_word_in_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) slot && busy_word_r && !is_ctrl_r |-> txq_valid)
+  else $error("pk_ftx_link: transmit FIFO ran dry within a cell");
 
   a_tx_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -357,18 +457,19 @@ module pk_ftx_link
   else $error("pk_ftx_link: word changed while the PCS held it");
 
   a_cell_words :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    txq_valid |-> txq_head.words >= CELL_WORDS_W'(CELL_MIN_WORDS))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start_data && load |-> header_words(
+    txq_head
+  ) >= CELL_WORDS_W'(CELL_MIN_WORDS))
   else $error("pk_ftx_link: data cell below the minimum length");
 
   a_credit_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    active |-> (data_assigned_r - i_credit.peer_data_returned) <= i_data_credits)
+    active |-> (data_assigned_r - credit_r.peer_data_returned) <= i_data_credits)
   else $error("pk_ftx_link: more data cells outstanding than credits");
 
   a_ctrl_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    active |-> (ctrl_started_r - i_credit.peer_ctrl_returned) <= i_ctrl_credits)
+    active |-> (ctrl_started_r - credit_r.peer_ctrl_returned) <= i_ctrl_credits)
   else $error("pk_ftx_link: more control cells outstanding than credits");
 `endif
 

@@ -69,7 +69,8 @@ module pk_ing_rx
   localparam int unsigned INIT_DEPTH = max2(max2(VOQS, MEMBERS), max2(SYSPORTS, GROUPS));
   localparam int unsigned INIT_AW = $clog2(INIT_DEPTH);
 
-  // A beat waits in the data FIFO for the seven cycles its decision takes
+  // A beat waits in the beat RAM from its acceptance until its decision
+  // is read, seven cycles, and its slot is seen free one cycle later
   localparam int unsigned DATA_DEPTH = 8;
 
   // Packets between acceptance and enqueue, enough for the lookup pipeline
@@ -357,61 +358,32 @@ module pk_ing_rx
   // Beats to pk_buf
   // ---------------------------------------------------------------------------
 
-  logic                              data_valid;
-  // FIFO counts are not needed: space is checked through o_ready, and the
-  // outstanding packet count bounds the record and enqueue FIFOs
+  // FIFO counts are not needed: the outstanding packet count bounds the
+  // record and enqueue FIFOs
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [$clog2(DATA_DEPTH + 1)-1:0] data_count;
-  logic [$clog2(DATA_DEPTH + 1)-1:0] dec_count;
-  logic [ $clog2(REC_DEPTH + 1)-1:0] rec_count;
-  logic [ $clog2(REC_DEPTH + 1)-1:0] enq_count;
+  logic [$clog2(REC_DEPTH + 1)-1:0] rec_count;
+  logic [$clog2(REC_DEPTH + 1)-1:0] enq_count;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [                BEAT_W-1:0] data_head;
-  logic                              dec_ready;
-  logic                              dec_head_valid;
-  dec_t                              dec_head;
-  logic                              out_avail;
-  logic                              out_pop;
 
-  pk_fifo #(
-    .WIDTH(BEAT_W),
+  pk_ing_rx_beats #(
     .DEPTH(DATA_DEPTH)
-  ) u_data (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_valid(handshake),
-    .o_ready(data_ready),
-    .i_data (i_tdata),
-    .o_valid(data_valid),
-    .i_ready(out_pop),
-    .o_data (data_head),
-    .o_count(data_count)
+  ) u_beats (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_beat_valid(handshake),
+    .o_beat_ready(data_ready),
+    .i_beat_data (i_tdata),
+    .i_dec_valid (dec_valid),
+    .i_dec_send  (dec_in.send),
+    .i_dec_sop   (dec_in.sop),
+    .i_dec_eop   (dec_in.eop),
+    .i_dec_abort (dec_in.abort_pkt),
+    .i_dec_page  (dec_in.page),
+    .o_wr_valid  (o_buf_wr_valid),
+    .i_wr_ready  (i_buf_wr_ready),
+    .o_wr        (o_buf_wr),
+    .o_page_taken(page_dec)
   );
-
-  pk_fifo #(
-    .WIDTH($bits(dec_t)),
-    .DEPTH(DATA_DEPTH)
-  ) u_dec (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_valid(dec_valid),
-    .o_ready(dec_ready),
-    .i_data (dec_in),
-    .o_valid(dec_head_valid),
-    .i_ready(out_pop),
-    .o_data (dec_head),
-    .o_count(dec_count)
-  );
-
-  // Refused beats leave without waiting for pk_buf
-  assign out_avail      = data_valid && dec_head_valid;
-  assign out_pop        = out_avail && (!dec_head.send || i_buf_wr_ready);
-  assign o_buf_wr_valid = i_rst_n && out_avail && dec_head.send;
-  assign o_buf_wr.data  = data_head;
-  assign o_buf_wr.sop   = dec_head.sop;
-  assign o_buf_wr.eop   = dec_head.eop;
-  assign o_buf_wr.discard = dec_head.abort_pkt;
-  assign page_dec       = out_pop && dec_head.send && dec_head.page;
 
   // ---------------------------------------------------------------------------
   // Packet records and enqueue requests
@@ -428,9 +400,10 @@ module pk_ing_rx
   logic       enq_taken;
   logic       done_aborted;
 
-  pk_fifo #(
-    .WIDTH($bits(rec_t)),
-    .DEPTH(REC_DEPTH)
+  pk_fifo_ram #(
+    .WIDTH       ($bits(rec_t)),
+    .DEPTH       (REC_DEPTH),
+    .FORCE_MACROS(1'b1)
   ) u_rec (
     .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
@@ -454,9 +427,10 @@ module pk_ing_rx
   assign done_aborted = i_buf_wr_done_valid && rec_head.aborted;
   assign enq_push     = i_buf_wr_done_valid && !rec_head.aborted;
 
-  pk_fifo #(
-    .WIDTH($bits(enq_entry_t)),
-    .DEPTH(REC_DEPTH)
+  pk_fifo_ram #(
+    .WIDTH       ($bits(enq_entry_t)),
+    .DEPTH       (REC_DEPTH),
+    .FORCE_MACROS(1'b1)
   ) u_enq (
     .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
@@ -503,9 +477,6 @@ module pk_ing_rx
 `ifndef SYNTHESIS
   a_tvalid_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_tvalid && !o_tready) |=> i_tvalid);
-
-  a_dec_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) dec_valid |-> dec_ready);
 
   a_rec_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rec_valid |-> rec_ready);

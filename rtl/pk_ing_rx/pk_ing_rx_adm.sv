@@ -190,9 +190,12 @@ module pk_ing_rx_adm
     .o_rd_data(map_rd_data)
   );
 
+  // The group counts sit on macros in every build, where flops would cost
+  // more than the macro
   pk_ram_1r1w #(
-    .WIDTH(MC_REFS_W),
-    .DEPTH(GROUPS)
+    .WIDTH       (MC_REFS_W),
+    .DEPTH       (GROUPS),
+    .FORCE_MACROS(1'b1)
   ) u_group (
     .i_clk    (i_clk),
     .i_wr_en  (group_wr_en),
@@ -396,6 +399,8 @@ module pk_ing_rx_adm
   logic     [MC_REFS_W-1:0] c3_count;
   logic     [    SLOTS-1:0] c3_slot;
   logic     [          2:0] c3_fwd;
+  logic                     c3_rel_hit;
+  logic     [    CNT_W-1:0] c3_rel_total;
 
   // Write history of the admitted counts, newest first
   wr_hist_t                 w1_r;
@@ -422,6 +427,12 @@ module pk_ing_rx_adm
     c3_mapped <= c2_mapped;
     c3_voq    <= c2_voq;
     c3_count  <= c2_count;
+  end
+
+  // Released totals written while the copy is read, newest kept
+  always_ff @(posedge i_clk) begin
+    c3_rel_hit   <= i_copy_wr_en && (i_copy_wr_addr == c2_voq[VOQ_AW-1:0]);
+    c3_rel_total <= i_copy_wr_data;
   end
 
   always_ff @(posedge i_clk) begin
@@ -452,6 +463,9 @@ module pk_ing_rx_adm
   logic        [    CNT_W-1:0] c4_slot_min;
   logic        [          2:0] c4_fwd;
   logic        [    CNT_W-1:0] c4_admitted;
+  logic                        c4_rel_hit;
+  logic        [    CNT_W-1:0] c4_rel_total;
+  logic        [    CNT_W-1:0] c4_released;
   logic                        c4_match_cur;
   logic signed [   OWED_W-1:0] c4_desc_limit;
 
@@ -474,11 +488,28 @@ module pk_ing_rx_adm
     c4_count    <= c3_count;
     c4_slot     <= c3_slot & ~i_slot_changed;
     c4_fwd      <= c3_fwd;
+    if (i_copy_wr_en && (i_copy_wr_addr == c3_voq[VOQ_AW-1:0])) begin
+      c4_rel_hit   <= 1'b1;
+      c4_rel_total <= i_copy_wr_data;
+    end else begin
+      c4_rel_hit   <= c3_rel_hit;
+      c4_rel_total <= c3_rel_total;
+    end
     c4_slot_min <= '0;
     for (int unsigned s = 0; s < SLOTS; s++) begin
       if (c3_slot[s]) begin
         c4_slot_min <= i_slot_min[s];
       end
+    end
+  end
+
+  always_comb begin
+    c4_released = copy_rd_data;
+    if (c4_rel_hit) begin
+      c4_released = c4_rel_total;
+    end
+    if (i_copy_wr_en && (i_copy_wr_addr == c4_voq[VOQ_AW-1:0])) begin
+      c4_released = i_copy_wr_data;
     end
   end
 
@@ -513,6 +544,7 @@ module pk_ing_rx_adm
   logic                                     c5_match_cur;
   logic        [     CNT_W-1:0]             c5_admitted;
   logic        [     CNT_W-1:0]             c5_held;
+  logic        [     CNT_W-1:0]             c5_released;
   logic        [     CNT_W-1:0]             c5_thr;
   logic signed [    OWED_W-1:0]             c5_lim_uc;
   logic signed [    OWED_W-1:0]             c5_lim_mc;
@@ -535,6 +567,9 @@ module pk_ing_rx_adm
   logic        [    VOQ_AW-1:0]             cur_voq_r;
   logic        [     CNT_W-1:0]             cur_admitted_r;
   logic        [     CNT_W-1:0]             cur_held_r;
+  logic        [     CNT_W-1:0]             cur_released_r;
+  logic        [     CNT_W-1:0]             cur_admitted_next;
+  logic        [     CNT_W-1:0]             cur_released_next;
 
   // Counters checked here
   logic signed [    OWED_W-1:0]             owed_r;
@@ -574,7 +609,8 @@ module pk_ing_rx_adm
     c5_slot_min <= c4_slot_min;
     c5_match_cur <= c4_match_cur;
     c5_admitted <= c4_admitted;
-    c5_held <= c4_admitted - copy_rd_data;
+    c5_held <= c4_admitted - c4_released;
+    c5_released <= c4_released;
     c5_thr <= i_thr[c4_user.tc];
     c5_lim_uc <= i_desc_base - OWED_W'(1);
     c5_lim_mc <= i_desc_base - $signed(OWED_W'(c4_count));
@@ -607,9 +643,8 @@ module pk_ing_rx_adm
   logic                        uc_wr;
   logic signed [          7:0] uc_delta;
   logic                        mc_upd;
-  logic signed [          7:0] mc_page_delta;
-  logic signed [   OWED_W-1:0] mc_desc_delta;
-  logic signed [   OWED_W-1:0] owed_add;
+  logic signed [   OWED_W-1:0] owed_base;
+  logic signed [   OWED_W-1:0] owed_admit;
 
   assign sop      = c5_valid && c5_sop;
   assign uc_dest  = c5_mapped && !c5_user.mc;
@@ -641,17 +676,8 @@ module pk_ing_rx_adm
   assign uc_delta  = abort_now ? PAGES_DOWN : PAGE_UP;
   assign mc_upd    = (admit && c5_user.mc) || (cont && live && pkt_mc_r && (page || abort_now));
 
-  assign owed_add  = admit ? $signed(OWED_W'(need)) : $signed(OWED_W'(0));
-
-  always_comb begin
-    mc_page_delta = abort_now ? PAGES_DOWN : (page ? PAGE_UP : 8'sd0);
-    mc_desc_delta = '0;
-    if (admit) begin
-      mc_desc_delta = $signed(OWED_W'(c5_count));
-    end else if (abort_now) begin
-      mc_desc_delta = -$signed(OWED_W'(pkt_count_r));
-    end
-  end
+  assign owed_base  = owed_r - $signed(OWED_W'(i_owed_dec));
+  assign owed_admit = owed_base + $signed(OWED_W'(need));
 
   assign c5_wr_voq   = c5_sop ? c5_voq[VOQ_AW-1:0] : cur_voq_r;
   assign c5_wr.valid = uc_wr;
@@ -670,12 +696,29 @@ module pk_ing_rx_adm
   assign o_dec_abort = abort_now;
   assign o_dec_page  = page;
 
+  // The held pages of the current VOQ follow its releases, because packets
+  // to one VOQ may keep it current for any length of time.
+  always_comb begin
+    if (sop) begin
+      cur_admitted_next = admit ? admitted + 1'b1 : admitted;
+      cur_released_next = c5_match_cur ? cur_released_r : c5_released;
+    end else begin
+      cur_admitted_next = uc_wr ? cur_admitted_r + $unsigned(CNT_W'(uc_delta)) : cur_admitted_r;
+      cur_released_next = cur_released_r;
+    end
+    if (i_copy_wr_en && (i_copy_wr_addr == cur_voq_next)) begin
+      cur_released_next = i_copy_wr_data;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       w1_r        <= '0;
       w2_r        <= '0;
       w3_valid_r  <= 1'b0;
       cur_valid_r <= 1'b0;
+      cur_released_r <= '0;
+      cur_held_r  <= '0;
       pkt_admit_r <= 1'b0;
       pkt_trunc_r <= 1'b0;
       pkt_mc_r    <= 1'b0;
@@ -691,41 +734,64 @@ module pk_ing_rx_adm
       if (sop) begin
         cur_valid_r    <= uc_dest;
         cur_voq_r      <= c5_voq[VOQ_AW-1:0];
-        cur_admitted_r <= admit ? admitted + 1'b1 : admitted;
-        cur_held_r     <= admit ? held + 1'b1 : held;
         pkt_admit_r    <= admit;
         pkt_trunc_r    <= 1'b0;
         pkt_mc_r       <= c5_user.mc;
         pkt_slot_r     <= (admit && !c5_user.mc) ? (c5_slot & ~i_slot_changed) : '0;
       end else begin
-        if (uc_wr) begin
-          cur_admitted_r <= cur_admitted_r + $unsigned(CNT_W'(uc_delta));
-          cur_held_r     <= cur_held_r + $unsigned(CNT_W'(uc_delta));
-        end
         if (abort_now) begin
           pkt_trunc_r <= 1'b1;
         end
         pkt_slot_r <= pkt_slot_r & ~i_slot_changed;
       end
 
-      owed_r <= owed_r - $signed(OWED_W'(i_owed_dec)) + owed_add;
+      cur_admitted_r <= cur_admitted_next;
+      cur_released_r <= cur_released_next;
+      cur_held_r     <= cur_admitted_next - cur_released_next;
+
+      owed_r <= admit ? owed_admit : owed_base;
 
       mc_pages_r <= mc_pages_next;
       mc_descs_r <= mc_descs_next;
     end
   end
 
+  // The count updates are computed for both outcomes of the admission, which
+  // then picks one, to keep the adders off the decision path. Only the class
+  // of the packet in C5 can take the admission side.
+  logic [         TC_W-1:0] mc_class;
+  logic                     mc_class_rel;
+  logic [        CNT_W-1:0] page_upd_step;
+  logic [        CNT_W-1:0] page_rel_step;
+  logic [       OWED_W-1:0] desc_upd_step;
+  logic [        CNT_W-1:0] page_upd;
+  logic [       OWED_W-1:0] desc_upd;
+  logic [CLASSES-1:0]       class_rel;
+
   always_comb begin
-    mc_pages_next = mc_pages_r;
-    mc_descs_next = mc_descs_r;
+    mc_class      = sop ? c5_user.tc : pkt_tc_r;
+    mc_class_rel  = i_mc_rel_valid && (i_mc_rel_tc == mc_class);
+    page_upd_step = abort_now ? $unsigned(CNT_W'(PAGES_DOWN)) : CNT_W'(1);
+    page_rel_step = -CNT_W'(i_mc_rel_pages);
+    if (c5_sop) begin
+      desc_upd_step = OWED_W'(c5_count);
+    end else if (abort_now) begin
+      desc_upd_step = -OWED_W'(pkt_count_r);
+    end else begin
+      desc_upd_step = '0;
+    end
+
+    page_upd = mc_pages_r[mc_class] + page_upd_step + (mc_class_rel ? page_rel_step : '0);
+    desc_upd = mc_descs_r[mc_class] + desc_upd_step - OWED_W'(mc_class_rel);
+
     for (int unsigned c = 0; c < CLASSES; c++) begin
-      if (mc_upd && ((sop ? c5_user.tc : pkt_tc_r) == TC_W'(c))) begin
-        mc_pages_next[c] = mc_pages_next[c] + $unsigned(CNT_W'(mc_page_delta));
-        mc_descs_next[c] = mc_descs_next[c] + $unsigned(mc_desc_delta);
-      end
-      if (i_mc_rel_valid && (i_mc_rel_tc == TC_W'(c))) begin
-        mc_pages_next[c] = mc_pages_next[c] - CNT_W'(i_mc_rel_pages);
-        mc_descs_next[c] = mc_descs_next[c] - OWED_W'(1'b1);
+      class_rel[c] = i_mc_rel_valid && (i_mc_rel_tc == TC_W'(c));
+      if (mc_upd && (mc_class == TC_W'(c))) begin
+        mc_pages_next[c] = page_upd;
+        mc_descs_next[c] = desc_upd;
+      end else begin
+        mc_pages_next[c] = mc_pages_r[c] + (class_rel[c] ? page_rel_step : '0);
+        mc_descs_next[c] = mc_descs_r[c] - OWED_W'(class_rel[c]);
       end
     end
   end

@@ -115,7 +115,7 @@ module pk_ing_rx_pool
   logic                          slot_wr_valid;
   logic [  VOQ_W-1:0]            slot_wr_voq;
   logic [  CNT_W-1:0]            slot_wr_min;
-  logic [  CNT_W-1:0]            slot_wr_aside;
+  logic [    CNT_W:0]            slot_wr_aside;
   logic                          slot_wr_fresh;
 
   assign o_slot_valid = valid_r;
@@ -141,24 +141,42 @@ module pk_ing_rx_pool
     if (slot_wr) begin
       voq_r[slot_wr_idx]   <= slot_wr_voq;
       min_r[slot_wr_idx]   <= slot_wr_min;
-      aside_r[slot_wr_idx] <= (CNT_W + 1)'(slot_wr_aside) + (CNT_W + 1)'(RSV_EXTRA);
+      aside_r[slot_wr_idx] <= slot_wr_aside;
     end
   end
 
   // Pages held by each slot since it was allocated. Pages admitted before the
   // reservation are not counted, and the count stops at zero, so it never
   // exceeds the VOQ's real count and the set-aside errs on the large side.
+  // The two page changes of this cycle are combined once, so that each slot
+  // needs a single adder.
+  logic signed [CNT_W+1:0] adm_step;
+  logic signed [CNT_W+1:0] rel_step;
+  logic signed [CNT_W+1:0] both_step;
+
+  assign adm_step  = (CNT_W + 2)'(i_adm_delta);
+  assign rel_step  = -$signed((CNT_W + 2)'(i_rel_pages));
+  assign both_step = adm_step + rel_step;
+
   for (genvar s = 0; s < SLOTS; s++) begin : g_count
+    logic                    adm_hit;
+    logic                    rel_hit;
+    logic signed [CNT_W+1:0] step;
     logic signed [CNT_W+1:0] next;
+    logic signed [CNT_W+1:0] spare;
+
+    assign adm_hit = i_adm_valid && i_adm_slot[s];
+    assign rel_hit = i_rel_valid && i_rel_slot[s];
 
     always_comb begin
-      next = $signed({1'b0, count_r[s]});
-      if (i_adm_valid && i_adm_slot[s]) begin
-        next = next + (CNT_W + 2)'(i_adm_delta);
-      end
-      if (i_rel_valid && i_rel_slot[s]) begin
-        next = next - $signed((CNT_W + 2)'(i_rel_pages));
-      end
+      case ({adm_hit, rel_hit})
+        2'b11:   step = both_step;
+        2'b10:   step = adm_step;
+        2'b01:   step = rel_step;
+        default: step = '0;
+      endcase
+      next  = $signed({1'b0, count_r[s]}) + step;
+      spare = $signed({1'b0, aside_r[s]}) - $signed({1'b0, count_r[s]});
     end
 
     always_ff @(posedge i_clk) begin
@@ -174,10 +192,10 @@ module pk_ing_rx_pool
           count_r[s] <= next[CNT_W:0];
         end
 
-        if (!used_r[s] || (count_r[s] >= aside_r[s])) begin
+        if (!used_r[s] || spare[CNT_W+1] || (spare == '0)) begin
           reserve_r[s] <= '0;
         end else begin
-          reserve_r[s] <= aside_r[s] - count_r[s];
+          reserve_r[s] <= spare[CNT_W:0];
         end
       end
     end
@@ -298,8 +316,9 @@ module pk_ing_rx_pool
     logic [CNT_W-1:0]            pages;
   } rsv_op_t;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     ENG_IDLE,
+    ENG_SELECT,
     ENG_LOOKUP,
     ENG_CHECK,
     ENG_COMMIT
@@ -323,6 +342,12 @@ module pk_ing_rx_pool
   logic       [  SLOTS-1:0] free_r;
   logic       [SLOT_AW-1:0] hit_idx;
   logic       [SLOT_AW-1:0] free_idx;
+  logic                     hit_any_r;
+  logic                     free_any_r;
+  logic       [SLOT_AW-1:0] hit_idx_r;
+  logic       [SLOT_AW-1:0] free_idx_r;
+  logic       [  CNT_W-1:0] hit_min_r;
+  logic       [    CNT_W:0] aside_new_r;
   logic       [SLOT_AW-1:0] target_r;
   logic                     target_hit_r;
   logic       [  CNT_W-1:0] old_min_r;
@@ -373,9 +398,9 @@ module pk_ing_rx_pool
   end
 
   // Release, decrease, or no slot left: answered at lookup
-  assign lookup_done    = (state_r == ENG_LOOKUP)
-                       && (op_r.release_req || ((|hit_r) && (op_r.pages <= min_r[hit_idx])) || !(|(hit_r | free_r)));
-  assign lookup_granted = op_r.release_req || (|hit_r);
+  assign lookup_done = (state_r == ENG_LOOKUP) &&
+      (op_r.release_req || (hit_any_r && (op_r.pages <= hit_min_r)) || !(hit_any_r || free_any_r));
+  assign lookup_granted = op_r.release_req || hit_any_r;
   assign check_granted = (shared_r >= $signed(SHARED_W'(delta_r)));
 
   always_comb begin
@@ -385,24 +410,24 @@ module pk_ing_rx_pool
     slot_wr_valid = valid_r[target_r];
     slot_wr_voq   = op_r.voq;
     slot_wr_min   = min_r[target_r];
-    slot_wr_aside = op_r.pages;
+    slot_wr_aside = aside_new_r;
     slot_wr_fresh = 1'b0;
 
     unique case (state_r)
-      ENG_IDLE: begin
+      ENG_IDLE, ENG_SELECT: begin
       end
 
       ENG_LOOKUP: begin
         if (op_r.release_req) begin
-          slot_wr       = |hit_r;
-          slot_wr_idx   = hit_idx;
+          slot_wr       = hit_any_r;
+          slot_wr_idx   = hit_idx_r;
           slot_wr_used  = 1'b0;
           slot_wr_valid = 1'b0;
           slot_wr_min   = '0;
           slot_wr_aside = '0;
-        end else if ((|hit_r) && (op_r.pages <= min_r[hit_idx])) begin
+        end else if (hit_any_r && (op_r.pages <= hit_min_r)) begin
           slot_wr       = 1'b1;
-          slot_wr_idx   = hit_idx;
+          slot_wr_idx   = hit_idx_r;
           slot_wr_valid = 1'b1;
           slot_wr_min   = op_r.pages;
         end
@@ -423,6 +448,18 @@ module pk_ing_rx_pool
         slot_wr_min   = op_r.pages;
       end
     endcase
+  end
+
+  // A VOQ holds at most one slot, so the matches are ORed
+  logic [CNT_W-1:0] min_read;
+
+  always_comb begin
+    min_read = '0;
+    for (int unsigned s = 0; s < SLOTS; s++) begin
+      if (used_r[s] && (voq_r[s] == i_tbl_req.addr[VOQ_W-1:0])) begin
+        min_read = min_read | min_r[s];
+      end
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -447,9 +484,13 @@ module pk_ing_rx_pool
       unique case (state_r)
         ENG_IDLE: begin
           if (tbl_op_valid_r || rsv_q_valid) begin
-            state_r        <= ENG_LOOKUP;
+            state_r        <= ENG_SELECT;
             tbl_op_valid_r <= 1'b0;
           end
+        end
+
+        ENG_SELECT: begin
+          state_r <= ENG_LOOKUP;
         end
 
         ENG_LOOKUP: begin
@@ -481,6 +522,7 @@ module pk_ing_rx_pool
       if (lookup_done || (state_r == ENG_CHECK)) begin
         if (op_r.from_tbl) begin
           o_tbl_rsp.valid <= 1'b1;
+          o_tbl_rsp.error <= !(lookup_done ? lookup_granted : check_granted);
           if (lookup_done) begin
             o_tbl_rsp.rdata <= {
               lookup_granted && !op_r.release_req,
@@ -498,12 +540,7 @@ module pk_ing_rx_pool
       // Minimum reads need no engine
       if (i_tbl_valid && !i_tbl_req.write) begin
         o_tbl_rsp.valid <= 1'b1;
-        o_tbl_rsp.rdata <= '0;
-        for (int unsigned s = 0; s < SLOTS; s++) begin
-          if (used_r[s] && (voq_r[s] == i_tbl_req.addr[VOQ_W-1:0])) begin
-            o_tbl_rsp.rdata <= 32'(min_r[s]);
-          end
-        end
+        o_tbl_rsp.rdata <= 32'(min_read);
       end
     end
   end
@@ -530,14 +567,24 @@ module pk_ing_rx_pool
       end
     end
 
+    // The matching slot and its minimum are registered before they are
+    // compared, to keep the encoder, the select and the compare apart
+    if (state_r == ENG_SELECT) begin
+      hit_any_r   <= |hit_r;
+      free_any_r  <= |free_r;
+      hit_idx_r   <= hit_idx;
+      free_idx_r  <= free_idx;
+      hit_min_r   <= min_r[hit_idx];
+      aside_new_r <= (CNT_W + 1)'(op_r.pages) + (CNT_W + 1)'(RSV_EXTRA);
+    end
+
     // The increase is bounded by the new minimum less the old one, or by the
     // whole new set-aside for a fresh slot
     if (state_r == ENG_LOOKUP) begin
-      target_r <= (|hit_r) ? hit_idx : free_idx;
-      target_hit_r <= |hit_r;
-      old_min_r <= (|hit_r) ? min_r[hit_idx] : '0;
-      delta_r      <= (|hit_r) ? (CNT_W + 1)'(op_r.pages - min_r[hit_idx])
-                               : (CNT_W + 1)'(op_r.pages) + (CNT_W + 1)'(RSV_EXTRA);
+      target_r     <= hit_any_r ? hit_idx_r : free_idx_r;
+      target_hit_r <= hit_any_r;
+      old_min_r    <= hit_any_r ? hit_min_r : '0;
+      delta_r      <= hit_any_r ? (CNT_W + 1)'(op_r.pages - hit_min_r) : aside_new_r;
     end
   end
 

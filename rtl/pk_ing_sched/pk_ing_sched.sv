@@ -8,8 +8,8 @@ module pk_ing_sched
   parameter  build_t      BUILD   = BUILD_DEFAULT,
   localparam int unsigned DEVICES = BUILD.devices
 ) (
-  input logic      i_clk,
-  input logic      i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
   // Eligibility events from pk_voq
   input logic      i_elig_valid,
@@ -31,18 +31,18 @@ module pk_ing_sched
   // Sizes and local types
   // ---------------------------------------------------------------------------
 
-  localparam int unsigned PORTS      = BUILD.voq_ports;
+  localparam int unsigned PORTS = BUILD.voq_ports;
   localparam int unsigned PORT_IDX_W = $clog2(PORTS);
-  localparam int unsigned DEV_IDX_W  = $clog2(DEVICES);
-  localparam int unsigned LANES      = 2;
-  localparam int unsigned NODES      = LANES * PORTS;
-  localparam int unsigned NODE_W     = PORT_IDX_W + 1;
-  localparam int unsigned OUT_DEPTH  = 4;
-  localparam int unsigned CREDIT_W   = $clog2(OUT_DEPTH + 1);
+  localparam int unsigned DEV_IDX_W = $clog2(DEVICES);
+  localparam int unsigned LANES = 2;
+  localparam int unsigned NODES = LANES * PORTS;
+  localparam int unsigned NODE_W = PORT_IDX_W + 1;
+  localparam int unsigned OUT_DEPTH = 4;
+  localparam int unsigned CREDIT_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned FIFO_CNT_W = $clog2(PORTS + 1);
 
   // Lane 1 holds the reserved-flow classes and is served first
-  localparam logic LANE_BEST   = 1'b0;
+  localparam logic LANE_BEST = 1'b0;
   localparam logic LANE_RESERV = 1'b1;
 
   // Eligible classes of a destination per lane, and its device
@@ -61,7 +61,7 @@ module pk_ing_sched
   } node_t;
 
   localparam int unsigned DEST_W = $bits(dest_t);
-  localparam int unsigned PTR_W  = $bits(pointer_t);
+  localparam int unsigned PTR_W = $bits(pointer_t);
 
   typedef enum logic [1:0] {
     PICK_DROP  = 2'd0,
@@ -75,7 +75,6 @@ module pk_ing_sched
 
   // A destination has at most one burst running. Each lane of it is either
   // queued (in its lane FIFO, parked or being unparked) or not.
-  logic [  PORTS-1:0]            known_r;
   logic [  PORTS-1:0]            busy_r;
   logic [  LANES-1:0][PORTS-1:0] queued_r;
   logic [DEVICES-1:0]            ready_r;
@@ -85,6 +84,27 @@ module pk_ing_sched
       ready_r <= '0;
     end else begin
       ready_r <= i_dev_ready & i_peer_synced;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Table clear after reset
+  // ---------------------------------------------------------------------------
+
+  // The bitmaps and pointers are cleared once. pk_voq clears its own tables
+  // for longer after the same reset and sends no event before it has done.
+  logic                  init_r;
+  logic [PORT_IDX_W-1:0] init_addr_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      init_r      <= 1'b1;
+      init_addr_r <= '0;
+    end else if (init_r) begin
+      init_addr_r <= init_addr_r + 1'b1;
+      if (init_addr_r == PORT_IDX_W'(PORTS - 1)) begin
+        init_r <= 1'b0;
+      end
     end
   end
 
@@ -141,10 +161,8 @@ module pk_ing_sched
       event_dest = e3_dest_r;
     end else if (e2_r.held) begin
       event_dest = e2_r.dest;
-    end else if (known_r[e2_r.port]) begin
-      event_dest = dest_t'(event_rd_data);
     end else begin
-      event_dest = '0;
+      event_dest = dest_t'(event_rd_data);
     end
 
     event_dest_new                            = event_dest;
@@ -172,14 +190,22 @@ module pk_ing_sched
     e3_dest_r <= event_dest_new;
   end
 
+  logic                  dest_wr_en;
+  logic [PORT_IDX_W-1:0] dest_wr_addr;
+  dest_t                 dest_wr_data;
+
+  assign dest_wr_en   = init_r || e3_valid_r;
+  assign dest_wr_addr = init_r ? init_addr_r : e3_port_r;
+  assign dest_wr_data = init_r ? '0 : e3_dest_r;
+
   pk_ram_1r1w #(
     .WIDTH(DEST_W),
     .DEPTH(PORTS)
   ) u_event_dest (
     .i_clk    (i_clk),
-    .i_wr_en  (e3_valid_r),
-    .i_wr_addr(e3_port_r),
-    .i_wr_data(e3_dest_r),
+    .i_wr_en  (dest_wr_en),
+    .i_wr_addr(dest_wr_addr),
+    .i_wr_data(dest_wr_data),
     .i_rd_en  (i_elig_valid),
     .i_rd_addr(e0_event.port),
     .o_rd_data(event_rd_data)
@@ -189,12 +215,29 @@ module pk_ing_sched
   // Lane FIFOs
   // ---------------------------------------------------------------------------
 
-  logic [LANES-1:0]                 push;
-  logic [LANES-1:0]                 push_ready;
-  logic [LANES-1:0]                 fifo_valid;
-  logic [LANES-1:0]                 fifo_pop;
-  logic [LANES-1:0][PORT_IDX_W-1:0] fifo_port;
-  logic [LANES-1:0][FIFO_CNT_W-1:0] fifo_count;
+  logic [     LANES-1:0]                 push;
+  logic [     LANES-1:0]                 push_r;
+  logic [PORT_IDX_W-1:0]                 push_port_r;
+  logic [     LANES-1:0]                 push_ready;
+  logic [     LANES-1:0]                 fifo_valid;
+  logic [     LANES-1:0]                 fifo_pop;
+  logic [     LANES-1:0][PORT_IDX_W-1:0] fifo_port;
+  logic [     LANES-1:0][FIFO_CNT_W-1:0] fifo_count;
+
+  // The push is registered so that the pick decision does not reach the
+  // FIFO write in the same cycle. The lane is marked queued a cycle before
+  // it is in its FIFO, which only delays its pick.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      push_r <= '0;
+    end else begin
+      push_r <= push;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    push_port_r <= e2_r.port;
+  end
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     pk_fifo_ram #(
@@ -203,9 +246,9 @@ module pk_ing_sched
     ) u_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(push[lane]),
+      .i_valid(push_r[lane]),
       .o_ready(push_ready[lane]),
-      .i_data (e2_r.port),
+      .i_data (push_port_r),
       .o_valid(fifo_valid[lane]),
       .i_ready(fifo_pop[lane]),
       .o_data (fifo_port[lane]),
@@ -291,9 +334,9 @@ module pk_ing_sched
     .DEPTH(PORTS)
   ) u_pick_dest (
     .i_clk    (i_clk),
-    .i_wr_en  (e3_valid_r),
-    .i_wr_addr(e3_port_r),
-    .i_wr_data(e3_dest_r),
+    .i_wr_en  (dest_wr_en),
+    .i_wr_addr(dest_wr_addr),
+    .i_wr_data(dest_wr_data),
     .i_rd_en  (pick),
     .i_rd_addr(pick_node.port),
     .o_rd_data(pick_rd_data)
@@ -304,9 +347,9 @@ module pk_ing_sched
     .DEPTH(PORTS)
   ) u_pointer (
     .i_clk    (i_clk),
-    .i_wr_en  (p3_valid_r),
-    .i_wr_addr(p3_port_r),
-    .i_wr_data(p3_pointer_r),
+    .i_wr_en  (init_r || p3_valid_r),
+    .i_wr_addr(init_r ? init_addr_r : p3_port_r),
+    .i_wr_data(init_r ? '0 : p3_pointer_r),
     .i_rd_en  (pick),
     .i_rd_addr(pick_node.port),
     .o_rd_data(pointer_rd_data)
@@ -396,49 +439,59 @@ module pk_ing_sched
 
   // The pick of stage 2 and the event of stage 2 act on the flops in one
   // cycle. The event sees the pick's result, so a lane dropped by a pick
-  // that missed a new eligible class is queued again by the event.
+  // that missed a new eligible class is queued again by the event. Each
+  // update is decoded per port, and the event reads the pick's result
+  // through a port compare instead of the updated vector.
+  logic                        pick_drop;
+  logic                        event_done;
+  logic                        same_port;
+  logic                        event_busy;
+  logic [LANES-1:0]            event_queued;
+  logic [PORTS-1:0]            issue_dec;
+  logic [PORTS-1:0]            done_dec;
+  logic [LANES-1:0][PORTS-1:0] drop_dec;
+  logic [LANES-1:0][PORTS-1:0] push_dec;
   logic [PORTS-1:0]            busy_nxt;
   logic [LANES-1:0][PORTS-1:0] queued_nxt;
 
+  assign pick_drop  = p2_valid_r && (outcome != PICK_PARK);
+  assign event_done = e2_valid_r && e2_r.burst_done;
+  assign same_port  = (p2_r.node.port == e2_r.port);
+  assign event_busy = !event_done && (busy_r[e2_r.port] || (issue && same_port));
+
   always_comb begin
-    busy_nxt   = busy_r;
-    queued_nxt = queued_r;
-    push       = '0;
-
-    if (p2_valid_r) begin
-      if (outcome == PICK_ISSUE) begin
-        busy_nxt[p2_r.node.port] = 1'b1;
-      end
-      if (outcome != PICK_PARK) begin
-        queued_nxt[p2_r.node.lane][p2_r.node.port] = 1'b0;
-      end
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      event_queued[lane] = queued_r[lane][e2_r.port]
+                        && !(pick_drop && same_port && (p2_r.node.lane == 1'(lane)));
+      push[lane] = e2_valid_r && (event_dest_new.bits[lane] != '0) && !event_queued[lane]
+                && !event_busy;
     end
+  end
 
-    if (e2_valid_r) begin
-      if (e2_r.burst_done) begin
-        busy_nxt[e2_r.port] = 1'b0;
-      end
-      for (int unsigned lane = 0; lane < LANES; lane++) begin
-        if ((event_dest_new.bits[lane] != '0) && !queued_nxt[lane][e2_r.port] &&
-            !busy_nxt[e2_r.port]) begin
-          push[lane]                  = 1'b1;
-          queued_nxt[lane][e2_r.port] = 1'b1;
-        end
-      end
+  always_comb begin
+    issue_dec = '0;
+    done_dec  = '0;
+    drop_dec  = '0;
+    push_dec  = '0;
+    issue_dec[p2_r.node.port]                = issue;
+    done_dec[e2_r.port]                      = event_done;
+    drop_dec[p2_r.node.lane][p2_r.node.port] = pick_drop;
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      push_dec[lane][e2_r.port] = push[lane];
+    end
+    busy_nxt = (busy_r | issue_dec) & ~done_dec;
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      queued_nxt[lane] = (queued_r[lane] & ~drop_dec[lane]) | push_dec[lane];
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      known_r  <= '0;
       busy_r   <= '0;
       queued_r <= '0;
     end else begin
       busy_r   <= busy_nxt;
       queued_r <= queued_nxt;
-      if (e3_valid_r) begin
-        known_r[e3_port_r] <= 1'b1;
-      end
     end
   end
 
@@ -488,10 +541,13 @@ module pk_ing_sched
     end
   end
 
-  always_comb begin
-    o_stats               = '0;
-    o_stats.burst_started = issue;
-    o_stats.dest_parked   = park;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_stats <= '0;
+    end else begin
+      o_stats.burst_started <= issue;
+      o_stats.dest_parked   <= park;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -663,7 +719,7 @@ module pk_ing_sched
 
 `ifndef SYNTHESIS
   a_fifo_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (push & ~push_ready) == '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (push_r & ~push_ready) == '0)
   else $error("pk_ing_sched: lane FIFO overflows");
 
   a_out_room :
@@ -685,7 +741,7 @@ module pk_ing_sched
     p2_valid_r |-> queued_r[p2_r.node.lane][p2_r.node.port])
   else
     $error(
-        "pk_ing_sched: port %0d lane %0d picked while not queued", p2_r.node.port, p2_r.node.lane
+      "pk_ing_sched: port %0d lane %0d picked while not queued", p2_r.node.port, p2_r.node.lane
     );
 
   a_walk_keeps_place :
@@ -700,6 +756,10 @@ module pk_ing_sched
     (int'(fifo_count[0]) <= int'(PORTS)) && (int'(fifo_count[1]) <= int'(PORTS)))
   else $error("pk_ing_sched: lane FIFO holds more than the ports");
 
+  a_no_event_while_clearing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) init_r |-> !i_elig_valid)
+  else $error("pk_ing_sched: eligibility event while the tables are cleared");
+
   a_quiet_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_burst_req_valid)
   else $error("pk_ing_sched: request valid in reset");
@@ -708,7 +768,7 @@ module pk_ing_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_burst_req_valid && !i_burst_req_ready) |=>
     (!i_rst_n || (o_burst_req_valid && $stable(
-      o_burst_req
+    o_burst_req
   ))))
   else $error("pk_ing_sched: request changed while waiting");
 `endif

@@ -317,7 +317,7 @@ module pk_regs
       rsp_r.error <= error_r;
       rsp_r.rdata <= error_r ? '0 : (cfg_rdata | cnt_rdata | misc_rdata_r);
     end else if (state_r == C_TABLE) begin
-      rsp_r.error <= !table_done;
+      rsp_r.error <= !table_done || i_tbl_rsp.error;
       rsp_r.rdata <= '0;
     end
   end
@@ -329,6 +329,7 @@ module pk_regs
   logic [31:0]              cmd_wdata;
   logic [VOQ_W-1:0]         setup_voq_r;
   logic [DEV_W-1:0]         setup_peer_r;
+  logic [PORT_W-1:0]        setup_port_r;
   logic [15:0]              setup_rate_r;
   logic [PAGE_W:0]          setup_min_r;
   logic [RSV_FLOW_W-1:0]    setup_flow_r;
@@ -338,6 +339,8 @@ module pk_regs
   logic [31:0]              tbl_wdata_r;
   logic [31:0]              tbl_rdata_r;
   logic [31:0]              setup_status;
+  logic [31:0]              setup_dest;
+  logic [31:0]              setup_dest_wr;
   logic [IRQ_W-1:0]         irq_status_r;
   logic [IRQ_W-1:0]         irq_enable_r;
   logic [IRQ_W-1:0]         irq_events;
@@ -373,6 +376,14 @@ module pk_regs
     end
     return merged;
   endfunction
+
+  // Destination device and egress port, laid out as a VOQ_ATTR entry
+  always_comb begin
+    setup_dest                         = 32'(setup_peer_r);
+    setup_dest[SETUP_PORT_LSB+:PORT_W] = setup_port_r;
+  end
+
+  assign setup_dest_wr = merge_bytes(setup_dest, req_r.wdata, req_r.strb);
 
   // Bytes of a write whose strobe is low are zero for write-only and
   // write-one-to-clear registers
@@ -418,6 +429,7 @@ module pk_regs
     if (!i_rst_n) begin
       setup_voq_r          <= '0;
       setup_peer_r         <= '0;
+      setup_port_r         <= '0;
       setup_rate_r         <= '0;
       setup_min_r          <= '0;
       setup_flow_r         <= '0;
@@ -436,7 +448,8 @@ module pk_regs
           setup_voq_r <= VOQ_W'(merge_bytes(32'(setup_voq_r), req_r.wdata, req_r.strb));
         end
         if (hit_at(req_r.addr, REG_SETUP_PEER)) begin
-          setup_peer_r <= DEV_W'(merge_bytes(32'(setup_peer_r), req_r.wdata, req_r.strb));
+          setup_peer_r <= setup_dest_wr[DEV_W-1:0];
+          setup_port_r <= setup_dest_wr[SETUP_PORT_LSB+:PORT_W];
         end
         if (hit_at(req_r.addr, REG_SETUP_RATE)) begin
           setup_rate_r <= 16'(merge_bytes(32'(setup_rate_r), req_r.wdata, req_r.strb));
@@ -487,6 +500,7 @@ module pk_regs
         cmd_r.setup.flow         <= cmd_wdata[RSV_FLOW_W-1:0];
         cmd_r.setup.voq          <= setup_voq_r;
         cmd_r.setup.peer         <= setup_peer_r;
+        cmd_r.setup_port         <= setup_port_r;
         cmd_r.setup.rate         <= setup_rate_r;
         cmd_r.setup.min_pages    <= setup_min_r;
       end
@@ -503,6 +517,7 @@ module pk_regs
   assign o_cmd.flush_voq   = cmd_r.flush_voq;
   assign o_cmd.setup_valid = cmd_r.setup_valid && i_rst_n;
   assign o_cmd.setup       = cmd_r.setup;
+  assign o_cmd.setup_port  = cmd_r.setup_port;
   assign o_tbl_valid       = tbl_valid_r && i_rst_n;
   assign o_tbl_req         = tbl_req_r;
 
@@ -564,7 +579,7 @@ module pk_regs
     if (rd_fire) begin
       case (word_of(req_r.addr))
         word_of(REG_SETUP_VOQ):                                 misc_rdata_r <= 32'(setup_voq_r);
-        word_of(REG_SETUP_PEER):                                misc_rdata_r <= 32'(setup_peer_r);
+        word_of(REG_SETUP_PEER):                                misc_rdata_r <= setup_dest;
         word_of(REG_SETUP_RATE):                                misc_rdata_r <= 32'(setup_rate_r);
         word_of(REG_SETUP_MIN):                                 misc_rdata_r <= 32'(setup_min_r);
         word_of(REG_SETUP_STATUS):                              misc_rdata_r <= setup_status;
@@ -630,9 +645,9 @@ module pk_regs
   );
 
   // verilator lint_off UNUSEDSIGNAL
-  // APB protection is ignored
+  // APB protection and the reserved bits of SETUP_PEER are ignored
   logic unused;
-  assign unused = ^i_pprot;
+  assign unused = ^{i_pprot, setup_dest_wr};
   // verilator lint_on UNUSEDSIGNAL
 
   // ---------------------------------------------------------------------------

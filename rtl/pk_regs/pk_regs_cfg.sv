@@ -62,8 +62,11 @@ module pk_regs_cfg
                  || (word_index == cfg_word(REG_LINK_CREDITS)) || (word_index == cfg_word(REG_REACH_AGE))
                  || (word_index == cfg_word(REG_LOSS_TIMEOUT)) || (word_index == cfg_word(REG_LOSS_TICK))
                  || (word_index == cfg_word(REG_SYNC_GUARD)) || (word_index == cfg_word(REG_SETUP_TIMEOUT))
-                 || (word_index == cfg_word(REG_RTT_INTERVAL)) || (word_index == cfg_word(REG_REO_QUOTA))) begin
+                 || (word_index == cfg_word(REG_RTT_INTERVAL)) || (word_index == cfg_word(REG_REO_QUOTA))
+                 || (word_index == cfg_word(REG_SETTLE_WAIT)) || (word_index == cfg_word(REG_PEER_LOSS_TICK))) begin
       mask = low_bits(16);
+    end else if (word_index == cfg_word(REG_PAGE_FACTOR)) begin
+      mask = low_bits(9);
     end else if (word_index == cfg_word(REG_MESH_PEER)) begin
       for (int unsigned group = 0; group < 3; group++) begin
         mask = mask | (low_bits(DEV_W) << (MESH_PEER_STRIDE * group));
@@ -115,6 +118,12 @@ module pk_regs_cfg
       value = 32'(RTT_INTERVAL_RESET);
     end else if (word_index == cfg_word(REG_REO_QUOTA)) begin
       value = 32'(REO_QUOTA_RESET);
+    end else if (word_index == cfg_word(REG_SETTLE_WAIT)) begin
+      value = 32'(SETTLE_WAIT_RESET);
+    end else if (word_index == cfg_word(REG_PAGE_FACTOR)) begin
+      value = 32'(PAGE_FACTOR_RESET);
+    end else if (word_index == cfg_word(REG_PEER_LOSS_TICK)) begin
+      value = 32'(PEER_LOSS_TICK_RESET);
     end else if (word_index == cfg_word(REG_ALPHA)) begin
       value = {CLASSES{ALPHA_RESET}};
     end else if (in_array(word_index, REG_QUANTUM, CLASSES)) begin
@@ -215,6 +224,9 @@ module pk_regs_cfg
     o_cfg.setup_timeout     = word[cfg_word(REG_SETUP_TIMEOUT)][15:0];
     o_cfg.rtt_interval      = word[cfg_word(REG_RTT_INTERVAL)][15:0];
     o_cfg.reo_quota         = word[cfg_word(REG_REO_QUOTA)][15:0];
+    o_cfg.settle_wait       = word[cfg_word(REG_SETTLE_WAIT)][15:0];
+    o_cfg.page_factor       = word[cfg_word(REG_PAGE_FACTOR)][8:0];
+    o_cfg.peer_loss_tick    = word[cfg_word(REG_PEER_LOSS_TICK)][15:0];
 
     for (int unsigned d = 0; d < MAX_DEVICES; d++) begin
       o_cfg.peer_enable[d] = word[cfg_word(REG_PEER_ENABLE)+d/32][d%32];

@@ -56,10 +56,10 @@ module pk_regs_stats
                    || is_word(word_index, CNT_FTX_NO_ROUTE, 1)
                    || is_word(word_index, CNT_REO_DROP_WINDOW, 4)
                    || is_word(word_index, CNT_REO_LOSS_DROP, CLASSES)
-                   || is_word(word_index, CNT_SCHED_CREDIT_ISSUED, 2)
-                   || is_word(word_index, CNT_CTL_CELL_SENT, 7)
+                   || is_word(word_index, CNT_SCHED_CREDIT_ISSUED, 4)
+                   || is_word(word_index, CNT_CTL_CELL_SENT, 8)
                    || is_word(word_index, CNT_EGR_PKT_SENT, 3)
-                   || is_word(word_index, CNT_REO_DROP_RESET, 1)
+                   || is_word(word_index, CNT_REO_DROP_RESET, 2)
                    || is_word(word_index, CNT_FTX_CELL_SENT, MAX_LINKS)
                    || is_word(word_index, CNT_FTX_LINK_DOWN, MAX_LINKS)
                    || is_word(word_index, CNT_FRX_CELL_RECEIVED, MAX_LINKS)
@@ -77,9 +77,11 @@ module pk_regs_stats
   // ---------------------------------------------------------------------------
 
   // Every field is a single-cycle pulse, so each counter sees at most one
-  // event per cycle and events on different counters never collide.
+  // event per cycle and events on different counters never collide. The
+  // settled-bytes counter is the one that adds an amount.
   logic [CNT_WORDS-1:0] events;
   logic [CNT_WORDS-1:0] events_r;
+  logic [31:0]          settled_bytes_r;
 
   always_comb begin
     events = '0;
@@ -107,6 +109,9 @@ module pk_regs_stats
     events[cnt_word(CNT_REO_DROP_RESET)]        = i_reo_stats.reset_drop;
     events[cnt_word(CNT_SCHED_CREDIT_ISSUED)]   = i_egr_sched_stats.credit_issued;
     events[cnt_word(CNT_SCHED_CREDIT_RETURNED)] = i_egr_sched_stats.credit_returned;
+    events[cnt_word(CNT_SCHED_CREDIT_SETTLED)]  = i_egr_sched_stats.credit_settled;
+    events[cnt_word(CNT_SCHED_SETTLE_DROPPED)]  = i_egr_sched_stats.settle_dropped;
+    events[cnt_word(CNT_SCHED_SETTLED_BYTES)]   = i_egr_sched_stats.settled_bytes != '0;
     events[cnt_word(CNT_CTL_CELL_SENT)]         = i_ctl_stats.ctrl_cell_sent;
     events[cnt_word(CNT_CTL_CELL_RECEIVED)]     = i_ctl_stats.ctrl_cell_received;
     events[cnt_word(CNT_CTL_SETUP_REFUSED)]     = i_ctl_stats.setup_refused;
@@ -114,6 +119,7 @@ module pk_regs_stats
     events[cnt_word(CNT_CTL_SYNC_DONE)]         = i_ctl_stats.sync_done;
     events[cnt_word(CNT_CTL_PROTOCOL_ERROR)]    = i_ctl_stats.protocol_error;
     events[cnt_word(CNT_CTL_NO_ROUTE)]          = i_ctl_stats.no_route_drop;
+    events[cnt_word(CNT_CTL_PEER_LOST)]         = i_ctl_stats.peer_lost;
     events[cnt_word(CNT_EGR_PKT_SENT)]          = i_egr_tx_stats.pkt_sent;
     events[cnt_word(CNT_EGR_DROP_OVERFLOW)]     = i_egr_tx_stats.drop_overflow;
     events[cnt_word(CNT_EGR_PKT_ABORTED)]       = i_egr_tx_stats.pkt_aborted;
@@ -134,9 +140,11 @@ module pk_regs_stats
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      events_r <= '0;
+      events_r        <= '0;
+      settled_bytes_r <= '0;
     end else begin
-      events_r <= events;
+      events_r        <= events;
+      settled_bytes_r <= 32'(i_egr_sched_stats.settled_bytes);
     end
   end
 
@@ -153,7 +161,9 @@ module pk_regs_stats
       count_r <= '0;
     end else begin
       for (int unsigned w = 0; w < CNT_WORDS; w++) begin
-        if (events_r[w]) begin
+        if (w == cnt_word(CNT_SCHED_SETTLED_BYTES)) begin
+          count_r[w] <= count_r[w] + settled_bytes_r;
+        end else if (events_r[w]) begin
           count_r[w] <= count_r[w] + 32'd1;
         end
       end

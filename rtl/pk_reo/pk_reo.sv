@@ -16,7 +16,10 @@ module pk_reo
   // Cells from pk_frx
   input  logic                            i_cell_valid,
   output logic                            o_cell_ready,
+  // verilator lint_off UNUSEDSIGNAL
+  // The payload bytes of the header, not the word count, bound the cell
   input  rx_cell_t                        i_cell,
+  // verilator lint_on UNUSEDSIGNAL
 
   // Beats to pk_egr_tx
   output logic                            o_beat_valid,
@@ -125,75 +128,123 @@ module pk_reo
   // Input stage
   // ---------------------------------------------------------------------------
 
-  logic                   a0_valid_r;
+  // The payload goes to the slot banks in the cycle the cell is taken, and
+  // only the header waits in the two-entry input skid. The ready is
+  // registered, so it is raised only while three banks have three free rows
+  // or more, which covers the take of this cycle and the read bank of the
+  // next. The ready is gated by the reset input as well, because registers
+  // hold no defined value before the first clock edge of reset.
+  typedef struct packed {
+    logic [DEV_W-1:0]  src_dev;
+    logic [TC_W-1:0]   tc;
+    logic [SEQ_W-1:0]  seq;
+    cell_info_t        info;
+    logic [LINK_W-1:0] link;
+    cell_ref_t         location;
+    logic              unsynced;
+    logic              stale;
+  } arrival_t;
+
   // verilator lint_off UNUSEDSIGNAL
-  // The cell length and several header fields are not needed here, because
-  // payload_bytes bounds the stored bytes and pk_frx has checked the rest.
-  rx_cell_t               a0_cell_r;
-  cell_hdr_t              a0_header;
+  // Several header fields are not needed here, because payload_bytes bounds
+  // the stored bytes and pk_frx has checked the rest
+  cell_hdr_t              in_header;
   // verilator lint_on UNUSEDSIGNAL
+  logic [DEV_INDEX_W-1:0] in_dev;
+  logic                   in_synced;
+  logic                   in_stale;
+  logic                   in_take;
+  logic                   in_store;
+  arrival_t               in_arrival;
+
+  logic                   alloc_room;
+  logic                   alloc_ok;
+  cell_ref_t              alloc_cell;
+
+  assign in_header = cell_hdr_t'(i_cell.data[WORD_W-1:0]);
+  assign in_dev    = in_header.src_dev[DEV_INDEX_W-1:0];
+  assign in_synced = ((DEV_W + 1)'(in_header.src_dev) < (DEV_W + 1)'(DEVICES)) && synced_r[in_dev];
+  assign in_stale  = in_synced && (epoch_r[in_dev] != in_header.epoch);
+  assign in_take   = i_cell_valid && o_cell_ready;
+  assign in_store  = in_take && in_synced && !in_stale;
+
+  assign in_arrival.src_dev            = in_header.src_dev;
+  assign in_arrival.tc                 = in_header.tc;
+  assign in_arrival.seq                = in_header.seq;
+  assign in_arrival.info.payload_bytes = in_header.payload_bytes;
+  assign in_arrival.info.first_offset  = in_header.first_offset;
+  assign in_arrival.info.pkt_index     = in_header.pkt_index;
+  assign in_arrival.link               = i_cell.link;
+  assign in_arrival.location           = alloc_cell;
+  assign in_arrival.unsynced           = !in_synced;
+  assign in_arrival.stale              = in_stale;
+
+  logic                   a0_valid_r;
+  arrival_t               a0_r;
+  logic                   spare_valid_r;
+  arrival_t               spare_r;
+  logic                   cell_ready_r;
   logic [DEV_INDEX_W-1:0] a0_dev;
-  logic                   a0_synced;
-  logic                   a0_drop_unsynced;
-  logic                   a0_drop_epoch;
-  logic                   a0_two;
   logic                   a0_busy;
   logic                   a0_drop;
   logic                   a0_store;
   logic                   a0_advance;
+  logic                   a0_free;
+  logic                   spare_valid_nxt;
   logic                   init_done;
   logic                   ctx_init_done;
   logic                   fetch_init_done;
   logic                   busy_dev;
-
-  logic                   alloc_ok;
-  cell_ref_t              alloc_cell;
   logic                   arrival_ready;
   logic [STAMP_W-1:0]     now;
 
-  assign init_done        = ctx_init_done && fetch_init_done;
-  assign a0_header        = cell_hdr_t'(a0_cell_r.data[WORD_W-1:0]);
-  assign a0_dev           = a0_header.src_dev[DEV_INDEX_W-1:0];
-  assign a0_synced        = ((DEV_W + 1)'(a0_header.src_dev) < (DEV_W + 1)'(DEVICES)) && synced_r[a0_dev];
-  assign a0_drop_unsynced = !a0_synced;
-  assign a0_drop_epoch    = a0_synced && (epoch_r[a0_dev] != a0_header.epoch);
-  assign a0_two           = (a0_header.payload_bytes > 8'(REO_SLOT_BYTES));
-  assign a0_busy          = flush_pending_r[a0_dev] || busy_dev;
-  assign a0_drop          = a0_valid_r && (a0_drop_unsynced || a0_drop_epoch);
-  assign a0_store         = a0_valid_r && !a0_drop_unsynced && !a0_drop_epoch && !a0_busy &&
-                            alloc_ok && arrival_ready;
-  assign a0_advance       = a0_drop || a0_store;
-  // Gated by the reset input as well, because registers hold no defined
-  // value before the first clock edge of reset.
-  assign o_cell_ready     = i_rst_n && init_done && (!a0_valid_r || a0_advance);
+  assign a0_dev     = a0_r.src_dev[DEV_INDEX_W-1:0];
+  assign a0_busy    = flush_pending_r[a0_dev] || busy_dev;
+  assign a0_drop    = a0_valid_r && (a0_r.unsynced || a0_r.stale);
+  assign a0_store   = a0_valid_r && !a0_r.unsynced && !a0_r.stale && !a0_busy && arrival_ready;
+  assign a0_advance = a0_drop || a0_store;
+  assign a0_free    = !a0_valid_r || a0_advance;
+
+  assign init_done       = ctx_init_done && fetch_init_done;
+  assign spare_valid_nxt = !a0_free && (spare_valid_r || in_take);
+  assign o_cell_ready    = i_rst_n && cell_ready_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      a0_valid_r <= 1'b0;
-    end else if (o_cell_ready) begin
-      a0_valid_r <= i_cell_valid;
+      cell_ready_r  <= 1'b0;
+      a0_valid_r    <= 1'b0;
+      spare_valid_r <= 1'b0;
+    end else begin
+      cell_ready_r  <= init_done && !spare_valid_nxt && alloc_room;
+      spare_valid_r <= spare_valid_nxt;
+      if (a0_free) begin
+        a0_valid_r <= spare_valid_r || in_take;
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (o_cell_ready && i_cell_valid) begin
-      a0_cell_r <= i_cell;
+    if (a0_free) begin
+      if (spare_valid_r) begin
+        a0_r <= spare_r;
+      end else if (in_take) begin
+        a0_r <= in_arrival;
+      end
+    end
+    if (in_take && !a0_free) begin
+      spare_r <= in_arrival;
     end
   end
 
   logic [CTX_W-1:0]  a0_ctx;
   logic [LINK_W-1:0] a0_list;
   link_t             a0_link;
-  cell_info_t        a0_info;
 
-  assign a0_ctx          = {a0_header.src_dev, a0_header.tc};
-  assign a0_list         = (a0_cell_r.link >= LINK_W'(LINKS)) ? LINK_W'(LINKS) : a0_cell_r.link;
-  assign a0_link.location    = alloc_cell;
-  assign a0_link.seq     = a0_header.seq;
-  assign a0_link.stamp   = now;
-  assign a0_info.payload_bytes = a0_header.payload_bytes;
-  assign a0_info.first_offset  = a0_header.first_offset;
-  assign a0_info.pkt_index     = a0_header.pkt_index;
+  assign a0_ctx           = {a0_r.src_dev, a0_r.tc};
+  assign a0_list          = (a0_r.link >= LINK_W'(LINKS)) ? LINK_W'(LINKS) : a0_r.link;
+  assign a0_link.location = a0_r.location;
+  assign a0_link.seq      = a0_r.seq;
+  assign a0_link.stamp    = now;
 
   // ---------------------------------------------------------------------------
   // Slot memory
@@ -205,24 +256,28 @@ module pk_reo
   logic              drop_valid;
   cell_ref_t         drop_cell;
   logic              parse_free_valid;
-  cell_ref_t         parse_free_cell;
+  // verilator lint_off UNUSEDSIGNAL
+  // The flush flag is counted inside the parser
+  release_t          parse_free;
+  // verilator lint_on UNUSEDSIGNAL
 
   pk_reo_slots #(
     .BUILD (BUILD)
   ) u_slots (
     .i_clk        (i_clk),
     .i_rst_n      (i_rst_n),
-    .i_alloc_two  (a0_two),
+    .o_alloc_room (alloc_room),
+    .i_alloc_two  (in_header.payload_bytes > 8'(REO_SLOT_BYTES)),
     .o_alloc_ok   (alloc_ok),
-    .i_alloc_take (a0_store),
+    .i_alloc_take (in_store),
     .o_alloc_cell (alloc_cell),
-    .i_wr_first   (a0_cell_r.data[WORD_W+:BEAT_W]),
-    .i_wr_second  (BEAT_W'(a0_cell_r.data[CELL_W-1:WORD_W+BEAT_W])),
+    .i_wr_first   (i_cell.data[WORD_W+:BEAT_W]),
+    .i_wr_second  (BEAT_W'(i_cell.data[CELL_W-1:WORD_W+BEAT_W])),
     .i_rd_valid   (rd_valid),
     .i_rd_slot    (rd_slot),
     .o_rd_data    (rd_data),
     .i_free_valid (drop_valid || parse_free_valid),
-    .i_free_cell  (drop_valid ? drop_cell : parse_free_cell),
+    .i_free_cell  (drop_valid ? drop_cell : parse_free.location),
     .o_free_slots (o_free_slots)
   );
 
@@ -261,14 +316,18 @@ module pk_reo
   list_t [LISTS-1:0]  walk_lists;
   logic [SEQ_W-1:0]   walk_rel_seq;
   logic               others_waiting;
-  logic               pop_valid;
-  logic [LINK_W-1:0]  pop_list;
-  logic               pop_last;
-  logic               refill_valid;
-  logic [LINK_W-1:0]  refill_list;
-  link_t              refill_link;
-  logic               rel_seq_valid;
-  logic [SEQ_W-1:0]   rel_seq;
+  logic               absorb_valid;
+  logic [LINK_W-1:0]  absorb_list;
+  link_t              absorb_link;
+  logic               own_valid;
+  logic [ENTRY_W-1:0] own_entry;
+  logic               own_walking;
+  list_t [LISTS-1:0]  own_lists;
+  logic [SEQ_W-1:0]   own_rel_seq;
+  logic [SEQ_W-1:0]   own_rel_plus;
+  logic [SEQ_W-1:0]   own_rel_jump;
+  logic               walk_advance;
+  logic               walk_jump;
   logic               end_valid;
   logic               scan_valid;
   logic [ENTRY_W-1:0] scan_entry;
@@ -284,8 +343,7 @@ module pk_reo
   ) u_ctx (
     .i_clk                 (i_clk),
     .i_rst_n               (i_rst_n),
-    .i_arrival_valid       (a0_valid_r && !a0_drop_unsynced && !a0_drop_epoch && !a0_busy &&
-                            alloc_ok),
+    .i_arrival_valid       (a0_valid_r && !a0_r.unsynced && !a0_r.stale && !a0_busy),
     .o_arrival_ready       (arrival_ready),
     .i_arrival_ctx         (a0_ctx),
     .i_arrival_list        (a0_list),
@@ -315,7 +373,7 @@ module pk_reo
     .o_ready_pop           (ready_pop),
     .i_query_ctx           (turn_end_ctx),
     .o_query_owned         (turn_end_owned),
-    .i_busy_dev            (a0_header.src_dev),
+    .i_busy_dev            (a0_r.src_dev),
     .o_busy_dev            (busy_dev),
     .o_walk_valid          (walk_valid),
     .o_walk_entry          (walk_entry),
@@ -324,14 +382,18 @@ module pk_reo
     .o_walk_lists          (walk_lists),
     .o_walk_rel_seq        (walk_rel_seq),
     .o_others_waiting      (others_waiting),
-    .i_pop_valid           (pop_valid),
-    .i_pop_list            (pop_list),
-    .i_pop_last            (pop_last),
-    .i_refill_valid        (refill_valid),
-    .i_refill_list         (refill_list),
-    .i_refill_link         (refill_link),
-    .i_rel_seq_valid       (rel_seq_valid),
-    .i_rel_seq             (rel_seq),
+    .o_absorb_valid        (absorb_valid),
+    .o_absorb_list         (absorb_list),
+    .o_absorb_link         (absorb_link),
+    .i_own_valid           (own_valid),
+    .i_own_entry           (own_entry),
+    .i_own_walking         (own_walking),
+    .i_own_lists           (own_lists),
+    .i_own_rel_seq         (own_rel_seq),
+    .i_own_rel_plus        (own_rel_plus),
+    .i_own_rel_jump        (own_rel_jump),
+    .i_advance             (walk_advance),
+    .i_jump                (walk_jump),
     .i_end_valid           (end_valid),
     .i_scan_valid          (scan_valid),
     .i_scan_entry          (scan_entry),
@@ -402,14 +464,18 @@ module pk_reo
     .i_walk_lists     (walk_lists),
     .i_walk_rel_seq   (walk_rel_seq),
     .i_others_waiting (others_waiting),
-    .o_pop_valid      (pop_valid),
-    .o_pop_list       (pop_list),
-    .o_pop_last       (pop_last),
-    .o_refill_valid   (refill_valid),
-    .o_refill_list    (refill_list),
-    .o_refill_link    (refill_link),
-    .o_rel_seq_valid  (rel_seq_valid),
-    .o_rel_seq        (rel_seq),
+    .i_absorb_valid   (absorb_valid),
+    .i_absorb_list    (absorb_list),
+    .i_absorb_link    (absorb_link),
+    .o_own_valid      (own_valid),
+    .o_own_entry      (own_entry),
+    .o_own_walking    (own_walking),
+    .o_own_lists      (own_lists),
+    .o_own_rel_seq    (own_rel_seq),
+    .o_own_rel_plus   (own_rel_plus),
+    .o_own_rel_jump   (own_rel_jump),
+    .o_advance        (walk_advance),
+    .o_jump           (walk_jump),
     .o_end_valid      (end_valid),
     .o_scan_valid     (scan_valid),
     .o_scan_entry     (scan_entry),
@@ -446,8 +512,8 @@ module pk_reo
     .o_token_ready  (token_ready),
     .i_token        (token),
     .i_info_wr_en   (a0_store),
-    .i_info_wr_slot (alloc_cell.slot),
-    .i_info_wr_data (a0_info),
+    .i_info_wr_slot (a0_r.location.slot),
+    .i_info_wr_data (a0_r.info),
     .o_rd_valid     (rd_valid),
     .o_rd_slot      (rd_slot),
     .i_rd_data      (rd_data),
@@ -462,9 +528,10 @@ module pk_reo
     .o_init_done    (fetch_init_done)
   );
 
-  logic               chunk_valid;
-  logic               chunk_ready;
-  chunk_t             chunk;
+  logic               run_advance;
+  logic               run_valid;
+  run_t               run;
+  logic [BEAT_W-1:0]  run_data;
   logic [CLASSES-1:0] loss_drop;
   logic               reset_drop;
   logic               stale_drop;
@@ -477,12 +544,13 @@ module pk_reo
     .i_item         (item),
     .i_item_info    (item_info),
     .i_item_data    (item_data),
-    .o_chunk_valid  (chunk_valid),
-    .i_chunk_ready  (chunk_ready),
-    .o_chunk        (chunk),
+    .i_run_advance  (run_advance),
+    .o_run_valid    (run_valid),
+    .o_run          (run),
+    .o_run_data     (run_data),
     .o_free_valid   (parse_free_valid),
     .i_free_ready   (!drop_valid),
-    .o_free_cell    (parse_free_cell),
+    .o_free         (parse_free),
     .o_str_wr_valid (str_wr_valid),
     .o_str_wr_ctx   (str_wr_ctx),
     .o_str_wr_data  (str_wr_data),
@@ -502,9 +570,10 @@ module pk_reo
   pk_reo_align u_align (
     .i_clk          (i_clk),
     .i_rst_n        (i_rst_n),
-    .i_chunk_valid  (chunk_valid),
-    .o_chunk_ready  (chunk_ready),
-    .i_chunk        (chunk),
+    .o_advance      (run_advance),
+    .i_run_valid    (run_valid),
+    .i_run          (run),
+    .i_run_data     (run_data),
     .o_beat_valid   (beat_valid),
     .i_beat_ready   (i_beat_ready && i_rst_n),
     .o_beat         (beat),
@@ -531,21 +600,37 @@ module pk_reo
     end
   end
 
-  always_comb begin
-    o_stats               = '0;
-    o_stats.drop_window   = (window_pending_r != '0);
-    o_stats.drop_epoch    = a0_drop && a0_drop_epoch;
-    o_stats.drop_unsynced = a0_drop && a0_drop_unsynced;
-    o_stats.loss_drop     = loss_drop;
-    o_stats.pkt_released  = pkt_released;
-    o_stats.reset_drop    = reset_drop;
+  reo_stats_t stats_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stats_r <= '0;
+    end else begin
+      stats_r               <= '0;
+      stats_r.drop_window   <= (window_pending_r != '0);
+      stats_r.drop_epoch    <= a0_drop && a0_r.stale;
+      stats_r.drop_unsynced <= a0_drop && a0_r.unsynced;
+      stats_r.loss_drop     <= loss_drop;
+      stats_r.pkt_released  <= pkt_released;
+      stats_r.reset_drop    <= reset_drop;
+    end
   end
+
+  assign o_stats = stats_r;
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
+  a_spare_only_when_stalled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) spare_valid_r |-> a0_valid_r)
+  else $error("pk_reo: spare input entry without a waiting cell");
+
+  a_store_has_slots :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) in_store |-> alloc_ok)
+  else $error("pk_reo: cell taken without free slots");
+
   a_no_ready_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> (!o_cell_ready && !o_beat_valid))
   else $error("pk_reo: handshake active during reset");

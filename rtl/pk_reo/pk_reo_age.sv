@@ -62,14 +62,22 @@ module pk_reo_age
   // Tick generators
   // ---------------------------------------------------------------------------
 
-  // The tick is at least an eighth of the timeout, which keeps the age of a
+  // The configuration is registered on entry and the tick period is worked
+  // out from the registers, so no counter depends on the input port. The
+  // tick is at least an eighth of the timeout, which keeps the age of a
   // waiting cell well inside the stamp range at any setting.
+  logic [15:0]        cfg_timeout_r;
+  logic [15:0]        cfg_tick_r;
   logic [TIMER_W-1:0] tick_period;
   logic [TIMER_W-1:0] timeout_floor;
+  logic [TIMER_W-1:0] tick_last_r;
 
-  assign timeout_floor = TIMER_W'(i_cfg.loss_timeout >> 3) + 1'b1;
-  assign tick_period   = (TIMER_W'(i_cfg.loss_tick) > timeout_floor) ?
-                         TIMER_W'(i_cfg.loss_tick) : timeout_floor;
+  localparam int unsigned RESET_FLOOR = (32'(LOSS_TIMEOUT_RESET) >> 3) + 1;
+  localparam int unsigned RESET_TICK  = (32'(LOSS_TICK_RESET) > RESET_FLOOR) ? 32'(LOSS_TICK_RESET) :
+                                                                          RESET_FLOOR;
+
+  assign timeout_floor = TIMER_W'(cfg_timeout_r >> 3) + 1'b1;
+  assign tick_period   = (TIMER_W'(cfg_tick_r) > timeout_floor) ? TIMER_W'(cfg_tick_r) : timeout_floor;
 
   // The expiry generator repeats the stamp generator one timeout later, so a
   // stamp below its count marks a cell that has waited the whole timeout.
@@ -85,11 +93,14 @@ module pk_reo_age
   logic [STAMP_W-1:0] expiry_now_r;
   logic               expiry_tick;
 
-  assign restart     = (timeout_seen_r != i_cfg.loss_timeout) || (tick_seen_r != i_cfg.loss_tick);
-  assign expiry_tick = expiry_run_r && (expiry_count_r == tick_period - 1'b1);
+  assign restart     = (timeout_seen_r != cfg_timeout_r) || (tick_seen_r != cfg_tick_r);
+  assign expiry_tick = expiry_run_r && (expiry_count_r == tick_last_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      cfg_timeout_r  <= LOSS_TIMEOUT_RESET;
+      cfg_tick_r     <= LOSS_TICK_RESET;
+      tick_last_r    <= TIMER_W'(RESET_TICK - 1);
       timeout_seen_r <= LOSS_TIMEOUT_RESET;
       tick_seen_r    <= LOSS_TICK_RESET;
       tick_count_r   <= '0;
@@ -100,8 +111,11 @@ module pk_reo_age
       expiry_count_r <= '0;
       expiry_now_r   <= '0;
     end else begin
-      timeout_seen_r <= i_cfg.loss_timeout;
-      tick_seen_r    <= i_cfg.loss_tick;
+      cfg_timeout_r  <= i_cfg.loss_timeout;
+      cfg_tick_r     <= i_cfg.loss_tick;
+      tick_last_r    <= tick_period - 1'b1;
+      timeout_seen_r <= cfg_timeout_r;
+      tick_seen_r    <= cfg_tick_r;
 
       if (restart) begin
         tick_count_r   <= '0;
@@ -109,7 +123,7 @@ module pk_reo_age
         expiry_run_r   <= 1'b0;
         expiry_start_r <= now_r;
       end else begin
-        if (tick_count_r >= tick_period - 1'b1) begin
+        if (tick_count_r >= tick_last_r) begin
           tick_count_r <= '0;
           now_r        <= now_r + 1'b1;
         end else begin
@@ -117,14 +131,14 @@ module pk_reo_age
         end
 
         if (!expiry_run_r) begin
-          if (delay_count_r >= TIMER_W'(i_cfg.loss_timeout)) begin
+          if (delay_count_r >= TIMER_W'(timeout_seen_r)) begin
             expiry_run_r   <= 1'b1;
             expiry_count_r <= '0;
             expiry_now_r   <= expiry_start_r;
           end else begin
             delay_count_r <= delay_count_r + 1'b1;
           end
-        end else if (expiry_count_r >= tick_period - 1'b1) begin
+        end else if (expiry_count_r >= tick_last_r) begin
           expiry_count_r <= '0;
           expiry_now_r   <= expiry_now_r + 1'b1;
         end else begin
@@ -196,72 +210,84 @@ module pk_reo_age
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      queued_r  <= '0;
-      hold_r    <= '0;
-      resume_r  <= '0;
-      expired_r <= '0;
-      oldest_r  <= '0;
-    end else begin
-      if (expiry_tick) begin
-        for (int unsigned index = 0; index < CONTEXTS; index++) begin
-          if (hold_r[index] && (oldest_r[index] == expiry_now_r)) begin
-            expired_r[index] <= 1'b1;
+  // Each context decodes the update ports for itself, so a flag is read
+  // where it is kept and no port reads through a multiplexer of all
+  // contexts. Later updates in the list below take precedence.
+  for (genvar index = 0; index < CONTEXTS; index++) begin : g_flags
+    localparam logic [CTX_INDEX_W-1:0] ID = CTX_INDEX_W'($unsigned(index));
+
+    logic arrive_hit;
+    logic load_hit;
+    logic store_hit;
+    logic end_hit;
+
+    assign arrive_hit = i_arrive_valid && (arrive_index == ID);
+    assign load_hit   = i_load_valid && (load_index == ID);
+    assign store_hit  = i_store_valid && (store_index == ID);
+    assign end_hit    = (end_index == ID);
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        queued_r[index]  <= 1'b0;
+        hold_r[index]    <= 1'b0;
+        resume_r[index]  <= 1'b0;
+        expired_r[index] <= 1'b0;
+        oldest_r[index]  <= '0;
+      end else begin
+        if (expiry_tick && hold_r[index] && (oldest_r[index] == expiry_now_r)) begin
+          expired_r[index] <= 1'b1;
+        end
+
+        // A gap that opens under a resume timer restarts the timer from its
+        // first cell. The resume timer may belong to a turn already
+        // overtaken, so its older stamp could expire the gap early.
+        if (arrive_hit) begin
+          resume_r[index] <= 1'b0;
+          if (i_arrive_in_order) begin
+            queued_r[index]  <= 1'b1;
+            hold_r[index]    <= 1'b0;
+            expired_r[index] <= 1'b0;
+          end else if (!queued_r[index] && (!hold_r[index] || resume_r[index])) begin
+            hold_r[index]    <= 1'b1;
+            oldest_r[index]  <= i_arrive_stamp;
+            expired_r[index] <= 1'b0;
           end
         end
-      end
 
-      // A gap that opens under a resume timer restarts the timer from its
-      // first cell. The resume timer may belong to a turn already overtaken,
-      // so its older stamp could expire the gap early.
-      if (i_arrive_valid) begin
-        resume_r[arrive_index] <= 1'b0;
-        if (i_arrive_in_order) begin
-          queued_r[arrive_index]  <= 1'b1;
-          hold_r[arrive_index]    <= 1'b0;
-          expired_r[arrive_index] <= 1'b0;
-        end else if (!queued_r[arrive_index] &&
-                     (!hold_r[arrive_index] || resume_r[arrive_index])) begin
-          hold_r[arrive_index]    <= 1'b1;
-          oldest_r[arrive_index]  <= i_arrive_stamp;
-          expired_r[arrive_index] <= 1'b0;
+        if (load_hit) begin
+          if (i_load_from_ready) begin
+            queued_r[index] <= 1'b0;
+          end
+          hold_r[index]    <= 1'b0;
+          resume_r[index]  <= 1'b0;
+          expired_r[index] <= 1'b0;
         end
-      end
 
-      if (i_load_valid) begin
-        if (i_load_from_ready) begin
-          queued_r[load_index] <= 1'b0;
+        if (store_hit) begin
+          resume_r[index] <= 1'b0;
+          if (i_store_requeue) begin
+            queued_r[index]  <= 1'b1;
+            hold_r[index]    <= 1'b0;
+            expired_r[index] <= 1'b0;
+          end else begin
+            hold_r[index]    <= i_store_held;
+            oldest_r[index]  <= i_store_oldest;
+            expired_r[index] <= store_late;
+          end
         end
-        hold_r[load_index]    <= 1'b0;
-        resume_r[load_index]  <= 1'b0;
-        expired_r[load_index] <= 1'b0;
-      end
 
-      if (i_store_valid) begin
-        resume_r[store_index] <= 1'b0;
-        if (i_store_requeue) begin
-          queued_r[store_index]  <= 1'b1;
-          hold_r[store_index]    <= 1'b0;
-          expired_r[store_index] <= 1'b0;
-        end else begin
-          hold_r[store_index]    <= i_store_held;
-          oldest_r[store_index]  <= i_store_oldest;
-          expired_r[store_index] <= store_late;
+        if (resume_take && end_hit) begin
+          hold_r[index]    <= 1'b1;
+          resume_r[index]  <= 1'b1;
+          oldest_r[index]  <= now_r;
+          expired_r[index] <= 1'b0;
         end
-      end
 
-      if (resume_take) begin
-        hold_r[end_index]    <= 1'b1;
-        resume_r[end_index]  <= 1'b1;
-        oldest_r[end_index]  <= now_r;
-        expired_r[end_index] <= 1'b0;
-      end
-
-      if (resume_clear) begin
-        hold_r[end_index]    <= 1'b0;
-        resume_r[end_index]  <= 1'b0;
-        expired_r[end_index] <= 1'b0;
+        if (resume_clear && end_hit) begin
+          hold_r[index]    <= 1'b0;
+          resume_r[index]  <= 1'b0;
+          expired_r[index] <= 1'b0;
+        end
       end
     end
   end
@@ -276,8 +302,9 @@ module pk_reo_age
   logic [CTX_INDEX_W:0]   ready_count;
 
   pk_fifo_ram #(
-    .WIDTH (CTX_INDEX_W),
-    .DEPTH (CONTEXTS)
+    .WIDTH       (CTX_INDEX_W),
+    .DEPTH       (CONTEXTS),
+    .FORCE_MACROS(1'b1)
   ) u_ready (
     .i_clk   (i_clk),
     .i_rst_n (i_rst_n),

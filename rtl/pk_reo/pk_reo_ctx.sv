@@ -65,14 +65,18 @@ module pk_reo_ctx
   output list_t [LISTS-1:0]         o_walk_lists,
   output logic [SEQ_W-1:0]          o_walk_rel_seq,
   output logic                      o_others_waiting,
-  input  logic                      i_pop_valid,
-  input  logic [LINK_W-1:0]         i_pop_list,
-  input  logic                      i_pop_last,
-  input  logic                      i_refill_valid,
-  input  logic [LINK_W-1:0]         i_refill_list,
-  input  link_t                     i_refill_link,
-  input  logic                      i_rel_seq_valid,
-  input  logic [SEQ_W-1:0]          i_rel_seq,
+  output logic                      o_absorb_valid,
+  output logic [LINK_W-1:0]         o_absorb_list,
+  output link_t                     o_absorb_link,
+  input  logic                      i_own_valid,
+  input  logic [ENTRY_W-1:0]        i_own_entry,
+  input  logic                      i_own_walking,
+  input  list_t [LISTS-1:0]         i_own_lists,
+  input  logic [SEQ_W-1:0]          i_own_rel_seq,
+  input  logic [SEQ_W-1:0]          i_own_rel_plus,
+  input  logic [SEQ_W-1:0]          i_own_rel_jump,
+  input  logic                      i_advance,
+  input  logic                      i_jump,
   input  logic                      i_end_valid,
   input  logic                      i_scan_valid,
   input  logic [ENTRY_W-1:0]        i_scan_entry,
@@ -180,6 +184,9 @@ module pk_reo_ctx
 
   logic [ENTRY_W-1:0] alloc_ptr_r;
   logic [ENTRY_W-1:0] walk_ptr_r;
+  logic               walking;
+
+  assign walking = (state_r[walk_ptr_r] == ENTRY_OWN);
 
   function automatic logic [ENTRY_W-1:0] next_entry(logic [ENTRY_W-1:0] entry);
     return (entry == ENTRY_W'(ENTRIES - 1)) ? '0 : entry + 1'b1;
@@ -473,23 +480,36 @@ module pk_reo_ctx
   end
 
   // An owned context is checked against the entry's release point of this
-  // cycle, which the walker may have moved since stage 3.
+  // cycle, which the walker may have moved since stage 3. While the walker
+  // holds the context in flight, its copy is the record.
   logic             c4_arrival;
   logic             absorb;
   logic             absorb_drop;
   logic [SEQ_W-1:0] absorb_distance;
   logic             owner_busy;
   logic [SLOT_W-1:0] owner_tail;
+  logic             own_sel;
+  logic [SEQ_W-1:0] owner_rel_seq;
 
+  assign own_sel         = i_own_valid && (i_own_entry == c4_owner_r);
   assign c4_arrival      = (c4_op_r.kind == OP_ARRIVAL);
-  assign owner_busy      = rec_r[c4_owner_r].lists[c4_op_r.list].busy;
-  assign owner_tail      = rec_r[c4_owner_r].lists[c4_op_r.list].tail;
-  assign absorb_distance = c4_op_r.link.seq - rec_r[c4_owner_r].rel_seq;
+  assign owner_busy      = own_sel ? i_own_lists[c4_op_r.list].busy :
+                                     rec_r[c4_owner_r].lists[c4_op_r.list].busy;
+  assign owner_tail      = own_sel ? i_own_lists[c4_op_r.list].tail :
+                                     rec_r[c4_owner_r].lists[c4_op_r.list].tail;
+  assign owner_rel_seq   = own_sel ? i_own_rel_seq : rec_r[c4_owner_r].rel_seq;
+  assign absorb_distance = c4_op_r.link.seq - owner_rel_seq;
   assign absorb_drop     = absorb_distance[SEQ_W-1];
   assign absorb          = c4_arrival && c4_owned_r && !absorb_drop;
 
   assign o_drop_valid = c4_arrival && (c4_owned_r ? absorb_drop : c4_drop_r);
   assign o_drop_cell  = c4_op_r.link.location;
+
+  // The walked entry's arrivals go to the walker as well, which holds the
+  // record from its load on
+  assign o_absorb_valid = absorb && walking && (c4_owner_r == walk_ptr_r);
+  assign o_absorb_list  = c4_op_r.list;
+  assign o_absorb_link  = c4_op_r.link;
 
   logic              link_wr_en;
   // verilator lint_off UNUSEDSIGNAL
@@ -536,38 +556,29 @@ module pk_reo_ctx
   // Entry records
   // ---------------------------------------------------------------------------
 
-  logic walking;
-
-  assign walking = (state_r[walk_ptr_r] == ENTRY_OWN);
-
   for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_entry
     localparam logic [ENTRY_W-1:0] ID = ENTRY_W'($unsigned(entry));
 
     logic    walked;
+    logic    in_flight;
+    logic    written_back;
     logic    absorbed;
     logic    loaded;
     record_t rec_nxt;
 
-    assign walked   = walking && (walk_ptr_r == ID);
-    assign absorbed = absorb && (c4_owner_r == ID);
-    assign loaded   = (c3_op_r.kind == OP_LOAD) && (c3_op_r.entry == ID);
+    assign walked       = walking && (walk_ptr_r == ID);
+    assign in_flight    = walked && i_own_walking;
+    assign written_back = i_own_valid && !i_own_walking && (i_own_entry == ID);
+    assign absorbed     = absorb && (c4_owner_r == ID);
+    assign loaded       = (c3_op_r.kind == OP_LOAD) && (c3_op_r.entry == ID);
 
-    // The walker and an arrival may touch one list in the same cycle. A pop
-    // of the last cell followed by the append leaves the new cell as head.
+    // The walker's copy comes back the cycle after the turn ends, and an
+    // arrival of that cycle is appended to it here.
     always_comb begin
       rec_nxt = rec_r[entry];
-      if (walked) begin
-        for (int unsigned list = 0; list < LISTS; list++) begin
-          if (i_refill_valid && (i_refill_list == LINK_W'(list))) begin
-            rec_nxt.lists[list].head = i_refill_link;
-          end
-          if (i_pop_valid && i_pop_last && (i_pop_list == LINK_W'(list))) begin
-            rec_nxt.lists[list].busy = 1'b0;
-          end
-        end
-        if (i_rel_seq_valid) begin
-          rec_nxt.rel_seq = i_rel_seq;
-        end
+      if (written_back) begin
+        rec_nxt.rel_seq = i_own_rel_seq;
+        rec_nxt.lists   = i_own_lists;
       end
       if (absorbed) begin
         if (rec_nxt.lists[c4_op_r.list].busy) begin
@@ -587,20 +598,32 @@ module pk_reo_ctx
       rec_r[entry] <= rec_nxt;
     end
 
-    // Arrivals after the walker's last look decide the write-back
+    // Arrivals after the walker's last look decide the write-back. The
+    // release point after this cycle is one of three values the walker
+    // holds in registers.
     logic ended;
     logic seq_moved;
+    logic next_needed;
 
     assign ended     = walked && i_end_valid;
-    assign seq_moved = walked && i_rel_seq_valid && (i_rel_seq != rec_r[entry].rel_seq);
+    assign seq_moved = in_flight && (i_advance || i_jump);
+
+    always_comb begin
+      if (in_flight) begin
+        next_needed = i_jump    ? (c4_op_r.link.seq == i_own_rel_jump) :
+                      i_advance ? (c4_op_r.link.seq == i_own_rel_plus) :
+                                  (c4_op_r.link.seq == i_own_rel_seq);
+      end else begin
+        next_needed = (c4_op_r.link.seq == rec_nxt.rel_seq);
+      end
+    end
 
     always_ff @(posedge i_clk) begin
       if (loaded) begin
         abs_ready_r[entry] <= 1'b0;
         abs_since_r[entry] <= 1'b0;
       end else begin
-        abs_ready_r[entry] <= (abs_ready_r[entry] && !seq_moved) ||
-                              (absorbed && (c4_op_r.link.seq == rec_nxt.rel_seq));
+        abs_ready_r[entry] <= (abs_ready_r[entry] && !seq_moved) || (absorbed && next_needed);
         if (ended) begin
           abs_since_r[entry] <= absorbed;
           abs_stamp_r[entry] <= c4_op_r.link.stamp;
@@ -668,14 +691,29 @@ module pk_reo_ctx
   assign o_walk_lists   = rec_r[walk_ptr_r].lists;
   assign o_walk_rel_seq = rec_r[walk_ptr_r].rel_seq;
 
+  // The walker reads whether others wait a cycle late, which only delays a
+  // quota end by that cycle
+  logic others_waiting;
+  logic others_waiting_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      others_waiting_r <= 1'b0;
+    end else begin
+      others_waiting_r <= others_waiting;
+    end
+  end
+
+  assign o_others_waiting = others_waiting_r;
+
   always_comb begin
-    o_others_waiting = i_flush_valid || i_expired_valid || i_ready_valid;
-    o_query_owned    = 1'b0;
-    o_busy_dev       = 1'b0;
+    others_waiting = i_flush_valid || i_expired_valid || i_ready_valid;
+    o_query_owned  = 1'b0;
+    o_busy_dev     = 1'b0;
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
       if ((ENTRY_W'(entry) != walk_ptr_r) &&
           ((state_r[entry] == ENTRY_LOAD) || (state_r[entry] == ENTRY_OWN))) begin
-        o_others_waiting = 1'b1;
+        others_waiting = 1'b1;
       end
       if (owning(state_r[entry]) && (entry_ctx_r[entry] == i_query_ctx)) begin
         o_query_owned = 1'b1;
@@ -715,8 +753,13 @@ module pk_reo_ctx
 
   a_walker_on_owned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_pop_valid || i_end_valid || i_refill_valid || i_rel_seq_valid) |-> walking)
+    (i_end_valid || i_advance || i_jump) |-> walking)
   else $error("pk_reo_ctx: walker update without a walked entry");
+
+  a_write_back_scanning :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_own_valid && !i_own_walking) |-> (state_r[i_own_entry] == ENTRY_SCAN))
+  else $error("pk_reo_ctx: walker write-back for an entry not scanning");
 
   a_scan_on_scanning :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

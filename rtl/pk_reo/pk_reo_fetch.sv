@@ -24,7 +24,7 @@ module pk_reo_fetch
   // verilator lint_on UNUSEDSIGNAL
   input  cell_info_t        i_info_wr_data,
 
-  // Slot reads, data three cycles later
+  // Slot reads, whose data is valid exactly three cycles later
   output logic              o_rd_valid,
   output logic [SLOT_W-1:0] o_rd_slot,
   input  logic [BEAT_W-1:0] i_rd_data,
@@ -51,6 +51,7 @@ module pk_reo_fetch
   localparam int unsigned TURN_DEPTH  = 4;
   localparam int unsigned INFLIGHT    = 8;
   localparam int unsigned ITEM_DEPTH  = 4;
+  localparam int unsigned ITEM_CNT_W  = $clog2(ITEM_DEPTH + 1);
   localparam int unsigned FLIGHT_W    = $clog2(INFLIGHT);
 
   typedef struct packed {
@@ -59,9 +60,9 @@ module pk_reo_fetch
   } turn_t;
 
   typedef struct packed {
-    item_t             item;
-    cell_info_t        info;
-    logic [BEAT_W-1:0] data;
+    item_t                 item;
+    cell_info_t            info;
+    logic                  read;
   } entry_t;
 
   // ---------------------------------------------------------------------------
@@ -216,8 +217,8 @@ module pk_reo_fetch
   logic [3:0]               present;
   logic [1:0]               step;
   logic                     more;
-  logic [2:0]               item_count;
-  logic [2:0]               flight_items;
+  logic [ITEM_CNT_W-1:0]    item_count;
+  logic [ITEM_CNT_W-1:0]    flight_items;
   logic                     issue;
   item_t                    item;
 
@@ -255,8 +256,9 @@ module pk_reo_fetch
 
   logic [2:0] issue_valid_r;
 
-  assign flight_items = 3'(issue_valid_r[0]) + 3'(issue_valid_r[1]) + 3'(issue_valid_r[2]);
-  assign issue        = turn_valid && (item_count + flight_items < 3'(ITEM_DEPTH));
+  assign flight_items = ITEM_CNT_W'(issue_valid_r[0]) + ITEM_CNT_W'(issue_valid_r[1]) +
+                        ITEM_CNT_W'(issue_valid_r[2]);
+  assign issue        = turn_valid && (item_count + flight_items < ITEM_CNT_W'(ITEM_DEPTH));
   assign turn_pop     = issue && !more;
 
   always_comb begin
@@ -367,13 +369,57 @@ module pk_reo_fetch
     issue_item_r[2] <= issue_item_r[1];
   end
 
-  entry_t entry_in;
-  entry_t entry_out;
-  logic   entry_room;
+  // Where the slot's bytes lie is worked out here, so the parser starts
+  // its step from registers
+  logic [CELL_OFFSET_W-1:0] land_base;
+  logic [CELL_OFFSET_W-1:0] land_limit;
+  logic [CELL_OFFSET_W-1:0] land_start;
+  logic [CELL_OFFSET_W-1:0] land_first;
+  item_t                    land_item;
 
-  assign entry_in.item = issue_item_r[2];
+  always_comb begin
+    land_item  = issue_item_r[2];
+    land_base  = land_item.second ? CELL_OFFSET_W'(REO_SLOT_BYTES) : '0;
+    land_start = CELL_OFFSET_W'(land_item.start);
+    if (land_item.second) begin
+      land_limit = (info_rd_data.payload_bytes > CELL_OFFSET_W'(REO_SLOT_BYTES)) ?
+                   info_rd_data.payload_bytes - CELL_OFFSET_W'(REO_SLOT_BYTES) : '0;
+    end else begin
+      land_limit = (info_rd_data.payload_bytes > CELL_OFFSET_W'(REO_SLOT_BYTES)) ?
+                   CELL_OFFSET_W'(REO_SLOT_BYTES) : info_rd_data.payload_bytes;
+    end
+    land_first = info_rd_data.first_offset - land_base;
+
+    land_item.view.base  = land_base;
+    land_item.view.limit = land_limit;
+    land_item.view.avail = (land_limit > land_start) ? land_limit - land_start : '0;
+    land_item.view.hit   = (info_rd_data.first_offset != NO_FIRST_HEADER) &&
+                           (info_rd_data.first_offset >= land_base) &&
+                           (land_first < land_limit);
+    land_item.view.first = land_first;
+  end
+
+  // Slot data waits in a queue of its own, one beat wide. The read takes
+  // three cycles and its credit returns a cycle after the pop, so four
+  // entries keep one item per cycle going.
+  entry_t            entry_in;
+  entry_t            entry_out;
+  logic              entry_room;
+  logic              data_push;
+  logic              data_room;
+  logic              data_valid;
+  logic              data_take;
+  logic [BEAT_W-1:0] data_out;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // Room is taken from the item credit
+  logic [ITEM_CNT_W-1:0] data_count;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign data_push     = issue_valid_r[2] && (land_item.kind == ITEM_SLOT);
+  assign entry_in.item = land_item;
   assign entry_in.info = info_rd_data;
-  assign entry_in.data = i_rd_data;
+  assign entry_in.read = (land_item.kind == ITEM_SLOT);
 
   pk_fifo #(
     .WIDTH ($bits(entry_t)),
@@ -390,9 +436,25 @@ module pk_reo_fetch
     .o_count (item_count)
   );
 
+  pk_fifo #(
+    .WIDTH (BEAT_W),
+    .DEPTH (ITEM_DEPTH)
+  ) u_data (
+    .i_clk   (i_clk),
+    .i_rst_n (i_rst_n),
+    .i_valid (data_push),
+    .o_ready (data_room),
+    .i_data  (i_rd_data),
+    .o_valid (data_valid),
+    .i_ready (data_take),
+    .o_data  (data_out),
+    .o_count (data_count)
+  );
+
+  assign data_take   = o_item_valid && i_item_ready && entry_out.read;
   assign o_item      = entry_out.item;
   assign o_item_info = entry_out.info;
-  assign o_item_data = entry_out.data;
+  assign o_item_data = data_out;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -403,6 +465,14 @@ module pk_reo_fetch
   assert property (@(posedge i_clk) disable iff (!i_rst_n) turn_push |-> turn_room)
   else $error("pk_reo_fetch: turn queue overflow");
 
+  a_data_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) data_push |-> data_room)
+  else $error("pk_reo_fetch: data queue overflow");
+
+  a_data_with_item :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) data_take |-> data_valid)
+  else $error("pk_reo_fetch: slot item without its data");
+
   a_item_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) issue_valid_r[2] |-> entry_room)
   else $error("pk_reo_fetch: item queue overflow");
@@ -412,5 +482,7 @@ module pk_reo_fetch
     i_str_wr_valid |-> (flight_valid_r[flight_head_r] && (flight_ctx_r[flight_head_r] == i_str_wr_ctx)))
   else $error("pk_reo_fetch: stream write for a turn not in flight");
 `endif
+
+
 
 endmodule

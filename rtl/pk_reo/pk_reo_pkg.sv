@@ -13,8 +13,8 @@ package pk_reo_pkg;
   localparam int unsigned REO_BANKS     = 4;
   localparam int unsigned REO_BANK_W    = 2;
   localparam int unsigned STAMP_W       = 6;
-  localparam int unsigned REO_ENTRIES   = 6;
-  localparam int unsigned ENTRY_W       = 3;
+  localparam int unsigned REO_ENTRIES   = 4;
+  localparam int unsigned ENTRY_W       = 2;
   localparam int unsigned SLOT_OFFSET_W = 7;
   localparam int unsigned CELL_OFFSET_W = 8;
   localparam int unsigned HELD_W        = 7;
@@ -61,7 +61,6 @@ package pk_reo_pkg;
     cell_ref_t                resume_cell;
     logic [CELL_OFFSET_W-1:0] resume_offset;
     logic                     hunting;
-    logic                     fresh;
     logic                     open;
     logic                     sop_pending;
     logic [LEN_W-1:0]         remaining;
@@ -105,6 +104,15 @@ package pk_reo_pkg;
     ITEM_END  = 2'd3
   } item_e;
 
+  // Where the bytes of one slot lie, worked out before the parser takes it
+  typedef struct packed {
+    logic [CELL_OFFSET_W-1:0] base;
+    logic [CELL_OFFSET_W-1:0] limit;
+    logic [CELL_OFFSET_W-1:0] avail;
+    logic                     hit;
+    logic [CELL_OFFSET_W-1:0] first;
+  } slot_view_t;
+
   // Fetch to parser, one per slot read or control step
   typedef struct packed {
     item_e                    kind;
@@ -118,15 +126,20 @@ package pk_reo_pkg;
     logic                     second;
     logic                     resume;
     logic [SLOT_OFFSET_W-1:0] start;
+    slot_view_t               view;
     stream_t                  stream;
   } item_t;
 
-  // Parser to aligner, a byte run of one packet
+  // Parser to aligner, a byte run of one packet after the low rotation
+  localparam int unsigned ROTATE_LOW_W  = 4;
+  localparam int unsigned ROTATE_HIGH_W = SLOT_OFFSET_W - ROTATE_LOW_W;
+
   typedef struct packed {
-    logic [BEAT_W-1:0]        data;
-    logic [SLOT_OFFSET_W-1:0] offset;
-    logic [BEAT_CNT_W-1:0]    bytes;
+    logic [ROTATE_HIGH_W-1:0] rotate;
     logic [HELD_W-1:0]        held;
+    logic [BEAT_CNT_W-1:0]    bytes;
+    logic                     out;
+    logic                     wrap;
     logic                     sop;
     logic                     eop;
     logic                     drop;
@@ -134,7 +147,13 @@ package pk_reo_pkg;
     logic [PORT_W-1:0]        egr_port;
     logic [SYSPORT_W-1:0]     src_sysport;
     logic [LEN_W-1:0]         length;
-  } chunk_t;
+  } run_t;
+
+  // A cell leaving the buffer, and whether a peer reset flushed it
+  typedef struct packed {
+    cell_ref_t                location;
+    logic                     flush;
+  } release_t;
 
   // ---------------------------------------------------------------------------
   // Helpers
@@ -145,7 +164,6 @@ package pk_reo_pkg;
     stream_t stream;
     stream         = '0;
     stream.hunting = 1'b1;
-    stream.fresh   = 1'b1;
     return stream;
   endfunction
 

@@ -12,6 +12,7 @@ module pk_reo_slots
   input  logic              i_rst_n,
 
   // Allocation and cell write
+  output logic              o_alloc_room,
   input  logic              i_alloc_two,
   output logic              o_alloc_ok,
   input  logic              i_alloc_take,
@@ -19,7 +20,7 @@ module pk_reo_slots
   input  logic [BEAT_W-1:0] i_wr_first,
   input  logic [BEAT_W-1:0] i_wr_second,
 
-  // Slot read, data three cycles after the request
+  // Slot read. The data is valid exactly three cycles after the request.
   input  logic              i_rd_valid,
   input  logic [SLOT_W-1:0] i_rd_slot,
   output logic [BEAT_W-1:0] o_rd_data,
@@ -63,8 +64,6 @@ module pk_reo_slots
   // knows the bank that the read port holds in the cycle of the write.
   logic                  rd_valid_r;
   logic [SLOT_W-1:0]     rd_slot_r;
-  logic [REO_BANK_W-1:0] rd_bank_d1_r;
-  logic [REO_BANK_W-1:0] rd_bank_d2_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -75,9 +74,7 @@ module pk_reo_slots
   end
 
   always_ff @(posedge i_clk) begin
-    rd_slot_r    <= i_rd_slot;
-    rd_bank_d1_r <= bank_of(rd_slot_r);
-    rd_bank_d2_r <= rd_bank_d1_r;
+    rd_slot_r <= i_rd_slot;
   end
 
   // ---------------------------------------------------------------------------
@@ -100,9 +97,12 @@ module pk_reo_slots
     logic                fifo_ready;
     logic [COUNT_W-1:0]  fifo_count;
 
+    // On macros even where the list is under the flop limit, because in
+    // flops its read mux costs more than the macro
     pk_fifo_ram #(
-      .WIDTH (ROW_W),
-      .DEPTH (ROWS)
+      .WIDTH       (ROW_W),
+      .DEPTH       (ROWS),
+      .FORCE_MACROS(1'b1)
     ) u_free (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
@@ -182,6 +182,18 @@ module pk_reo_slots
     end
   end
 
+  // Room for a cell in the next cycle: three banks that keep a free row
+  // after this cycle's take, one of which the read may hold. A freed row
+  // reaches the head of its list within a cycle once two are counted.
+  logic [REO_BANKS-1:0] roomy;
+
+  always_comb begin
+    for (int unsigned bank = 0; bank < REO_BANKS; bank++) begin
+      roomy[bank] = (free_count_r[bank] >= COUNT_W'(2'd3));
+    end
+  end
+
+  assign o_alloc_room             = ($countones(roomy) >= 3);
   assign o_alloc_ok               = i_alloc_two ? have_second : have_first;
   assign o_alloc_cell.slot        = slot_of(first_bank, bank_row[first_bank]);
   assign o_alloc_cell.second      = i_alloc_two ? slot_of(second_bank, bank_row[second_bank]) : '0;
@@ -255,7 +267,19 @@ module pk_reo_slots
   // Banks
   // ---------------------------------------------------------------------------
 
-  logic [REO_BANKS-1:0][BEAT_W-1:0] bank_rdata;
+  // One read per cycle reaches the banks, so the bank words share one
+  // output register. It loads in every cycle and the word is taken in the
+  // cycle it is valid.
+  logic [REO_BANKS-1:0][BEAT_W-1:0] bank_word;
+  logic [REO_BANK_W-1:0]            read_bank_r;
+  logic [BEAT_W-1:0]                rd_data_r;
+
+  always_ff @(posedge i_clk) begin
+    read_bank_r <= bank_of(rd_slot_r);
+    rd_data_r   <= bank_word[read_bank_r];
+  end
+
+  assign o_rd_data = rd_data_r;
 
   for (genvar bank = 0; bank < REO_BANKS; bank++) begin : g_bank
     localparam logic [REO_BANK_W-1:0] ID = REO_BANK_W'($unsigned(bank));
@@ -271,15 +295,16 @@ module pk_reo_slots
     assign wdata = (ID == first_bank) ? i_wr_first : i_wr_second;
 
     pk_ram_sp #(
-      .WIDTH (BEAT_W),
-      .DEPTH (ROWS)
+      .WIDTH      (BEAT_W),
+      .DEPTH      (ROWS),
+      .OUTPUT_REG (1'b0)
     ) u_bank (
       .i_clk   (i_clk),
       .i_en    (write || read),
       .i_we    (write),
       .i_addr  (addr),
       .i_wdata (wdata),
-      .o_rdata (bank_rdata[bank])
+      .o_rdata (bank_word[bank])
     );
 
 `ifndef SYNTHESIS
@@ -288,8 +313,6 @@ module pk_reo_slots
     else $error("pk_reo_slots: write met the read in one bank");
 `endif
   end
-
-  assign o_rd_data = bank_rdata[rd_bank_d2_r];
 
   // ---------------------------------------------------------------------------
   // Assertions

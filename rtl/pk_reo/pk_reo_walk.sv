@@ -26,15 +26,25 @@ module pk_reo_walk
   input  logic [SEQ_W-1:0]     i_walk_rel_seq,
   input  logic                 i_others_waiting,
 
-  // Entry updates
-  output logic                 o_pop_valid,
-  output logic [LINK_W-1:0]    o_pop_list,
-  output logic                 o_pop_last,
-  output logic                 o_refill_valid,
-  output logic [LINK_W-1:0]    o_refill_list,
-  output link_t                o_refill_link,
-  output logic                 o_rel_seq_valid,
-  output logic [SEQ_W-1:0]     o_rel_seq,
+  // Arrivals for the walked entry, applied to the context in flight
+  input  logic                 i_absorb_valid,
+  // verilator lint_off UNUSEDSIGNAL
+  // List numbers are link width, the build has fewer lists
+  input  logic [LINK_W-1:0]    i_absorb_list,
+  // verilator lint_on UNUSEDSIGNAL
+  input  link_t                i_absorb_link,
+
+  // Context in flight, which stands for the entry's record from the cycle
+  // after the load to the cycle after the end
+  output logic                 o_own_valid,
+  output logic [ENTRY_W-1:0]   o_own_entry,
+  output logic                 o_own_walking,
+  output list_t [LISTS-1:0]    o_own_lists,
+  output logic [SEQ_W-1:0]     o_own_rel_seq,
+  output logic [SEQ_W-1:0]     o_own_rel_plus,
+  output logic [SEQ_W-1:0]     o_own_rel_jump,
+  output logic                 o_advance,
+  output logic                 o_jump,
   output logic                 o_end_valid,
   output logic                 o_scan_valid,
   output logic [ENTRY_W-1:0]   o_scan_entry,
@@ -94,8 +104,26 @@ module pk_reo_walk
   );
 
   // ---------------------------------------------------------------------------
-  // Walk state
+  // Context in flight
   // ---------------------------------------------------------------------------
+
+  // The walked record lives here during the turn. Each list also keeps the
+  // distance of its head from the release point, so a cycle's choice starts
+  // from registers and the record goes back to the entry after the turn.
+  logic                         copy_valid_r;
+  logic [ENTRY_W-1:0]           copy_entry_r;
+  list_t [LISTS-1:0]            lists_r;
+  logic [SEQ_W-1:0]             rel_r;
+  logic [SEQ_W-1:0]             rel_plus_r;
+  logic [LISTS-1:0][SEQ_W-1:0]  delta_r;
+  logic [LISTS-1:0]             last_r;
+  logic                         fresh_r;
+  logic                         wb_valid_r;
+
+  list_t [LISTS-1:0]            lists_nxt;
+  logic [SEQ_W-1:0]             rel_nxt;
+  logic [LISTS-1:0][SEQ_W-1:0]  delta_nxt;
+  logic [LISTS-1:0]             last_nxt;
 
   phase_e             phase_r;
   logic               started_r;
@@ -108,25 +136,33 @@ module pk_reo_walk
 
   logic [USED_W-1:0]  quota_slots;
   logic               flush;
+  logic               load;
+  logic               running;
   turn_e              token_turn;
 
-  assign quota_slots = (i_cfg.reo_quota[15:SLOT_SHIFT] == '0) ? USED_W'(1) :
-                       USED_W'(i_cfg.reo_quota[15:SLOT_SHIFT]);
+  // The quota is registered from the configuration port
+  always_ff @(posedge i_clk) begin
+    quota_slots <= (i_cfg.reo_quota[15:SLOT_SHIFT] == '0) ? USED_W'(1) :
+                   USED_W'(i_cfg.reo_quota[15:SLOT_SHIFT]);
+  end
   assign flush       = (i_walk_turn == TURN_FLUSH);
   assign token_turn  = as_normal_r ? TURN_NORMAL : i_walk_turn;
+  assign load        = i_walk_valid && !copy_valid_r;
+  assign running     = i_walk_valid && copy_valid_r && fresh_r;
 
   // ---------------------------------------------------------------------------
   // Candidates
   // ---------------------------------------------------------------------------
 
   // A refill landing this cycle is used at once, so one list yields a cell
-  // every second cycle.
+  // every second cycle. Its head matches on equality alone, and a landed
+  // head behind the release point is found a cycle later from its distance.
   logic                  landing;
   logic [LISTS-1:0]      landing_mask;
   link_t                 head          [LISTS];
   logic [LISTS-1:0]      avail;
-  logic [SEQ_W-1:0]      distance      [LISTS];
   logic [LISTS-1:0]      match;
+  logic [LISTS-1:0]      behind;
   logic [LISTS-1:0]      candidate;
   logic                  have_candidate;
   logic [LIST_W-1:0]     pick;
@@ -135,22 +171,22 @@ module pk_reo_walk
   assign landing = refill_valid_r[1];
 
   always_comb begin
-    landing_mask = '0;
     for (int unsigned list = 0; list < LISTS; list++) begin
       landing_mask[list] = landing && (refill_list_r[1] == LIST_W'(list));
-      head[list]         = landing_mask[list] ? i_link_rd_data : i_walk_lists[list].head;
-      avail[list]        = i_walk_lists[list].busy && (!pending_r[list] || landing_mask[list]);
-      distance[list]     = head[list].seq - i_walk_rel_seq;
-      match[list]        = avail[list] && (distance[list] == '0);
-      candidate[list]    = flush ? avail[list] : (match[list] || (avail[list] && distance[list][SEQ_W-1]));
+      head[list]         = landing_mask[list] ? i_link_rd_data : lists_r[list].head;
+      avail[list]        = lists_r[list].busy && (!pending_r[list] || landing_mask[list]);
+      match[list]        = avail[list] && (landing_mask[list] ? (i_link_rd_data.seq == rel_r) :
+                                                                (delta_r[list] == '0));
+      behind[list]       = avail[list] && !landing_mask[list] && delta_r[list][SEQ_W-1];
+      candidate[list]    = flush ? avail[list] : (match[list] || behind[list]);
     end
 
     have_candidate = |candidate;
     any_busy       = 1'b0;
     for (int unsigned list = 0; list < LISTS; list++) begin
-      any_busy = any_busy || i_walk_lists[list].busy;
+      any_busy = any_busy || lists_r[list].busy;
     end
-    pick           = '0;
+    pick = '0;
     for (int unsigned list = LISTS; list > 0; list--) begin
       if (candidate[list-1]) begin
         pick = LIST_W'(list - 1);
@@ -165,19 +201,21 @@ module pk_reo_walk
   cell_ref_t         picked;
   logic              picked_last;
   logic              picked_stale;
-  logic [SEQ_W-1:0]  rel_seq_next;
   logic [LISTS-1:0]  pending_left;
   logic [LISTS-1:0]  pending_next;
   logic [USED_W-1:0] used_next;
-  logic [LISTS-1:0]  next_candidate;
   logic              quota_now;
-  logic              quota_after;
+
+  logic [LISTS-1:0] last_view;
 
   always_comb begin
+    for (int unsigned list = 0; list < LISTS; list++) begin
+      last_view[list] = landing_mask[list] ? (i_link_rd_data.location.slot == lists_r[list].tail) :
+                                             last_r[list];
+    end
     picked       = head[pick].location;
-    picked_last  = (picked.slot == i_walk_lists[pick].tail);
+    picked_last  = last_view[pick];
     picked_stale = !flush && !match[pick];
-    rel_seq_next = (flush || picked_stale) ? i_walk_rel_seq : i_walk_rel_seq + 1'b1;
     pending_left = pending_r & ~landing_mask;
     pending_next = pending_left;
     if (!picked_last) begin
@@ -187,20 +225,9 @@ module pk_reo_walk
     if (!flush && !picked_stale) begin
       used_next = used_r + (picked.two ? USED_W'(2'd2) : USED_W'(2'd1));
     end
-
-    // Whether anything is left to take once this cell is gone
-    for (int unsigned list = 0; list < LISTS; list++) begin
-      logic [SEQ_W-1:0] ahead;
-      ahead                = picked_stale ? distance[list] : distance[list] - 1'b1;
-      next_candidate[list] = avail[list] && (LIST_W'(list) != pick) &&
-                             (flush || (ahead == '0) || ahead[SEQ_W-1]);
-    end
-
-    quota_now   = !flush && (used_r >= quota_slots) && i_others_waiting;
-    quota_after = !flush && (used_next >= quota_slots) && i_others_waiting;
+    quota_now = !flush && (used_r >= quota_slots) && i_others_waiting;
   end
 
-  logic running;
   logic do_mark;
   logic do_pop;
   logic do_end;
@@ -208,13 +235,15 @@ module pk_reo_walk
   logic prep_start;
   logic decide_mark;
   logic token_end;
+  logic advance;
 
   logic [SEQ_W-1:0] prep_min_r;
   logic             prep_busy_r;
   logic             prep_filled_r;
 
+  // A turn ends in the first cycle that has nothing to pop and no refill
+  // outstanding, or once the quota is spent while others wait.
   always_comb begin
-    running      = i_walk_valid && (phase_r == PHASE_RUN);
     do_mark      = 1'b0;
     do_pop       = 1'b0;
     do_end       = 1'b0;
@@ -223,7 +252,7 @@ module pk_reo_walk
     decide_mark  = 1'b0;
     token_end    = 1'b0;
 
-    if (running) begin
+    if (running && (phase_r == PHASE_RUN)) begin
       if ((i_walk_turn == TURN_LOSS) && !prepared_r) begin
         prep_start = 1'b1;
       end else if (flush && !started_r) begin
@@ -239,37 +268,21 @@ module pk_reo_walk
         end
       end else if (have_candidate) begin
         do_pop = token_room;
-        if ((pending_next == '0) && (!(|next_candidate) || quota_after)) begin
-          do_end    = token_room;
-          end_ready = |next_candidate;
-        end
       end else if (pending_left == '0) begin
         do_end    = token_room || !started_r;
         token_end = started_r;
       end
     end
 
-    if (i_walk_valid && (phase_r == PHASE_DECIDE)) begin
-      if (prep_filled_r) begin
-        decide_mark = 1'b0;
-      end else begin
-        decide_mark  = token_room;
-        do_end       = token_room && !prep_busy_r;
+    if (running && (phase_r == PHASE_DECIDE)) begin
+      if (!prep_filled_r) begin
+        decide_mark = token_room;
+        do_end      = token_room && !prep_busy_r;
       end
     end
   end
 
-  // Flush walks end on their last free without looking at sequence numbers
-  logic flush_all_gone;
-
-  always_comb begin
-    flush_all_gone = 1'b1;
-    for (int unsigned list = 0; list < LISTS; list++) begin
-      if (i_walk_lists[list].busy && !(do_pop && (pick == LIST_W'(list)) && picked_last)) begin
-        flush_all_gone = 1'b0;
-      end
-    end
-  end
+  assign advance = do_pop && !flush && !picked_stale;
 
   always_comb begin
     token       = '0;
@@ -283,11 +296,11 @@ module pk_reo_walk
       token.last  = do_end;
       token_push  = 1'b1;
     end else if (do_pop) begin
-      token.kind  = (flush || picked_stale) ? TOKEN_FREE : TOKEN_CELL;
-      token.stale = picked_stale;
-      token.location  = picked;
-      token.last  = do_end;
-      token_push  = 1'b1;
+      token.kind     = (flush || picked_stale) ? TOKEN_FREE : TOKEN_CELL;
+      token.stale    = picked_stale;
+      token.location = picked;
+      token.last     = 1'b0;
+      token_push     = 1'b1;
     end else if (do_end && token_end) begin
       token.kind  = TOKEN_END;
       token.first = 1'b0;
@@ -297,25 +310,130 @@ module pk_reo_walk
   end
 
   // ---------------------------------------------------------------------------
-  // Entry updates and refills
+  // Context in flight updates
   // ---------------------------------------------------------------------------
 
-  assign o_pop_valid     = do_pop;
+  // The load takes the stored record and any arrival of the same cycle. A
+  // walking cycle pops and refills first and appends an arrival after, so
+  // a pop of a list's last cell followed by an append leaves the new cell
+  // as head. Distances follow the release point; a new head gets its own.
+  logic [SEQ_W-1:0] rel_jump;
+  logic [SEQ_W-1:0] rel_plus_nxt;
+  logic [SEQ_W-1:0] absorb_delta;
+  logic [LIST_W-1:0] absorb_list;
+
+  assign absorb_list  = i_absorb_list[LIST_W-1:0];
+
+  assign rel_jump     = rel_r + prep_min_r;
+  assign absorb_delta = advance ? i_absorb_link.seq - rel_plus_r : i_absorb_link.seq - rel_r;
+
   always_comb begin
-    o_pop_list                = '0;
-    o_pop_list[LIST_W-1:0]    = pick;
-    o_refill_list             = '0;
-    o_refill_list[LIST_W-1:0] = refill_list_r[1];
+    lists_nxt = lists_r;
+    rel_nxt   = rel_r;
+    delta_nxt = delta_r;
+    last_nxt  = last_r;
+
+    rel_plus_nxt = rel_plus_r;
+    if (load) begin
+      lists_nxt    = i_walk_lists;
+      rel_nxt      = i_walk_rel_seq;
+      rel_plus_nxt = i_walk_rel_seq + 1'b1;
+      for (int unsigned list = 0; list < LISTS; list++) begin
+        last_nxt[list] = (i_walk_lists[list].head.location.slot == i_walk_lists[list].tail);
+      end
+    end else begin
+      if (decide_mark && prep_busy_r) begin
+        rel_nxt      = rel_jump;
+        rel_plus_nxt = rel_jump + 1'b1;
+      end else if (advance) begin
+        rel_nxt      = rel_plus_r;
+        rel_plus_nxt = rel_plus_r + 1'b1;
+      end
+      for (int unsigned list = 0; list < LISTS; list++) begin
+        if (landing_mask[list] && !(do_pop && (pick == LIST_W'(list)))) begin
+          lists_nxt[list].head = i_link_rd_data;
+          last_nxt[list]       = (i_link_rd_data.location.slot == lists_r[list].tail);
+          delta_nxt[list]      = advance ? i_link_rd_data.seq - rel_plus_r :
+                                           i_link_rd_data.seq - rel_r;
+        end else if (advance) begin
+          delta_nxt[list] = delta_r[list] - 1'b1;
+        end
+      end
+      if (do_pop && picked_last) begin
+        lists_nxt[pick].busy = 1'b0;
+      end
+    end
+
+    if (i_absorb_valid) begin
+      if (lists_nxt[absorb_list].busy) begin
+        lists_nxt[absorb_list].tail = i_absorb_link.location.slot;
+        last_nxt[absorb_list]       = 1'b0;
+      end else begin
+        lists_nxt[absorb_list].busy = 1'b1;
+        lists_nxt[absorb_list].head = i_absorb_link;
+        lists_nxt[absorb_list].tail = i_absorb_link.location.slot;
+        last_nxt[absorb_list]       = 1'b1;
+        delta_nxt[absorb_list]      = absorb_delta;
+      end
+    end
   end
 
-  assign o_pop_last      = picked_last;
-  assign o_refill_valid  = landing && i_walk_valid && !(do_pop && (pick == refill_list_r[1]));
-  assign o_refill_link   = i_link_rd_data;
-  assign o_rel_seq_valid = (do_pop && !flush && !picked_stale) || (decide_mark && prep_busy_r);
-  assign o_rel_seq       = decide_mark ? i_walk_rel_seq + prep_min_r : rel_seq_next;
-  assign o_end_valid     = do_end;
-  assign o_link_rd_en    = do_pop && !picked_last;
-  assign o_link_rd_slot  = picked.slot;
+  // A load or a release point jump leaves the distances to be worked out
+  // in a cycle of their own, which keeps the subtraction off the paths
+  // from the entry records and from the walk decision.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      copy_valid_r <= 1'b0;
+      fresh_r      <= 1'b0;
+      wb_valid_r   <= 1'b0;
+    end else begin
+      wb_valid_r <= do_end;
+      if (load) begin
+        copy_valid_r <= 1'b1;
+        fresh_r      <= 1'b0;
+      end else if (do_end) begin
+        copy_valid_r <= 1'b0;
+      end else if (copy_valid_r) begin
+        fresh_r <= !(decide_mark && prep_busy_r);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (load) begin
+      copy_entry_r <= i_walk_entry;
+    end
+    if (load || copy_valid_r) begin
+      lists_r    <= lists_nxt;
+      rel_r      <= rel_nxt;
+      rel_plus_r <= rel_plus_nxt;
+      last_r     <= last_nxt;
+      if (copy_valid_r && fresh_r) begin
+        delta_r <= delta_nxt;
+      end else if (copy_valid_r) begin
+        for (int unsigned list = 0; list < LISTS; list++) begin
+          delta_r[list] <= lists_nxt[list].head.seq - rel_nxt;
+        end
+      end
+    end
+  end
+
+  assign o_own_valid    = copy_valid_r || wb_valid_r;
+  assign o_own_entry    = copy_entry_r;
+  assign o_own_walking  = copy_valid_r;
+  assign o_own_lists    = lists_r;
+  assign o_own_rel_seq  = rel_r;
+  assign o_own_rel_plus = rel_plus_r;
+  assign o_own_rel_jump = rel_jump;
+  assign o_advance      = advance;
+  assign o_jump         = decide_mark && prep_busy_r;
+  assign o_end_valid    = do_end;
+  assign o_link_rd_en   = do_pop && !picked_last;
+  assign o_link_rd_slot = picked.slot;
+
+  // ---------------------------------------------------------------------------
+  // Walk registers
+  // ---------------------------------------------------------------------------
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -342,7 +460,7 @@ module pk_reo_walk
           phase_r <= PHASE_PREP_B;
         end else if (phase_r == PHASE_PREP_B) begin
           phase_r <= PHASE_DECIDE;
-        end else if ((phase_r == PHASE_DECIDE) && (prep_filled_r || decide_mark)) begin
+        end else if ((phase_r == PHASE_DECIDE) && running && (prep_filled_r || decide_mark)) begin
           phase_r     <= PHASE_RUN;
           prepared_r  <= 1'b1;
           as_normal_r <= prep_filled_r;
@@ -394,8 +512,8 @@ module pk_reo_walk
     if (prep_start) begin
       prep_filled_r <= |match;
       for (int unsigned list = 0; list < LISTS; list++) begin
-        prep_lists_r[list].valid    <= i_walk_lists[list].busy;
-        prep_lists_r[list].distance <= distance[list];
+        prep_lists_r[list].valid    <= lists_r[list].busy;
+        prep_lists_r[list].distance <= delta_r[list];
       end
     end
   end
@@ -475,8 +593,7 @@ module pk_reo_walk
     scan_a_entry_r <= i_walk_entry;
     scan_a_ready_r <= end_ready && !flush;
     for (int unsigned list = 0; list < LISTS; list++) begin
-      scan_a_busy_r[list]  <= i_walk_lists[list].busy && !flush &&
-                              !(do_pop && (pick == LIST_W'(list)) && picked_last);
+      scan_a_busy_r[list]  <= lists_r[list].busy && !flush;
       scan_a_stamp_r[list] <= head[list].stamp;
     end
 
@@ -524,23 +641,35 @@ module pk_reo_walk
   else $error("pk_reo_walk: token queue overflow");
 
   a_end_without_refills :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (do_end && !do_pop) |-> (pending_left == '0))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) do_end |-> (pending_left == '0))
   else $error("pk_reo_walk: walk ended with a refill in flight");
 
   a_refill_for_walked :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) landing |-> i_walk_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) landing |-> running)
   else $error("pk_reo_walk: refill landed after the walk moved on");
 
   a_pop_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    do_pop |-> i_walk_lists[pick].busy)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) do_pop |-> lists_r[pick].busy)
   else $error("pk_reo_walk: pop from an empty list");
 
   a_flush_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (do_end && flush && started_r) |-> flush_all_gone)
+    (do_end && flush && started_r) |-> !any_busy)
   else $error("pk_reo_walk: flush ended with cells left");
+
+  a_load_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_walk_valid && copy_valid_r) |-> (i_walk_entry == copy_entry_r))
+  else $error("pk_reo_walk: walked entry changed during a turn");
+
+  // The distance kept for each available list matches its head
+  for (genvar list = 0; list < LISTS; list++) begin : g_delta_check
+    a_delta :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (running && lists_r[list].busy && !pending_r[list]) |->
+      (delta_r[list] == lists_r[list].head.seq - rel_r))
+    else $error("pk_reo_walk: list distance out of step");
+  end
 `endif
 
 endmodule

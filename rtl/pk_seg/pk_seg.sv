@@ -40,19 +40,17 @@ module pk_seg
   // Sizes and local types
   // ---------------------------------------------------------------------------
 
-  localparam int unsigned DEV_IDX_W    = $clog2(DEVICES);
-  localparam int unsigned CONTEXTS     = DEVICES * CLASSES;
-  localparam int unsigned CTX_IDX_W    = DEV_IDX_W + TC_W;
-  localparam int unsigned CHUNK_BYTES  = BEAT_BYTES + PKT_HDR_BYTES;
-  localparam int unsigned CHUNK_W      = 8 * CHUNK_BYTES;
-  localparam int unsigned CHUNK_CNT_W  = $clog2(CHUNK_BYTES + 1);
-  localparam int unsigned FILL_W       = $clog2(CELL_MAX_PAYLOAD);
-  localparam int unsigned SUM_W        = FILL_W + 1;
-  localparam int unsigned PAYLOAD_W    = 8 * CELL_MAX_PAYLOAD;
-  localparam int unsigned WINDOW_BYTES = CELL_MAX_PAYLOAD + CHUNK_BYTES;
-  localparam int unsigned WINDOW_W     = 8 * WINDOW_BYTES;
-  localparam int unsigned CELL_PAD_W   = CELL_W - WORD_W - PAYLOAD_W;
-  localparam int unsigned WORD_SHIFT   = $clog2(WORD_BYTES);
+  localparam int unsigned DEV_IDX_W   = $clog2(DEVICES);
+  localparam int unsigned CONTEXTS    = DEVICES * CLASSES;
+  localparam int unsigned CTX_IDX_W   = DEV_IDX_W + TC_W;
+  localparam int unsigned CHUNK_BYTES = BEAT_BYTES + PKT_HDR_BYTES;
+  localparam int unsigned CHUNK_W     = 8 * CHUNK_BYTES;
+  localparam int unsigned CHUNK_CNT_W = $clog2(CHUNK_BYTES + 1);
+  localparam int unsigned FILL_W      = $clog2(CELL_MAX_PAYLOAD);
+  localparam int unsigned SUM_W       = FILL_W + 1;
+  localparam int unsigned PAYLOAD_W   = 8 * CELL_MAX_PAYLOAD;
+  localparam int unsigned CELL_PAD_W  = CELL_W - WORD_W - PAYLOAD_W;
+  localparam int unsigned WORD_SHIFT  = $clog2(WORD_BYTES);
 
   typedef struct packed {
     logic [SEQ_W-1:0]       seq;
@@ -67,26 +65,16 @@ module pk_seg
     ctx_state_t           state;
   } ctx_write_t;
 
-  // One step of the packing datapath. A job places one chunk and emits at
-  // most one cell.
+  // One step of the packing datapath. A job places one chunk, already
+  // rotated to the fill of the open cell, and emits at most one cell.
   typedef struct packed {
-    logic                   valid;
-    logic [CHUNK_W-1:0]     chunk;
-    logic [CHUNK_CNT_W-1:0] chunk_bytes;
-    logic [FILL_W-1:0]      shift;
-    logic                   emit;
-    logic                   emit_full;
-    cell_hdr_t              hdr;
+    logic                 valid;
+    logic [PAYLOAD_W-1:0] rotated;
+    logic [FILL_W-1:0]    fill;
+    logic                 emit;
+    logic                 emit_full;
+    cell_hdr_t            hdr;
   } job_t;
-
-  typedef struct packed {
-    logic                  valid;
-    logic [WINDOW_W-1:0]   window;
-    logic [WORD_SHIFT-1:0] fine_shift;
-    logic                  emit;
-    logic                  emit_full;
-    cell_hdr_t             hdr;
-  } shift_t;
 
   // verilator lint_off UNUSEDSIGNAL
   // Device ids above the build's device count never occur
@@ -94,6 +82,20 @@ module pk_seg
     return {dev[DEV_IDX_W-1:0], tc};
   endfunction
   // verilator lint_on UNUSEDSIGNAL
+
+  // Rotation by whole bytes modulo one cell payload. A chunk placed at the
+  // fill lands in the open cell, and the part beyond the payload wraps to
+  // the bottom, where the next cell starts.
+  function automatic logic [PAYLOAD_W-1:0] rotate_payload(logic [PAYLOAD_W-1:0] value, logic [FILL_W-1:0] amount);
+    logic [PAYLOAD_W-1:0] rotated;
+    rotated = value;
+    for (int unsigned k = 0; k < FILL_W; k++) begin
+      if (amount[k]) begin
+        rotated = (rotated << (8 * (1 << k))) | (rotated >> (8 * (CELL_MAX_PAYLOAD - (1 << k))));
+      end
+    end
+    return rotated;
+  endfunction
 
   function automatic logic [7:0] cell_words(logic [FILL_W-1:0] payload);
     logic [SUM_W:0] bytes;
@@ -127,15 +129,46 @@ module pk_seg
   logic       p1_commit;
   logic       p1_free;
   logic       s0_to_p1;
+  logic       s0_free;
   logic       beat_take;
+  logic       s0_enter;
+  seg_beat_t  s0_in;
 
-  assign advance      = !out_valid_r || i_cell_ready;
-  assign p1_commit    = advance && p1_valid_r && !close_pending_r;
-  assign p1_free      = !p1_valid_r || p1_commit;
-  assign s0_to_p1     = advance && s0_valid_r && p1_free;
-  assign beat_take    = i_beat_valid && o_beat_ready;
+  logic       in_ready_r;
+  logic       skid_valid_r;
+  logic       skid_valid_nxt;
+  seg_beat_t  skid_beat_r;
 
-  assign o_beat_ready = i_rst_n && advance && (!s0_valid_r || s0_to_p1);
+  assign advance        = !out_valid_r || i_cell_ready;
+  assign p1_commit      = advance && p1_valid_r && !close_pending_r;
+  assign p1_free        = !p1_valid_r || p1_commit;
+  assign s0_to_p1       = advance && s0_valid_r && p1_free;
+  assign s0_free        = !s0_valid_r || s0_to_p1;
+
+  // Input skid. The ready output is a flop, so a beat that arrives while
+  // the pipeline holds waits in the skid register.
+  assign beat_take      = i_beat_valid && in_ready_r;
+  assign s0_enter       = s0_free && (skid_valid_r || beat_take);
+  assign s0_in          = skid_valid_r ? skid_beat_r : i_beat;
+  assign skid_valid_nxt = (skid_valid_r || beat_take) && !s0_free;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      skid_valid_r <= 1'b0;
+      in_ready_r   <= 1'b0;
+    end else begin
+      skid_valid_r <= skid_valid_nxt;
+      in_ready_r   <= !skid_valid_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (beat_take && !s0_free) begin
+      skid_beat_r <= i_beat;
+    end
+  end
+
+  assign o_beat_ready = i_rst_n && in_ready_r;
 
   // ---------------------------------------------------------------------------
   // Context state table
@@ -151,26 +184,27 @@ module pk_seg
   logic                       rd_to_p1;
 
   pk_ram_1r1w #(
-    .WIDTH(STATE_W),
-    .DEPTH(CONTEXTS)
+    .WIDTH       (STATE_W),
+    .DEPTH       (CONTEXTS),
+    .FORCE_MACROS(1'b1)
   ) u_state_ram (
     .i_clk    (i_clk),
     .i_wr_en  (state_wr_en),
     .i_wr_addr(state_wr_ctx),
     .i_wr_data(state_wr_data),
-    .i_rd_en  (beat_take),
-    .i_rd_addr(context_of(i_beat.dst_dev, i_beat.tc)),
+    .i_rd_en  (s0_enter),
+    .i_rd_addr(context_of(s0_in.dst_dev, s0_in.tc)),
     .o_rd_data(state_rd_data)
   );
 
-  // A read returns two cycles after the beat was taken. By then the beat has
+  // A read returns two cycles after the beat entered S0. By then the beat has
   // either stayed in S0 or moved on to P1, so the data lands where it is.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rd_pending_r <= '0;
       s0_moved_r   <= 1'b0;
     end else begin
-      rd_pending_r <= {rd_pending_r[0], beat_take};
+      rd_pending_r <= {rd_pending_r[0], s0_enter};
       s0_moved_r   <= s0_to_p1;
     end
   end
@@ -189,7 +223,7 @@ module pk_seg
       p1_valid_r    <= 1'b0;
       p1_state_ok_r <= 1'b0;
     end else begin
-      if (beat_take) begin
+      if (s0_enter) begin
         s0_valid_r    <= 1'b1;
         s0_state_ok_r <= 1'b0;
       end else if (s0_to_p1) begin
@@ -209,15 +243,28 @@ module pk_seg
     end
   end
 
+  // Bytes beyond the beat's count are cleared on the way to P1, so that the
+  // chunk needs no mask after its rotation
+  seg_beat_t s0_masked;
+
+  always_comb begin
+    s0_masked = s0_beat_r;
+    for (int unsigned b = 0; b < BEAT_BYTES; b++) begin
+      if (BEAT_CNT_W'(b) >= s0_beat_r.bytes) begin
+        s0_masked.data[8*b+:8] = 8'h00;
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
-    if (beat_take) begin
-      s0_beat_r <= i_beat;
+    if (s0_enter) begin
+      s0_beat_r <= s0_in;
     end
     if (rd_to_s0) begin
       s0_state_r <= state_rd_data;
     end
     if (s0_to_p1) begin
-      p1_beat_r  <= s0_beat_r;
+      p1_beat_r  <= s0_masked;
       p1_state_r <= rd_to_s0 ? state_rd_data : s0_state_r;
     end else if (rd_to_p1) begin
       p1_state_r <= state_rd_data;
@@ -330,11 +377,10 @@ module pk_seg
   end
 
   always_comb begin
-    job             = '0;
-    job.valid       = 1'b1;
-    job.chunk       = chunk;
-    job.chunk_bytes = chunk_bytes;
-    job.shift       = fill_r;
+    job         = '0;
+    job.valid   = 1'b1;
+    job.rotated = rotate_payload(PAYLOAD_W'(chunk), fill_r);
+    job.fill    = fill_r;
     if (full) begin
       job.emit      = 1'b1;
       job.emit_full = 1'b1;
@@ -421,13 +467,14 @@ module pk_seg
   assign state_wr_data = '{seq: seq_next, index: index_next};
 
   // ---------------------------------------------------------------------------
-  // P2: chunk mask and word shift
+  // P2: merge into the open cell and emit
   // ---------------------------------------------------------------------------
 
-  job_t                  p2_r;
-  shift_t                p3_r;
-  logic   [ CHUNK_W-1:0] p2_masked;
-  logic   [WINDOW_W-1:0] p2_coarse;
+  job_t                 p2_r;
+  logic [PAYLOAD_W-1:0] keep;
+  logic [PAYLOAD_W-1:0] merged;
+  logic [PAYLOAD_W-1:0] spill;
+  logic [PAYLOAD_W-1:0] open_buf_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -446,55 +493,28 @@ module pk_seg
     end
   end
 
+  // The rotated chunk belongs to the open cell from the fill upwards. What
+  // wrapped below the fill starts the next cell.
   always_comb begin
-    for (int unsigned b = 0; b < CHUNK_BYTES; b++) begin
-      p2_masked[8*b+:8] = (CHUNK_CNT_W'(b) < p2_r.chunk_bytes) ? p2_r.chunk[8*b+:8] : 8'h00;
+    for (int unsigned b = 0; b < CELL_MAX_PAYLOAD; b++) begin
+      keep[8*b+:8] = {8{FILL_W'(b) >= p2_r.fill}};
     end
   end
 
-  assign p2_coarse = WINDOW_W'(p2_masked) << {p2_r.shift[FILL_W-1:WORD_SHIFT], 7'b0};
-
-  // ---------------------------------------------------------------------------
-  // P3: byte shift
-  // ---------------------------------------------------------------------------
-
-  logic [WINDOW_W-1:0] p3_window;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      p3_r.valid <= 1'b0;
-    end else if (advance) begin
-      p3_r.valid      <= p2_r.valid;
-      p3_r.window     <= p2_coarse;
-      p3_r.fine_shift <= p2_r.shift[WORD_SHIFT-1:0];
-      p3_r.emit       <= p2_r.valid && p2_r.emit;
-      p3_r.emit_full  <= p2_r.emit_full;
-      p3_r.hdr        <= p2_r.hdr;
-    end
-  end
-
-  assign p3_window = p3_r.window << {p3_r.fine_shift, 3'b0};
-
-  // ---------------------------------------------------------------------------
-  // P4: merge into the open cell and emit
-  // ---------------------------------------------------------------------------
-
-  logic [PAYLOAD_W-1:0] open_buf_r;
-  logic [PAYLOAD_W-1:0] merged;
-
-  assign merged = open_buf_r | p3_window[PAYLOAD_W-1:0];
+  assign merged = open_buf_r | (p2_r.rotated & keep);
+  assign spill  = p2_r.rotated & ~keep;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       open_buf_r  <= '0;
       out_valid_r <= 1'b0;
     end else if (advance) begin
-      out_valid_r <= p3_r.valid && p3_r.emit;
-      if (p3_r.valid) begin
-        if (!p3_r.emit) begin
+      out_valid_r <= p2_r.valid && p2_r.emit;
+      if (p2_r.valid) begin
+        if (!p2_r.emit) begin
           open_buf_r <= merged;
-        end else if (p3_r.emit_full) begin
-          open_buf_r <= PAYLOAD_W'(p3_window[WINDOW_W-1:PAYLOAD_W]);
+        end else if (p2_r.emit_full) begin
+          open_buf_r <= spill;
         end else begin
           open_buf_r <= '0;
         end
@@ -503,17 +523,31 @@ module pk_seg
   end
 
   always_ff @(posedge i_clk) begin
-    if (advance && p3_r.valid && p3_r.emit) begin
-      out_cell_r.data    <= {{CELL_PAD_W{1'b0}}, merged, p3_r.hdr};
-      out_cell_r.words   <= CELL_WORDS_W'(p3_r.hdr.words);
-      out_cell_r.dst_dev <= p3_r.hdr.dst_dev;
+    if (advance && p2_r.valid && p2_r.emit) begin
+      out_cell_r.data    <= {{CELL_PAD_W{1'b0}}, merged, p2_r.hdr};
+      out_cell_r.words   <= CELL_WORDS_W'(p2_r.hdr.words);
+      out_cell_r.dst_dev <= p2_r.hdr.dst_dev;
     end
   end
 
-  assign o_cell_valid      = i_rst_n && out_valid_r;
-  assign o_cell            = out_cell_r;
+  assign o_cell_valid = i_rst_n && out_valid_r;
+  assign o_cell       = out_cell_r;
 
-  assign o_stats.cell_sent = o_cell_valid && i_cell_ready;
+  // ---------------------------------------------------------------------------
+  // Statistics
+  // ---------------------------------------------------------------------------
+
+  seg_stats_t stats_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stats_r <= '0;
+    end else begin
+      stats_r.cell_sent <= out_valid_r && i_cell_ready;
+    end
+  end
+
+  assign o_stats = stats_r;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -562,9 +596,13 @@ module pk_seg
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_r < FILL_W'(CELL_MAX_PAYLOAD))
   else $error("pk_seg: fill beyond a cell payload");
 
-  a_spill_clear :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) p3_r.valid |-> p3_window[WINDOW_W-1:WINDOW_W-8] == 8'h00)
-  else $error("pk_seg: chunk beyond the packing window");
+  a_skid_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_take |-> !skid_valid_r)
+  else $error("pk_seg: beat taken with the skid register full");
+
+  a_no_wrap_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) p2_r.valid && !p2_r.emit_full |-> spill == '0)
+  else $error("pk_seg: chunk wrapped without filling its cell");
 `endif
 
 endmodule

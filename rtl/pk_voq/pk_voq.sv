@@ -78,6 +78,11 @@ module pk_voq
   localparam int unsigned SLOT_AW = (SLOTS > 1) ? $clog2(SLOTS) : 1;
   localparam int unsigned PKTS_W = 16;
   localparam int unsigned TOT_W = BAL_W;
+  localparam int unsigned GEN_W = VOQ_GEN_W;
+
+  // Reports that can be outstanding: the burst round trip through pk_buf
+  localparam int unsigned RPT_DEPTH = 16;
+  localparam int unsigned RPT_CNT_W = $clog2(RPT_DEPTH + 1);
 
   function automatic int unsigned max2(int unsigned a, int unsigned b);
     return (a > b) ? a : b;
@@ -167,7 +172,7 @@ module pk_voq
     o_tbl_rsp       = enq_rsp | credit_rsp | burst_rsp;
     o_tbl_rsp.valid = enq_rsp.valid || credit_rsp.valid || burst_rsp.valid || wr_rsp_r;
     if (wr_rsp_r || !i_rst_n) begin
-      o_tbl_rsp = '{valid: wr_rsp_r && i_rst_n, rdata: '0};
+      o_tbl_rsp = '{valid: wr_rsp_r && i_rst_n, default: '0};
     end
   end
 
@@ -181,7 +186,8 @@ module pk_voq
   logic [SLOT_AW-1:0]            rsv_free_idx;
   logic                          rsv_free;
   logic [DEVICES-1:0]            synced_r;
-  logic [DEVICES-1:0]            resetting;
+  logic [DEVICES-1:0][GEN_W-1:0] gen_r;
+  logic                          peer_reset;
 
   always_comb begin
     rsv_free     = 1'b0;
@@ -199,8 +205,12 @@ module pk_voq
     if (!i_rst_n) begin
       rsv_valid_r <= '0;
       synced_r    <= '0;
+      gen_r       <= '0;
     end else begin
       synced_r <= i_peer_synced;
+      if (peer_reset) begin
+        gen_r[i_peer_reset_dev[DEV_AW-1:0]] <= gen_r[i_peer_reset_dev[DEV_AW-1:0]] + 1'b1;
+      end
       if (i_voq_rsv_valid) begin
         if (!i_voq_rsv.reserved) begin
           rsv_valid_r <= rsv_valid_r & ~rsv_hit;
@@ -217,6 +227,8 @@ module pk_voq
     end
   end
 
+  assign peer_reset = i_peer_reset_valid && ({1'b0, i_peer_reset_dev} < (DEV_W + 1)'(DEVICES));
+
   // ---------------------------------------------------------------------------
   // Enqueue side
   // ---------------------------------------------------------------------------
@@ -226,21 +238,26 @@ module pk_voq
   logic        [PKTS_W-1:0]             cred_wr_deq;
   logic signed [ BAL_W-1:0]             cred_wr_bal;
   logic                                 cred_wr_done;
+  logic        [ GEN_W-1:0]             cred_wr_gen;
   logic        [       3:0]             cfwd_valid;
   logic        [       3:0][VOQ_AW-1:0] cfwd_voq;
   logic        [       3:0][PKTS_W-1:0] cfwd_deq;
   logic        [       3:0][ BAL_W-1:0] cfwd_bal;
   logic        [       3:0]             cfwd_done;
+  logic        [       3:0][ GEN_W-1:0] cfwd_gen;
   logic        [       4:0]             efwd_valid;
   logic        [       4:0][VOQ_AW-1:0] efwd_voq;
   logic        [       4:0][PKTS_W-1:0] efwd_pkts;
   logic        [       4:0][ TOT_W-1:0] efwd_bytes;
+  logic        [       4:0][ GEN_W-1:0] efwd_gen;
   logic                                 enq_evt_valid;
   logic                                 enq_evt_pop;
   elig_evt_t                            enq_evt;
   logic                                 enq_msg_valid;
   logic                                 enq_msg_pop;
   peer_msg_t                            enq_msg;
+  logic                                 enq_pend_valid;
+  logic        [VOQ_AW-1:0]             enq_pend_voq;
 
   pk_voq_enq #(
     .BUILD  (BUILD),
@@ -268,124 +285,166 @@ module pk_voq
     .i_cred_wr_addr(cred_wr_addr),
     .i_cred_wr_deq (cred_wr_deq),
     .i_cred_wr_bal (cred_wr_bal),
+    .i_cred_wr_gen (cred_wr_gen),
     .i_cfwd_valid  (cfwd_valid),
     .i_cfwd_voq    (cfwd_voq),
     .i_cfwd_deq    (cfwd_deq),
     .i_cfwd_bal    (cfwd_bal),
+    .i_cfwd_gen    (cfwd_gen),
     .o_efwd_valid  (efwd_valid),
     .o_efwd_voq    (efwd_voq),
     .o_efwd_pkts   (efwd_pkts),
     .o_efwd_bytes  (efwd_bytes),
+    .o_efwd_gen    (efwd_gen),
     .i_rsv_valid   (rsv_valid_r),
     .i_rsv_voq     (rsv_voq_r),
     .i_peer_synced (synced_r),
-    .i_hold        (|resetting),
+    .i_peer_gen    (gen_r),
     .o_evt_valid   (enq_evt_valid),
     .i_evt_pop     (enq_evt_pop),
     .o_evt         (enq_evt),
     .o_msg_valid   (enq_msg_valid),
     .i_msg_pop     (enq_msg_pop),
-    .o_msg         (enq_msg)
+    .o_msg         (enq_msg),
+    .o_pend_valid  (enq_pend_valid),
+    .o_pend_voq    (enq_pend_voq)
   );
 
   // ---------------------------------------------------------------------------
   // Credit side
   // ---------------------------------------------------------------------------
 
-  logic                   op_valid;
-  voq_op_t                op;
-  logic                   idle_push;
-  logic      [VOQ_AW-1:0] idle_voq;
-  logic      [PKTS_W-1:0] idle_snap;
-  logic                   cr_evt_valid;
-  logic                   cr_evt_pop;
-  elig_evt_t              cr_evt;
-  logic                   cr_msg_valid;
-  logic                   cr_msg_pop;
-  logic      [ DEV_W-1:0] cr_msg_peer;
-  logic      [PORT_W-1:0] cr_msg_port;
-  logic      [  TC_W-1:0] cr_msg_tc;
-  logic                   cr_msg_status;
-  logic                   cr_msg_on;
-  logic                   cr_msg_ret;
-  logic      [ BAL_W-1:0] cr_msg_arg;
-  logic                   credit_in;
-  logic                   flush_done;
+  logic                      op_valid;
+  voq_op_t                   op;
+  logic                      idle_push;
+  logic      [   VOQ_AW-1:0] idle_voq;
+  logic      [   PKTS_W-1:0] idle_snap;
+  logic                      cr_evt_valid;
+  logic                      cr_evt_pop;
+  elig_evt_t                 cr_evt;
+  logic                      cr_msg_valid;
+  logic                      cr_msg_pop;
+  logic      [    DEV_W-1:0] cr_msg_peer;
+  logic      [   PORT_W-1:0] cr_msg_port;
+  logic      [     TC_W-1:0] cr_msg_tc;
+  logic                      cr_msg_status;
+  logic                      cr_msg_on;
+  logic                      cr_msg_ret;
+  logic      [    BAL_W-1:0] cr_msg_arg;
+  logic                      cr_msg_settle;
+  logic      [         31:0] cr_msg_settle_arg;
+  logic      [    GEN_W-1:0] cr_msg_gen;
+  logic                      cr_msg_room;
+  logic                      cr_pend_valid;
+  logic      [   VOQ_AW-1:0] cr_pend_voq;
+  logic                      tag_valid;
+  logic      [    GEN_W-1:0] tag_gen;
+  logic      [RPT_CNT_W-1:0] rpt_outstanding;
+  logic                      peer_flush_valid;
+  logic      [   VOQ_AW-1:0] peer_flush_voq;
+  logic                      peer_flush_room;
+  logic                      credit_in;
+  // Flush completions are counted by pk_buf
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                      flush_done;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   pk_voq_cin #(
-    .BUILD  (BUILD),
-    .INIT_AW(INIT_AW)
+    .BUILD    (BUILD),
+    .INIT_AW  (INIT_AW),
+    .RPT_DEPTH(RPT_DEPTH)
   ) u_cin (
-    .i_clk          (i_clk),
-    .i_rst_n        (i_rst_n),
-    .i_cfg          (i_cfg),
-    .i_init_valid   (init_r),
-    .i_init_addr    (init_addr_r),
-    .i_map_wr       (map_wr),
-    .i_state_rd     (state_rd),
-    .i_tbl_addr     (hold_r.addr),
-    .i_tbl_wdata    (hold_r.wdata),
-    .i_rpt_valid    (i_rpt_valid),
-    .i_rpt          (i_rpt),
-    .i_ctl_msg_valid(i_ctl_msg_valid),
-    .o_ctl_msg_ready(o_ctl_msg_ready),
-    .i_ctl_msg      (i_ctl_msg),
-    .i_idle_push    (idle_push),
-    .i_idle_voq     (idle_voq),
-    .i_idle_snap    (idle_snap),
-    .o_op_valid     (op_valid),
-    .o_op           (op)
+    .i_clk            (i_clk),
+    .i_rst_n          (i_rst_n),
+    .i_cfg            (i_cfg),
+    .i_init_valid     (init_r),
+    .i_init_addr      (init_addr_r),
+    .i_map_wr         (map_wr),
+    .i_state_rd       (state_rd),
+    .i_tbl_addr       (hold_r.addr),
+    .i_tbl_wdata      (hold_r.wdata),
+    .i_rpt_valid      (i_rpt_valid),
+    .i_rpt            (i_rpt),
+    .i_ctl_msg_valid  (i_ctl_msg_valid),
+    .o_ctl_msg_ready  (o_ctl_msg_ready),
+    .i_ctl_msg        (i_ctl_msg),
+    .i_idle_push      (idle_push),
+    .i_idle_voq       (idle_voq),
+    .i_idle_snap      (idle_snap),
+    .i_tag_valid      (tag_valid),
+    .i_tag_gen        (tag_gen),
+    .o_rpt_outstanding(rpt_outstanding),
+    .i_pend_cr_valid  (cr_pend_valid),
+    .i_pend_cr_voq    (cr_pend_voq),
+    .i_pend_enq_valid (enq_pend_valid),
+    .i_pend_enq_voq   (enq_pend_voq),
+    .i_msg_room       (cr_msg_room),
+    .i_peer_reset     (peer_reset),
+    .i_flush_room     (peer_flush_room),
+    .o_op_valid       (op_valid),
+    .o_op             (op)
   );
 
   pk_voq_credit #(
     .BUILD  (BUILD),
     .INIT_AW(INIT_AW)
   ) u_credit (
-    .i_clk           (i_clk),
-    .i_rst_n         (i_rst_n),
-    .i_init_valid    (init_r),
-    .i_init_addr     (init_addr_r),
-    .i_attr_wr       (attr_wr),
-    .i_tbl_addr      (hold_r.addr),
-    .i_tbl_wdata     (hold_r.wdata),
-    .i_op_valid      (op_valid),
-    .i_op            (op),
-    .i_efwd_valid    (efwd_valid),
-    .i_efwd_voq      (efwd_voq),
-    .i_efwd_pkts     (efwd_pkts),
-    .i_efwd_bytes    (efwd_bytes),
-    .o_cfwd_valid    (cfwd_valid),
-    .o_cfwd_voq      (cfwd_voq),
-    .o_cfwd_deq      (cfwd_deq),
-    .o_cfwd_bal      (cfwd_bal),
-    .o_cfwd_done     (cfwd_done),
-    .o_cred_wr_en    (cred_wr_en),
-    .o_cred_wr_addr  (cred_wr_addr),
-    .o_cred_wr_deq   (cred_wr_deq),
-    .o_cred_wr_bal   (cred_wr_bal),
-    .o_cred_wr_done  (cred_wr_done),
-    .i_rsv_valid     (rsv_valid_r),
-    .i_rsv_voq       (rsv_voq_r),
-    .i_peer_synced   (synced_r),
-    .i_peer_resetting(resetting),
-    .o_idle_push     (idle_push),
-    .o_idle_voq      (idle_voq),
-    .o_idle_snap     (idle_snap),
-    .o_evt_valid     (cr_evt_valid),
-    .i_evt_pop       (cr_evt_pop),
-    .o_evt           (cr_evt),
-    .o_msg_valid     (cr_msg_valid),
-    .i_msg_pop       (cr_msg_pop),
-    .o_msg_peer      (cr_msg_peer),
-    .o_msg_port      (cr_msg_port),
-    .o_msg_tc        (cr_msg_tc),
-    .o_msg_status    (cr_msg_status),
-    .o_msg_on        (cr_msg_on),
-    .o_msg_ret       (cr_msg_ret),
-    .o_msg_arg       (cr_msg_arg),
-    .o_tbl_rsp       (credit_rsp),
-    .o_credit_in     (credit_in),
-    .o_flush_done    (flush_done)
+    .i_clk            (i_clk),
+    .i_rst_n          (i_rst_n),
+    .i_init_valid     (init_r),
+    .i_init_addr      (init_addr_r),
+    .i_attr_wr        (attr_wr),
+    .i_tbl_addr       (hold_r.addr),
+    .i_tbl_wdata      (hold_r.wdata),
+    .i_op_valid       (op_valid),
+    .i_op             (op),
+    .i_efwd_valid     (efwd_valid),
+    .i_efwd_voq       (efwd_voq),
+    .i_efwd_pkts      (efwd_pkts),
+    .i_efwd_bytes     (efwd_bytes),
+    .i_efwd_gen       (efwd_gen),
+    .o_cfwd_valid     (cfwd_valid),
+    .o_cfwd_voq       (cfwd_voq),
+    .o_cfwd_deq       (cfwd_deq),
+    .o_cfwd_bal       (cfwd_bal),
+    .o_cfwd_done      (cfwd_done),
+    .o_cfwd_gen       (cfwd_gen),
+    .o_cred_wr_en     (cred_wr_en),
+    .o_cred_wr_addr   (cred_wr_addr),
+    .o_cred_wr_deq    (cred_wr_deq),
+    .o_cred_wr_bal    (cred_wr_bal),
+    .o_cred_wr_done   (cred_wr_done),
+    .o_cred_wr_gen    (cred_wr_gen),
+    .i_rsv_valid      (rsv_valid_r),
+    .i_rsv_voq        (rsv_voq_r),
+    .i_peer_synced    (synced_r),
+    .i_peer_gen       (gen_r),
+    .o_idle_push      (idle_push),
+    .o_idle_voq       (idle_voq),
+    .o_idle_snap      (idle_snap),
+    .o_evt_valid      (cr_evt_valid),
+    .i_evt_pop        (cr_evt_pop),
+    .o_evt            (cr_evt),
+    .o_msg_valid      (cr_msg_valid),
+    .i_msg_pop        (cr_msg_pop),
+    .o_msg_peer       (cr_msg_peer),
+    .o_msg_port       (cr_msg_port),
+    .o_msg_tc         (cr_msg_tc),
+    .o_msg_status     (cr_msg_status),
+    .o_msg_on         (cr_msg_on),
+    .o_msg_ret        (cr_msg_ret),
+    .o_msg_arg        (cr_msg_arg),
+    .o_msg_settle     (cr_msg_settle),
+    .o_msg_settle_arg (cr_msg_settle_arg),
+    .o_msg_gen        (cr_msg_gen),
+    .o_msg_room       (cr_msg_room),
+    .o_pend_valid     (cr_pend_valid),
+    .o_pend_voq       (cr_pend_voq),
+    .o_flush_req_valid(peer_flush_valid),
+    .o_flush_req_voq  (peer_flush_voq),
+    .o_tbl_rsp        (credit_rsp),
+    .o_credit_in      (credit_in),
+    .o_flush_done     (flush_done)
   );
 
   // ---------------------------------------------------------------------------
@@ -393,8 +452,9 @@ module pk_voq
   // ---------------------------------------------------------------------------
 
   pk_voq_burst #(
-    .BUILD  (BUILD),
-    .INIT_AW(INIT_AW)
+    .BUILD    (BUILD),
+    .INIT_AW  (INIT_AW),
+    .RPT_DEPTH(RPT_DEPTH)
   ) u_burst (
     .i_clk             (i_clk),
     .i_rst_n           (i_rst_n),
@@ -410,22 +470,27 @@ module pk_voq
     .i_burst_req       (i_burst_req),
     .i_flush_valid     (i_cmd.flush_valid),
     .i_flush_voq       (i_cmd.flush_voq),
-    .i_peer_reset_valid(i_peer_reset_valid),
-    .i_peer_reset_dev  (i_peer_reset_dev),
+    .i_peer_flush_valid(peer_flush_valid),
+    .i_peer_flush_voq  (peer_flush_voq),
+    .o_peer_flush_room (peer_flush_room),
     .i_peer_synced     (synced_r),
+    .i_peer_gen        (gen_r),
     .i_cred_wr_en      (cred_wr_en),
     .i_cred_wr_addr    (cred_wr_addr),
     .i_cred_wr_bal     (cred_wr_bal),
     .i_cred_wr_done    (cred_wr_done),
+    .i_cred_wr_gen     (cred_wr_gen),
     .i_cfwd_valid      (cfwd_valid),
     .i_cfwd_voq        (cfwd_voq),
     .i_cfwd_bal        (cfwd_bal),
     .i_cfwd_done       (cfwd_done),
-    .i_flush_done      (flush_done),
+    .i_cfwd_gen        (cfwd_gen),
     .o_burst_valid     (o_burst_valid),
     .i_burst_ready     (i_burst_ready),
     .o_burst           (o_burst),
-    .o_peer_resetting  (resetting)
+    .o_tag_valid       (tag_valid),
+    .o_tag_gen         (tag_gen),
+    .i_rpt_outstanding (rpt_outstanding)
   );
 
   // ---------------------------------------------------------------------------
@@ -453,48 +518,83 @@ module pk_voq
   // Control messages
   // ---------------------------------------------------------------------------
 
-  // A credit-side entry may carry a credit return and a flow status for the
-  // same VOQ; the return goes first. Messages to a peer that is not synced
-  // are dropped here, and the walker sends ON again once it is.
-  logic      out_valid_r;
-  peer_msg_t out_r;
-  logic      half_r;
-  logic      load;
-  logic      cr_send_ret;
-  peer_msg_t cr_out;
-  logic      cr_out_synced;
-  logic      enq_out_synced;
+  // A credit-side entry may carry a credit return, a flow status and a
+  // settle for the same VOQ, which leave in that order. Messages to a peer
+  // that is not synced are dropped here, and the walker sends ON again once
+  // it is. So are credit-side messages of a session that a peer reset has
+  // ended.
+  typedef enum logic [1:0] {
+    PART_RET,
+    PART_STATUS,
+    PART_SETTLE
+  } part_e;
 
-  assign load        = !out_valid_r || i_ctl_msg_ready;
-  assign cr_send_ret = cr_msg_ret && !half_r;
+  // Credit settle (type 11), which pk_ctl carries to the peer's scheduler
+
+  logic            out_valid_r;
+  peer_msg_t       out_r;
+  logic      [2:0] sent_r;
+  logic      [2:0] parts;
+  logic      [2:0] left;
+  part_e           part;
+  logic            last_part;
+  logic            load;
+  peer_msg_t       cr_out;
+  logic            cr_out_synced;
+  logic            enq_out_synced;
+
+  assign load  = !out_valid_r || i_ctl_msg_ready;
+  assign parts = {cr_msg_settle, cr_msg_status, cr_msg_ret};
+  assign left  = parts & ~sent_r;
+
+  always_comb begin
+    part = PART_SETTLE;
+    if (left[PART_STATUS]) begin
+      part = PART_STATUS;
+    end
+    if (left[PART_RET]) begin
+      part = PART_RET;
+    end
+    last_part = ((left & ~(3'b001 << part)) == '0);
+  end
 
   always_comb begin
     cr_out          = '0;
     cr_out.peer     = cr_msg_peer;
     cr_out.msg.port = cr_msg_port;
     cr_out.msg.tc   = cr_msg_tc;
-    if (cr_send_ret) begin
-      cr_out.msg.msg_type = MSG_CREDIT_RET;
-      cr_out.msg.arg      = 32'(cr_msg_arg);
-    end else begin
-      cr_out.msg.msg_type = MSG_FLOW_STATUS;
-      cr_out.msg.on       = cr_msg_on;
-    end
+    case (part)
+      PART_RET: begin
+        cr_out.msg.msg_type = MSG_CREDIT_RET;
+        cr_out.msg.arg      = 32'(cr_msg_arg);
+      end
+      PART_STATUS: begin
+        cr_out.msg.msg_type = MSG_FLOW_STATUS;
+        cr_out.msg.on       = cr_msg_on;
+      end
+      PART_SETTLE: begin
+        cr_out.msg.msg_type = MSG_CREDIT_SETTLE;
+        {cr_out.msg.reserved_tc, cr_out.msg.tag} = cr_msg_settle_arg[31-:CREDIT_COUNT_W];
+        cr_out.msg.arg      = $unsigned(32'($signed(cr_msg_settle_arg[31-CREDIT_COUNT_W:0])));
+      end
+      default: begin
+      end
+    endcase
   end
 
-  assign cr_out_synced  = synced_r[cr_msg_peer[DEV_AW-1:0]];
+  assign cr_out_synced  = synced_r[cr_msg_peer[DEV_AW-1:0]] && (cr_msg_gen == gen_r[cr_msg_peer[DEV_AW-1:0]]);
   assign enq_out_synced = synced_r[enq_msg.peer[DEV_AW-1:0]];
-  assign cr_msg_pop     = load && cr_msg_valid && !(cr_send_ret && cr_msg_status);
-  assign enq_msg_pop    = load && enq_msg_valid && !cr_msg_valid;
+  assign cr_msg_pop = load && cr_msg_valid && last_part;
+  assign enq_msg_pop = load && enq_msg_valid && !cr_msg_valid;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       out_valid_r <= 1'b0;
-      half_r      <= 1'b0;
+      sent_r      <= '0;
     end else if (load) begin
       if (cr_msg_valid) begin
         out_valid_r <= cr_out_synced;
-        half_r      <= cr_send_ret && cr_msg_status;
+        sent_r      <= last_part ? '0 : (sent_r | (3'b001 << part));
       end else begin
         out_valid_r <= enq_msg_valid && enq_out_synced;
       end

@@ -5,10 +5,13 @@
 module pk_voq_burst
   import pk_pkg::*;
 #(
-  parameter  build_t      BUILD   = BUILD_DEFAULT,
-  parameter  int unsigned INIT_AW = 14,
-  localparam int unsigned DEVICES = BUILD.devices,
-  localparam int unsigned VOQ_AW  = $clog2(BUILD.voqs)
+  parameter  build_t      BUILD     = BUILD_DEFAULT,
+  parameter  int unsigned INIT_AW   = 14,
+  parameter  int unsigned RPT_DEPTH = 16,
+  localparam int unsigned DEVICES   = BUILD.devices,
+  localparam int unsigned VOQ_AW    = $clog2(BUILD.voqs),
+  localparam int unsigned GEN_W     = VOQ_GEN_W,
+  localparam int unsigned RPT_CNT_W = $clog2(RPT_DEPTH + 1)
 ) (
   input logic i_clk,
   input logic i_rst_n,
@@ -26,39 +29,44 @@ module pk_voq_burst
   output tbl_rsp_t               o_tbl_rsp,
 
   // Requests
-  input  logic                     i_burst_req_valid,
-  output logic                     o_burst_req_ready,
+  input  logic                                i_burst_req_valid,
+  output logic                                o_burst_req_ready,
   // The request holds only a VOQ; its upper bits are zero in small builds
   /* verilator lint_off UNUSEDSIGNAL */
-  input  burst_req_t               i_burst_req,
+  input  burst_req_t                          i_burst_req,
   /* verilator lint_on UNUSEDSIGNAL */
-  input  logic                     i_flush_valid,
-  input  logic       [  VOQ_W-1:0] i_flush_voq,
-  input  logic                     i_peer_reset_valid,
-  input  logic       [  DEV_W-1:0] i_peer_reset_dev,
-  input  logic       [DEVICES-1:0] i_peer_synced,
+  input  logic                                i_flush_valid,
+  input  logic       [  VOQ_W-1:0]            i_flush_voq,
+  input  logic                                i_peer_flush_valid,
+  input  logic       [ VOQ_AW-1:0]            i_peer_flush_voq,
+  output logic                                o_peer_flush_room,
+  input  logic       [DEVICES-1:0]            i_peer_synced,
+  input  logic       [DEVICES-1:0][GEN_W-1:0] i_peer_gen,
 
   // Credit-side copy and its writes in flight (C3 to C6)
   input logic                                 i_cred_wr_en,
   input logic        [VOQ_AW-1:0]             i_cred_wr_addr,
   input logic signed [ BAL_W-1:0]             i_cred_wr_bal,
   input logic                                 i_cred_wr_done,
+  input logic        [ GEN_W-1:0]             i_cred_wr_gen,
   // C3 carries no values yet, and C6 is matched a cycle earlier as C5
   /* verilator lint_off UNUSEDSIGNAL */
   input logic        [       3:0]             i_cfwd_valid,
   input logic        [       3:0][VOQ_AW-1:0] i_cfwd_voq,
   input logic        [       3:0][ BAL_W-1:0] i_cfwd_bal,
   input logic        [       3:0]             i_cfwd_done,
+  input logic        [       3:0][ GEN_W-1:0] i_cfwd_gen,
   /* verilator lint_on UNUSEDSIGNAL */
-  input logic                                 i_flush_done,
 
   // Bursts to pk_buf
   output logic   o_burst_valid,
   input  logic   i_burst_ready,
   output burst_t o_burst,
 
-  // Devices whose VOQs are being flushed after a peer reset
-  output logic [DEVICES-1:0] o_peer_resetting
+  // Generation of each burst in order, and the reports still to come
+  output logic                 o_tag_valid,
+  output logic [    GEN_W-1:0] o_tag_gen,
+  input  logic [RPT_CNT_W-1:0] i_rpt_outstanding
 );
 
   // ---------------------------------------------------------------------------
@@ -70,16 +78,20 @@ module pk_voq_burst
   localparam int unsigned VP_AW = $clog2(VOQ_PORTS);
   localparam int unsigned DEV_AW = $clog2(DEVICES);
   localparam int unsigned ATTR_W = DEV_W + PORT_W;
-  localparam int unsigned COPY_W = BAL_W + 1;
+  localparam int unsigned COPY_W = BAL_W + 1 + GEN_W;
   localparam int unsigned OUT_DEPTH = 4;
   localparam int unsigned CNT_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned FQ_DEPTH = 4;
-  localparam int unsigned PEND_W = $clog2(VOQS + FQ_DEPTH + 1) + 1;
+
+  // Peer-reset flushes are asked for at C4, so room is kept for the five
+  // credit-side stages that may still ask
+  localparam int unsigned PQ_DEPTH = 8;
+  localparam int unsigned PQ_AHEAD = 5;
+  localparam int unsigned PQ_CNT_W = $clog2(PQ_DEPTH + 1);
 
   typedef enum logic [1:0] {
     BOP_BURST,
     BOP_FLUSH,
-    BOP_PEER,
     BOP_READ
   } bop_e;
 
@@ -120,7 +132,7 @@ module pk_voq_burst
   always_comb begin
     copy_wr_en     = i_cred_wr_en;
     copy_wr_addr   = i_cred_wr_addr;
-    copy_wr_data   = {i_cred_wr_bal, i_cred_wr_done};
+    copy_wr_data   = {i_cred_wr_bal, i_cred_wr_done, i_cred_wr_gen};
     issued_wr_en   = b3_issue;
     issued_wr_addr = b3_voq;
     issued_wr_data = b3_issued;
@@ -166,9 +178,11 @@ module pk_voq_burst
     .o_rd_data(issued_rd_data)
   );
 
+  // Three copies of a small table cost less on macros than in flops
   pk_ram_1r1w #(
-    .WIDTH(ATTR_W),
-    .DEPTH(VOQ_PORTS)
+    .WIDTH       (ATTR_W),
+    .DEPTH       (VOQ_PORTS),
+    .FORCE_MACROS(1'b1)
   ) u_attr (
     .i_clk    (i_clk),
     .i_wr_en  (attr_wr_en),
@@ -183,10 +197,8 @@ module pk_voq_burst
   // Sources
   // ---------------------------------------------------------------------------
 
-  // Register flushes queue here. A peer reset adds its device to the walk set
-  // and restarts a full pass over the VOQs, which flushes every VOQ whose
-  // destination is in the set. The set clears once a pass has ended and every
-  // flush has been reported.
+  // Register flushes and peer-reset flushes queue here. Both go ahead of
+  // burst requests.
   logic                            fq_in_ready;
   logic                            fq_valid;
   logic                            fq_pop;
@@ -196,19 +208,20 @@ module pk_voq_burst
   // Register flushes arrive far apart
   logic [$clog2(FQ_DEPTH + 1)-1:0] fq_count;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic                            pq_in_ready;
+  logic                            pq_valid;
+  logic                            pq_pop;
+  logic [              VOQ_AW-1:0] pq_head;
+  logic [            PQ_CNT_W-1:0] pq_count;
+  logic                            pq_room_r;
   logic                            read_pending_r;
-  logic [             DEVICES-1:0] walk_set_r;
-  logic [                VOQ_AW:0] walk_left_r;
-  logic [              VOQ_AW-1:0] walk_voq_r;
-  logic                            walk_turn_r;
-  logic [              PEND_W-1:0] flushes_r;
   logic [               CNT_W-1:0] out_count;
   logic [               CNT_W-1:0] inflight;
   logic                            room;
   logic                            take_read;
   logic                            take_flush;
+  logic                            take_peer;
   logic                            take_burst;
-  logic                            take_walk;
 
   pk_fifo #(
     .WIDTH(VOQ_W),
@@ -225,27 +238,50 @@ module pk_voq_burst
     .o_count(fq_count)
   );
 
-  assign inflight = CNT_W'(b0_valid) + CNT_W'(b1_valid) + CNT_W'(b2_valid) + CNT_W'(b3_valid);
-  assign room = (out_count + inflight) < CNT_W'(OUT_DEPTH);
+  pk_fifo #(
+    .WIDTH(VOQ_AW),
+    .DEPTH(PQ_DEPTH)
+  ) u_peer_flush_q (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_valid(i_peer_flush_valid && pq_in_ready),
+    .o_ready(pq_in_ready),
+    .i_data (i_peer_flush_voq),
+    .o_valid(pq_valid),
+    .i_ready(pq_pop),
+    .o_data (pq_head),
+    .o_count(pq_count)
+  );
 
-  // Reads first, then register flushes, then requests and the walk in turn
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pq_room_r <= 1'b0;
+    end else begin
+      pq_room_r <= (pq_count + PQ_CNT_W'(PQ_AHEAD)) < PQ_CNT_W'(PQ_DEPTH);
+    end
+  end
+
+  assign o_peer_flush_room = pq_room_r;
+
+  // Every burst and flush yields one report, and the report queue holds all
+  // those that can be outstanding
+  assign inflight = CNT_W'(b0_valid) + CNT_W'(b1_valid) + CNT_W'(b2_valid) + CNT_W'(b3_valid);
+  assign room = ((out_count + inflight) < CNT_W'(OUT_DEPTH))
+             && ((i_rpt_outstanding + RPT_CNT_W'(inflight)) < RPT_CNT_W'(RPT_DEPTH));
+
+  // Reads first, then register flushes, peer-reset flushes and requests
   assign take_read = !i_init_valid && read_pending_r;
   assign take_flush = !i_init_valid && !take_read && room && fq_valid;
+  assign take_peer = !i_init_valid && !take_read && room && !fq_valid && pq_valid;
   assign o_burst_req_ready = i_rst_n && !i_init_valid && !take_read && room && !fq_valid
-                          && !((walk_left_r != '0) && walk_turn_r);
+                          && !pq_valid;
   assign take_burst = i_burst_req_valid && o_burst_req_ready;
-  assign take_walk  = !i_init_valid && !take_read && room && !fq_valid && (walk_left_r != '0)
-                   && (walk_turn_r || !i_burst_req_valid);
   assign fq_pop = take_flush;
+  assign pq_pop = take_peer;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       read_pending_r <= 1'b0;
-      walk_set_r     <= '0;
-      walk_left_r    <= '0;
-      walk_voq_r     <= '0;
-      walk_turn_r    <= 1'b0;
-      flushes_r      <= '0;
     end else begin
       if (take_read) begin
         read_pending_r <= 1'b0;
@@ -253,28 +289,8 @@ module pk_voq_burst
       if (i_attr_rd) begin
         read_pending_r <= 1'b1;
       end
-
-      if (walk_left_r != '0) begin
-        walk_turn_r <= !walk_turn_r;
-      end
-      if (take_walk) begin
-        walk_voq_r  <= walk_voq_r + 1'b1;
-        walk_left_r <= walk_left_r - 1'b1;
-      end
-
-      flushes_r <= flushes_r + PEND_W'(b3_issue) - PEND_W'(i_flush_done);
-
-      if ((walk_left_r == '0) && (flushes_r == '0)) begin
-        walk_set_r <= '0;
-      end
-      if (i_peer_reset_valid && ({1'b0, i_peer_reset_dev} < (DEV_W + 1)'(DEVICES))) begin
-        walk_set_r[i_peer_reset_dev[DEV_AW-1:0]] <= 1'b1;
-        walk_left_r <= (VOQ_AW + 1)'(VOQS);
-      end
     end
   end
-
-  assign o_peer_resetting = walk_set_r;
 
   // ---------------------------------------------------------------------------
   // B0 to B3
@@ -289,16 +305,18 @@ module pk_voq_burst
   logic        [       2:0] b2_own_fwd;
   logic signed [ BAL_W-1:0] b2_bal;
   logic                     b2_done;
+  logic        [ GEN_W-1:0] b2_gen;
+  logic                     b2_stale;
   logic                     b2_issued;
   logic                     b2_pending;
   logic        [ DEV_W-1:0] b2_dev;
-  logic                     b2_walk_hit;
   logic        [VOQ_AW-1:0] b4_voq;
   logic                     b4_issue;
   logic                     b4_issued;
   logic                     b5_issue;
   logic                     b5_issued;
   burst_t                   b3_burst;
+  logic        [ GEN_W-1:0] b3_gen;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -309,7 +327,7 @@ module pk_voq_burst
       b4_issue <= 1'b0;
       b5_issue <= 1'b0;
     end else begin
-      b0_valid <= take_read || take_flush || take_burst || take_walk;
+      b0_valid <= take_read || take_flush || take_peer || take_burst;
       b1_valid <= b0_valid;
       b2_valid <= b1_valid;
       b3_valid <= b2_valid;
@@ -324,12 +342,12 @@ module pk_voq_burst
     end else if (take_flush) begin
       b0_kind <= BOP_FLUSH;
       b0_voq  <= fq_head[VOQ_AW-1:0];
-    end else if (take_burst) begin
+    end else if (take_peer) begin
+      b0_kind <= BOP_FLUSH;
+      b0_voq  <= pq_head;
+    end else begin
       b0_kind <= BOP_BURST;
       b0_voq  <= i_burst_req.voq[VOQ_AW-1:0];
-    end else begin
-      b0_kind <= BOP_PEER;
-      b0_voq  <= walk_voq_r;
     end
 
     b1_kind <= b0_kind;
@@ -352,18 +370,21 @@ module pk_voq_burst
 
   // Credit-side writes the read missed: C4 now, then C5, C6
   always_comb begin
-    {b2_bal, b2_done} = copy_rd_data;
+    {b2_bal, b2_done, b2_gen} = copy_rd_data;
     if (b2_cred_fwd[2]) begin
       b2_bal  = $signed(i_cfwd_bal[3]);
       b2_done = i_cfwd_done[3];
+      b2_gen  = i_cfwd_gen[3];
     end
     if (b2_cred_fwd[1]) begin
       b2_bal  = $signed(i_cfwd_bal[2]);
       b2_done = i_cfwd_done[2];
+      b2_gen  = i_cfwd_gen[2];
     end
     if (b2_cred_fwd[0]) begin
       b2_bal  = $signed(i_cfwd_bal[1]);
       b2_done = i_cfwd_done[1];
+      b2_gen  = i_cfwd_gen[1];
     end
 
     // Own toggles the read missed: B3 now, then B4 and B5
@@ -380,16 +401,18 @@ module pk_voq_burst
   end
 
   // A flush still in pk_buf's queue makes any later burst of the VOQ take
-  // nothing, so a stale balance can never spend credit that the flush returns
-  assign b2_pending  = (b2_issued != b2_done);
-  assign b2_dev      = attr_rd_data[DEV_W-1:0];
-  assign b2_walk_hit = walk_set_r[b2_dev[DEV_AW-1:0]] && ({1'b0, b2_dev} < (DEV_W + 1)'(DEVICES));
+  // nothing, so a stale balance can never spend credit that the flush returns.
+  // A balance of an older generation is not spent either, because the credit
+  // side writes it off at its next operation on the VOQ.
+  assign b2_pending = (b2_issued != b2_done);
+  assign b2_dev     = attr_rd_data[DEV_W-1:0];
+  assign b2_stale   = (b2_gen != i_peer_gen[b2_dev[DEV_AW-1:0]]);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       b3_issue <= 1'b0;
     end else begin
-      b3_issue <= b2_valid && ((b2_kind == BOP_FLUSH) || ((b2_kind == BOP_PEER) && b2_walk_hit));
+      b3_issue <= b2_valid && (b2_kind == BOP_FLUSH);
     end
   end
 
@@ -399,7 +422,8 @@ module pk_voq_burst
     b3_burst.dst_dev  <= b2_dev;
     b3_burst.dst_port <= attr_rd_data[ATTR_W-1:DEV_W];
     b3_burst.flush    <= (b2_kind != BOP_BURST);
-    if ((b2_kind != BOP_BURST) || b2_pending || (b2_bal <= 0)
+    b3_gen            <= i_peer_gen[b2_dev[DEV_AW-1:0]];
+    if ((b2_kind != BOP_BURST) || b2_pending || b2_stale || (b2_bal <= 0)
         || !i_peer_synced[b2_dev[DEV_AW-1:0]]) begin
       b3_burst.balance <= '0;
     end else begin
@@ -415,6 +439,8 @@ module pk_voq_burst
   logic out_push;
 
   assign out_push = (b3_valid && (b3_kind == BOP_BURST)) || b3_issue;
+  assign o_tag_valid = out_push;
+  assign o_tag_gen = b3_gen;
 
   pk_fifo #(
     .WIDTH($bits(burst_t)),
@@ -455,8 +481,9 @@ module pk_voq_burst
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_flush_valid && !i_init_valid) |-> fq_in_ready);
 
-  a_flushes_reported :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush_done |-> (flushes_r != '0));
+  a_reports_fit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    out_push |-> (int'(i_rpt_outstanding) < int'(RPT_DEPTH)));
 
   a_burst_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

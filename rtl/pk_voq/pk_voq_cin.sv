@@ -5,9 +5,11 @@
 module pk_voq_cin
   import pk_pkg::*;
 #(
-  parameter  build_t      BUILD   = BUILD_DEFAULT,
-  parameter  int unsigned INIT_AW = 14,
-  localparam int unsigned VOQ_AW  = $clog2(BUILD.voqs)
+  parameter  build_t      BUILD     = BUILD_DEFAULT,
+  parameter  int unsigned INIT_AW   = 14,
+  parameter  int unsigned RPT_DEPTH = 16,
+  localparam int unsigned VOQ_AW    = $clog2(BUILD.voqs),
+  localparam int unsigned RPT_CNT_W = $clog2(RPT_DEPTH + 1)
 ) (
   input logic      i_clk,
   input logic      i_rst_n,
@@ -48,6 +50,22 @@ module pk_voq_cin
   input logic [VOQ_AW-1:0] i_idle_voq,
   input logic [      15:0] i_idle_snap,
 
+  // Generation of each burst handed to pk_buf, in burst order
+  input  logic                 i_tag_valid,
+  input  logic [VOQ_GEN_W-1:0] i_tag_gen,
+  output logic [RPT_CNT_W-1:0] o_rpt_outstanding,
+
+  // Deferred messages, and room for them in the message queue
+  input logic              i_pend_cr_valid,
+  input logic [VOQ_AW-1:0] i_pend_cr_voq,
+  input logic              i_pend_enq_valid,
+  input logic [VOQ_AW-1:0] i_pend_enq_voq,
+  input logic              i_msg_room,
+
+  // Peer resets start a pass over the VOQs, which needs room for flushes
+  input logic i_peer_reset,
+  input logic i_flush_room,
+
   // Operation into C0
   output logic    o_op_valid,
   output voq_op_t o_op
@@ -65,28 +83,50 @@ module pk_voq_cin
   localparam int unsigned DEV_AW = $clog2(DEVICES);
   localparam int unsigned VP_AW = $clog2(VOQ_PORTS);
   localparam int unsigned MAP_W = 1 + VOQ_PORT_W;
-  localparam int unsigned RPT_DEPTH = 8;
   localparam int unsigned CQ_DEPTH = 4;
+
+  // While other sources have work, the peer-reset pass takes one issue slot
+  // in this many cycles
+  localparam int unsigned PASS_SHARE = 8;
+  localparam int unsigned SHARE_W = $clog2(PASS_SHARE);
+  localparam int unsigned CQ_AW = $clog2(CQ_DEPTH);
   localparam int unsigned CQ_CNT_W = $clog2(CQ_DEPTH + 1);
 
   // Emptied VOQs wait here for the idle time. When it is full the walker
   // returns the credit instead.
   localparam int unsigned IDLE_DEPTH = (VOQS < 2048) ? VOQS : 2048;
 
-  // Credits carry a count of 2 KiB units
   localparam int unsigned CREDIT_SHIFT = $clog2(CREDIT_BYTES);
-  localparam int unsigned CREDIT_ARG_W = BAL_W - 1 - CREDIT_SHIFT;
+  localparam int unsigned COUNT_W = CREDIT_COUNT_W;
 
   typedef struct packed {
-    logic [VOQ_AW-1:0] voq;
-    logic [BAL_W-1:0]  amount;
+    logic [VOQ_AW-1:0]  voq;
+    logic [COUNT_W-1:0] count;
+    logic               probe;
   } credit_t;
+
+  // The count that is further on, modulo 2^12 within half the range
+  function automatic logic [COUNT_W-1:0] newer(logic [COUNT_W-1:0] held,
+                                               logic [COUNT_W-1:0] arrived);
+    logic [COUNT_W-1:0] step;
+    step = arrived - held;
+    return ((step != '0) && !step[COUNT_W-1]) ? arrived : held;
+  endfunction
 
   typedef struct packed {
     logic [VOQ_AW-1:0] voq;
     logic [15:0]       snap;
     logic [15:0]       stamp;
   } idle_t;
+
+  typedef struct packed {
+    logic [VOQ_AW-1:0]    voq;
+    logic [15:0]          packets;
+    logic [BAL_W-1:0]     bytes;
+    logic [BAL_W-1:0]     cost;
+    logic                 flush;
+    logic [VOQ_GEN_W-1:0] gen;
+  } rpt_t;
 
   function automatic logic [VOQ_W-1:0] full_voq(logic [VOQ_AW-1:0] voq);
     full_voq             = '0;
@@ -97,30 +137,31 @@ module pk_voq_cin
   // Credit translation through the mapping copy
   // ---------------------------------------------------------------------------
 
-  logic                   map_wr_en;
-  logic    [  SYS_AW-1:0] map_wr_addr;
-  logic    [   MAP_W-1:0] map_wr_data;
-  logic    [   MAP_W-1:0] map_rd_data;
+  logic                  map_wr_en;
+  logic    [ SYS_AW-1:0] map_wr_addr;
+  logic    [  MAP_W-1:0] map_wr_data;
+  logic    [  MAP_W-1:0] map_rd_data;
 
-  logic                   m0_valid;
-  logic                   m1_valid;
-  logic                   m2_valid;
-  logic    [  SYS_AW-1:0] m0_addr;
-  logic    [    TC_W-1:0] m0_tc;
-  logic    [    TC_W-1:0] m1_tc;
-  logic    [    TC_W-1:0] m2_tc;
-  logic    [   BAL_W-1:0] m0_amount;
-  logic    [   BAL_W-1:0] m1_amount;
-  logic    [   BAL_W-1:0] m2_amount;
-  logic                   m2_push;
-  credit_t                cq_in;
-  logic                   cq_in_ready;
-  logic                   cq_valid;
-  logic                   cq_pop;
-  credit_t                cq_head;
-  logic    [CQ_CNT_W-1:0] cq_count;
-  logic                   msg_take;
-  logic                   msg_is_credit;
+  logic                  m0_valid;
+  logic                  m1_valid;
+  logic                  m2_valid;
+  logic    [ SYS_AW-1:0] m0_addr;
+  logic    [   TC_W-1:0] m0_tc;
+  logic    [   TC_W-1:0] m1_tc;
+  logic    [   TC_W-1:0] m2_tc;
+  logic    [COUNT_W-1:0] m0_count;
+  logic    [COUNT_W-1:0] m1_count;
+  logic    [COUNT_W-1:0] m2_count;
+  logic                  m0_probe;
+  logic                  m1_probe;
+  logic                  m2_probe;
+  logic                  m2_push;
+  credit_t               cq_in;
+  logic                  cq_valid;
+  logic                  cq_pop;
+  credit_t               cq_head;
+  logic                  msg_take;
+  logic                  msg_is_credit;
 
   always_comb begin
     map_wr_en   = i_map_wr;
@@ -146,10 +187,9 @@ module pk_voq_cin
     .o_rd_data(map_rd_data)
   );
 
-  // Other messages and credits from unknown devices are consumed and dropped
-  assign o_ctl_msg_ready = i_rst_n && !i_init_valid
-                        && ((cq_count + CQ_CNT_W'(m0_valid) + CQ_CNT_W'(m1_valid) + CQ_CNT_W'(m2_valid))
-                            < CQ_CNT_W'(CQ_DEPTH));
+  // Every message is taken in the cycle it arrives. Other messages and
+  // credits from unknown devices are consumed and dropped.
+  assign o_ctl_msg_ready = i_rst_n && !i_init_valid;
   assign msg_take = i_ctl_msg_valid && o_ctl_msg_ready;
   assign msg_is_credit   = (i_ctl_msg.msg.msg_type == MSG_CREDIT)
                         && ({1'b0, i_ctl_msg.peer} < (DEV_W + 1)'(DEVICES));
@@ -167,96 +207,180 @@ module pk_voq_cin
   end
 
   always_ff @(posedge i_clk) begin
-    m0_addr   <= {i_ctl_msg.peer[DEV_AW-1:0], i_ctl_msg.msg.port};
-    m0_tc     <= i_ctl_msg.msg.tc;
-    m0_amount <= BAL_W'({i_ctl_msg.msg.arg[CREDIT_ARG_W-1:0], CREDIT_SHIFT'(0)});
-    m1_tc     <= m0_tc;
-    m1_amount <= m0_amount;
-    m2_tc     <= m1_tc;
-    m2_amount <= m1_amount;
+    m0_addr  <= {i_ctl_msg.peer[DEV_AW-1:0], i_ctl_msg.msg.port};
+    m0_tc    <= i_ctl_msg.msg.tc;
+    m0_count <= {i_ctl_msg.msg.reserved_tc, i_ctl_msg.msg.tag};
+    m0_probe <= (i_ctl_msg.msg.arg == '0);
+    m1_tc    <= m0_tc;
+    m1_count <= m0_count;
+    m1_probe <= m0_probe;
+    m2_tc    <= m1_tc;
+    m2_count <= m1_count;
+    m2_probe <= m1_probe;
   end
 
   assign m2_push = m2_valid && map_rd_data[MAP_W-1]
                 && ({1'b0, map_rd_data[VOQ_PORT_W-1:0]} < (VOQ_PORT_W + 1)'(VOQ_PORTS));
 
   always_comb begin
-    cq_in.voq    = {map_rd_data[VP_AW-1:0], m2_tc};
-    cq_in.amount = m2_amount;
+    cq_in.voq   = {map_rd_data[VP_AW-1:0], m2_tc};
+    cq_in.count = m2_count;
+    cq_in.probe = m2_probe;
+  end
+
+  // Credit queue. A credit for the VOQ at the tail merges into that entry,
+  // which keeps the count that is further on and a probe of either, so
+  // neighbouring entries never share a VOQ and the head is held back by the
+  // same-VOQ issue rule for one cycle at most.
+  credit_t [CQ_DEPTH-1:0] cq_r;
+  logic    [   CQ_AW-1:0] cq_head_r;
+  logic    [   CQ_AW-1:0] cq_tail_r;
+  logic    [CQ_CNT_W-1:0] cq_count_r;
+  logic    [   CQ_AW-1:0] cq_last;
+  logic                   cq_merge;
+  logic                   cq_add;
+
+  assign cq_last = cq_tail_r - 1'b1;
+  assign cq_merge = m2_push && (cq_count_r != '0) && (cq_r[cq_last].voq == cq_in.voq)
+                 && !((cq_count_r == CQ_CNT_W'(1'b1)) && cq_pop);
+  assign cq_add = m2_push && !cq_merge;
+  assign cq_valid = (cq_count_r != '0);
+  assign cq_head = cq_r[cq_head_r];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cq_head_r  <= '0;
+      cq_tail_r  <= '0;
+      cq_count_r <= '0;
+    end else begin
+      cq_head_r  <= cq_head_r + CQ_AW'(cq_pop);
+      cq_tail_r  <= cq_tail_r + CQ_AW'(cq_add);
+      cq_count_r <= cq_count_r + CQ_CNT_W'(cq_add) - CQ_CNT_W'(cq_pop);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (cq_merge) begin
+      cq_r[cq_last].count <= newer(cq_r[cq_last].count, cq_in.count);
+      cq_r[cq_last].probe <= cq_r[cq_last].probe || cq_in.probe;
+    end
+    if (cq_add) begin
+      cq_r[cq_tail_r] <= cq_in;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reports, idle checks, walker, deferred messages and state reads
+  // ---------------------------------------------------------------------------
+
+  // Every burst yields one report. The burst path starts a burst only while
+  // the reports it can still cause fit in the report queue.
+  logic                                 tag_valid;
+  logic    [             VOQ_GEN_W-1:0] tag_head;
+  // The tag queue and the report queue are bounded by the outstanding count
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                 tag_in_ready;
+  logic    [             RPT_CNT_W-1:0] tag_count;
+  logic                                 rq_in_ready;
+  logic    [             RPT_CNT_W-1:0] rq_count;
+  logic    [$clog2(IDLE_DEPTH + 1)-1:0] iq_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  rpt_t                                 rq_in;
+  logic                                 rq_valid;
+  logic                                 rq_pop;
+  rpt_t                                 rq_head;
+  logic    [             RPT_CNT_W-1:0] outstanding_r;
+
+  logic    [                      15:0] now_r;
+  idle_t                                iq_in;
+  logic                                 iq_in_ready;
+  logic                                 iq_valid;
+  logic                                 iq_pop;
+  idle_t                                iq_head;
+  logic                                 iq_aged;
+
+  logic                                 pend_valid;
+  logic    [                VOQ_AW-1:0] pend_voq;
+  logic                                 pend_take;
+
+  logic    [                      15:0] walk_count_r;
+  logic                                 walk_pending_r;
+  logic    [                VOQ_AW-1:0] walk_voq_r;
+  logic                                 read_pending_r;
+  logic                                 rpt_turn_r;
+  logic    [                  VOQ_AW:0] pass_left_r;
+  logic    [                VOQ_AW-1:0] pass_voq_r;
+  logic    [               SHARE_W-1:0] share_r;
+  logic                                 pass_ok;
+  logic                                 take_pass;
+  logic                                 issue;
+  voq_op_t                              op_next;
+  logic                                 rpt_ok;
+  logic                                 read_ok;
+  logic                                 walk_ok;
+  logic                                 send_ok;
+  logic                                 credit_ok;
+  logic                                 idle_ok;
+  logic                                 other_ok;
+  logic                                 take_credit;
+  logic                                 take_rpt;
+  logic    [                VOQ_AW-1:0] last_voq;
+
+  pk_fifo #(
+    .WIDTH(VOQ_GEN_W),
+    .DEPTH(RPT_DEPTH)
+  ) u_tag_q (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_valid(i_tag_valid),
+    .o_ready(tag_in_ready),
+    .i_data (i_tag_gen),
+    .o_valid(tag_valid),
+    .i_ready(i_rpt_valid),
+    .o_data (tag_head),
+    .o_count(tag_count)
+  );
+
+  always_comb begin
+    rq_in         = '0;
+    rq_in.voq     = i_rpt.voq[VOQ_AW-1:0];
+    rq_in.packets = i_rpt.packets;
+    rq_in.bytes   = i_rpt.bytes[BAL_W-1:0];
+    rq_in.cost    = i_rpt.cost[BAL_W-1:0];
+    rq_in.flush   = i_rpt.flush;
+    rq_in.gen     = tag_head;
   end
 
   pk_fifo #(
-    .WIDTH($bits(credit_t)),
-    .DEPTH(CQ_DEPTH)
-  ) u_credit_q (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_valid(m2_push),
-    .o_ready(cq_in_ready),
-    .i_data (cq_in),
-    .o_valid(cq_valid),
-    .i_ready(cq_pop),
-    .o_data (cq_head),
-    .o_count(cq_count)
-  );
-
-  // ---------------------------------------------------------------------------
-  // Reports, idle checks, walker and state reads
-  // ---------------------------------------------------------------------------
-
-  logic                                    rq_in_ready;
-  // Reports are served first, so their depth only covers short stalls. A full
-  // idle queue drops the entry, and the walker covers it.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic       [ $clog2(RPT_DEPTH + 1)-1:0] rq_count;
-  logic       [$clog2(IDLE_DEPTH + 1)-1:0] iq_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                                    rq_valid;
-  logic                                    rq_pop;
-  // The empty flag is not used
-  /* verilator lint_off UNUSEDSIGNAL */
-  burst_rpt_t                              rq_head;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  logic       [                      15:0] now_r;
-  idle_t                                   iq_in;
-  logic                                    iq_in_ready;
-  logic                                    iq_valid;
-  logic                                    iq_pop;
-  idle_t                                   iq_head;
-  logic                                    iq_aged;
-
-  logic       [                      15:0] walk_count_r;
-  logic                                    walk_pending_r;
-  logic       [                VOQ_AW-1:0] walk_voq_r;
-  logic                                    read_pending_r;
-  logic                                    issue;
-  voq_op_t                                 op_next;
-  logic                                    rpt_ok;
-  logic                                    read_ok;
-  logic                                    walk_ok;
-  logic                                    credit_ok;
-  logic                                    idle_ok;
-  logic       [                VOQ_AW-1:0] last_voq;
-
-  pk_fifo #(
-    .WIDTH($bits(burst_rpt_t)),
+    .WIDTH($bits(rpt_t)),
     .DEPTH(RPT_DEPTH)
   ) u_rpt_q (
     .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
     .i_valid(i_rpt_valid),
     .o_ready(rq_in_ready),
-    .i_data (i_rpt),
+    .i_data (rq_in),
     .o_valid(rq_valid),
     .i_ready(rq_pop),
     .o_data (rq_head),
     .o_count(rq_count)
   );
 
-  assign iq_in.voq   = i_idle_voq;
-  assign iq_in.snap  = i_idle_snap;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      outstanding_r <= '0;
+    end else begin
+      outstanding_r <= outstanding_r + RPT_CNT_W'(i_tag_valid) - RPT_CNT_W'(rq_pop);
+    end
+  end
+
+  assign o_rpt_outstanding = outstanding_r;
+
+  assign iq_in.voq = i_idle_voq;
+  assign iq_in.snap = i_idle_snap;
   assign iq_in.stamp = now_r;
 
+  // A full idle queue drops the entry, and the walker covers it
   pk_fifo_ram #(
     .WIDTH($bits(idle_t)),
     .DEPTH(IDLE_DEPTH)
@@ -274,6 +398,23 @@ module pk_voq_cin
 
   assign iq_aged = iq_valid && ((now_r - iq_head.stamp) >= i_cfg.rtt_interval);
 
+  pk_voq_pend #(
+    .VOQS   (VOQS),
+    .INIT_AW(INIT_AW)
+  ) u_pend (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_init_valid (i_init_valid),
+    .i_init_addr  (i_init_addr),
+    .i_set_a_valid(i_pend_cr_valid),
+    .i_set_a_voq  (i_pend_cr_voq),
+    .i_set_b_valid(i_pend_enq_valid),
+    .i_set_b_voq  (i_pend_enq_voq),
+    .o_valid      (pend_valid),
+    .o_voq        (pend_voq),
+    .i_take       (pend_take)
+  );
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       now_r          <= '0;
@@ -281,6 +422,10 @@ module pk_voq_cin
       walk_pending_r <= 1'b0;
       walk_voq_r     <= '0;
       read_pending_r <= 1'b0;
+      rpt_turn_r     <= 1'b1;
+      pass_left_r    <= '0;
+      pass_voq_r     <= '0;
+      share_r        <= '0;
     end else begin
       now_r <= now_r + 1'b1;
 
@@ -302,6 +447,24 @@ module pk_voq_cin
       if (i_state_rd) begin
         read_pending_r <= 1'b1;
       end
+
+      if (!take_credit && !take_pass && rpt_ok && other_ok) begin
+        rpt_turn_r <= !rpt_turn_r;
+      end
+
+      // A new peer reset restarts the pass from where it stands
+      if (take_pass) begin
+        share_r <= SHARE_W'(PASS_SHARE - 1);
+      end else if (share_r != '0) begin
+        share_r <= share_r - 1'b1;
+      end
+      if (take_pass) begin
+        pass_voq_r  <= pass_voq_r + 1'b1;
+        pass_left_r <= pass_left_r - 1'b1;
+      end
+      if (i_peer_reset) begin
+        pass_left_r <= (VOQ_AW + 1)'(VOQS);
+      end
     end
   end
 
@@ -309,26 +472,45 @@ module pk_voq_cin
   // Issue
   // ---------------------------------------------------------------------------
 
-  // Priority: reports, reads, walker, credits, idle checks. An operation
-  // never follows one on the same VOQ in the next cycle, because the
-  // pipeline computes over two stages.
-
+  // Credits go first, so a credit never waits behind reports. Reports and
+  // the other sources take turns when both wait. An operation never follows
+  // one on the same VOQ in the next cycle, because the pipeline computes
+  // over two stages.
   assign last_voq = o_op.voq[VOQ_AW-1:0];
-  assign rpt_ok    = !i_init_valid && rq_valid && !(o_op_valid && (rq_head.voq[VOQ_AW-1:0] == last_voq));
+  assign credit_ok = !i_init_valid && cq_valid && !(o_op_valid && (cq_head.voq == last_voq));
+  assign rpt_ok = !i_init_valid && rq_valid && !(o_op_valid && (rq_head.voq == last_voq));
   assign read_ok   = !i_init_valid && read_pending_r && !(o_op_valid && (i_tbl_addr[VOQ_AW-1:0] == last_voq));
   assign walk_ok = walk_pending_r && !(o_op_valid && (walk_voq_r == last_voq));
-  assign credit_ok = !i_init_valid && cq_valid && !(o_op_valid && (cq_head.voq == last_voq));
+  assign send_ok   = !i_init_valid && pend_valid && i_msg_room && !(o_op_valid && (pend_voq == last_voq));
   assign idle_ok = !i_init_valid && iq_aged && !(o_op_valid && (iq_head.voq == last_voq));
+  assign other_ok = read_ok || walk_ok || send_ok || idle_ok;
+  assign pass_ok   = !i_init_valid && (pass_left_r != '0) && i_flush_room
+                  && !(o_op_valid && (pass_voq_r == last_voq));
+
+  // The pass takes a slot that nothing else wants, or its turn in
+  // PASS_SHARE cycles after credits
+  assign take_credit = credit_ok;
+  assign take_pass = !take_credit && pass_ok && ((share_r == '0) || !(rpt_ok || other_ok));
+  assign take_rpt = !take_credit && !take_pass && rpt_ok && (rpt_turn_r || !other_ok);
 
   always_comb begin
     op_next = '0;
     issue   = 1'b1;
-    if (rpt_ok) begin
+    if (take_credit) begin
+      op_next.kind   = VOQ_OP_CREDIT;
+      op_next.voq    = full_voq(cq_head.voq);
+      op_next.amount = BAL_W'({cq_head.count, CREDIT_SHIFT'(0)});
+      op_next.snap   = 16'({cq_head.probe, cq_head.count});
+    end else if (take_pass) begin
+      op_next.kind = VOQ_OP_PASS;
+      op_next.voq  = full_voq(pass_voq_r);
+    end else if (take_rpt) begin
       op_next.kind   = rq_head.flush ? VOQ_OP_FLUSH : VOQ_OP_REPORT;
-      op_next.voq    = full_voq(rq_head.voq[VOQ_AW-1:0]);
+      op_next.voq    = full_voq(rq_head.voq);
       op_next.pkts   = rq_head.packets;
-      op_next.bytes  = rq_head.bytes[BAL_W-1:0];
-      op_next.amount = rq_head.cost[BAL_W-1:0];
+      op_next.bytes  = rq_head.bytes;
+      op_next.amount = rq_head.cost;
+      op_next.snap   = 16'(rq_head.gen);
     end else if (read_ok) begin
       op_next.kind = VOQ_OP_READ;
       op_next.voq  = full_voq(i_tbl_addr[VOQ_AW-1:0]);
@@ -336,10 +518,9 @@ module pk_voq_cin
     end else if (walk_ok) begin
       op_next.kind = VOQ_OP_WALK;
       op_next.voq  = full_voq(walk_voq_r);
-    end else if (credit_ok) begin
-      op_next.kind   = VOQ_OP_CREDIT;
-      op_next.voq    = full_voq(cq_head.voq);
-      op_next.amount = cq_head.amount;
+    end else if (send_ok) begin
+      op_next.kind = VOQ_OP_SEND;
+      op_next.voq  = full_voq(pend_voq);
     end else if (idle_ok) begin
       op_next.kind = VOQ_OP_IDLE;
       op_next.voq  = full_voq(iq_head.voq);
@@ -349,9 +530,10 @@ module pk_voq_cin
     end
   end
 
-  assign rq_pop = rpt_ok;
-  assign cq_pop = credit_ok && !rpt_ok && !read_ok && !walk_ok;
-  assign iq_pop = idle_ok && !rpt_ok && !read_ok && !walk_ok && !credit_ok;
+  assign cq_pop    = take_credit;
+  assign rq_pop    = take_rpt;
+  assign pend_take = issue && !take_pass && (op_next.kind == VOQ_OP_SEND);
+  assign iq_pop    = issue && (op_next.kind == VOQ_OP_IDLE);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -373,10 +555,17 @@ module pk_voq_cin
 
 `ifndef SYNTHESIS
   a_rpt_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rpt_valid |-> rq_in_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rpt_valid |-> (rq_in_ready && tag_valid));
+
+  a_tag_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tag_valid |-> tag_in_ready);
+
+  a_outstanding_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(outstanding_r) <= int'(RPT_DEPTH));
 
   a_credit_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) m2_push |-> cq_in_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    m2_push |-> (cq_merge || (cq_count_r != CQ_CNT_W'(CQ_DEPTH)) || cq_pop));
 
   a_rpt_voq :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

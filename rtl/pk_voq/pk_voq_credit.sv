@@ -11,7 +11,9 @@ module pk_voq_credit
   localparam int unsigned DEVICES = BUILD.devices,
   localparam int unsigned VOQ_AW  = $clog2(BUILD.voqs),
   localparam int unsigned PKTS_W  = 16,
-  localparam int unsigned TOT_W   = BAL_W
+  localparam int unsigned TOT_W   = BAL_W,
+  localparam int unsigned GEN_W   = VOQ_GEN_W,
+  localparam int unsigned COUNT_W = CREDIT_COUNT_W
 ) (
   input logic i_clk,
   input logic i_rst_n,
@@ -40,6 +42,7 @@ module pk_voq_credit
   /* verilator lint_off UNUSEDSIGNAL */
   input logic [4:0][PKTS_W-1:0] i_efwd_pkts,
   input logic [4:0][ TOT_W-1:0] i_efwd_bytes,
+  input logic [4:0][ GEN_W-1:0] i_efwd_gen,
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Credit writes in flight (C3 to C6), and the copy write at C4
@@ -48,17 +51,23 @@ module pk_voq_credit
   output logic        [       3:0][PKTS_W-1:0] o_cfwd_deq,
   output logic        [       3:0][ BAL_W-1:0] o_cfwd_bal,
   output logic        [       3:0]             o_cfwd_done,
+  output logic        [       3:0][ GEN_W-1:0] o_cfwd_gen,
   output logic                                 o_cred_wr_en,
   output logic        [VOQ_AW-1:0]             o_cred_wr_addr,
   output logic        [PKTS_W-1:0]             o_cred_wr_deq,
   output logic signed [ BAL_W-1:0]             o_cred_wr_bal,
   output logic                                 o_cred_wr_done,
+  output logic        [ GEN_W-1:0]             o_cred_wr_gen,
 
   // Reserved VOQs and peers
   input logic [  SLOTS-1:0]            i_rsv_valid,
   input logic [  SLOTS-1:0][VOQ_W-1:0] i_rsv_voq,
   input logic [DEVICES-1:0]            i_peer_synced,
-  input logic [DEVICES-1:0]            i_peer_resetting,
+  input logic [DEVICES-1:0][GEN_W-1:0] i_peer_gen,
+
+  // Flushes of VOQs that hold only packets of a restarted peer's old session
+  output logic              o_flush_req_valid,
+  output logic [VOQ_AW-1:0] o_flush_req_voq,
 
   // VOQs left empty with credit
   output logic              o_idle_push,
@@ -80,6 +89,14 @@ module pk_voq_credit
   output logic              o_msg_on,
   output logic              o_msg_ret,
   output logic [ BAL_W-1:0] o_msg_arg,
+  output logic              o_msg_settle,
+  output logic [      31:0] o_msg_settle_arg,
+  output logic [ GEN_W-1:0] o_msg_gen,
+  output logic              o_msg_room,
+
+  // Messages deferred for lack of room
+  output logic              o_pend_valid,
+  output logic [VOQ_AW-1:0] o_pend_voq,
 
   // State reads, counts
   output tbl_rsp_t o_tbl_rsp,
@@ -96,15 +113,20 @@ module pk_voq_credit
   localparam int unsigned VP_AW = $clog2(VOQ_PORTS);
   localparam int unsigned DEV_AW = $clog2(DEVICES);
   localparam int unsigned ATTR_W = DEV_W + PORT_W;
-  localparam int unsigned COPY_W = PKTS_W + TOT_W;
+  localparam int unsigned COPY_W = PKTS_W + TOT_W + GEN_W;
   localparam int unsigned EVT_DEPTH = 4;
   localparam int unsigned MSG_DEPTH = 8;
   localparam int unsigned MSG_CNT_W = $clog2(MSG_DEPTH + 1);
 
-  // Stages from C0 to C3 that may still push a message
-  localparam int unsigned MSG_AHEAD = 4;
+  // A deferred message is sent from C0 only while C0 to C4 cannot fill the
+  // queue before it
+  localparam int unsigned MSG_AHEAD = 5;
 
   localparam logic signed [BAL_W-1:0] ONE_CREDIT = BAL_W'(CREDIT_BYTES);
+  localparam int unsigned CREDIT_SHIFT = $clog2(CREDIT_BYTES);
+
+  // A settle states the balance in 20 bits, two's complement
+  localparam int unsigned SETTLE_BAL_W = 32 - COUNT_W;
   localparam logic signed [BAL_W-1:0] ON_LIMIT = BAL_W'(2 * CREDIT_BYTES);
 
   typedef struct packed {
@@ -114,6 +136,9 @@ module pk_voq_credit
     logic [BAL_W-1:0]        consumed;
     logic [BAL_W-1:0]        returned;
     logic signed [BAL_W-1:0] bal;
+    logic [BAL_W-1:0]        owed;
+    logic [COUNT_W-1:0]      count;
+    logic [GEN_W-1:0]        gen;
     logic                    flushed;
     logic                    mark;
     logic                    done;
@@ -122,8 +147,7 @@ module pk_voq_credit
   typedef enum logic [1:0] {
     RET_NONE,
     RET_KEEP,
-    RET_ALL,
-    RET_WRITE_OFF
+    RET_ALL
   } ret_e;
 
   typedef struct packed {
@@ -147,6 +171,9 @@ module pk_voq_credit
     logic              on;
     logic              ret;
     logic [BAL_W-1:0]  arg;
+    logic              settle;
+    logic [31:0]       settle_arg;
+    logic [GEN_W-1:0]  gen;
   } bundle_t;
 
   function automatic logic [VOQ_W-1:0] full_voq(logic [VOQ_AW-1:0] voq);
@@ -160,12 +187,9 @@ module pk_voq_credit
 
   // e: the VOQ is empty after the operation. An empty VOQ keeps at most one
   // credit, and returns all of it after a flush or once it has been idle.
-  // A peer reset flush also clears a negative balance, because the restarted
-  // peer has written off that debt.
   function automatic decision_t decide(voq_op_e kind, logic e, logic ne_before, logic flushed,
                                        logic mark, logic pos_mid, logic over_one, logic low_mid,
-                                       logic old_le0, logic low_old, logic snap_ok, logic can_ret,
-                                       logic can_msg, logic write_off);
+                                       logic old_le0, logic low_old, logic snap_ok, logic synced);
     decision_t d;
     d         = '0;
     d.wr      = (kind != VOQ_OP_READ);
@@ -173,12 +197,12 @@ module pk_voq_credit
     d.flushed = e && flushed;
     d.mark    = e && mark;
 
-    unique case (kind)
+    case (kind)
       VOQ_OP_REPORT: begin
-        if (e && over_one && can_ret) begin
+        if (e && over_one && synced) begin
           d.ret = RET_KEEP;
         end
-        d.st_valid = can_msg && ((!e && low_mid) != (ne_before && low_old));
+        d.st_valid = synced && ((!e && low_mid) != (ne_before && low_old));
         d.st_on    = !e && low_mid;
         d.ev_valid = 1'b1;
         d.ev_elig  = !e && pos_mid;
@@ -188,12 +212,10 @@ module pk_voq_credit
       end
 
       VOQ_OP_FLUSH: begin
-        if (pos_mid && can_ret) begin
+        if (pos_mid && synced) begin
           d.ret = RET_ALL;
-        end else if (write_off) begin
-          d.ret = RET_WRITE_OFF;
         end
-        d.st_valid = can_msg;
+        d.st_valid = synced;
         d.st_on    = !e && ((d.ret == RET_ALL) || low_mid);
         d.ev_valid = 1'b1;
         d.ev_elig  = !e && (d.ret != RET_ALL) && pos_mid;
@@ -202,14 +224,14 @@ module pk_voq_credit
       end
 
       VOQ_OP_CREDIT: begin
-        if (e && can_ret) begin
+        if (e && synced) begin
           if (flushed && pos_mid) begin
             d.ret = RET_ALL;
           end else if (over_one) begin
             d.ret = RET_KEEP;
           end
         end
-        d.st_valid = can_msg && !(!e && low_mid);
+        d.st_valid = synced && !(!e && low_mid);
         d.st_on    = 1'b0;
         d.ev_valid = !e && old_le0 && pos_mid;
         d.ev_elig  = 1'b1;
@@ -218,30 +240,38 @@ module pk_voq_credit
 
       VOQ_OP_WALK: begin
         if (e && pos_mid) begin
-          if (mark && can_ret) begin
+          if (mark && synced) begin
             d.ret  = RET_ALL;
             d.mark = 1'b0;
           end else begin
             d.mark = 1'b1;
           end
         end
-        d.st_valid = can_msg && !e && low_mid;
+        d.st_valid = synced && !e && low_mid;
         d.st_on    = 1'b1;
       end
 
-      // An idle VOQ that cannot return for lack of message room waits again
       VOQ_OP_IDLE: begin
-        if (e && snap_ok && pos_mid) begin
-          if (can_ret) begin
-            d.ret  = RET_ALL;
-            d.mark = 1'b0;
-          end else begin
-            d.idle = 1'b1;
-          end
+        if (e && snap_ok && pos_mid && synced) begin
+          d.ret  = RET_ALL;
+          d.mark = 1'b0;
         end
       end
 
+      // A deferred message: the flow status as it stands now, and what is owed
+      VOQ_OP_SEND: begin
+        d.st_valid = synced;
+        d.st_on    = !e && low_mid;
+      end
+
       VOQ_OP_READ: begin
+      end
+
+      // The peer-reset pass only renews the word
+      VOQ_OP_PASS: begin
+      end
+
+      default: begin
       end
     endcase
     return d;
@@ -279,7 +309,7 @@ module pk_voq_credit
     own_wr_data   = c4_word;
     ecopy_wr_en   = i_efwd_valid[1];
     ecopy_wr_addr = i_efwd_voq[1];
-    ecopy_wr_data = {i_efwd_pkts[1], i_efwd_bytes[1]};
+    ecopy_wr_data = {i_efwd_pkts[1], i_efwd_bytes[1], i_efwd_gen[1]};
     attr_wr_en    = i_attr_wr;
     attr_wr_addr  = i_tbl_addr[VP_AW-1:0];
     attr_wr_data  = {i_tbl_wdata[8+:PORT_W], i_tbl_wdata[DEV_W-1:0]};
@@ -322,9 +352,11 @@ module pk_voq_credit
     .o_rd_data(ecopy_rd_data)
   );
 
+  // Three copies of a small table cost less on macros than in flops
   pk_ram_1r1w #(
-    .WIDTH(ATTR_W),
-    .DEPTH(VOQ_PORTS)
+    .WIDTH       (ATTR_W),
+    .DEPTH       (VOQ_PORTS),
+    .FORCE_MACROS(1'b1)
   ) u_attr (
     .i_clk    (i_clk),
     .i_wr_en  (attr_wr_en),
@@ -348,6 +380,7 @@ module pk_voq_credit
   logic        [       2:0] c2_fwd;
   logic                     c2_rsv;
   word_t                    c2_word;
+  logic        [ GEN_W-1:0] c2_gen;
 
   logic                     c3_valid;
   voq_op_e                  c3_kind;
@@ -410,36 +443,70 @@ module pk_voq_credit
     end
   end
 
+  // Generation of the destination device now. Every word and every burst
+  // report of an older generation belongs to a session that the peer has
+  // since restarted.
+  assign c2_gen = i_peer_gen[attr_rd_data[DEV_AW-1:0]];
+
+  // A credit carries the VOQ's cumulative count, so it adds the credits past
+  // the count held: bal + 2,048 x (arrived - held). The subtraction is done
+  // for every credit, and C3 keeps the old totals when the step is out of
+  // range.
+  logic [BAL_W-1:0] c2_count_bytes;
+
+  assign c2_count_bytes = (c2_op.kind == VOQ_OP_CREDIT) ? BAL_W'({c2_word.count, CREDIT_SHIFT'(0)}) : '0;
+
   // ---------------------------------------------------------------------------
   // C3: decisions
   // ---------------------------------------------------------------------------
 
-  logic        [PKTS_W-1:0] c3_deq_old;
-  logic        [PKTS_W-1:0] c3_deq;
-  logic        [ TOT_W-1:0] c3_deq_bytes;
-  logic        [ BAL_W-1:0] c3_credited;
-  logic        [ BAL_W-1:0] c3_consumed;
-  logic        [ BAL_W-1:0] c3_returned;
-  logic signed [ BAL_W-1:0] c3_bal_old;
-  logic signed [ BAL_W-1:0] c3_bal;
-  logic                     c3_flushed;
-  logic                     c3_mark;
-  logic                     c3_done;
-  logic                     c3_rsv;
-  logic        [ DEV_W-1:0] c3_dev;
-  logic        [PORT_W-1:0] c3_port;
-  logic                     c3_synced;
-  logic                     c3_resetting;
-  logic        [       3:0] c3_efwd;
-  logic        [COPY_W-1:0] c3_ecopy;
-  logic        [PKTS_W-1:0] c3_enq;
-  logic        [ TOT_W-1:0] c3_enq_bytes;
-  logic                     c3_empty;
-  logic                     c3_ne_before;
-  logic                     msg_room_r;
-  decision_t                c3_seen;
-  decision_t                c3_busy;
-  logic                     c3_fixup;
+  logic        [ PKTS_W-1:0] c3_deq_old;
+  logic        [ PKTS_W-1:0] c3_deq;
+  logic        [  TOT_W-1:0] c3_deq_bytes;
+  logic        [  BAL_W-1:0] c3_credited_in;
+  logic        [  BAL_W-1:0] c3_credited_add;
+  logic        [  BAL_W-1:0] c3_credited_fresh;
+  logic        [COUNT_W-1:0] c3_count_in;
+  logic        [COUNT_W-1:0] c3_count_arg;
+  logic        [COUNT_W-1:0] c3_step;
+  logic                      c3_probe;
+  logic                      c3_take;
+  logic        [COUNT_W-1:0] c3_count;
+  logic        [  BAL_W-1:0] c3_consumed;
+  logic        [  BAL_W-1:0] c3_returned_in;
+  logic signed [  BAL_W-1:0] c3_bal_in;
+  logic signed [  BAL_W-1:0] c3_bal_sum;
+  logic signed [  BAL_W-1:0] c3_delta;
+  logic        [  BAL_W-1:0] c3_owed_in;
+  logic        [  GEN_W-1:0] c3_word_gen;
+  logic        [  GEN_W-1:0] c3_rpt_gen;
+  logic        [  GEN_W-1:0] c3_gen;
+  logic                      c3_flushed_in;
+  logic                      c3_mark_in;
+  logic                      c3_done;
+  logic                      c3_rsv;
+  logic        [  DEV_W-1:0] c3_dev;
+  logic        [ PORT_W-1:0] c3_port;
+  logic                      c3_synced;
+  logic        [        3:0] c3_efwd;
+  logic        [ COPY_W-1:0] c3_ecopy;
+  logic        [ PKTS_W-1:0] c3_enq;
+  logic        [  TOT_W-1:0] c3_enq_bytes;
+  logic        [  GEN_W-1:0] c3_enq_gen;
+  logic                      c3_stale;
+  logic                      c3_old_rpt;
+  logic signed [  BAL_W-1:0] c3_bal_old;
+  logic signed [  BAL_W-1:0] c3_bal;
+  logic        [  BAL_W-1:0] c3_credited;
+  logic        [  BAL_W-1:0] c3_returned;
+  logic        [  BAL_W-1:0] c3_owed;
+  logic                      c3_flushed;
+  logic                      c3_mark;
+  logic                      c3_empty;
+  logic                      c3_ne_before;
+  decision_t                 c3_seen;
+  decision_t                 c3_busy;
+  logic                      c3_fixup;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -456,20 +523,30 @@ module pk_voq_credit
     c3_deq_old <= c2_word.deq;
     c3_deq <= c2_word.deq + c2_op.pkts;
     c3_deq_bytes <= c2_word.deq_bytes + c2_op.bytes;
-    c3_credited <= c2_word.credited + ((c2_op.kind == VOQ_OP_CREDIT) ? c2_op.amount : '0);
+    c3_credited_in <= c2_word.credited;
+    c3_credited_add <= c2_word.credited + c2_op.amount - c2_count_bytes;
+    c3_credited_fresh <= c2_word.credited + c2_op.amount;
     c3_consumed <= c2_word.consumed + ((c2_op.kind == VOQ_OP_REPORT) ? c2_op.amount : '0);
-    c3_returned <= c2_word.returned;
-    c3_bal_old <= c2_word.bal;
-    c3_bal <= c2_word.bal + c2_delta;
-    c3_flushed <= c2_word.flushed;
-    c3_mark <= c2_word.mark;
+    c3_returned_in <= c2_word.returned;
+    c3_bal_in <= c2_word.bal;
+    c3_bal_sum <= c2_word.bal + c2_delta - $signed(c2_count_bytes);
+    c3_count_in <= c2_word.count;
+    c3_count_arg <= c2_op.snap[COUNT_W-1:0];
+    c3_step <= c2_op.snap[COUNT_W-1:0] - c2_word.count;
+    c3_probe <= (c2_op.kind == VOQ_OP_CREDIT) && c2_op.snap[COUNT_W];
+    c3_delta <= c2_delta;
+    c3_owed_in <= c2_word.owed;
+    c3_word_gen <= c2_word.gen;
+    c3_rpt_gen <= c2_op.snap[GEN_W-1:0];
+    c3_gen <= c2_gen;
+    c3_flushed_in <= c2_word.flushed;
+    c3_mark_in <= c2_word.mark;
     c3_done <= c2_word.done;
     c3_rsv <= c2_rsv;
     c3_dev <= attr_rd_data[DEV_W-1:0];
     c3_port <= attr_rd_data[ATTR_W-1:DEV_W];
     c3_synced    <= i_peer_synced[attr_rd_data[DEV_AW-1:0]]
                  && ({1'b0, attr_rd_data[DEV_W-1:0]} < (DEV_W + 1)'(DEVICES));
-    c3_resetting <= i_peer_resetting[attr_rd_data[DEV_AW-1:0]];
     c3_ecopy <= ecopy_rd_data;
     c3_efwd <= {
       i_efwd_valid[3] && (i_efwd_voq[3] == c2_op.voq[VOQ_AW-1:0]),
@@ -481,13 +558,61 @@ module pk_voq_credit
 
   assign c3_wr = c3_valid && (c3_kind != VOQ_OP_READ);
 
+  // A word of an older generation is renewed first: its balance is written
+  // off into the returned total without a message, and nothing stays owed.
+  // A report of a burst handed out in an older generation leaves the
+  // balance alone, and its cost is written off into the credited total.
+  always_comb begin
+    c3_stale    = (c3_word_gen != c3_gen);
+    c3_old_rpt  = (c3_kind == VOQ_OP_REPORT) && (c3_rpt_gen != c3_gen);
+
+    c3_bal_old  = c3_stale ? $signed(BAL_W'(0)) : c3_bal_in;
+    c3_flushed  = c3_flushed_in && !c3_stale;
+    c3_mark     = c3_mark_in && !c3_stale;
+    c3_owed     = c3_stale ? '0 : c3_owed_in;
+    c3_returned = c3_stale ? (c3_returned_in + $unsigned(c3_bal_in)) : c3_returned_in;
+
+    // A credit takes the step from the held count to its own when that step
+    // is 1 to 2,047; a renewed VOQ holds count zero
+    if (c3_stale) begin
+      c3_take = (c3_count_arg != '0) && !c3_count_arg[COUNT_W-1];
+    end else begin
+      c3_take = (c3_step != '0) && !c3_step[COUNT_W-1];
+    end
+    c3_take  = c3_take && (c3_kind == VOQ_OP_CREDIT);
+    c3_count = c3_take ? c3_count_arg : (c3_stale ? '0 : c3_count_in);
+
+    if (c3_kind == VOQ_OP_CREDIT) begin
+      if (!c3_take) begin
+        c3_credited = c3_credited_in;
+        c3_bal      = c3_bal_old;
+      end else if (c3_stale) begin
+        c3_credited = c3_credited_fresh;
+        c3_bal      = c3_delta;
+      end else begin
+        c3_credited = c3_credited_add;
+        c3_bal      = c3_bal_sum;
+      end
+    end else begin
+      c3_credited = c3_old_rpt ? c3_credited_fresh : c3_credited_in;
+      if (c3_old_rpt) begin
+        c3_bal = c3_bal_old;
+      end else if (c3_stale) begin
+        c3_bal = c3_delta;
+      end else begin
+        c3_bal = c3_bal_sum;
+      end
+    end
+  end
+
   // Enqueued totals: the copy read at C0, then E6 to E3, newest last
   always_comb begin
-    {c3_enq, c3_enq_bytes} = c3_ecopy;
+    {c3_enq, c3_enq_bytes, c3_enq_gen} = c3_ecopy;
     for (int k = 3; k >= 0; k--) begin
       if (c3_efwd[k]) begin
         c3_enq       = i_efwd_pkts[k+1];
         c3_enq_bytes = i_efwd_bytes[k+1];
+        c3_enq_gen   = i_efwd_gen[k+1];
       end
     end
   end
@@ -498,26 +623,18 @@ module pk_voq_credit
   // An enqueue deciding in this same cycle counts as earlier, so C4 switches
   // to the busy variant when it hits the same VOQ
   always_comb begin
-    logic can_ret;
-    logic can_msg;
     logic pos_mid;
     logic over_one;
     logic low_mid;
     logic old_le0;
     logic low_old;
     logic snap_ok;
-    logic write_off;
-    // No flow status goes to a device in a peer reset pass. An ON would draw
-    // credit from the restarted peer that the pass then clears unseen.
-    can_ret = c3_resetting || (msg_room_r && c3_synced);
-    can_msg = msg_room_r && c3_synced && !c3_resetting;
     pos_mid = (c3_bal > 0);
     over_one = (c3_bal > ONE_CREDIT);
     low_mid = (c3_bal < ON_LIMIT);
     old_le0 = (c3_bal_old <= 0);
     low_old = (c3_bal_old < ON_LIMIT);
     snap_ok = (c3_enq == c3_snap);
-    write_off = c3_resetting && (c3_bal < 0);
     c3_seen = decide(
       c3_kind,
       c3_empty,
@@ -530,9 +647,7 @@ module pk_voq_credit
       old_le0,
       low_old,
       snap_ok,
-      can_ret,
-      can_msg,
-      write_off
+      c3_synced
     );
     c3_busy = decide(
       c3_kind,
@@ -546,13 +661,28 @@ module pk_voq_credit
       old_le0,
       low_old,
       1'b0,
-      can_ret,
-      can_msg,
-      write_off
+      c3_synced
     );
+
+    // The restarted peer knows nothing of the VOQ, so a renewal sends the
+    // flow status as it stands
+    if (c3_stale && (c3_kind != VOQ_OP_READ)) begin
+      c3_seen.st_valid = c3_synced;
+      c3_seen.st_on    = !c3_empty && low_mid;
+      c3_busy.st_valid = c3_synced;
+      c3_busy.st_on    = low_mid;
+    end
   end
 
   assign c3_fixup = i_efwd_valid[0] && (i_efwd_voq[0] == c3_voq);
+
+  // A renewed VOQ that still holds packets, none of them enqueued since the
+  // peer's reset, is flushed. A VOQ that took an enqueue of the new session
+  // keeps its older packets, and they are sent in the new session.
+  logic c3_flush_req;
+
+  assign c3_flush_req = c3_valid && c3_stale && (c3_enq_gen != c3_gen) && !c3_empty
+                     && (c3_kind != VOQ_OP_READ) && !c3_fixup;
 
   // ---------------------------------------------------------------------------
   // C4: select, write and report
@@ -568,12 +698,24 @@ module pk_voq_credit
   word_t                    c4_base;
   logic signed [ BAL_W-1:0] c4_keep;
   logic        [ BAL_W-1:0] c4_ret;
+  logic        [ BAL_W-1:0] c4_owed_sum;
   logic                     c4_rsv;
+  logic                     c4_synced;
+  logic                     c4_flush_req;
+  logic                     c4_probe;
+  logic                     c4_settle;
+  logic                     c4_settle_fits;
+  logic signed [ BAL_W-1:0] c4_bal;
   logic        [ DEV_W-1:0] c4_dev;
   logic        [PORT_W-1:0] c4_port;
-  logic                     c4_silent;
   logic        [PKTS_W-1:0] c4_enq;
   logic        [ TOT_W-1:0] c4_enq_bytes;
+  logic                     c4_send_status;
+  logic                     c4_send_ret;
+  logic                     c4_want;
+  logic                     c4_push;
+  logic                     c4_defer;
+  logic                     msg_in_ready;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -596,14 +738,19 @@ module pk_voq_credit
     c4_base.consumed  <= c3_consumed;
     c4_base.returned  <= c3_returned;
     c4_base.bal       <= c3_bal;
+    c4_base.owed      <= c3_owed;
+    c4_base.gen       <= c3_gen;
     c4_base.flushed   <= c3_flushed;
     c4_base.mark      <= c3_mark;
     c4_base.done      <= c3_done ^ (c3_kind == VOQ_OP_FLUSH);
     c4_keep           <= c3_bal - ONE_CREDIT;
+    c4_synced         <= c3_synced;
+    c4_flush_req      <= c3_flush_req;
+    c4_probe          <= c3_probe;
+    c4_base.count     <= c3_count;
     c4_rsv            <= c3_rsv;
     c4_dev            <= c3_dev;
     c4_port           <= c3_port;
-    c4_silent         <= c3_resetting;
     c4_enq            <= c3_enq;
     c4_enq_bytes      <= c3_enq_bytes;
   end
@@ -612,29 +759,50 @@ module pk_voq_credit
   assign c4_wr  = c4_valid && c4_dec.wr;
 
   always_comb begin
-    c4_word         = c4_base;
-    c4_word.flushed = c4_dec.flushed;
-    c4_word.mark    = c4_dec.mark;
-    c4_ret          = '0;
-    unique case (c4_dec.ret)
-      RET_KEEP: begin
-        c4_ret      = $unsigned(c4_keep);
-        c4_word.bal = ONE_CREDIT;
-      end
-      RET_ALL: begin
-        c4_ret      = $unsigned(c4_base.bal);
-        c4_word.bal = '0;
-      end
-      RET_WRITE_OFF: begin
-        c4_ret           = '0;
-        c4_word.bal      = '0;
-        c4_word.credited = c4_base.credited - $unsigned(c4_base.bal);
-      end
-      RET_NONE: begin
-        c4_ret = '0;
-      end
-    endcase
+    c4_bal = c4_base.bal;
+    if (c4_dec.ret == RET_KEEP) begin
+      c4_bal = ONE_CREDIT;
+    end else if (c4_dec.ret == RET_ALL) begin
+      c4_bal = '0;
+    end
+  end
+
+  always_comb begin
+    c4_ret = '0;
+    if (c4_dec.ret == RET_KEEP) begin
+      c4_ret = $unsigned(c4_keep);
+    end else if (c4_dec.ret == RET_ALL) begin
+      c4_ret = $unsigned(c4_base.bal);
+    end
+  end
+
+  // A message goes out when the queue has room, and is otherwise owed: the
+  // return bytes add up in the word and the VOQ's pending bit is set
+  assign c4_owed_sum    = c4_base.owed + c4_ret;
+  assign c4_send_status = c4_dec.st_valid;
+  assign c4_send_ret    = (c4_dec.ret != RET_NONE) || (c4_synced && (c4_base.owed != '0));
+  assign c4_want        = c4_wr && (c4_send_status || c4_send_ret || c4_settle);
+  assign c4_push        = c4_want && msg_in_ready;
+  assign c4_defer       = c4_wr && (c4_send_status || c4_send_ret) && !msg_in_ready;
+
+  // A probe is answered with a settle of the count and the balance after the
+  // operation. It goes out only with room now and a balance that fits 20
+  // bits; the destination probes again otherwise.
+  always_comb begin
+    logic [BAL_W-SETTLE_BAL_W:0] upper;
+    upper          = c4_bal[BAL_W-1:SETTLE_BAL_W-1];
+    c4_settle_fits = (upper == '0) || (upper == '1);
+  end
+
+  assign c4_settle = c4_probe && c4_synced && c4_settle_fits;
+
+  always_comb begin
+    c4_word          = c4_base;
+    c4_word.flushed  = c4_dec.flushed;
+    c4_word.mark     = c4_dec.mark;
+    c4_word.bal      = c4_bal;
     c4_word.returned = c4_base.returned + c4_ret;
+    c4_word.owed     = c4_push ? '0 : c4_owed_sum;
   end
 
   // Copies and forwarding for the enqueue side and the burst path
@@ -643,12 +811,14 @@ module pk_voq_credit
   assign o_cred_wr_deq = c4_word.deq;
   assign o_cred_wr_bal = c4_word.bal;
   assign o_cred_wr_done = c4_word.done;
+  assign o_cred_wr_gen = c4_word.gen;
 
   assign o_cfwd_valid = {c6_wr, c5_wr, c4_wr, c3_wr};
   assign o_cfwd_voq = {c6_voq, c5_voq, c4_voq, c3_voq};
   assign o_cfwd_deq = {c6_word.deq, c5_word.deq, c4_word.deq, PKTS_W'(0)};
   assign o_cfwd_bal = {c6_word.bal, c5_word.bal, c4_word.bal, BAL_W'(0)};
   assign o_cfwd_done = {c6_word.done, c5_word.done, c4_word.done, 1'b0};
+  assign o_cfwd_gen = {c6_word.gen, c5_word.gen, c4_word.gen, GEN_W'(0)};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -679,10 +849,9 @@ module pk_voq_credit
   logic      [$clog2(EVT_DEPTH + 1)-1:0] evt_count;
   /* verilator lint_on UNUSEDSIGNAL */
   bundle_t                               msg_in;
-  logic                                  msg_push;
-  logic                                  msg_in_ready;
   bundle_t                               msg_head;
   logic      [            MSG_CNT_W-1:0] msg_count;
+  logic                                  msg_room_r;
 
   always_comb begin
     evt_in            = '0;
@@ -696,14 +865,16 @@ module pk_voq_credit
     msg_in.peer       = c4_dev;
     msg_in.port       = c4_port;
     msg_in.tc         = c4_voq[TC_W-1:0];
-    msg_in.status     = c4_dec.st_valid;
+    msg_in.status     = c4_send_status;
     msg_in.on         = c4_dec.st_on;
-    msg_in.ret        = ((c4_dec.ret == RET_KEEP) || (c4_dec.ret == RET_ALL)) && !c4_silent;
-    msg_in.arg        = c4_ret;
+    msg_in.ret        = c4_send_ret;
+    msg_in.arg        = c4_owed_sum;
+    msg_in.settle     = c4_settle;
+    msg_in.settle_arg = {c4_base.count, c4_bal[SETTLE_BAL_W-1:0]};
+    msg_in.gen        = c4_base.gen;
   end
 
   assign evt_push = c4_valid && c4_dec.ev_valid;
-  assign msg_push = c4_valid && (msg_in.status || msg_in.ret);
 
   pk_fifo #(
     .WIDTH($bits(elig_evt_t)),
@@ -726,7 +897,7 @@ module pk_voq_credit
   ) u_msg_q (
     .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
-    .i_valid(msg_push),
+    .i_valid(c4_push),
     .o_ready(msg_in_ready),
     .i_data (msg_in),
     .o_valid(o_msg_valid),
@@ -735,16 +906,17 @@ module pk_voq_credit
     .o_count(msg_count)
   );
 
-  assign o_msg_peer   = msg_head.peer;
-  assign o_msg_port   = msg_head.port;
-  assign o_msg_tc     = msg_head.tc;
-  assign o_msg_status = msg_head.status;
-  assign o_msg_on     = msg_head.on;
-  assign o_msg_ret    = msg_head.ret;
-  assign o_msg_arg    = msg_head.arg;
+  assign o_msg_peer       = msg_head.peer;
+  assign o_msg_port       = msg_head.port;
+  assign o_msg_tc         = msg_head.tc;
+  assign o_msg_status     = msg_head.status;
+  assign o_msg_on         = msg_head.on;
+  assign o_msg_ret        = msg_head.ret;
+  assign o_msg_arg        = msg_head.arg;
+  assign o_msg_settle     = msg_head.settle;
+  assign o_msg_settle_arg = msg_head.settle_arg;
+  assign o_msg_gen        = msg_head.gen;
 
-  // Messages are optional here: a skipped status is repaired by the walker or
-  // the next credit, and a skipped return leaves the credit for later
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       msg_room_r <= 1'b0;
@@ -753,8 +925,15 @@ module pk_voq_credit
     end
   end
 
+  assign o_msg_room = msg_room_r;
+  assign o_pend_valid = c4_defer;
+  assign o_pend_voq = c4_voq;
+
+  assign o_flush_req_valid = c4_valid && c4_flush_req;
+  assign o_flush_req_voq = c4_voq;
+
   assign o_idle_push = c4_valid && c4_dec.idle;
-  assign o_idle_voq  = c4_voq;
+  assign o_idle_voq = c4_voq;
   assign o_idle_snap = c4_enq;
 
   // ---------------------------------------------------------------------------
@@ -779,7 +958,8 @@ module pk_voq_credit
           3'd3:    o_tbl_rsp.rdata <= 32'(c4_base.credited);
           3'd4:    o_tbl_rsp.rdata <= 32'(c4_base.consumed);
           3'd5:    o_tbl_rsp.rdata <= 32'(c4_base.returned);
-          default: o_tbl_rsp.rdata <= '0;
+          3'd6:    o_tbl_rsp.rdata <= 32'(c4_base.owed);
+          default: o_tbl_rsp.rdata <= 32'(c4_base.count);
         endcase
       end
     end
@@ -814,8 +994,9 @@ module pk_voq_credit
   a_evt_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) evt_push |-> evt_in_ready);
 
-  a_msg_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) msg_push |-> msg_in_ready);
+  a_return_bytes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (c4_push && msg_in.ret) |-> (msg_in.arg != '0));
 `endif
 
 endmodule

@@ -11,7 +11,8 @@ module pk_voq_enq
   localparam int unsigned DEVICES = BUILD.devices,
   localparam int unsigned VOQ_AW  = $clog2(BUILD.voqs),
   localparam int unsigned PKTS_W  = 16,
-  localparam int unsigned TOT_W   = BAL_W
+  localparam int unsigned TOT_W   = BAL_W,
+  localparam int unsigned GEN_W   = VOQ_GEN_W
 ) (
   input logic i_clk,
   input logic i_rst_n,
@@ -46,12 +47,14 @@ module pk_voq_enq
   input logic        [VOQ_AW-1:0]             i_cred_wr_addr,
   input logic        [PKTS_W-1:0]             i_cred_wr_deq,
   input logic signed [ BAL_W-1:0]             i_cred_wr_bal,
+  input logic        [ GEN_W-1:0]             i_cred_wr_gen,
   // C3 has no values yet, and C6 is matched a cycle earlier as C5
   /* verilator lint_off UNUSEDSIGNAL */
   input logic        [       3:0]             i_cfwd_valid,
   input logic        [       3:0][VOQ_AW-1:0] i_cfwd_voq,
   input logic        [       3:0][PKTS_W-1:0] i_cfwd_deq,
   input logic        [       3:0][ BAL_W-1:0] i_cfwd_bal,
+  input logic        [       3:0][ GEN_W-1:0] i_cfwd_gen,
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Enqueue writes in flight (E2 to E6), and the copy write
@@ -59,22 +62,23 @@ module pk_voq_enq
   output logic [4:0][VOQ_AW-1:0] o_efwd_voq,
   output logic [4:0][PKTS_W-1:0] o_efwd_pkts,
   output logic [4:0][ TOT_W-1:0] o_efwd_bytes,
+  output logic [4:0][ GEN_W-1:0] o_efwd_gen,
 
   // Reserved VOQs and peers
   input logic [  SLOTS-1:0]            i_rsv_valid,
   input logic [  SLOTS-1:0][VOQ_W-1:0] i_rsv_voq,
   input logic [DEVICES-1:0]            i_peer_synced,
+  input logic [DEVICES-1:0][GEN_W-1:0] i_peer_gen,
 
-  // Peer reset pass in progress
-  input logic                          i_hold,
-
-  // Events and flow status
-  output logic      o_evt_valid,
-  input  logic      i_evt_pop,
-  output elig_evt_t o_evt,
-  output logic      o_msg_valid,
-  input  logic      i_msg_pop,
-  output peer_msg_t o_msg
+  // Events and flow status, and flow status owed for lack of room
+  output logic                   o_evt_valid,
+  input  logic                   i_evt_pop,
+  output elig_evt_t              o_evt,
+  output logic                   o_msg_valid,
+  input  logic                   i_msg_pop,
+  output peer_msg_t              o_msg,
+  output logic                   o_pend_valid,
+  output logic      [VOQ_AW-1:0] o_pend_voq
 );
 
   // ---------------------------------------------------------------------------
@@ -91,9 +95,10 @@ module pk_voq_enq
   localparam int unsigned ATTR_W = DEV_W + PORT_W;
   localparam int unsigned GROUP_W = MC_MEMBER_W + MC_REFS_W;
   localparam int unsigned OWN_W = PKTS_W + TOT_W;
-  localparam int unsigned COPY_W = PKTS_W + BAL_W;
+  localparam int unsigned COPY_W = PKTS_W + BAL_W + GEN_W;
   localparam int unsigned OUT_DEPTH = 16;
   localparam int unsigned CNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int unsigned MSG_DEPTH = 4;
 
   // A VOQ is ON below two credits
   localparam logic signed [BAL_W-1:0] ON_LIMIT = BAL_W'(2 * CREDIT_BYTES);
@@ -151,7 +156,7 @@ module pk_voq_enq
     attr_wr_data   = {i_tbl_wdata[8+:PORT_W], i_tbl_wdata[DEV_W-1:0]};
     copy_wr_en     = i_cred_wr_en;
     copy_wr_addr   = i_cred_wr_addr;
-    copy_wr_data   = {i_cred_wr_deq, i_cred_wr_bal};
+    copy_wr_data   = {i_cred_wr_deq, i_cred_wr_bal, i_cred_wr_gen};
     if (i_init_valid) begin
       group_wr_en    = ({1'b0, i_init_addr} < (INIT_AW + 1)'(GROUPS));
       group_wr_addr  = i_init_addr[GROUP_AW-1:0];
@@ -194,9 +199,11 @@ module pk_voq_enq
     .o_rd_data(member_rd_data)
   );
 
+  // Three copies of a small table cost less on macros than in flops
   pk_ram_1r1w #(
-    .WIDTH(ATTR_W),
-    .DEPTH(VOQ_PORTS)
+    .WIDTH       (ATTR_W),
+    .DEPTH       (VOQ_PORTS),
+    .FORCE_MACROS(1'b1)
   ) u_attr (
     .i_clk    (i_clk),
     .i_wr_en  (attr_wr_en),
@@ -287,10 +294,7 @@ module pk_voq_enq
   op_t                          q2_resolved;
 
   assign q_last         = !q_req_r.mc || (q_index_r == q_count_r - 1'b1);
-  // Nothing is enqueued while a peer reset pass runs, so that the pass
-  // flushes only packets of the old session and no new packet sends ON before
-  // the old balance is cleared.
-  assign q_emit         = q_valid_r && (q_state_r == SEQ_EMIT) && gate && !tbl_rd_r && !i_hold;
+  assign q_emit         = q_valid_r && (q_state_r == SEQ_EMIT) && gate && !tbl_rd_r;
   assign q_done         = q_emit && q_last;
 
   assign o_enq_ready    = i_rst_n && !i_init_valid && !tbl_rd_r && (!q_valid_r || q_done);
@@ -439,8 +443,14 @@ module pk_voq_enq
   logic        [ TOT_W-1:0] e2_bytes;
   logic        [PKTS_W-1:0] e2_deq;
   logic signed [ BAL_W-1:0] e2_bal;
+  logic        [ GEN_W-1:0] e2_gen;
+  logic                     e2_stale;
   logic                     e2_rsv;
   logic        [PKTS_W-1:0] e3_pkts;
+  logic        [ GEN_W-1:0] e3_gen;
+  logic        [ GEN_W-1:0] e4_gen;
+  logic        [ GEN_W-1:0] e5_gen;
+  logic        [ GEN_W-1:0] e6_gen;
   logic        [ TOT_W-1:0] e3_bytes;
   logic        [PKTS_W-1:0] e4_pkts;
   logic        [ TOT_W-1:0] e4_bytes;
@@ -511,6 +521,9 @@ module pk_voq_enq
     e5_bytes <= e4_bytes;
     e6_pkts  <= e5_pkts;
     e6_bytes <= e5_bytes;
+    e4_gen   <= e3_gen;
+    e5_gen   <= e4_gen;
+    e6_gen   <= e5_gen;
   end
 
   // Forwarded totals, newest first
@@ -526,27 +539,35 @@ module pk_voq_enq
       {e2_pkts, e2_bytes} = {e3_pkts, e3_bytes};
     end
 
-    {e2_deq, e2_bal} = copy_rd_data;
+    {e2_deq, e2_bal, e2_gen} = copy_rd_data;
     if (e2_cred_fwd[2]) begin
       e2_deq = i_cfwd_deq[3];
       e2_bal = $signed(i_cfwd_bal[3]);
+      e2_gen = i_cfwd_gen[3];
     end
     if (e2_cred_fwd[1]) begin
       e2_deq = i_cfwd_deq[2];
       e2_bal = $signed(i_cfwd_bal[2]);
+      e2_gen = i_cfwd_gen[2];
     end
     if (e2_cred_fwd[0]) begin
       e2_deq = i_cfwd_deq[1];
       e2_bal = $signed(i_cfwd_bal[1]);
+      e2_gen = i_cfwd_gen[1];
     end
   end
+
+  // A balance of an older generation counts as zero, because the credit side
+  // writes it off before it acts on the VOQ
+  assign e2_stale = (e2_gen != i_peer_gen[attr_rd_data[$clog2(DEVICES)-1:0]]);
 
   always_ff @(posedge i_clk) begin
     e3_pkts <= e2_pkts + 1'b1;
     e3_bytes <= e2_bytes + TOT_W'(e2_op.length);
     e3_was_empty <= (e2_pkts == e2_deq);
-    e3_eligible <= (e2_bal > 0);
-    e3_on <= (e2_bal < ON_LIMIT);
+    e3_gen <= i_peer_gen[attr_rd_data[$clog2(DEVICES)-1:0]];
+    e3_eligible <= !e2_stale && (e2_bal > 0);
+    e3_on <= e2_stale || (e2_bal < ON_LIMIT);
     e3_rsv <= e2_rsv;
     e3_dev <= attr_rd_data[DEV_W-1:0];
     e3_port <= attr_rd_data[ATTR_W-1:DEV_W];
@@ -563,30 +584,34 @@ module pk_voq_enq
   assign o_efwd_voq = {e6_voq, e5_voq, e4_voq, e3_voq, e2_voq};
   assign o_efwd_pkts = {e6_pkts, e5_pkts, e4_pkts, e3_pkts, PKTS_W'(0)};
   assign o_efwd_bytes = {e6_bytes, e5_bytes, e4_bytes, e3_bytes, TOT_W'(0)};
+  assign o_efwd_gen = {e6_gen, e5_gen, e4_gen, e3_gen, GEN_W'(0)};
 
   // ---------------------------------------------------------------------------
   // Descriptors, events and flow status
   // ---------------------------------------------------------------------------
 
-  // The sequencer emits only when every output FIFO has room for all the
-  // operations still in the pipeline
-  logic      [CNT_W-1:0] desc_count;
-  logic      [CNT_W-1:0] evt_count;
-  logic      [CNT_W-1:0] msg_count;
-  logic      [      2:0] inflight;
-  desc_enq_t             desc_in;
-  elig_evt_t             evt_in;
-  peer_msg_t             msg_in;
-  logic                  desc_in_ready;
-  logic                  evt_in_ready;
-  logic                  msg_in_ready;
-  logic                  evt_push;
-  logic                  msg_push;
+  // The sequencer emits only when the descriptor and event FIFOs have room
+  // for all the operations still in the pipeline. Flow status never holds
+  // an enqueue: an ON that finds its queue full is owed instead.
+  logic      [                CNT_W-1:0] desc_count;
+  logic      [                CNT_W-1:0] evt_count;
+  // Only fullness matters for the status queue
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic      [$clog2(MSG_DEPTH + 1)-1:0] msg_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic      [                      2:0] inflight;
+  desc_enq_t                             desc_in;
+  elig_evt_t                             evt_in;
+  peer_msg_t                             msg_in;
+  logic                                  desc_in_ready;
+  logic                                  evt_in_ready;
+  logic                                  msg_in_ready;
+  logic                                  evt_push;
+  logic                                  msg_push;
 
   assign inflight = 3'(q1_valid) + 3'(q2_valid) + 3'(e0_valid) + 3'(e1_valid) + 3'(e2_valid) + 3'(e3_valid);
   assign gate     = ((desc_count + CNT_W'(inflight)) < CNT_W'(OUT_DEPTH))
-                 && ((evt_count + CNT_W'(inflight)) < CNT_W'(OUT_DEPTH))
-                 && ((msg_count + CNT_W'(inflight)) < CNT_W'(OUT_DEPTH));
+                 && ((evt_count + CNT_W'(inflight)) < CNT_W'(OUT_DEPTH));
 
   always_comb begin
     desc_in             = '0;
@@ -651,13 +676,16 @@ module pk_voq_enq
     .o_count(evt_count)
   );
 
+  assign o_pend_valid = msg_push && !msg_in_ready;
+  assign o_pend_voq   = e3_voq;
+
   pk_fifo #(
     .WIDTH($bits(peer_msg_t)),
-    .DEPTH(OUT_DEPTH)
+    .DEPTH(MSG_DEPTH)
   ) u_msg_q (
     .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
-    .i_valid(msg_push),
+    .i_valid(msg_push && msg_in_ready),
     .o_ready(msg_in_ready),
     .i_data (msg_in),
     .o_valid(o_msg_valid),
@@ -676,9 +704,6 @@ module pk_voq_enq
 
   a_evt_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) evt_push |-> evt_in_ready);
-
-  a_msg_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) msg_push |-> msg_in_ready);
 
   a_table_read_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

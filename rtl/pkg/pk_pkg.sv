@@ -71,7 +71,13 @@ package pk_pkg;
     return build;
   endfunction
 
+  // Default build of a unit on its own. Unit synthesis defines
+  // PK_UNIT_PROFILE_FULL to time a unit at the full profile.
+`ifdef PK_UNIT_PROFILE_FULL
+  localparam build_t BUILD_DEFAULT = make_build(TOPO_FABRIC, PROFILE_FULL);
+`else
   localparam build_t BUILD_DEFAULT = make_build(TOPO_FABRIC, PROFILE_REDUCED);
+`endif
 
   // ---------------------------------------------------------------------------
   // Identifier widths
@@ -230,18 +236,26 @@ package pk_pkg;
   // ---------------------------------------------------------------------------
 
   typedef enum logic [7:0] {
-    MSG_NONE        = 8'd0,
-    MSG_FLOW_STATUS = 8'd1,
-    MSG_CREDIT      = 8'd2,
-    MSG_SETUP       = 8'd3,
-    MSG_ACCEPT      = 8'd4,
-    MSG_REFUSE      = 8'd5,
-    MSG_RELEASE     = 8'd6,
-    MSG_RELEASE_ACK = 8'd7,
-    MSG_SYNC_REQ    = 8'd8,
-    MSG_SYNC_ACK    = 8'd9,
-    MSG_CREDIT_RET  = 8'd10
+    MSG_NONE          = 8'd0,
+    MSG_FLOW_STATUS   = 8'd1,
+    MSG_CREDIT        = 8'd2,
+    MSG_SETUP         = 8'd3,
+    MSG_ACCEPT        = 8'd4,
+    MSG_REFUSE        = 8'd5,
+    MSG_RELEASE       = 8'd6,
+    MSG_RELEASE_ACK   = 8'd7,
+    MSG_SYNC_REQ      = 8'd8,
+    MSG_SYNC_ACK      = 8'd9,
+    MSG_CREDIT_RET    = 8'd10,
+    MSG_CREDIT_SETTLE = 8'd11
   } msg_type_e;
+
+  // Credit, credit return and credit settle carry the session epoch of the
+  // pair in byte 1 bits [6:5] (reserved_port [1:0]), and zero in bit 7
+  function automatic logic msg_has_epoch(msg_type_e msg_type);
+    return (msg_type == MSG_CREDIT) || (msg_type == MSG_CREDIT_RET) ||
+           (msg_type == MSG_CREDIT_SETTLE);
+  endfunction
 
   // Eight bytes, byte 0 first, multi-byte fields little-endian
   typedef struct packed {
@@ -254,6 +268,10 @@ package pk_pkg;
     logic [PORT_W-1:0]      port;           // byte 1
     msg_type_e              msg_type;       // byte 0
   } ctrl_msg_t;
+
+  // Credit and settle messages carry the VOQ's credit count modulo 4,096 as
+  // {reserved_tc, tag}: bits [7:0] in the tag, bits [11:8] in byte 2 [7:4]
+  localparam int unsigned CREDIT_COUNT_W = 12;
 
   // A message between pk_ctl and a unit, with the peer device it goes to or
   // came from
@@ -492,6 +510,7 @@ package pk_pkg;
 
   typedef struct packed {
     logic                    valid;
+    logic                    error;         // write refused, entry unchanged
     logic [31:0]             rdata;
   } tbl_rsp_t;
 
@@ -506,11 +525,14 @@ package pk_pkg;
   localparam logic [15:0] SETUP_TIMEOUT_RESET   = 16'd16384;
   localparam logic [15:0] RTT_INTERVAL_RESET    = 16'd2048;
   localparam logic [15:0] REO_QUOTA_RESET       = 16'd2048;
+  localparam logic [15:0] SETTLE_WAIT_RESET     = 16'd8192;
+  localparam logic [8:0]  PAGE_FACTOR_RESET     = 9'h002;    // 2^2, second term off
+  localparam logic [15:0] PEER_LOSS_TICK_RESET  = 16'd128;
   localparam logic [7:0]  LINK_DATA_CRED_RESET  = 8'd16;
   localparam logic [7:0]  LINK_CTRL_CRED_RESET  = 8'd4;
   localparam logic [7:0]  SPRAY_THRESHOLD_RESET = 8'd32;
   localparam logic [15:0] PORT_RATE_RESET       = 16'h5355;  // 83.33 B/cycle
-  localparam logic [OCC_W-1:0] PAUSE_THRESHOLD_RESET = OCC_W'(32768);
+  localparam logic [OCC_W-1:0] PAUSE_THRESHOLD_RESET = OCC_W'(262144);
   localparam logic [15:0] QUANTUM_RESET         = 16'd2048;
   localparam logic [3:0]  ALPHA_RESET           = 4'd2;
 
@@ -535,6 +557,9 @@ package pk_pkg;
     logic [15:0]                       setup_timeout;
     logic [15:0]                       rtt_interval;
     logic [15:0]                       reo_quota;
+    logic [15:0]                       settle_wait;
+    logic [8:0]                        page_factor;    // [8] second term, [7:4] b, [3:0] a
+    logic [15:0]                       peer_loss_tick;
     logic [EGR_PORTS-1:0][15:0]        port_rate;
     logic [EGR_PORTS-1:0][OCC_W-1:0]   pause_threshold;
     logic [CLASSES-1:0][15:0]          quantum;
@@ -546,6 +571,7 @@ package pk_pkg;
     logic [VOQ_W-1:0]        flush_voq;
     logic                    setup_valid;
     rsv_req_t                setup;
+    logic [PORT_W-1:0]       setup_port;     // egress port at the destination
   } regs_cmd_t;
 
   // Statistics events, one struct per unit. Each field is a pulse or a small
@@ -582,8 +608,13 @@ package pk_pkg;
     VOQ_OP_CREDIT = 3'd2,
     VOQ_OP_WALK   = 3'd3,
     VOQ_OP_IDLE   = 3'd4,
-    VOQ_OP_READ   = 3'd5
+    VOQ_OP_READ   = 3'd5,
+    VOQ_OP_SEND   = 3'd6,
+    VOQ_OP_PASS   = 3'd7
   } voq_op_e;
+
+  // Session generation of a peer device, advanced at each of its resets
+  localparam int unsigned VOQ_GEN_W = 3;
 
   typedef struct packed {
     voq_op_e                 kind;
@@ -591,7 +622,8 @@ package pk_pkg;
     logic [15:0]             pkts;
     logic [BAL_W-1:0]        bytes;
     logic [BAL_W-1:0]        amount;   // credit bytes or burst cost
-    logic [15:0]             snap;     // enqueued count, or state word
+    logic [15:0]             snap;     // enqueued count, state word, burst generation,
+                                       // credit count and probe flag
   } voq_op_t;
 
   // Section pk_ing_sched
@@ -619,6 +651,10 @@ package pk_pkg;
   localparam int unsigned FRX_DATA_CELLS = 16;
   localparam int unsigned FRX_CTRL_CELLS = 4;
 
+  // Links that share one set of staging lanes, each writing one lane class
+  // in turn
+  localparam int unsigned FRX_LANE_PHASES = 4;
+
   typedef struct packed {
     logic [MAX_LINKS-1:0]    cell_received;
     logic [MAX_LINKS-1:0]    crc_error;
@@ -640,6 +676,9 @@ package pk_pkg;
   typedef struct packed {
     logic                    credit_issued;
     logic                    credit_returned;
+    logic                    credit_settled;    // a settle retired credit
+    logic                    settle_dropped;    // settle refused, stale or found the queue full
+    logic [22:0]             settled_bytes;     // bytes retired in this cycle
   } egr_sched_stats_t;
 
   // Section pk_ctl
@@ -651,6 +690,7 @@ package pk_pkg;
     logic                    sync_done;
     logic                    protocol_error;
     logic                    no_route_drop;   // control cell with no usable link
+    logic                    peer_lost;       // peer declared lost
   } ctl_stats_t;
 
   // Section pk_egr_tx

@@ -7,12 +7,15 @@ BUILD   ?= $(REPO)/build/unit/pk_buf
 SOURCES := $(REPO)/rtl/pkg/pk_pkg.sv \
            $(addprefix $(REPO)/,$(filter-out rtl/pkg/pk_pkg.sv,$(shell cat $(REPO)/rtl/lib.f))) \
            $(addprefix $(REPO)/,$(shell cat $(REPO)/rtl/pk_buf/pk_buf.f)) tb_pk_buf.sv
+MODELS  := $(addprefix $(REPO)/,$(shell cat $(REPO)/syn/asap7/macro_models.f))
 
-# Each run: profile (0 reduced, 1 full), test, cycles, seed, and whether flops
-# start from random values (2) or zero (0)
+# Each run: build (0 reduced, 1 full, 2 reduced with the RAM wrappers on the
+# macro models), test, cycles, seed, and whether flops start from random
+# values (2) or zero (0)
 RUNS := 0,random,30000,1,0 0,random,30000,2,2 0,race,20000,3,2 0,race,20000,4,0 \
         0,rate_one_voq,0,5,2 0,rate_bursts,0,6,2 0,reset,12000,7,2 \
-        1,random,8000,8,2 1,race,8000,9,2 1,rate_one_voq,0,10,2
+        1,random,8000,8,2 1,race,8000,9,2 1,rate_one_voq,0,10,2 \
+        2,random,20000,11,2 2,race,10000,12,2 2,rate_one_voq,0,13,2 2,rate_bursts,0,14,2
 
 # The 1,024-bit datapath makes large C++ files, so they are split and built
 # in parallel without C++ optimization. A run still takes a few seconds.
@@ -20,6 +23,9 @@ JOBS            ?= $(shell nproc)
 VERILATOR_FLAGS := --binary --assert --timing --x-assign unique --x-initial unique \
                    -Wno-fatal --top-module tb_pk_buf --output-split 2000 \
                    --build-jobs $(JOBS) -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0"
+# Compile without the precompiled header: a header that the compiler
+# finds unusable (seen under load) otherwise fails the build.
+VERILATOR_FLAGS += -MAKEFLAGS "VK_PCH_I_FAST= VK_PCH_I_SLOW="
 
 .PHONY: all build clean
 
@@ -38,12 +44,16 @@ all: build
 	  fi; \
 	done; exit $$rc
 
-build: $(BUILD)/full0/Vtb_pk_buf $(BUILD)/full1/Vtb_pk_buf
+build: $(BUILD)/full0/Vtb_pk_buf $(BUILD)/full1/Vtb_pk_buf $(BUILD)/full2/Vtb_pk_buf
 
-$(BUILD)/full%/Vtb_pk_buf: $(SOURCES) Makefile
+BUILD_ARGS_0 := -GFULL=0 $(SOURCES)
+BUILD_ARGS_1 := -GFULL=1 $(SOURCES)
+BUILD_ARGS_2 := -GFULL=0 +define+PK_MACRO_MODELS $(MODELS) $(SOURCES)
+
+$(BUILD)/full%/Vtb_pk_buf: $(SOURCES) $(MODELS) Makefile
 	@mkdir -p $(@D)
-	@verilator $(VERILATOR_FLAGS) -GFULL=$* --Mdir $(@D) -o Vtb_pk_buf \
-	  $(SOURCES) > $(@D)/build.log 2>&1 || { echo "FAIL pk_buf FULL=$*: build"; \
+	@verilator $(VERILATOR_FLAGS) --Mdir $(@D) -o Vtb_pk_buf \
+	  $(BUILD_ARGS_$*) > $(@D)/build.log 2>&1 || { echo "FAIL pk_buf build $*"; \
 	  tail -20 $(@D)/build.log; exit 1; }
 
 clean:

@@ -744,15 +744,17 @@ module tb_pk_buf #(
     progress_cycle = cycle;
   endtask
 
+  // The table walk clears one entry per cycle, so the descriptor port must be
+  // ready within the larger table's depth and a few cycles of pipeline
   task automatic wait_init();
     int limit;
-    limit = cycle + 4 * (VOQS > PAGES ? VOQS : PAGES) + 100;
+    limit = cycle + (VOQS > PAGES ? VOQS : PAGES) + 16;
     while (!desc_ready && cycle < limit) begin
       step();
       progress_cycle = cycle;
     end
     if (!desc_ready) begin
-      fail("descriptor port never ready after reset");
+      fail("descriptor port not ready within the table walk after reset");
     end
   endtask
 

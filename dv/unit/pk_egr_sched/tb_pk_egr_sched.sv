@@ -89,6 +89,8 @@ module tb_pk_egr_sched;
     longint issued;
     longint consumed;
     longint returned;
+    longint lost;
+    int     count;
     int     window;
   } voq_t;
 
@@ -98,6 +100,8 @@ module tb_pk_egr_sched;
     int     tc;
     int     src;
     int     len;
+    int     count;
+    bit     probe;
   } event_t;
 
   typedef struct {
@@ -129,7 +133,13 @@ module tb_pk_egr_sched;
   longint     tb_issued;
   longint     tb_consumed;
   longint     tb_returned;
+  longint     tb_lost;
   longint     tb_written_off;
+  longint     tb_probes;
+  longint     tb_settles;
+  int         lose_data_pct;
+  int         lose_credit_pct;
+  int         lose_msg_pct;
   longint     credits_total;
   longint     window_start;
   bit         window_on;
@@ -151,10 +161,29 @@ module tb_pk_egr_sched;
     errors++;
   endfunction
 
-  // Worst case the scheduler must still expect from a source. A device in
-  // reset has lost everything in flight and sends nothing more.
+  // Buffer bytes a source may still fill: K times its outstanding, rounded
+  // up, plus one largest packet. K = 2^a + 2^b from the page factor.
   function automatic longint charge_of(longint outstanding);
-    return (outstanding > 0) ? outstanding + WORST : 0;
+    longint eighths;
+    int     shift_a;
+    int     shift_b;
+    if (outstanding <= 0) begin
+      return 0;
+    end
+    shift_a = int'($signed(cfg.page_factor[3:0])) + 3;
+    shift_b = int'($signed(cfg.page_factor[7:4])) + 3;
+    eighths = outstanding << shift_a;
+    if (cfg.page_factor[8]) begin
+      eighths += outstanding << shift_b;
+    end
+    return ((eighths + 7) >> 3) + MAX_PKT;
+  endfunction
+
+  // Outstanding of a VOQ as far as it can still arrive: what the scheduler
+  // counts, less what was lost on the way
+  function automatic longint true_outstanding(int port, int tc, int src);
+    return voq[port][tc][src].issued - voq[port][tc][src].consumed - voq[port][tc][src].returned -
+           voq[port][tc][src].lost;
   endfunction
 
   function automatic longint exposure_of(int port);
@@ -163,12 +192,15 @@ module tb_pk_egr_sched;
     for (int tc = 0; tc < CLASSES; tc++) begin
       for (int src = 0; src < DEVS; src++) begin
         if (voq[port][tc][src].used && !dead[src]) begin
-          sum += charge_of(voq[port][tc][src].issued - voq[port][tc][src].consumed -
-                           voq[port][tc][src].returned);
+          sum += charge_of(true_outstanding(port, tc, src));
         end
       end
     end
     return sum;
+  endfunction
+
+  function automatic int pages_of(int len);
+    return (len + PAGE_BYTES - 1) / PAGE_BYTES * PAGE_BYTES;
   endfunction
 
   function automatic void use_voq(int port, int tc, int src, int backlog, int pkt_len, int pace);
@@ -199,16 +231,21 @@ module tb_pk_egr_sched;
     msg_q.push_back(e);
   endtask
 
-  // Credit handshake: the credit reaches the source after the control delay
+  // Credit handshake: the credit or probe reaches the source after the
+  // control delay, unless the test loses it
   task automatic take_credit();
     int     port;
     int     tc;
     int     src;
+    int     count;
+    bit     probe;
     longint expo;
-    port = int'(credit.msg.port);
-    tc   = int'(credit.msg.tc);
-    src  = int'(credit.peer);
-    if (credit.msg.msg_type != MSG_CREDIT || credit.msg.arg != 32'd1 || src >= DEVS) begin
+    port  = int'(credit.msg.port);
+    tc    = int'(credit.msg.tc);
+    src   = int'(credit.peer);
+    count = int'({credit.msg.reserved_tc, credit.msg.tag});
+    probe = (credit.msg.arg == '0);
+    if (credit.msg.msg_type != MSG_CREDIT || credit.msg.arg[31:1] != '0 || src >= DEVS) begin
       error($sformatf("malformed credit message %h", credit));
       return;
     end
@@ -217,30 +254,55 @@ module tb_pk_egr_sched;
             ));
       return;
     end
-    voq[port][tc][src].issued += CREDIT;
-    tb_issued += CREDIT;
-    credits_total++;
-    if (window_on) begin
-      voq[port][tc][src].window++;
-      if (last_credit >= 0 && now - last_credit > max_gap) begin
-        max_gap = now - last_credit;
+    if (probe) begin
+      tb_probes++;
+    end else begin
+      voq[port][tc][src].issued += CREDIT;
+      tb_issued += CREDIT;
+      credits_total++;
+      if (window_on) begin
+        voq[port][tc][src].window++;
+        if (last_credit >= 0 && now - last_credit > max_gap) begin
+          max_gap = now - last_credit;
+        end
+        last_credit = now;
       end
-      last_credit = now;
+      // The pause rule seen from the model: what may still arrive, plus
+      // what is buffered, stays within the threshold
+      expo = exposure_of(port) + occ[port];
+      if (expo > longint'(cfg.pause_threshold[port])) begin
+        error($sformatf(
+              "credit to port %0d with exposure %0d over threshold %0d",
+              port,
+              expo,
+              cfg.pause_threshold[port]
+              ));
+      end
     end
-    // The pause rule seen from the model: what may still arrive, plus what
-    // is buffered, stays within the threshold
-    expo = exposure_of(port) + occ[port];
-    if (expo > longint'(cfg.pause_threshold[port])) begin
-      error($sformatf(
-            "credit to port %0d with exposure %0d over threshold %0d",
-            port,
-            expo,
-            cfg.pause_threshold[port]
-            ));
+    if (count != int'((voq[port][tc][src].issued / CREDIT) % 4096)) begin
+      error($sformatf("credit count %0d for port %0d class %0d source %0d, %0d issued", count,
+                      port, tc, src, voq[port][tc][src].issued / CREDIT));
     end
     if (!dead[src]) begin
-      credit_q.push_back('{due: now + ctl_delay, port: port, tc: tc, src: src, len: 0});
+      if (!probe && $urandom_range(0, 99) < lose_credit_pct) begin
+        return;
+      end
+      if (probe && $urandom_range(0, 99) < lose_msg_pct) begin
+        return;
+      end
+      credit_q.push_back('{due: now + ctl_delay, port: port, tc: tc, src: src, len: 0,
+                           count: count, probe: probe});
     end
+  endtask
+
+  // A control message from a source, lost at the test's rate
+  task automatic send_lossy(peer_msg_t m, longint bytes_if_lost, int port, int tc, int src);
+    if ($urandom_range(0, 99) < lose_msg_pct) begin
+      voq[port][tc][src].lost += bytes_if_lost;
+      tb_lost += bytes_if_lost;
+      return;
+    end
+    send_later(m);
   endtask
 
   task automatic source_step(int port, int tc, int src);
@@ -264,7 +326,13 @@ module tb_pk_egr_sched;
         voq[port][tc][src].backlog -= len;
       end
       voq[port][tc][src].last_send = now;
-      arrival_q.push_back('{due: now + fab_delay, port: port, tc: tc, src: src, len: len});
+      if ($urandom_range(0, 99) < lose_data_pct) begin
+        voq[port][tc][src].lost += len + OVERHEAD;
+        tb_lost += len + OVERHEAD;
+      end else begin
+        arrival_q.push_back('{due: now + fab_delay, port: port, tc: tc, src: src, len: len,
+                              count: 0, probe: 1'b0});
+      end
     end
     // Flow status: ON while there is data and the balance is below two credits
     want = (voq[port][tc][src].backlog != 0) && (voq[port][tc][src].bal < 2 * CREDIT);
@@ -288,9 +356,9 @@ module tb_pk_egr_sched;
         m.msg.port                    = PORT_W'(port);
         m.msg.tc                      = TC_W'(tc);
         m.msg.arg                     = 32'(voq[port][tc][src].bal);
-        voq[port][tc][src].bal        = 0;
         voq[port][tc][src].idle_since = -1;
-        send_later(m);
+        send_lossy(m, voq[port][tc][src].bal, port, tc, src);
+        voq[port][tc][src].bal = 0;
       end
     end else begin
       voq[port][tc][src].idle_since = -1;
@@ -320,9 +388,27 @@ module tb_pk_egr_sched;
 
       while (credit_q.size() > 0 && credit_q[0].due <= now) begin
         event_t e;
+        int     gained;
         e = credit_q.pop_front();
         if (!dead[e.src]) begin
-          voq[e.port][e.tc][e.src].bal += CREDIT;
+          gained = (e.count - voq[e.port][e.tc][e.src].count + 4096) % 4096;
+          if (gained >= 1 && gained <= 2047) begin
+            voq[e.port][e.tc][e.src].bal += gained * CREDIT;
+            voq[e.port][e.tc][e.src].count = e.count;
+          end
+          // A probe is answered at once with the count and the balance
+          if (e.probe) begin
+            peer_msg_t m;
+            m              = '0;
+            m.peer         = DEV_W'(e.src);
+            m.msg.msg_type = MSG_CREDIT_SETTLE;
+            m.msg.port     = PORT_W'(e.port);
+            m.msg.tc       = TC_W'(e.tc);
+            {m.msg.reserved_tc, m.msg.tag} = CREDIT_COUNT_W'(voq[e.port][e.tc][e.src].count);
+            m.msg.arg = 32'(voq[e.port][e.tc][e.src].bal);
+            tb_settles++;
+            send_lossy(m, 0, e.port, e.tc, e.src);
+          end
         end
       end
 
@@ -343,7 +429,7 @@ module tb_pk_egr_sched;
         arrival.tc      <= TC_W'(e.tc);
         arrival.src_dev <= DEV_W'(e.src);
         arrival.length  <= LEN_W'(e.len);
-        occ[e.port] += e.len;
+        occ[e.port] += pages_of(e.len);
         voq[e.port][e.tc][e.src].consumed += e.len + OVERHEAD;
         tb_consumed += e.len + OVERHEAD;
         if (occ[e.port] > occ_peak[e.port]) begin
@@ -419,6 +505,8 @@ module tb_pk_egr_sched;
     rst_n            = 1'b0;
     cfg              = '0;
     cfg.pkt_overhead = 8'(OVERHEAD);
+    cfg.page_factor  = PAGE_FACTOR_RESET;
+    cfg.settle_wait  = 16'd2000;
     for (int tc = 0; tc < CLASSES; tc++) begin
       cfg.quantum[tc] = 16'(CREDIT);
     end
@@ -457,7 +545,13 @@ module tb_pk_egr_sched;
     tb_issued        = 0;
     tb_consumed      = 0;
     tb_returned      = 0;
+    tb_lost          = 0;
     tb_written_off   = 0;
+    tb_probes        = 0;
+    tb_settles       = 0;
+    lose_data_pct    = 0;
+    lose_credit_pct  = 0;
+    lose_msg_pct     = 0;
     credits_total    = 0;
     window_on        = 1'b0;
     last_credit      = -1;
@@ -524,16 +618,16 @@ module tb_pk_egr_sched;
     end
   endfunction
 
-  // The unit's counters and exposure against the model's totals
+  // The unit's counters and exposure against the model's totals. Everything
+  // lost has been settled by now, so the unit counts exactly what each
+  // source holds.
   task automatic check_accounts(string name);
     longint outstanding;
     outstanding = 0;
     foreach (used_list[index]) begin
       int k;
       k = used_list[index];
-      outstanding += voq[k/(CLASSES*DEVS)][(k/DEVS)%CLASSES][k%DEVS].issued -
-                     voq[k/(CLASSES*DEVS)][(k/DEVS)%CLASSES][k%DEVS].consumed -
-                     voq[k/(CLASSES*DEVS)][(k/DEVS)%CLASSES][k%DEVS].returned;
+      outstanding += true_outstanding(k / (CLASSES * DEVS), (k / DEVS) % CLASSES, k % DEVS);
     end
     if (dut.u_account.issued_bytes_r != 32'(tb_issued)) begin
       error($sformatf("%s: issued %0d, model %0d", name, dut.u_account.issued_bytes_r, tb_issued));
@@ -546,25 +640,25 @@ module tb_pk_egr_sched;
       error($sformatf(
             "%s: returned %0d, model %0d", name, dut.u_account.returned_bytes_r, tb_returned));
     end
+    // A loss that leaves the unit's outstanding at zero or below charges
+    // nothing and is settled only after the VOQ's next credit, so the unit
+    // may still count it
+    if (longint'(dut.u_account.settled_bytes_r) > tb_lost) begin
+      error($sformatf("%s: settled %0d, more than the %0d lost", name,
+                      dut.u_account.settled_bytes_r, tb_lost));
+    end
+    outstanding += tb_lost - longint'(dut.u_account.settled_bytes_r);
     if (dut.u_account.written_off_r != 32'(tb_written_off)) begin
       error($sformatf(
             "%s: written off %0d, model %0d", name, dut.u_account.written_off_r, tb_written_off));
     end
-    if ((dut.u_account.slot_sum + dut.u_account.debt_sum_r) != 32'(outstanding)) begin
+    if (dut.u_account.outstanding_r != 32'(outstanding)) begin
       error($sformatf(
-            "%s: outstanding %0d, model %0d",
-            name,
-            dut.u_account.slot_sum + dut.u_account.debt_sum_r,
-            outstanding
-            ));
+            "%s: outstanding %0d, model %0d", name, dut.u_account.outstanding_r, outstanding));
     end
-    if (dut.u_account.unmatched_arrivals_r != 0 || dut.u_account.unmatched_returns_r != 0) begin
-      error($sformatf(
-            "%s: %0d arrivals and %0d returns matched no source",
-            name,
-            dut.u_account.unmatched_arrivals_r,
-            dut.u_account.unmatched_returns_r
-            ));
+    if (dut.u_account.negative_held_r != 0) begin
+      error($sformatf("%s: %0d operations found a negative charge", name,
+                      dut.u_account.negative_held_r));
     end
     for (int port = 0; port < PORTS; port++) begin
       if (longint'(dut.exposure[port]) != exposure_of(port)) begin
@@ -577,6 +671,26 @@ module tb_pk_egr_sched;
                   port
               )
               ));
+      end
+    end
+  endtask
+
+  // Runs until the unit's accounts match the model or the limit passes
+  task automatic converge(longint limit);
+    longint start;
+    start = now;
+    while (now - start < limit) begin
+      bit same;
+      run(500);
+      same = 1'b1;
+      for (int port = 0; port < PORTS; port++) begin
+        if (longint'(dut.exposure[port]) != exposure_of(port)) begin
+          same = 1'b0;
+        end
+      end
+      if (same) begin
+        run(200);
+        return;
       end
     end
   endtask
@@ -595,6 +709,7 @@ module tb_pk_egr_sched;
       weight[tc]      = 1 << tc;
       cfg.quantum[tc] = 16'(CREDIT << tc);
     end
+    cfg.page_factor        = 9'h000;
     cfg.port_rate[3]       = 16'h5355;
     cfg.pause_threshold[3] = OCC_W'(250000);
     drain_rate[3]          = 32'h5355;
@@ -639,8 +754,9 @@ module tb_pk_egr_sched;
   // is the bottleneck and decides at least once every 16 cycles.
   task automatic test_decision_rate(longint window);
     reset_all();
-    ctl_delay = 20;
-    fab_delay = 20;
+    ctl_delay       = 20;
+    fab_delay       = 20;
+    cfg.page_factor = 9'h000;
     for (int port = 0; port < 8; port++) begin
       cfg.port_rate[port]       = 16'hFFFF;
       cfg.pause_threshold[port] = '1;
@@ -662,6 +778,36 @@ module tb_pk_egr_sched;
     $display("decision rate: %0d credits in %0d cycles, longest gap %0d, %0d issues cancelled",
              credits_total, window, max_gap, dut.u_account.cancelled_issues_r);
     report("pk_egr_sched_decision_rate", "fewer than one credit every 16 cycles");
+  endtask
+
+  // One port at the reset rate, threshold and page factor, fed 64-byte
+  // packets by one source over a credit round trip of about 500 cycles (the
+  // top-level fabric at 300 cycles of skew): the port keeps its line rate.
+  // The buffer drains one 64-byte packet per cycle, a page each, as the host
+  // bus does at 400 Gb/s.
+  task automatic test_line_rate(longint warmup, longint window);
+    real line;
+    reset_all();
+    ctl_delay              = 60;
+    fab_delay              = 440;
+    cfg.port_rate[5]       = PORT_RATE_RESET;
+    cfg.pause_threshold[5] = PAUSE_THRESHOLD_RESET;
+    drain_rate[5]          = 32'hFE00;
+    refresh_interval       = 2000;
+    use_voq(5, 2, 7, -1, 64, 1);
+    run(warmup);
+    window_on     = 1'b1;
+    credits_total = 0;
+    run(window);
+    window_on = 1'b0;
+    line      = real'(window) * (real'(PORT_RATE_RESET) / 256.0) / real'(CREDIT);
+    if (real'(credits_total) < line * 0.99) begin
+      error($sformatf("%0d credits in %0d cycles, %0.1f at the port rate", credits_total, window,
+                      line));
+    end
+    $display("line rate: %0d credits in %0d cycles (%0.1f at the port rate), peak buffer %0d bytes",
+             credits_total, window, line, occ_peak[5]);
+    report("pk_egr_sched_line_rate", "port below its line rate at reset values");
   endtask
 
   // The review case: every source holds a small positive balance after a
@@ -693,6 +839,7 @@ module tb_pk_egr_sched;
     if (!ok) begin
       error("sources did not finish after the port resumed");
     end
+    converge(50000);
     for (int src = 0; src < DEVS; src++) begin
       if (voq[3][0][src].backlog != 0) begin
         error($sformatf("source %0d still holds %0d bytes", src, voq[3][0][src].backlog));
@@ -709,6 +856,7 @@ module tb_pk_egr_sched;
     int     victim;
     longint reset_at;
     reset_all();
+    cfg.page_factor  = 9'h004;
     return_idle      = 300;
     refresh_interval = 1500;
     credit_ready_pct = 70;
@@ -766,11 +914,14 @@ module tb_pk_egr_sched;
             tb_written_off += voq[k/(CLASSES*DEVS)][(k/DEVS)%CLASSES][victim].issued -
                               voq[k/(CLASSES*DEVS)][(k/DEVS)%CLASSES][victim].consumed -
                               voq[k/(CLASSES*DEVS)][(k/DEVS)%CLASSES][victim].returned;
+            tb_lost -= voq[k/(CLASSES*DEVS)][(k/DEVS)%CLASSES][victim].lost;
             voq[k/(CLASSES*DEVS)][(k/DEVS)%CLASSES][victim].issued   = 0;
             voq[k/(CLASSES*DEVS)][(k/DEVS)%CLASSES][victim].consumed = 0;
             voq[k/(CLASSES*DEVS)][(k/DEVS)%CLASSES][victim].returned = 0;
             voq[k/(CLASSES*DEVS)][(k/DEVS)%CLASSES][victim].bal      = 0;
             voq[k/(CLASSES*DEVS)][(k/DEVS)%CLASSES][victim].on       = 1'b0;
+            voq[k/(CLASSES*DEVS)][(k/DEVS)%CLASSES][victim].count    = 0;
+            voq[k/(CLASSES*DEVS)][(k/DEVS)%CLASSES][victim].lost     = 0;
           end
         end
         dead[victim] = 1'b0;
@@ -785,10 +936,101 @@ module tb_pk_egr_sched;
     if (!ok) begin
       error("traffic did not settle");
     end
+    converge(50000);
     check_accounts("accounting");
     $display("accounting: issued %0d consumed %0d returned %0d written off %0d bytes", tb_issued,
              tb_consumed, tb_returned, tb_written_off);
     report("pk_egr_sched_accounting", "credit invariant broken");
+  endtask
+
+  // Data cells, credits, returns, probes and settles are lost while random
+  // traffic runs on four ports. Afterwards every port drains, what was lost
+  // is settled exactly, lost credits reach their sources through the counts,
+  // and no charge is left over.
+  task automatic test_loss(longint cycles);
+    bit ok;
+    reset_all();
+    cfg.page_factor  = 9'h004;
+    return_idle      = 300;
+    refresh_interval = 1500;
+    lose_data_pct    = 3;
+    lose_credit_pct  = 3;
+    lose_msg_pct     = 5;
+    for (int port = 0; port < 4; port++) begin
+      cfg.port_rate[port]       = 16'h2000;
+      cfg.pause_threshold[port] = OCC_W'(60000);
+      drain_rate[port]          = 32'h2400;
+    end
+    for (int index = 0; index < 48; index++) begin
+      use_voq($urandom_range(0, 3), $urandom_range(0, 3), $urandom_range(0, DEVS - 1), 0, 0,
+              $urandom_range(1, 8));
+    end
+    for (longint cycle = 0; cycle < cycles; cycle += 100) begin
+      run(100);
+      foreach (used_list[index]) begin
+        int k;
+        k = used_list[index];
+        if (voq[k/(CLASSES*DEVS)][(k/DEVS)%CLASSES][k%DEVS].backlog == 0 &&
+            $urandom_range(0, 39) == 0) begin
+          voq[k/(CLASSES*DEVS)][(k/DEVS)%CLASSES][k%DEVS].backlog = $urandom_range(1, 30000);
+        end
+      end
+    end
+    lose_data_pct   = 0;
+    lose_credit_pct = 0;
+    lose_msg_pct    = 0;
+    foreach (used_list[index]) begin
+      int k;
+      k = used_list[index];
+      voq[k/(CLASSES*DEVS)][(k/DEVS)%CLASSES][k%DEVS].backlog = 0;
+    end
+    settle(400000, ok);
+    if (!ok) begin
+      error("traffic did not settle after the losses");
+    end
+    converge(100000);
+    check_accounts("loss");
+    $display("loss: %0d bytes lost, %0d settled, %0d probes, %0d settles sent", tb_lost,
+             dut.u_account.settled_bytes_r, tb_probes, tb_settles);
+    if (tb_lost == 0) begin
+      error("the test lost nothing");
+    end
+    report("pk_egr_sched_loss", "lost credit not settled exactly");
+  endtask
+
+  // 64-byte and 257-byte packets from eight sources to a port held in xoff.
+  // The buffer bytes the port holds, in whole pages, never pass its
+  // threshold, and after the port resumes every source finishes.
+  task automatic test_pages();
+    bit ok;
+    reset_all();
+    cfg.port_rate[5]       = 16'h5355;
+    cfg.pause_threshold[5] = OCC_W'(65536);
+    drain_rate[5]          = 32'h5355;
+    refresh_interval       = 1000;
+    for (int src = 0; src < 8; src++) begin
+      use_voq(5, src % 2, src, -1, (src < 4) ? 64 : 257, 1);
+    end
+    run(3000);
+    drain_off[5] = 1'b1;
+    run(30000);
+    $display("pages: peak %0d buffer bytes of threshold %0d with the port in xoff", occ_peak[5],
+             cfg.pause_threshold[5]);
+    if (occ_peak[5] < longint'(cfg.pause_threshold[5]) / 2) begin
+      error($sformatf("port filled only %0d bytes while held", occ_peak[5]));
+    end
+    for (int src = 0; src < 8; src++) begin
+      voq[5][src%2][src].backlog = 0;
+    end
+    drain_off[5] = 1'b0;
+    return_idle  = 300;
+    settle(400000, ok);
+    if (!ok) begin
+      error("sources did not finish after the port resumed");
+    end
+    converge(50000);
+    check_accounts("pages");
+    report("pk_egr_sched_pages", "page occupancy over the threshold");
   endtask
 
   // A reserved flow at a quarter of the port rate keeps its rate against an
@@ -797,6 +1039,7 @@ module tb_pk_egr_sched;
     longint got;
     reset_all();
     rsv_responses          = 0;
+    cfg.page_factor        = 9'h000;
     cfg.port_rate[3]       = 16'h5355;
     cfg.pause_threshold[3] = OCC_W'(250000);
     drain_rate[3]          = 32'h5355;
@@ -833,6 +1076,36 @@ module tb_pk_egr_sched;
     end
     $display("reserved: %0d credits in %0d cycles for a quarter of the port", got, window);
     report("pk_egr_sched_reserved", "reserved rate not kept");
+  endtask
+
+  // Probes every few hundred cycles to sources that take credits about as
+  // fast as the port decides, while the credit output is held back most of
+  // the time. Credits of a probed VOQ then commit after its probe and leave
+  // before it, and every message must still carry the count after it.
+  task automatic test_probe_order(longint window);
+    longint probes;
+    reset_all();
+    ctl_delay        = 20;
+    fab_delay        = 20;
+    credit_ready_pct = 25;
+    cfg.page_factor  = 9'h000;
+    cfg.settle_wait  = 16'd64;
+    for (int src = 0; src < 2; src++) begin
+      cfg.port_rate[src]       = 16'hFFFF;
+      cfg.pause_threshold[src] = '1;
+      drain_rate[src]          = 32'hFFFF << 4;
+      use_voq(src, 0, src, -1, CREDIT - OVERHEAD, 1);
+    end
+    run(2000);
+    probes = tb_probes;
+    run(window);
+    probes = tb_probes - probes;
+    $display("probe order: %0d probes and %0d credits in %0d cycles", probes, credits_total,
+             window);
+    if (probes < window / 1000) begin
+      error($sformatf("only %0d probes in %0d cycles", probes, window));
+    end
+    report("pk_egr_sched_probe_order", "probe count older than a credit sent before it");
   endtask
 
   // Responses of the two setups above
@@ -874,14 +1147,26 @@ module tb_pk_egr_sched;
     if (only == "all" || only == "decision") begin
       test_decision_rate(20000);
     end
+    if (only == "all" || only == "line_rate") begin
+      test_line_rate(20000, 100000);
+    end
     if (only == "all" || only == "pause") begin
       test_pause();
     end
     if (only == "all" || only == "accounting") begin
       test_accounting(120000);
     end
+    if (only == "all" || only == "loss") begin
+      test_loss(100000);
+    end
+    if (only == "all" || only == "pages") begin
+      test_pages();
+    end
     if (only == "all" || only == "reserved") begin
       test_reserved(60000);
+    end
+    if (only == "all" || only == "probe_order") begin
+      test_probe_order(40000);
     end
     if (errors == 0) begin
       $display("PASS pk_egr_sched seed=%0d", seed);

@@ -11,10 +11,12 @@ MODELS := $(wildcard $(REPO)/syn/asap7/models/*.sv)
 # periods and phase at run time
 VERILATOR_FLAGS := --binary --assert --timing --timescale 1ns/1ps --x-assign unique \
                    --x-initial unique --build-jobs 2 -Wno-ZERODLY
+# Compile without the precompiled header: a header that the compiler
+# finds unusable (seen under load) otherwise fails the build.
+VERILATOR_FLAGS += -MAKEFLAGS "VK_PCH_I_FAST= VK_PCH_I_SLOW="
 
 # Each run: build, seed, and whether flops start from random values
 RUNS := crc_1_0 crc_2_2 \
-        realign128_1_0 realign128_2_2 realign16_3_2 \
         fifo_1_0 fifo_2_2 \
         arb_1_0 arb_2_2 \
         cdc_1_2 cdc_2_2 cdc_3_2 cdc_4_2 \
@@ -39,8 +41,6 @@ $(BUILD)/$(1)/sim: $(LIB) $(4) Makefile
 endef
 
 $(eval $(call build_rule,crc,tb_pk_crc32_step,-LDFLAGS -lz,tb_pk_crc32_step.sv zlib_dpi.c))
-$(eval $(call build_rule,realign128,tb_pk_realign,-GBYTES=128,tb_pk_realign.sv))
-$(eval $(call build_rule,realign16,tb_pk_realign,-GBYTES=16,tb_pk_realign.sv))
 $(eval $(call build_rule,fifo,tb_pk_fifo,,tb_pk_fifo.sv))
 $(eval $(call build_rule,arb,tb_pk_arb,,tb_pk_arb.sv))
 $(eval $(call build_rule,cdc,tb_pk_cdc_req,,tb_pk_cdc_req.sv))

@@ -99,14 +99,19 @@ module tb_pk_cdc_req;
     $display("%0d: error: %s", now(), reason);
   endfunction
 
-  function automatic bit reset_near(int from, int to);
+  // A source reset excuses the words taken before it, and a destination
+  // reset also those taken in the few cycles before its echo falls. A word
+  // taken after a source reset is never excused by it.
+  function automatic bit reset_excuses(int taken);
     foreach (src_reset_times[index]) begin
-      if (src_reset_times[index] >= from && src_reset_times[index] <= to) begin
+      if (src_reset_times[index] > taken &&
+          src_reset_times[index] <= taken + MAX_WORD_TIME_CYCLES * slow_period) begin
         return 1'b1;
       end
     end
     foreach (dst_reset_times[index]) begin
-      if (dst_reset_times[index] >= from && dst_reset_times[index] <= to) begin
+      if (dst_reset_times[index] >= taken - RESET_EXCUSE_CYCLES * slow_period &&
+          dst_reset_times[index] <= taken + MAX_WORD_TIME_CYCLES * slow_period) begin
         return 1'b1;
       end
     end
@@ -163,8 +168,7 @@ module tb_pk_cdc_req;
           // Words skipped since the last delivery must have met a reset
           for (int lost = last_delivered + 1; lost < word; lost++) begin
             if (taken_time.exists(lost)) begin
-              if (reset_near(taken_time[lost] - RESET_EXCUSE_CYCLES * slow_period,
-                             taken_time[lost] + MAX_WORD_TIME_CYCLES * slow_period)) begin
+              if (reset_excuses(taken_time[lost])) begin
                 excused++;
               end else begin
                 fail($sformatf("word %0d lost without a reset", lost));
@@ -249,9 +253,25 @@ module tb_pk_cdc_req;
     while (next_word < WORDS) begin
       // Quiet traffic, then a reset of one side or both
       #(slow_period * $urandom_range(300, 40));
-      case ($urandom_range(2))
+      case ($urandom_range(4))
         0: reset_source();
         1: reset_destination();
+        // Second source reset while the source still waits for the echo of
+        // the first, which the spacing rule allows
+        2: begin
+          reset_source();
+          if (!u_dut.src_up_r) begin
+            reset_source();
+          end
+        end
+        // Second source reset as soon as the crossing is up again, the
+        // earliest that the spacing rule allows once the source is up
+        3: begin
+          reset_source();
+          do @(negedge src_clk); while (!(u_dut.src_up_r && u_dut.echo_sync));
+          repeat ($urandom_range(8, 0)) @(negedge src_clk);
+          reset_source();
+        end
         default: begin
           fork
             reset_source();
@@ -265,9 +285,7 @@ module tb_pk_cdc_req;
     traffic_on = 1'b0;
     #(slow_period * 2 * MAX_WORD_TIME_CYCLES);
     for (int lost = last_delivered + 1; lost < next_word; lost++) begin
-      if (taken_time.exists(lost) &&
-          !reset_near(taken_time[lost] - RESET_EXCUSE_CYCLES * slow_period,
-                      taken_time[lost] + MAX_WORD_TIME_CYCLES * slow_period)) begin
+      if (taken_time.exists(lost) && !reset_excuses(taken_time[lost])) begin
         fail($sformatf("word %0d never delivered", lost));
       end
     end

@@ -6,12 +6,17 @@ REPO    := $(abspath ../../..)
 BUILD   ?= $(REPO)/build/lib/pk_page_mem
 LIB_F   := $(REPO)/rtl/lib.f
 SOURCES := $(addprefix $(REPO)/,$(shell cat $(LIB_F))) tb_pk_page_mem.sv
+MODELS  := $(addprefix $(REPO)/,$(shell cat $(REPO)/syn/asap7/macro_models.f))
 
-# Each run: page count, seed, and whether flops start from random values
-RUNS    := 256_1_0 256_2_2 1024_3_0 1024_4_2
+# Each run: page count, seed, and whether flops start from random values. A
+# page count with an m runs the RAM wrappers on the macro models.
+RUNS    := 256_1_0 256_2_2 1024_3_0 1024_4_2 1024m_5_2
 
 VERILATOR_FLAGS := --binary --assert --timing --x-assign unique --x-initial unique \
                    --timescale 1ns/1ps --build-jobs 2 --top-module tb_pk_page_mem
+# Compile without the precompiled header: a header that the compiler
+# finds unusable (seen under load) otherwise fails the build.
+VERILATOR_FLAGS += -MAKEFLAGS "VK_PCH_I_FAST= VK_PCH_I_SLOW="
 
 # The builds are independent, so they run in parallel even when the top
 # level calls this directory on its own
@@ -22,9 +27,10 @@ MAKEFLAGS += -j$(JOBS)
 .SECONDEXPANSION:
 all: $(foreach run,$(RUNS),run-$(run))
 
-$(BUILD)/pages%/Vtb_pk_page_mem: $(SOURCES) Makefile
+$(BUILD)/pages%/Vtb_pk_page_mem: $(SOURCES) $(MODELS) Makefile
 	@mkdir -p $(@D)
-	@verilator $(VERILATOR_FLAGS) -GPAGES=$* --Mdir $(@D) -o Vtb_pk_page_mem \
+	@verilator $(VERILATOR_FLAGS) -GPAGES=$(subst m,,$*) --Mdir $(@D) -o Vtb_pk_page_mem \
+	  $(if $(findstring m,$*),+define+PK_MACRO_MODELS $(MODELS)) \
 	  $(SOURCES) > $(@D)/build.log 2>&1 || { echo "FAIL pk_page_mem PAGES=$*: build"; \
 	  tail -20 $(@D)/build.log; exit 1; }
 

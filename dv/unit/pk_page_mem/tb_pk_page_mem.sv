@@ -12,7 +12,7 @@ module tb_pk_page_mem #(
   localparam int BANKS = 4;
   localparam int PAGE_W = $clog2(PAGES);
   localparam int BANK_W = $clog2(BANKS);
-  localparam int RD_LATENCY = 4;
+  localparam int RD_LATENCY = 3;
   localparam int WORDS = BEAT_W / 32;
   localparam int MAX_PACKET_BEATS = 12;
   localparam int WATCHDOG_CYCLES = 2000;
@@ -21,9 +21,9 @@ module tb_pk_page_mem #(
   localparam int RATE_CYCLES = 20000;
 
   // Share of cycles with a write accepted under a continuous read stream, in
-  // percent. One write and one read per cycle is the specified rate, and the
+  // permille. One write and one read per cycle is the specified rate, and the
   // allowance covers skid stalls.
-  localparam int MIN_WRITE_RATE = 98;
+  localparam int MIN_WRITE_RATE = 999;
 
   typedef logic [BEAT_W-1:0] beat_t;
 
@@ -143,7 +143,10 @@ module tb_pk_page_mem #(
   int      measured_writes;
   int      measured_reads;
   int      forwarded_reads;
-  int      staged_forwards;
+  int      newest_forwards;
+  int      same_cycle_reads;
+  bit      inserted_last;
+  int      inserted_slot_last;
   int      skid_writes;
   int      ready_low_cycles;
 
@@ -269,13 +272,17 @@ module tb_pk_page_mem #(
     offered_bank_last = bank_of(int'(alloc_page));
     alloc_take        = alloc_valid && want_page;
 
-    // Coverage of the skid paths, taken from inside the DUT
-    if (u_dut.rd_valid_r && u_dut.forward_hit) begin
+    // Coverage of the skid paths, taken from inside the DUT. A forward from
+    // the slot filled in the cycle before reads the skid RAM right behind
+    // its write.
+    if (u_dut.forward_read) begin
       forwarded_reads++;
-      if (u_dut.wr_valid_r && u_dut.wr_key_r == u_dut.rd_key_r) begin
-        staged_forwards++;
+      if (inserted_last && int'(u_dut.forward_slot) == inserted_slot_last) begin
+        newest_forwards++;
       end
     end
+    inserted_last      = u_dut.wr_to_skid;
+    inserted_slot_last = int'(u_dut.insert_slot);
     if (u_dut.wr_to_skid) begin
       skid_writes++;
     end
@@ -390,7 +397,8 @@ module tb_pk_page_mem #(
       write_entry.last = (write_done % 2 == 1) || (write_done + 1 == write_total);
     end
 
-    // Reader, which in follow mode can take the beat written in this cycle
+    // Reader. In follow mode it takes a beat in the cycle its write is
+    // taken whenever nothing older waits.
     read_now        = 1'b0;
     read_from_write = 1'b0;
     if (ready_beats.size() > 0) begin
@@ -451,6 +459,9 @@ module tb_pk_page_mem #(
     if (read_now && !read_from_write) begin
       void'(ready_beats.pop_front());
     end
+    if (read_from_write) begin
+      same_cycle_reads++;
+    end
   endtask
 
   // ---------------------------------------------------------------------------
@@ -467,16 +478,20 @@ module tb_pk_page_mem #(
     return entry;
   endfunction
 
-  // Two pages of one bank are taken while the reader is idle. The reader
-  // then stays in that bank while the beats are written, so every write waits
-  // in the skid until it is full. The first beat is written twice, so that its
-  // older copy sits in a lower slot than the younger one. Reads check the
-  // youngest copy from the skid and, once it has drained, from the RAM.
+  // Three pages of one bank are taken while the reader is idle, and a beat of
+  // the third is written. The reader then stays in that bank while the beats
+  // of the other two are written, so every write waits in the skid until it
+  // is full. The first beat is written twice, so that its older copy sits in
+  // a lower slot than the younger one. Reads check the youngest copy from the
+  // skid and, once it has drained, from the RAM.
   task automatic skid_fill();
     int     pages_of_bank[BANKS][$];
     int     first;
     int     second;
+    int     third;
     int     bank;
+    int     waited;
+    bit     ready_now;
     entry_t beats        [4];
     int     order        [5];
     int     written_count;
@@ -492,25 +507,29 @@ module tb_pk_page_mem #(
         int page;
         page = spare_pages.pop_back();
         pages_of_bank[bank_of(page)].push_back(page);
-        if (pages_of_bank[bank_of(page)].size() == 2) begin
+        if (pages_of_bank[bank_of(page)].size() == 3) begin
           bank = bank_of(page);
         end
       end
     end
     first    = pages_of_bank[bank][0];
     second   = pages_of_bank[bank][1];
+    third    = pages_of_bank[bank][2];
     beats[0] = make_entry(first, 0, 1'b0);
     beats[1] = make_entry(first, 1, 1'b0);
     beats[2] = make_entry(second, 0, 1'b0);
     beats[3] = make_entry(second, 1, 1'b0);
     order    = '{0, 1, 0, 2, 3};
 
-    // Write the first beat and read it in the same cycle, then keep reading
-    // while the next writes go to the skid
+    // Write a beat of the third page and read it, then write the first beat
+    // while the bank serves that read, then keep reading while the next
+    // writes go to the skid
     begin_cycle();
-    finish_cycle(1'b0, no_entry, 1'b0, no_entry, first, 1'b0);
+    finish_cycle(1'b1, make_entry(third, 0, 1'b1), 1'b0, no_entry, third, 1'b0);
     begin_cycle();
-    finish_cycle(1'b1, beats[0], 1'b1, beats[0], second, 1'b0);
+    finish_cycle(1'b0, no_entry, 1'b1, make_entry(third, 0, 1'b0), third, 1'b0);
+    begin_cycle();
+    finish_cycle(1'b1, beats[0], 1'b1, make_entry(third, 0, 1'b1), first, 1'b0);
     written_count = 1;
     reads         = 0;
     saw_full      = 1'b0;
@@ -534,19 +553,32 @@ module tb_pk_page_mem #(
       end
     end
 
-    // Leave the bank so that the oldest entry drains, then write the last beat
-    begin_cycle();
-    finish_cycle(1'b0, no_entry, 1'b0, no_entry, second, 1'b0);
+    // Leave the bank so that the oldest entry drains, then write the last
+    // beat. A drain takes the skid RAM read and the bank write, so a slot is
+    // free within four cycles.
     begin_cycle();
     if (wr_ready) begin
-      fail("write ready before the request registers reached the skid");
+      fail("write ready while every slot is still taken");
     end
-    finish_cycle(1'b0, no_entry, 1'b1, beats[2], -1, 1'b0);
-    begin_cycle();
-    if (!wr_ready) begin
+    finish_cycle(1'b0, no_entry, 1'b0, no_entry, -1, 1'b0);
+    waited = 0;
+    forever begin
+      begin_cycle();
+      ready_now = wr_ready;
+      waited++;
+      if (ready_now || waited > 4) begin
+        break;
+      end
+      finish_cycle(1'b0, no_entry, 1'b0, no_entry, -1, 1'b0);
+    end
+    if (!ready_now) begin
       fail("skid did not drain with its bank idle");
+      finish_cycle(1'b0, no_entry, 1'b0, no_entry, second, 1'b0);
+    end else begin
+      finish_cycle(1'b1, beats[order[4]], 1'b0, no_entry, second, 1'b0);
     end
-    finish_cycle(1'b1, beats[order[4]], 1'b1, beats[2], -1, 1'b0);
+    begin_cycle();
+    finish_cycle(1'b0, no_entry, 1'b1, beats[2], -1, 1'b0);
     repeat (3) begin
       begin_cycle();
       finish_cycle(1'b0, no_entry, 1'b1, beats[3], first, 1'b0);
@@ -572,7 +604,7 @@ module tb_pk_page_mem #(
       foreach (pages_of_bank[other][index]) begin
         int page;
         page = pages_of_bank[other][index];
-        if (page != first && page != second) begin
+        if (page != first && page != second && page != third) begin
           free_queue.push_back(page);
           free_due.push_back(cycle);
         end
@@ -620,7 +652,14 @@ module tb_pk_page_mem #(
     rd_beat            = 1'b0;
     rd_next_bank       = '0;
     free_page          = '0;
-    repeat (length) @(negedge clk);
+
+    // No read data leaves while the memory is in reset, from the first edge on
+    for (int k = 0; k < length; k++) begin
+      @(negedge clk);
+      if (k > 0 && rd_data_valid) begin
+        fail("read data valid during reset");
+      end
+    end
     reset_model();
     rst_n = 1'b1;
   endtask
@@ -671,7 +710,9 @@ module tb_pk_page_mem #(
     measured_writes = 0;
     measured_reads  = 0;
     forwarded_reads = 0;
-    staged_forwards = 0;
+    newest_forwards = 0;
+    same_cycle_reads = 0;
+    inserted_last   = 1'b0;
     skid_writes     = 0;
 
     apply_reset(4);
@@ -695,7 +736,7 @@ module tb_pk_page_mem #(
     drain();
     skid_fill();
 
-    // The reader follows the writer, reading each beat as it is written
+    // The reader follows the writer, reading a beat in the cycle of its write
     writes_stopped = 1'b0;
     follow_mode    = 1'b1;
     write_gap_pct  = 15;
@@ -718,13 +759,14 @@ module tb_pk_page_mem #(
     measuring = 1'b0;
     $display("rate: %0d writes and %0d reads in %0d cycles", measured_writes, measured_reads,
              measured_cycles);
-    $display("skid: %0d writes, %0d forwarded reads, %0d from the staged write, %0d cycles full",
-             skid_writes, forwarded_reads, staged_forwards, ready_low_cycles);
+    $display("skid: %0d writes, %0d forwarded reads, %0d from the newest slot, %0d cycles full",
+             skid_writes, forwarded_reads, newest_forwards, ready_low_cycles);
+    $display("follow: %0d reads in the cycle of their write", same_cycle_reads);
     if (measured_reads * 100 < measured_cycles * 99) begin
       fail($sformatf("read stream not continuous: %0d reads in %0d cycles", measured_reads,
                      measured_cycles));
     end
-    if (measured_writes * 100 < measured_cycles * MIN_WRITE_RATE) begin
+    if (measured_writes * 1000 < measured_cycles * MIN_WRITE_RATE) begin
       fail($sformatf("write rate %0d in %0d cycles under a read stream", measured_writes,
                      measured_cycles));
     end
@@ -733,7 +775,8 @@ module tb_pk_page_mem #(
     if (allocated_count != 0 || int'(free_pages) != PAGES) begin
       fail($sformatf("%0d pages free after the drain", free_pages));
     end
-    if (forwarded_reads == 0 || staged_forwards == 0 || skid_writes == 0) begin
+    if (forwarded_reads == 0 || newest_forwards == 0 || skid_writes == 0 ||
+        same_cycle_reads == 0) begin
       fail("skid and forwarding paths not exercised");
     end
     finish_run();

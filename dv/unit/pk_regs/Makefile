@@ -22,8 +22,12 @@ SIM_REDUCED := $(BUILD_DIR)/reduced/Vtb_pk_regs
 SIM_FULL    := $(BUILD_DIR)/full/Vtb_pk_regs
 
 # ZERODLY: the clock periods and phase are drawn at run time
-VERILATOR := verilator --binary --timing --assert -j 8 -O2 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" --top-module tb_pk_regs --timescale 1ps/1ps \
+JOBS      ?= 2
+VERILATOR := verilator --binary --timing --assert -j $(JOBS) -O2 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" --top-module tb_pk_regs --timescale 1ps/1ps \
              --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style -Wno-ZERODLY
+# Compile without the precompiled header: a header that the compiler
+# finds unusable (seen under load) otherwise fails the build.
+VERILATOR += -MAKEFLAGS "VK_PCH_I_FAST= VK_PCH_I_SLOW="
 
 .PHONY: all run clean
 

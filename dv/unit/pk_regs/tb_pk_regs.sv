@@ -214,6 +214,9 @@ module tb_pk_regs;
     add_reg('h0040, ACC_RW, 32'h0000_FFFF, 2048);
     add_reg('h0044, ACC_RW, 32'h007F_7F7F, 0);
     add_reg('h0048, ACC_RW, 32'hFFFF_FFFF, 32'h2222_2222);
+    add_reg('h004C, ACC_RW, 32'h0000_FFFF, 8192);
+    add_reg('h0060, ACC_RW, 32'h0000_01FF, 'h002);
+    add_reg('h0064, ACC_RW, 32'h0000_FFFF, 128);
     for (int w = 0; w < 4; w++) begin
       add_reg('h0050 + 4 * w, ACC_RW, 32'hFFFF_FFFF, 0);
     end
@@ -224,11 +227,11 @@ module tb_pk_regs;
     end
     for (int p = 0; p < 32; p++) begin
       add_reg('h0100 + 4 * p, ACC_RW, 32'h0000_FFFF, 'h5355);
-      add_reg('h0180 + 4 * p, ACC_RW, 32'h001F_FFFF, 32768);
+      add_reg('h0180 + 4 * p, ACC_RW, 32'h001F_FFFF, 262144);
     end
     add_reg('h0200, ACC_WO, 32'h0000_1FFF, 0);
     add_reg('h0210, ACC_RW, 32'h0000_1FFF, 0);
-    add_reg('h0214, ACC_RW, 32'h0000_007F, 0);
+    add_reg('h0214, ACC_RW, 32'h0000_1F7F, 0);
     add_reg('h0218, ACC_RW, 32'h0000_FFFF, 0);
     add_reg('h021C, ACC_RW, 32'h0000_7FFF, 0);
     add_reg('h0220, ACC_WO, 32'h0000_013F, 0);
@@ -255,9 +258,12 @@ module tb_pk_regs;
     for (int a = 'h1070; a <= 'h109C; a += 4) add_reg(a, ACC_CNT, '1, 0);
     add_reg('h10A0, ACC_CNT, '1, 0);
     add_reg('h10A4, ACC_CNT, '1, 0);
-    for (int a = 'h10B0; a <= 'h10C8; a += 4) add_reg(a, ACC_CNT, '1, 0);
+    add_reg('h10A8, ACC_CNT, '1, 0);
+    add_reg('h10AC, ACC_CNT, '1, 0);
+    for (int a = 'h10B0; a <= 'h10CC; a += 4) add_reg(a, ACC_CNT, '1, 0);
     for (int a = 'h10D0; a <= 'h10D8; a += 4) add_reg(a, ACC_CNT, '1, 0);
     add_reg('h10E0, ACC_CNT, '1, 0);
+    add_reg('h10E4, ACC_CNT, '1, 0);
     for (int a = 'h1100; a < 'h1270; a += 4) begin
       if ((a & 'h3F) < 4 * MAX_LINKS) add_reg(a, ACC_CNT, '1, 0);
     end
@@ -287,6 +293,9 @@ module tb_pk_regs;
     e.setup_timeout     = model['h0038][15:0];
     e.rtt_interval      = model['h003C][15:0];
     e.reo_quota         = model['h0040][15:0];
+    e.settle_wait       = model['h004C][15:0];
+    e.page_factor       = model['h0060][8:0];
+    e.peer_loss_tick    = model['h0064][15:0];
     e.mesh_peer[0]      = model['h0044][6:0];
     e.mesh_peer[1]      = model['h0044][14:8];
     e.mesh_peer[2]      = model['h0044][22:16];
@@ -474,7 +483,7 @@ module tb_pk_regs;
   ctl_stats_t    ctl_force;
   egr_tx_stats_t egr_force;
   logic [31:0] count_model[int];
-  logic        count_pend [int];
+  logic [31:0] count_pend [int];
 
   function automatic logic [MAX_LINKS-1:0] link_bit(logic [MAX_LINKS-1:0] bits, int l);
     return (l < LINKS) ? bits[l] : 1'b0;
@@ -506,6 +515,8 @@ module tb_pk_regs;
       'h107C: return reo_stats.pkt_released;
       'h10A0: return egr_sched_stats.credit_issued;
       'h10A4: return egr_sched_stats.credit_returned;
+      'h10A8: return egr_sched_stats.credit_settled;
+      'h10AC: return egr_sched_stats.settle_dropped;
       'h10B0: return ctl_stats.ctrl_cell_sent;
       'h10B4: return ctl_stats.ctrl_cell_received;
       'h10B8: return ctl_stats.setup_refused;
@@ -513,6 +524,7 @@ module tb_pk_regs;
       'h10C0: return ctl_stats.sync_done;
       'h10C4: return ctl_stats.protocol_error;
       'h10C8: return ctl_stats.no_route_drop;
+      'h10CC: return ctl_stats.peer_lost;
       'h10D0: return egr_tx_stats.pkt_sent;
       'h10D4: return egr_tx_stats.drop_overflow;
       'h10D8: return egr_tx_stats.pkt_aborted;
@@ -528,6 +540,12 @@ module tb_pk_regs;
     if ((addr >= 'h1200) && (addr < 'h1240)) return link_bit(frx_stats.malformed, l);
     if ((addr >= 'h1240) && (addr < 'h1280)) return link_bit(frx_stats.lost_cell, l);
     return 1'b0;
+  endfunction
+
+  // What a counter adds in one cycle: one per event, or the settled bytes
+  function automatic logic [31:0] amount_of(int addr);
+    if (addr == 'h10E4) return 32'(egr_sched_stats.settled_bytes);
+    return 32'(event_of(addr));
   endfunction
 
   function automatic logic [63:0] rand_bits(int width, int density);
@@ -563,10 +581,10 @@ module tb_pk_regs;
     foreach (cnt_list[i]) begin
       if (!rst_n) begin
         count_model[cnt_list[i]] = '0;
-        count_pend[cnt_list[i]]  = 1'b0;
+        count_pend[cnt_list[i]]  = '0;
       end else begin
-        count_model[cnt_list[i]] = count_model[cnt_list[i]] + 32'(count_pend[cnt_list[i]]);
-        count_pend[cnt_list[i]]  = event_of(cnt_list[i]);
+        count_model[cnt_list[i]] = count_model[cnt_list[i]] + count_pend[cnt_list[i]];
+        count_pend[cnt_list[i]]  = amount_of(cnt_list[i]);
       end
     end
   end
@@ -577,6 +595,8 @@ module tb_pk_regs;
 
   logic [31:0] table_mem[int];
   bit          table_silent[16];
+  bit          table_refuse[16];
+  bit          table_error;
   int          table_delay_min;
   int          table_delay_max;
   bit          table_pending;
@@ -597,7 +617,7 @@ module tb_pk_regs;
       table_pending = 1'b0;
     end else begin
       if (table_pending && (cycle >= table_due)) begin
-        tbl_rsp       <= '{valid: 1'b1, rdata: table_answer};
+        tbl_rsp       <= '{valid: 1'b1, error: table_error, rdata: table_answer};
         table_pending = 1'b0;
       end
       if (tbl_valid) begin
@@ -608,7 +628,8 @@ module tb_pk_regs;
         end
         key = (int'(tbl_req.table_id) << 16) | int'(tbl_req.addr);
         old = table_mem.exists(key) ? table_mem[key] : table_default(key);
-        if (tbl_req.write) begin
+        table_error = tbl_req.write && table_refuse[tbl_req.table_id];
+        if (tbl_req.write && !table_error) begin
           table_mem[key] = tbl_req.wdata;
         end
         if (!table_silent[tbl_req.table_id]) begin
@@ -866,6 +887,23 @@ module tb_pk_regs;
     table_silent[TBL_VOQ_STATE] = 1'b0;
     table_access(1'b0, TBL_VOQ_STATE, 3, '0, 1'b0);
 
+    // A refused write answers with PSLVERR and the entry in force
+    table_refuse[TBL_VOQ_MIN] = 1'b1;
+    for (int i = 0; i < 8; i++) begin
+      voq   = $urandom_range(VOQS - 1, 0);
+      data  = table_mem.exists((TBL_VOQ_MIN << 16) | voq) ? table_mem[(TBL_VOQ_MIN << 16) | voq]
+                                                         : table_default((TBL_VOQ_MIN << 16) | voq);
+      prior = table_log.size();
+      reg_write('h0300, (TBL_VOQ_MIN << 16) | voq);
+      reg_write('h0304, $urandom);
+      reg_write('h0308, 2, 4'hF, 1'b1);
+      check_eq("table requests per refused write", table_log.size(), prior + 1);
+      check_read('h030C, data, "TBL_RDATA after a refused write");
+    end
+    table_refuse[TBL_VOQ_MIN] = 1'b0;
+    table_access(1'b0, TBL_VOQ_MIN, voq, '0, 1'b0);
+    table_access(1'b1, TBL_VOQ_MIN, voq, $urandom, 1'b0);
+
     // Flush commands
     // Flush commands, and flushes of a VOQ beyond the build refused
     for (int i = 0; i < 40; i++) begin
@@ -897,7 +935,8 @@ module tb_pk_regs;
         check_eq("setup flow", seen.setup.flow, data[5:0]);
         check_eq("setup release", seen.setup.release_flow, data[8]);
         check_eq("setup VOQ", seen.setup.voq, model['h0210]);
-        check_eq("setup peer", seen.setup.peer, model['h0214]);
+        check_eq("setup peer", seen.setup.peer, model['h0214] & 'h7F);
+        check_eq("setup egress port", seen.setup_port, (model['h0214] >> 8) & 'h1F);
         check_eq("setup rate", seen.setup.rate, model['h0218]);
         check_eq("setup minimum", seen.setup.min_pages, model['h021C]);
       end
@@ -928,7 +967,9 @@ module tb_pk_regs;
       @(negedge pclk);
       low = count_model[addr];
       reg_read(addr, data);
-      if ((data < low) || (data > count_model[addr])) begin
+      // Distances from the low end, because an amount counter can wrap
+      // while the read is in flight
+      if ((data - low) > (count_model[addr] - low)) begin
         fail($sformatf("counter %04h read %0d outside %0d..%0d", addr, data, low, count_model[addr]));
       end
     end

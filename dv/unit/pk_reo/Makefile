@@ -4,20 +4,28 @@
 
 ROOT       := $(abspath ../../..)
 BUILD_DIR  ?= $(ROOT)/build/reo/sim
-TESTS      ?= basic loss link_fail wrap drops throughput reset
+TESTS      ?= basic loss loss_first link_fail wrap drops throughput reset
 FULL_TESTS ?= basic link_fail reset
+MACRO_TESTS ?= basic loss reset
 SEEDS      ?= 1 2
 
 RTL := $(ROOT)/rtl/pkg/pk_pkg.sv \
        $(wildcard $(ROOT)/rtl/lib/*.sv) \
        $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl/pk_reo/pk_reo.f))
 
-# Reduced profile for every test, full profile for a subset
+MODELS := $(addprefix $(ROOT)/,$(shell cat $(ROOT)/syn/asap7/macro_models.f))
+
+# Reduced profile for every test, full profile for a subset, and the reduced
+# profile once more with the RAM wrappers on the macro models
 SIM_REDUCED := $(BUILD_DIR)/reduced/Vtb_pk_reo
 SIM_FULL    := $(BUILD_DIR)/full/Vtb_pk_reo
+SIM_MACRO   := $(BUILD_DIR)/macro/Vtb_pk_reo
 
 VERILATOR := verilator --binary --timing --assert -j 4 -O2 --top-module tb_pk_reo \
              -Wno-fatal -Wno-lint -Wno-style
+# Compile without the precompiled header: a header that the compiler
+# finds unusable (seen under load) otherwise fails the build.
+VERILATOR += -MAKEFLAGS "VK_PCH_I_FAST= VK_PCH_I_SLOW="
 
 .PHONY: all run clean
 
@@ -31,10 +39,16 @@ $(SIM_FULL): $(RTL) tb_pk_reo.sv
 	mkdir -p $(dir $@)
 	$(VERILATOR) -GPROFILE=0 -Mdir $(dir $@) -o Vtb_pk_reo $(RTL) tb_pk_reo.sv > $(dir $@)build.log
 
+$(SIM_MACRO): $(RTL) $(MODELS) tb_pk_reo.sv
+	mkdir -p $(dir $@)
+	$(VERILATOR) -GPROFILE=1 +define+PK_MACRO_MODELS -Mdir $(dir $@) -o Vtb_pk_reo $(MODELS) $(RTL) \
+	  tb_pk_reo.sv > $(dir $@)build.log
+
 # Each test runs from random initial state and fails on a missing PASS line
-run: $(SIM_REDUCED) $(SIM_FULL)
+run: $(SIM_REDUCED) $(SIM_FULL) $(SIM_MACRO)
 	@passed=0; failed=0; \
-	for run in $(foreach t,$(TESTS),reduced:$(t)) $(foreach t,$(FULL_TESTS),full:$(t)); do \
+	for run in $(foreach t,$(TESTS),reduced:$(t)) $(foreach t,$(FULL_TESTS),full:$(t)) \
+	           $(foreach t,$(MACRO_TESTS),macro:$(t)); do \
 	  profile=$${run%%:*}; test=$${run##*:}; \
 	  for seed in $(SEEDS); do \
 	    log=$(BUILD_DIR)/$$profile/$$test.$$seed.log; \

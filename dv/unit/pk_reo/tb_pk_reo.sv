@@ -735,22 +735,24 @@ module tb_pk_reo
     finish_test("basic");
   endtask
 
-  // Mostly small packets so that lost cells hold many packet ends and starts
-  task automatic test_loss();
+  // Mostly small packets so that lost cells hold many packet ends and starts.
+  // The cell lost is sequence lose_at of the first context; at 0 the packets
+  // it holds come before any header that the context has seen.
+  task automatic test_loss(string name, int packets, int lose_at);
     context_c c;
     max_skew      = 300;
     rate_permille = 400;
     ready_percent = 80;
-    c = add_context(5, 2, 400, 1, 60, 8);
+    c = add_context(5, 2, packets, 1, 60, 8);
     void'(add_context(7, 6, 100, 1, 400, 4));
-    lose_ctx  = c.ctx;
-    lose_seq  = 37;
+    lose_ctx   = c.ctx;
+    lose_seq   = lose_at;
     generating = 1'b1;
-    wait_done("loss", 100);
+    wait_done(name, 100);
     if (dropped_model[2] < 3) begin
       fail($sformatf("lost cell held only %0d packets", dropped_model[2]));
     end
-    finish_test("loss");
+    finish_test(name);
   endtask
 
   // A link fails with eight of its cells in flight. Every gap must be
@@ -926,7 +928,8 @@ module tb_pk_reo
     reset_dut();
     case (name)
       "basic":      test_basic();
-      "loss":       test_loss();
+      "loss":       test_loss("loss", 400, 37);
+      "loss_first": test_loss("loss_first", 300, 0);
       "link_fail":  test_link_fail();
       "wrap":       test_wrap();
       "drops":      test_drops();

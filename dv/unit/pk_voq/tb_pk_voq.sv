@@ -1,0 +1,411 @@
+// =============================================================================
+// tb_pk_voq.sv : credit counts, settles, owed messages and peer reset
+// =============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_pk_voq;
+  import pk_pkg::*;
+
+  localparam build_t BUILD = BUILD_DEFAULT;
+  localparam int DEVS = BUILD.devices;
+  localparam int VOQS = BUILD.voqs;
+  localparam int CREDIT = CREDIT_BYTES;
+  localparam int COUNT_MOD = 1 << CREDIT_COUNT_W;
+
+  // Devices 1 to 3, ports 0 to 7 of each, on VOQ ports 8 x device + port
+  localparam int FIRST_DEV = 1;
+  localparam int TEST_DEVS = 3;
+  localparam int TEST_PORTS = 8;
+  localparam int RESET_DEV = 2;
+  localparam int MESSAGES = 6000;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and the unit
+  // ---------------------------------------------------------------------------
+
+  logic clk = 1'b0;
+  logic rst_n;
+
+  always #1 clk = ~clk;
+
+  regs_cfg_t              cfg;
+  regs_cmd_t              cmd;
+  logic                   tbl_valid;
+  tbl_req_t               tbl_req;
+  tbl_rsp_t               tbl_rsp;
+  logic                   enq_ready;
+  logic                   desc_valid;
+  desc_enq_t              desc;
+  logic                   burst_req_ready;
+  logic                   burst_valid;
+  burst_t                 burst;
+  logic                   elig_valid;
+  elig_evt_t              elig;
+  logic                   msg_in_valid;
+  logic                   msg_in_ready;
+  peer_msg_t              msg_in;
+  logic                   msg_out_valid;
+  logic                   msg_out_ready;
+  peer_msg_t              msg_out;
+  logic                   peer_reset_valid;
+  logic       [DEV_W-1:0] peer_reset_dev;
+  voq_stats_t             stats;
+
+  pk_voq #(
+    .BUILD(BUILD)
+  ) u_dut (
+    .i_clk             (clk),
+    .i_rst_n           (rst_n),
+    .i_cfg             (cfg),
+    .i_cmd             (cmd),
+    .i_tbl_valid       (tbl_valid),
+    .i_tbl_req         (tbl_req),
+    .o_tbl_rsp         (tbl_rsp),
+    .i_enq_valid       (1'b0),
+    .o_enq_ready       (enq_ready),
+    .i_enq             ('0),
+    .o_desc_valid      (desc_valid),
+    .i_desc_ready      (1'b1),
+    .o_desc            (desc),
+    .i_burst_req_valid (1'b0),
+    .o_burst_req_ready (burst_req_ready),
+    .i_burst_req       ('0),
+    .o_burst_valid     (burst_valid),
+    .i_burst_ready     (1'b1),
+    .o_burst           (burst),
+    .i_rpt_valid       (1'b0),
+    .i_rpt             ('0),
+    .o_elig_valid      (elig_valid),
+    .o_elig            (elig),
+    .i_ctl_msg_valid   (msg_in_valid),
+    .o_ctl_msg_ready   (msg_in_ready),
+    .i_ctl_msg         (msg_in),
+    .o_ctl_msg_valid   (msg_out_valid),
+    .i_ctl_msg_ready   (msg_out_ready),
+    .o_ctl_msg         (msg_out),
+    .i_voq_rsv_valid   (1'b0),
+    .i_voq_rsv         ('0),
+    .i_peer_synced     ({DEVS{1'b1}}),
+    .i_peer_reset_valid(peer_reset_valid),
+    .i_peer_reset_dev  (peer_reset_dev),
+    .o_stats           (stats)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Reference model of an empty VOQ at the source
+  // ---------------------------------------------------------------------------
+
+  // Per VOQ: the count held, the balance, the bytes returned, and every
+  // state a settle may report. A probe that merges with a neighbouring
+  // credit of its VOQ reports the state after both, so every state counts.
+  // The destination side keeps its own count.
+  int unsigned model_count   [VOQS];
+  int          model_balance [VOQS];
+  longint      model_returned[VOQS];
+  int unsigned issued        [VOQS];
+  bit          state_seen    [longint];
+  longint      returned_seen [VOQS];
+  int          errors;
+  int          settles;
+  int          returns;
+
+  function automatic int voq_of(int dev, int port, int tc);
+    return ((dev * TEST_PORTS) + port) * CLASSES + tc;
+  endfunction
+
+  function automatic longint settle_key(int voq, int unsigned arg);
+    return (longint'(voq) << 32) | longint'(arg);
+  endfunction
+
+  // Credit message with count c: the rule of the interface specification
+  function automatic void model_credit(int voq, int unsigned count, bit probe);
+    int unsigned step;
+    step = (count - model_count[voq]) % COUNT_MOD;
+    if ((step >= 1) && (step <= COUNT_MOD / 2 - 1)) begin
+      model_balance[voq] += CREDIT * step;
+      model_count[voq] = count;
+    end
+    if (model_balance[voq] > CREDIT) begin
+      model_returned[voq] += model_balance[voq] - CREDIT;
+      model_balance[voq] = CREDIT;
+    end
+    state_seen[settle_key(voq, (model_count[voq]<<20)|(model_balance[voq]&32'hFFFFF))] = 1'b1;
+  endfunction
+
+  // Renewal at a peer reset: the old balance is written off, count zero
+  function automatic void model_reset(int dev);
+    for (int port = 0; port < TEST_PORTS; port++) begin
+      for (int tc = 0; tc < CLASSES; tc++) begin
+        int voq;
+        voq                = voq_of(dev, port, tc);
+        model_count[voq]   = 0;
+        model_balance[voq] = 0;
+        issued[voq]        = 0;
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Message sink with random backpressure
+  // ---------------------------------------------------------------------------
+
+  int unsigned ready_percent;
+  bit          reset_done;
+  int          reset_time;
+  int          cycle;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    msg_out_ready <= ($urandom_range(99) < ready_percent);
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && msg_out_valid && msg_out_ready) begin
+      int dev;
+      int voq;
+      dev = int'(msg_out.peer);
+      voq = voq_of(dev, int'(msg_out.msg.port), int'(msg_out.msg.tc));
+      // Messages to the reset device from before its reset are dropped by the unit
+      if (msg_out.msg.msg_type == MSG_CREDIT_RET) begin
+        returns++;
+        if (!((dev == RESET_DEV) && reset_done)) begin
+          returned_seen[voq] += longint'(msg_out.msg.arg);
+        end
+      end else if (msg_out.msg.msg_type == MSG_CREDIT_SETTLE) begin
+        int unsigned reported;
+        settles++;
+        // Count from the count field, balance from the argument, which holds it
+        // sign-extended from 20 bits
+        reported = ({20'd0, msg_out.msg.reserved_tc, msg_out.msg.tag} << 20) | (msg_out.msg.arg & 32'hFFFFF);
+        if (!state_seen.exists(settle_key(voq, reported)) ||
+            (msg_out.msg.arg[31:20] != {12{msg_out.msg.arg[19]}})) begin
+          errors++;
+          $display("ERROR: settle %08x count %03x for VOQ %0d matches no state of the model",
+                   msg_out.msg.arg, {msg_out.msg.reserved_tc, msg_out.msg.tag}, voq);
+        end
+      end
+    end
+  end
+
+  // The slow sink must make the unit owe messages, or the owed path is not
+  // exercised
+  int owed;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_credit.c4_defer) owed++;
+  end
+
+  // Credits are taken in the cycle they are offered
+  always @(posedge clk) begin
+    if (rst_n && msg_in_valid && !msg_in_ready) begin
+      errors++;
+      $display("ERROR: credit message not taken at cycle %0d", cycle);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Table access
+  // ---------------------------------------------------------------------------
+
+  task automatic table_write(tbl_id_e id, int addr, logic [31:0] data);
+    @(posedge clk);
+    tbl_valid        <= 1'b1;
+    tbl_req.write    <= 1'b1;
+    tbl_req.table_id <= id;
+    tbl_req.addr     <= 16'(addr);
+    tbl_req.wdata    <= data;
+    @(posedge clk);
+    tbl_valid <= 1'b0;
+    repeat (3) @(posedge clk);
+  endtask
+
+  task automatic state_read(int voq, int word, output logic [31:0] data);
+    @(posedge clk);
+    tbl_valid        <= 1'b1;
+    tbl_req.write    <= 1'b0;
+    tbl_req.table_id <= TBL_VOQ_STATE;
+    tbl_req.addr     <= {3'(word), 13'(voq)};
+    tbl_req.wdata    <= '0;
+    @(posedge clk);
+    tbl_valid <= 1'b0;
+    do @(posedge clk); while (!tbl_rsp.valid);
+    data = tbl_rsp.rdata;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Stimulus
+  // ---------------------------------------------------------------------------
+
+  // The message port changes at the falling edge: one message or an idle
+  // cycle per call
+  task automatic send_credit(int dev, int port, int tc, int unsigned count, bit probe);
+    @(negedge clk);
+    msg_in_valid        = 1'b1;
+    msg_in              = '0;
+    msg_in.peer         = DEV_W'(dev);
+    msg_in.msg.msg_type = MSG_CREDIT;
+    msg_in.msg.port     = PORT_W'(port);
+    msg_in.msg.tc       = TC_W'(tc);
+    {msg_in.msg.reserved_tc, msg_in.msg.tag} = 12'(count);
+    msg_in.msg.arg      = probe ? 32'd0 : 32'd1;
+    model_credit(voq_of(dev, port, tc), count, probe);
+  endtask
+
+  task automatic send_idle();
+    @(negedge clk);
+    msg_in_valid = 1'b0;
+  endtask
+
+  initial begin
+    int unsigned        seed;
+    int                 dev;
+    int                 port;
+    int                 tc;
+    int                 voq;
+    int                 kind;
+    logic        [31:0] data;
+
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+
+    cfg                 = '0;
+    cfg.pkt_overhead    = PKT_OVERHEAD_RESET;
+    cfg.status_interval = 16'hFFFF;
+    cfg.rtt_interval    = 16'hFFFF;
+    cmd                 = '0;
+    tbl_valid           = 1'b0;
+    tbl_req             = '0;
+    msg_in_valid        = 1'b0;
+    msg_in              = '0;
+    peer_reset_valid    = 1'b0;
+    peer_reset_dev      = '0;
+    ready_percent       = 100;
+    reset_done          = 1'b0;
+    cycle               = 0;
+    errors              = 0;
+    settles             = 0;
+    returns             = 0;
+    owed                = 0;
+    for (int v = 0; v < VOQS; v++) begin
+      model_count[v]    = 0;
+      model_balance[v]  = 0;
+      model_returned[v] = 0;
+      returned_seen[v]  = 0;
+      issued[v]         = 0;
+    end
+
+    rst_n = 1'b0;
+    repeat (8) @(posedge clk);
+    rst_n <= 1'b1;
+    do @(posedge clk); while (!msg_in_ready);
+
+    // Map the test devices and their ports
+    for (dev = FIRST_DEV; dev < FIRST_DEV + TEST_DEVS; dev++) begin
+      for (port = 0; port < TEST_PORTS; port++) begin
+        table_write(TBL_MAP, dev * EGR_PORTS + port, 32'h8000 | 32'(dev * TEST_PORTS + port));
+        table_write(TBL_VOQ_ATTR, dev * TEST_PORTS + port, {19'd0, 5'(port), 1'b0, 7'(dev)});
+      end
+    end
+
+    // Credits, probes, repeats and lost credits in random order, with the
+    // message sink slow enough to make the unit owe messages
+    ready_percent = 30;
+    for (int m = 0; m < MESSAGES; m++) begin
+      if (m == MESSAGES / 2) begin
+        // The reset device is quiet for its hold-off before it resets
+        send_idle();
+        repeat (200) @(posedge clk);
+        reset_time = cycle;
+        peer_reset_valid <= 1'b1;
+        peer_reset_dev   <= DEV_W'(RESET_DEV);
+        @(posedge clk);
+        peer_reset_valid <= 1'b0;
+        model_reset(RESET_DEV);
+        reset_done = 1'b1;
+      end
+      dev  = FIRST_DEV + $urandom_range(TEST_DEVS - 1);
+      port = $urandom_range(TEST_PORTS - 1);
+      tc   = $urandom_range(CLASSES - 1);
+      voq  = voq_of(dev, port, tc);
+      kind = $urandom_range(99);
+      if (kind < 55) begin
+        issued[voq] = (issued[voq] + 1) % COUNT_MOD;
+        send_credit(dev, port, tc, issued[voq], 1'b0);
+      end else if (kind < 75) begin
+        send_credit(dev, port, tc, issued[voq], 1'b1);
+      end else if (kind < 85) begin
+        // Overtaken or repeated
+        send_credit(dev, port, tc, (issued[voq] + COUNT_MOD - $urandom_range(3)) % COUNT_MOD, 1'b0);
+      end else if (kind < 92) begin
+        // Lost on the way
+        issued[voq] = (issued[voq] + 1) % COUNT_MOD;
+        send_idle();
+      end else begin
+        // Back to back on one VOQ
+        issued[voq] = (issued[voq] + 1) % COUNT_MOD;
+        send_credit(dev, port, tc, issued[voq], 1'b0);
+        issued[voq] = (issued[voq] + 1) % COUNT_MOD;
+        send_credit(dev, port, tc, issued[voq], $urandom_range(1));
+      end
+      if ($urandom_range(3) == 0) send_idle();
+    end
+
+    // Every count reaches its VOQ once more, then the owed messages drain
+    for (int d = FIRST_DEV; d < FIRST_DEV + TEST_DEVS; d++) begin
+      for (int p = 0; p < TEST_PORTS; p++) begin
+        for (int c = 0; c < CLASSES; c++) begin
+          send_credit(d, p, c, issued[voq_of(d, p, c)], 1'b1);
+        end
+      end
+    end
+    send_idle();
+    ready_percent = 100;
+    repeat (4000) @(posedge clk);
+
+    // Balances and counts against the model, returns on the devices that
+    // did not reset
+    for (dev = FIRST_DEV; dev < FIRST_DEV + TEST_DEVS; dev++) begin
+      for (port = 0; port < TEST_PORTS; port++) begin
+        for (tc = 0; tc < CLASSES; tc++) begin
+          voq = voq_of(dev, port, tc);
+          state_read(voq, 2, data);
+          if ($signed(data[23:0]) != model_balance[voq]) begin
+            errors++;
+            $display("ERROR: VOQ %0d balance %0d, model %0d", voq, $signed(data[23:0]),
+                     model_balance[voq]);
+          end
+          state_read(voq, 7, data);
+          if (data != model_count[voq]) begin
+            errors++;
+            $display("ERROR: VOQ %0d count %0d, model %0d", voq, data, model_count[voq]);
+          end
+          state_read(voq, 6, data);
+          if (data != 0) begin
+            errors++;
+            $display("ERROR: VOQ %0d still owes %0d bytes", voq, data);
+          end
+          if ((dev != RESET_DEV) && (returned_seen[voq] != model_returned[voq])) begin
+            errors++;
+            $display("ERROR: VOQ %0d returned %0d bytes, model %0d", voq, returned_seen[voq],
+                     model_returned[voq]);
+          end
+        end
+      end
+    end
+
+    if ((settles == 0) || (returns == 0) || (owed == 0)) begin
+      errors++;
+      $display("ERROR: %0d settles, %0d returns and %0d owed messages seen", settles, returns,
+               owed);
+    end
+    if (errors == 0) begin
+      $display("PASS pk_voq seed %0d: %0d settles, %0d returns, %0d owed", seed, settles, returns,
+               owed);
+    end else begin
+      $display("FAIL pk_voq seed %0d: %0d errors", seed, errors);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,162 @@
+// =============================================================================
+// pk_ftx_store.sv : word-lane cell store and skewed link transfers
+// =============================================================================
+
+module pk_ftx_store
+  import pk_pkg::*;
+#(
+  parameter  int unsigned LINKS      = 4,
+  parameter  int unsigned CELLS      = 128,
+  localparam int unsigned SLOT_IDX_W = $clog2(CELLS),
+  localparam int unsigned LINK_IDX_W = (LINKS > 1) ? $clog2(LINKS) : 1
+) (
+  input logic i_clk,
+  input logic i_rst_n,
+
+  // Whole cell written in one cycle
+  input logic                  i_wr_en,
+  input logic [SLOT_IDX_W-1:0] i_wr_slot,
+  input logic [    CELL_W-1:0] i_wr_data,
+
+  // Transfer of one stored cell to one link
+  input logic                    i_start_valid,
+  input logic [  SLOT_IDX_W-1:0] i_start_slot,
+  input logic [CELL_WORDS_W-1:0] i_start_words,
+  input logic [  LINK_IDX_W-1:0] i_start_link,
+
+  // Slot whose last lane has been read
+  output logic                  o_free_valid,
+  output logic [SLOT_IDX_W-1:0] o_free_slot,
+
+  // One word per cycle into each link's transmit FIFO
+  output logic [LINKS-1:0]             o_word_valid,
+  output logic [LINKS-1:0][WORD_W-1:0] o_word
+);
+
+  localparam int unsigned LANES   = CELL_MAX_WORDS;
+  localparam int unsigned LATENCY = 2;
+  localparam int unsigned STAGES  = LANES + 1;
+
+  typedef struct packed {
+    logic                    valid;
+    logic [SLOT_IDX_W-1:0]   slot;
+    logic [CELL_WORDS_W-1:0] words;
+    logic [LINK_IDX_W-1:0]   link;
+  } transfer_t;
+
+  // ---------------------------------------------------------------------------
+  // Transfer pipeline
+  // ---------------------------------------------------------------------------
+
+  // Stage w holds the transfer that reads lane w in this cycle. Transfers
+  // start at most one per cycle and advance one lane per cycle, so no two
+  // of them ever read the same lane together.
+  transfer_t stage_r[STAGES];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int unsigned s = 0; s < STAGES; s++) begin
+        stage_r[s].valid <= 1'b0;
+      end
+    end else begin
+      stage_r[0].valid <= i_start_valid;
+      for (int unsigned s = 1; s < STAGES; s++) begin
+        stage_r[s].valid <= stage_r[s-1].valid;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    stage_r[0].slot  <= i_start_slot;
+    stage_r[0].words <= i_start_words;
+    stage_r[0].link  <= i_start_link;
+    for (int unsigned s = 1; s < STAGES; s++) begin
+      stage_r[s].slot  <= stage_r[s-1].slot;
+      stage_r[s].words <= stage_r[s-1].words;
+      stage_r[s].link  <= stage_r[s-1].link;
+    end
+  end
+
+  assign o_free_valid = stage_r[LANES-1].valid;
+  assign o_free_slot  = stage_r[LANES-1].slot;
+
+  // ---------------------------------------------------------------------------
+  // Lanes
+  // ---------------------------------------------------------------------------
+
+  logic [LANES-1:0][WORD_W-1:0] lane_data;
+
+  for (genvar w = 0; w < LANES; w++) begin : g_lane
+    logic read;
+
+    assign read = stage_r[w].valid && stage_r[w].words > CELL_WORDS_W'(unsigned'(w));
+
+    // The lane word is taken only in the second cycle after its read
+    pk_ram_1r1w #(
+      .WIDTH      (WORD_W),
+      .DEPTH      (CELLS),
+      .HOLD_OUTPUT(1'b0)
+    ) u_ram (
+      .i_clk    (i_clk),
+      .i_wr_en  (i_wr_en),
+      .i_wr_addr(i_wr_slot),
+      .i_wr_data(i_wr_data[WORD_W*w+:WORD_W]),
+      .i_rd_en  (read),
+      .i_rd_addr(stage_r[w].slot),
+      .o_rd_data(lane_data[w])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Lane to link select
+  // ---------------------------------------------------------------------------
+
+  // Lane w data arrives with the transfer in stage w + 2. The select is
+  // decoded a cycle ahead from stage w + 1.
+  logic [LINKS-1:0][LANES-1:0] select_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      select_r <= '0;
+    end else begin
+      for (int unsigned l = 0; l < LINKS; l++) begin
+        for (int unsigned w = 0; w < LANES; w++) begin
+          select_r[l][w] <= stage_r[w+LATENCY-1].valid && stage_r[w+LATENCY-1].words > CELL_WORDS_W'(w)
+                            && stage_r[w+LATENCY-1].link == LINK_IDX_W'(l);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned l = 0; l < LINKS; l++) begin
+      o_word_valid[l] = select_r[l] != '0;
+      o_word[l]       = '0;
+      for (int unsigned w = 0; w < LANES; w++) begin
+        o_word[l] = o_word[l] | (lane_data[w] & {WORD_W{select_r[l][w]}});
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  for (genvar l = 0; l < LINKS; l++) begin : g_checks
+    a_one_word :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(select_r[l]))
+    else $error("pk_ftx_store: two lanes for one link in a cycle");
+  end
+
+  a_start_words :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_start_valid |-> i_start_words >= CELL_WORDS_W'(CELL_MIN_WORDS) && i_start_words <= CELL_WORDS_W'(LANES))
+  else $error("pk_ftx_store: transfer length out of range");
+
+  a_start_link :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start_valid |-> 32'(i_start_link) < LINKS)
+  else $error("pk_ftx_store: transfer to a link outside the build");
+`endif
+
+endmodule
