@@ -57,15 +57,18 @@ static const reg_desc_t reg_map[] = {
   {0x0040, 1,  ACC_RW,        0x0000FFFFu, 2048},          // REO_QUOTA
   {0x0044, 1,  ACC_RW,        0x007F7F7Fu, 0},             // MESH_PEER
   {0x0048, 1,  ACC_RW,        0xFFFFFFFFu, 0x22222222u},   // ALPHA
+  {0x004C, 1,  ACC_RW,        0x0000FFFFu, 8192},          // SETTLE_WAIT
   {0x0050, 4,  ACC_RW,        0xFFFFFFFFu, 0},             // PEER_ENABLE0..3
+  {0x0060, 1,  ACC_RW,        0x000001FFu, 0x002},         // PAGE_FACTOR
+  {0x0064, 1,  ACC_RW,        0x0000FFFFu, 128},           // PEER_LOSS_TICK
   {0x0080, 8,  ACC_RW,        0x00007FFFu, 0},             // MC_PAGE_LIMIT0..7
   {0x00A0, 8,  ACC_RW,        0x00007FFFu, 0},             // MC_DESC_LIMIT0..7
   {0x00C0, 8,  ACC_RW,        0x0000FFFFu, 2048},          // QUANTUM0..7
   {0x0100, 32, ACC_RW,        0x0000FFFFu, 0x5355},        // PORT_RATE0..31
-  {0x0180, 32, ACC_RW,        0x001FFFFFu, 32768},         // PAUSE_THRESHOLD0..31
+  {0x0180, 32, ACC_RW,        0x001FFFFFu, 262144},        // PAUSE_THRESHOLD0..31
   {0x0200, 1,  ACC_WO,        0x00001FFFu, 0},             // FLUSH
   {0x0210, 1,  ACC_RW,        0x00001FFFu, 0},             // SETUP_VOQ
-  {0x0214, 1,  ACC_RW,        0x0000007Fu, 0},             // SETUP_PEER
+  {0x0214, 1,  ACC_RW,        0x00001F7Fu, 0},             // SETUP_PEER
   {0x0218, 1,  ACC_RW,        0x0000FFFFu, 0},             // SETUP_RATE
   {0x021C, 1,  ACC_RW,        0x00007FFFu, 0},             // SETUP_MIN
   {0x0220, 1,  ACC_WO,        0x000001FFu, 0},             // SETUP_CMD
@@ -89,9 +92,10 @@ static const reg_desc_t reg_map[] = {
   {0x1060, 1,  ACC_RO_STATUS, 0xFFFFFFFFu, 0},             // FTX_NO_ROUTE
   {0x1070, 4,  ACC_RO_STATUS, 0xFFFFFFFFu, 0},             // REO_DROP_*, REO_PKT_RELEASED
   {0x1080, 8,  ACC_RO_STATUS, 0xFFFFFFFFu, 0},             // REO_LOSS_DROP0..7
-  {0x10A0, 2,  ACC_RO_STATUS, 0xFFFFFFFFu, 0},             // SCHED_CREDIT_*
-  {0x10B0, 5,  ACC_RO_STATUS, 0xFFFFFFFFu, 0},             // CTL_*
-  {0x10D0, 2,  ACC_RO_STATUS, 0xFFFFFFFFu, 0},             // EGR_*
+  {0x10A0, 4,  ACC_RO_STATUS, 0xFFFFFFFFu, 0},             // SCHED_CREDIT_*, SCHED_SETTLE_DROPPED
+  {0x10B0, 8,  ACC_RO_STATUS, 0xFFFFFFFFu, 0},             // CTL_*
+  {0x10D0, 3,  ACC_RO_STATUS, 0xFFFFFFFFu, 0},             // EGR_*
+  {0x10E0, 2,  ACC_RO_STATUS, 0xFFFFFFFFu, 0},             // REO_DROP_RESET, SCHED_SETTLED_BYTES
   {0x1100, 12, ACC_RO_STATUS, 0xFFFFFFFFu, 0},             // FTX_CELL_SENT0..11
   {0x1140, 12, ACC_RO_STATUS, 0xFFFFFFFFu, 0},             // FTX_LINK_DOWN0..11
   {0x1180, 12, ACC_RO_STATUS, 0xFFFFFFFFu, 0},             // FRX_CELL_RECEIVED0..11
@@ -208,6 +212,17 @@ static void table_access(dev_state_t *s, uint32_t cmd) {
   }
 }
 
+// A table write that completed with an error leaves the entry as it was, and
+// TBL_RDATA takes the owner's answer, which for VOQ_MIN is the minimum in force
+void pkm_table_refused(int dev) {
+  dev_state_t *s = dev_of(dev);
+  if (!s) return;
+  uint32_t addr = s->regs[REG_TBL_ADDR / 4];
+  int table = (int)((addr >> 16) & 0xF);
+  s->table_read_known = table == TBL_VOQ_MIN;
+  if (s->table_read_known) s->regs[REG_TBL_RDATA / 4] = s->tables[table][addr & 0xFFFF];
+}
+
 void pkm_apb_write(int dev, int addr, uint32_t data, int strb) {
   dev_state_t *s = dev_of(dev);
   const reg_desc_t *r = find_reg(addr & 0xFFFF);
@@ -268,6 +283,12 @@ static void destination_of(dev_state_t *s, int voq_port, int tc, int src_sysport
 }
 
 int pkm_predict(int dev, uint64_t tuser, int len, pkm_replica_t *out, int max, int *count) {
+  return pkm_predict_with(dev, tuser, len, -1, out, max, count);
+}
+
+// group_entry, when not negative, stands for the packet's MC_GROUP entry
+int pkm_predict_with(int dev, uint64_t tuser, int len, int64_t group_entry, pkm_replica_t *out, int max,
+                     int *count) {
   dev_state_t *s = dev_of(dev);
   int dst_sysport = (int)(tuser & 0xFFF);
   int tc = (int)((tuser >> 12) & 0x7);
@@ -280,7 +301,7 @@ int pkm_predict(int dev, uint64_t tuser, int len, pkm_replica_t *out, int max, i
 
   // The destination is looked up at the first beat, before the length is known
   if (mc) {
-    uint32_t entry = s->tables[TBL_MC_GROUP][group];
+    uint32_t entry = group_entry >= 0 ? (uint32_t)group_entry & table_mask[TBL_MC_GROUP] : s->tables[TBL_MC_GROUP][group];
     int base = (int)(entry & 0x3FFF);
     int members = (int)((entry >> 16) & 0x7FF);
     if (members == 0) return PKM_DROP_MC_EMPTY;
@@ -300,4 +321,36 @@ int pkm_predict(int dev, uint64_t tuser, int len, pkm_replica_t *out, int max, i
   destination_of(s, (int)(map & 0x3FF), tc, src_sysport, &out[0]);
   *count = 1;
   return PKM_DELIVER;
+}
+
+// -----------------------------------------------------------------------------
+// Ideal shares
+// -----------------------------------------------------------------------------
+
+// Water filling: the level rises until every source is held either by its
+// demand or by its weight times the level, and the capacity is used up
+void pkm_maxmin(int n, const double *weight, const double *demand, double capacity, double *share) {
+  int held[PKM_MAX_SOURCES] = {0};
+  double left = capacity;
+  if (n > PKM_MAX_SOURCES) n = PKM_MAX_SOURCES;
+  for (int i = 0; i < n; i++) share[i] = 0.0;
+  for (;;) {
+    double weights = 0.0;
+    for (int i = 0; i < n; i++)
+      if (!held[i]) weights += weight[i];
+    if (weights <= 0.0 || left <= 0.0) return;
+    double level = left / weights;
+    int capped = 0;
+    for (int i = 0; i < n; i++) {
+      if (held[i] || demand[i] > weight[i] * level) continue;
+      share[i] = demand[i];
+      left -= demand[i];
+      held[i] = 1;
+      capped = 1;
+    }
+    if (capped) continue;
+    for (int i = 0; i < n; i++)
+      if (!held[i]) share[i] = weight[i] * level;
+    return;
+  }
 }

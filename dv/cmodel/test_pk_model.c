@@ -2,6 +2,7 @@
 // test_pk_model.c : self-test of the reference model
 // =============================================================================
 
+#include <math.h>
 #include <stdio.h>
 #include <stdlib.h>
 
@@ -43,12 +44,33 @@ int main(void) {
   CHECK(pkm_expect_read(0, 0x0004, &v) && v == 0x00100402u, "BUILD %08x", v);
   CHECK(pkm_expect_read(0, 0x0020, &v) && v == 0x0410, "LINK_CREDITS %08x", v);
   CHECK(pkm_expect_read(1, 0x0048, &v) && v == 0x22222222u, "ALPHA %08x", v);
-  CHECK(pkm_expect_read(1, 0x01FC, &v) && v == 32768, "PAUSE_THRESHOLD31 %08x", v);
+  CHECK(pkm_expect_read(1, 0x01FC, &v) && v == 262144, "PAUSE_THRESHOLD31 %08x", v);
+  CHECK(pkm_expect_read(0, 0x004C, &v) && v == 8192, "SETTLE_WAIT %08x", v);
+  CHECK(pkm_expect_read(0, 0x0060, &v) && v == 0x002, "PAGE_FACTOR %08x", v);
+  CHECK(pkm_addr_listed(0x10A8) && pkm_addr_listed(0x10AC) && pkm_addr_listed(0x10E4),
+        "SCHED_CREDIT_SETTLED, SCHED_SETTLE_DROPPED and SCHED_SETTLED_BYTES are listed");
+  CHECK(pkm_expect_read(0, 0x0064, &v) && v == 128, "PEER_LOSS_TICK %08x", v);
+  CHECK(!pkm_addr_listed(0x0068) && !pkm_addr_listed(0x10E8), "0x0068 and 0x10E8 are not listed");
   CHECK(!pkm_expect_read(0, 0x0410, &v), "FREE_PAGES must not be predicted");
   CHECK(!pkm_addr_listed(0x000C), "0x000C is not listed");
   CHECK(!pkm_addr_listed(0x0012), "unaligned address is not listed");
   CHECK(pkm_addr_listed(0x126C), "FRX_LOST_CELL11 is listed");
+  CHECK(pkm_addr_listed(0x10C8) && pkm_addr_listed(0x10D8) && pkm_addr_listed(0x10E0),
+        "CTL_NO_ROUTE, EGR_PKT_ABORTED and REO_DROP_RESET are listed");
+  CHECK(pkm_addr_listed(0x10CC) && !pkm_expect_read(0, 0x10CC, &v), "CTL_PEER_LOST is listed and not predicted");
+  CHECK(!pkm_addr_listed(0x10DC), "0x10DC is not listed");
   CHECK(!pkm_addr_listed(0x1270), "0x1270 is not listed");
+
+  // Refused VOQ_MIN write
+  pkm_apb_write(1, 0x0300, (3u << 16) | 5, 0xF);
+  pkm_apb_write(1, 0x0304, 9, 0xF);
+  pkm_apb_write(1, 0x0308, 2, 0xF);
+  pkm_apb_write(1, 0x0304, 0x7FFF, 0xF);
+  pkm_table_refused(1);
+  CHECK(pkm_table(1, 3, 5) == 9 && pkm_expect_read(1, 0x030C, &v) && v == 9, "refused VOQ_MIN keeps 9, TBL_RDATA %08x", v);
+  pkm_apb_write(1, 0x0214, 0xFFFFFFFFu, 0xF);
+  CHECK(pkm_expect_read(1, 0x0214, &v) && v == 0x1F7F, "SETUP_PEER %08x", v);
+  pkm_core_reset(1);
 
   // Masks and strobes
   pkm_apb_write(0, 0x0010, 0xFFFFFFFFu, 0xF);
@@ -90,11 +112,44 @@ int main(void) {
   CHECK(pkm_predict(0, tuser_of(0, 0, 6, 1, 17, 2), 300, r, 64, &n) == PKM_DELIVER && n == 3, "mc count %d", n);
   CHECK(r[1].dst_dev == 1 && r[1].port == 4 && r[2].dst_dev == 2 && r[2].port == 9, "mc replicas");
   CHECK(pkm_predict(0, tuser_of(0, 0, 6, 1, 18, 2), 300, r, 64, &n) == PKM_DROP_MC_EMPTY, "mc empty");
+  CHECK(pkm_predict_with(0, tuser_of(0, 0, 6, 1, 17, 2), 300, (2 << 16) | 101, r, 64, &n) == PKM_DELIVER && n == 2 &&
+            r[0].dst_dev == 1 && r[0].port == 4 && r[1].voq == ((40 << 3) | 6),
+        "mc with a given group entry, count %d", n);
+  CHECK(pkm_predict_with(0, tuser_of(0, 0, 6, 1, 17, 2), 300, 0, r, 64, &n) == PKM_DROP_MC_EMPTY,
+        "mc with an empty group entry");
+  CHECK(pkm_predict_with(0, tuser_of(0, 0, 6, 1, 17, 2), 300, -1, r, 64, &n) == PKM_DELIVER && n == 3,
+        "mc with the table's entry");
 
   // Core reset clears configuration and tables
   pkm_core_reset(0);
   CHECK(pkm_expect_read(0, 0x0010, &v) && v == 0, "DEV_ID after reset %08x", v);
   CHECK(pkm_predict(0, tuser_of(2, 7, 5, 0, 0, 3), 64, r, 64, &n) == PKM_DROP_UNMAPPED, "map cleared");
+
+  // Ideal shares: sixteen sources weighted 1:2:4:8 overloading one port
+  {
+    double weight[16];
+    double demand[16];
+    double share[16];
+    for (int i = 0; i < 16; i++) {
+      weight[i] = (double)(1 << (i / 4));
+      demand[i] = 400.0;
+    }
+    pkm_maxmin(16, weight, demand, 400.0, share);
+    CHECK(fabs(share[0] - 400.0 / 60.0) < 1e-9 && fabs(share[15] - 8.0 * 400.0 / 60.0) < 1e-9,
+          "shares 1:2:4:8 %f %f", share[0], share[15]);
+
+    // A source held by its demand leaves its rest to the others by weight
+    demand[15] = 10.0;
+    pkm_maxmin(16, weight, demand, 400.0, share);
+    CHECK(fabs(share[15] - 10.0) < 1e-9 && fabs(share[0] - 390.0 / 52.0) < 1e-9 &&
+              fabs(share[12] - 8.0 * 390.0 / 52.0) < 1e-9,
+          "share held by demand %f %f %f", share[15], share[0], share[12]);
+
+    // Demands below the capacity are all met
+    for (int i = 0; i < 16; i++) demand[i] = 20.0;
+    pkm_maxmin(16, weight, demand, 400.0, share);
+    CHECK(fabs(share[3] - 20.0) < 1e-9 && fabs(share[14] - 20.0) < 1e-9, "underload %f %f", share[3], share[14]);
+  }
 
   if (!failures) printf("PASS cmodel seed=0\n");
   return failures ? 1 : 0;

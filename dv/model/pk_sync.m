@@ -28,6 +28,7 @@ const
   RULE_GUARD_DATA        : true;
   RULE_EPOCH_ADVANCE     : true;
   RULE_CREDIT_RETURN     : true;
+  RULE_LOSS_HOLD_OFF     : true;
 
 -- Time is abstract. A message's age toward a device says whether it was sent
 -- before that device's last reset (EARLIER), while such a message was still
@@ -335,37 +336,59 @@ end;
 -- Device rules
 -- -----------------------------------------------------------------------------
 
+-- A core reset of d, or d declaring its peer lost. Toward the peer both
+-- drop the traffic state and the session, so the peer sees the same thing.
+procedure leave_session(d : device_t);
+begin
+  undefine peer[d];
+  peer[d].link := L_HOLD;
+  clear_traffic(d);
+  joined[0]   := false;
+  joined[1]   := false;
+  open[d]     := false;
+  rebooted[d] := true;
+  close_acks(d);
+
+  -- Cells from a sender that was reset stay acceptable until the receiver
+  -- learns of the reset through Sync.
+  if d = 1 then
+    mark_stale();
+  endif;
+  for s : data_slot_t do
+    if !isundefined(data[s].seq) then
+      data[s].age[d]  := EARLIER;
+      data[s].held[d] := false;
+    endif;
+  endfor;
+  for e : device_t do
+    for s : control_slot_t do
+      if !isundefined(control[e][s].kind) then
+        control[e][s].age[d] := EARLIER;
+      endif;
+    endfor;
+  endfor;
+end;
+
 ruleset d : device_t do
 
   rule "reset"
   begin
-    undefine peer[d];
-    peer[d].link := L_HOLD;
-    clear_traffic(d);
-    joined[0]   := false;
-    joined[1]   := false;
-    open[d]     := false;
-    rebooted[d] := true;
-    close_acks(d);
+    leave_session(d);
+  end;
 
-    -- Cells from a sender that was reset stay acceptable until the receiver
-    -- learns of the reset through Sync.
-    if d = 1 then
-      mark_stale();
+  -- A synchronized device that has had no usable link to its peer for the
+  -- loss time declares it lost. The link state is not modelled, because a
+  -- declaration at any moment covers every link history.
+  rule "peer lost"
+    peer[d].link = L_SYNCED
+  ==>
+  begin
+    leave_session(d);
+    if !RULE_LOSS_HOLD_OFF then
+      peer[d].link := L_REQUEST;
+      peer[d].tag  := 0;
+      send_request(d);
     endif;
-    for s : data_slot_t do
-      if !isundefined(data[s].seq) then
-        data[s].age[d]  := EARLIER;
-        data[s].held[d] := false;
-      endif;
-    endfor;
-    for e : device_t do
-      for s : control_slot_t do
-        if !isundefined(control[e][s].kind) then
-          control[e][s].age[d] := EARLIER;
-        endif;
-      endfor;
-    endfor;
   end;
 
   rule "hold-off end"

@@ -6,6 +6,11 @@ ROOT  := $(abspath ../..)
 BUILD := $(ROOT)/build/tb
 JOBS  ?= $(shell nproc)
 LIST  ?= $(CURDIR)/tests.list
+MESH_LIST ?= $(CURDIR)/mesh.list
+
+# A list chosen on the command line runs alone; the default list brings the
+# mesh list with it
+RUN_MESH := $(if $(filter $(CURDIR)/tests.list,$(LIST)),1)
 
 TB_SV   := dv/tb/tb_if.sv dv/tb/tb_pkg.sv dv/tb/tb_top.sv
 STUB_SV := rtl/pkg/pk_pkg.sv dv/tb/tb_if.sv dv/tb/tb_pkg.sv dv/tb/tb_stub_pkg.sv dv/tb/tb_stub_fic.sv dv/tb/tb_top.sv
@@ -21,8 +26,11 @@ VFLAGS := --binary --timing --assert --timescale 1ps/1ps --x-assign unique --x-i
           -Wno-fatal -Wno-lint -Wno-style --top-module tb_top -j $(JOBS) \
           --output-split 4000 --output-split-cfuncs 400 \
           +incdir+dv/tb -CFLAGS "-O1 -I$(ROOT)/dv/cmodel" -LDFLAGS "-lz"
+# Compile without the precompiled header: a header that the compiler
+# finds unusable (seen under load) otherwise fails the build.
+VFLAGS += -MAKEFLAGS "VK_PCH_I_FAST= VK_PCH_I_SLOW="
 
-.PHONY: all run build cmodel selftest selftest-build clean
+.PHONY: all run run-mesh build build-mesh cmodel selftest selftest-build perf perf-build clean
 
 all: run
 
@@ -35,14 +43,23 @@ run:
 	  echo "FAIL build: top-level testbench did not build (log $(BUILD)/build.log)"; \
 	  grep -m5 -E '%Error' $(BUILD)/build.log; rm -f $(BUILD)/rtl/Vtb_top; fi; \
 	bash run_tests.sh $(BUILD)/rtl/Vtb_top $(LIST) $(BUILD)/logs $(JOBS) $(BUILD)/build.log || rc=1; \
+	$(if $(RUN_MESH),$(MAKE) --no-print-directory run-mesh || rc=1;) \
 	exit $$rc
+
+# The reduced mesh build, its two devices wired link to link
+run-mesh:
+	@mkdir -p $(BUILD)
+	@if ! $(MAKE) --no-print-directory build-mesh > $(BUILD)/mesh_build.log 2>&1; then \
+	  echo "FAIL build: mesh testbench did not build (log $(BUILD)/mesh_build.log)"; \
+	  grep -m5 -E '%Error' $(BUILD)/mesh_build.log; rm -f $(BUILD)/mesh/Vtb_top; fi; \
+	bash run_tests.sh $(BUILD)/mesh/Vtb_top $(MESH_LIST) $(BUILD)/mesh_logs $(JOBS) $(BUILD)/mesh_build.log
 
 cmodel: $(BUILD)/test_pk_model
 	@$(BUILD)/test_pk_model
 
 $(BUILD)/test_pk_model: $(ROOT)/dv/cmodel/test_pk_model.c $(ROOT)/dv/cmodel/pk_model.c $(ROOT)/dv/cmodel/pk_model.h
 	@mkdir -p $(BUILD)
-	gcc -O2 -Wall -Wextra -o $@ $(ROOT)/dv/cmodel/test_pk_model.c $(ROOT)/dv/cmodel/pk_model.c
+	gcc -O2 -Wall -Wextra -o $@ $(ROOT)/dv/cmodel/test_pk_model.c $(ROOT)/dv/cmodel/pk_model.c -lm
 
 build: $(BUILD)/rtl/Vtb_top
 
@@ -50,6 +67,29 @@ $(BUILD)/rtl/Vtb_top: $(TB_DEPS) $(RTL_DEPS)
 	@mkdir -p $(BUILD)
 	cd $(ROOT) && { git log -1 --format='%h %s' 2>/dev/null; git status --short rtl 2>/dev/null; } > $(BUILD)/rtl_version.txt
 	cd $(ROOT) && verilator $(VFLAGS) -Mdir $(BUILD)/rtl -f rtl/pk_fic.f $(TB_SV) $(TB_C)
+
+# Target measurements on two devices of the full profile
+PERF_LIST ?= $(CURDIR)/perf.list
+
+perf: cmodel
+	@mkdir -p $(BUILD)
+	@if ! $(MAKE) --no-print-directory perf-build > $(BUILD)/full_build.log 2>&1; then \
+	  echo "FAIL build: full-profile testbench did not build (log $(BUILD)/full_build.log)"; \
+	  grep -m5 -E '%Error' $(BUILD)/full_build.log; rm -f $(BUILD)/full/Vtb_top; fi
+	@TB_RUN_LIMIT=$${TB_RUN_LIMIT:-3600} bash run_tests.sh $(BUILD)/full/Vtb_top $(PERF_LIST) $(BUILD)/full_logs $(JOBS) \
+	  $(BUILD)/full_build.log
+
+perf-build: $(BUILD)/full/Vtb_top
+
+$(BUILD)/full/Vtb_top: $(TB_DEPS) $(RTL_DEPS)
+	@mkdir -p $(BUILD)
+	cd $(ROOT) && verilator $(VFLAGS) +define+TB_FULL -Mdir $(BUILD)/full -f rtl/pk_fic.f $(TB_SV) $(TB_C)
+
+build-mesh: $(BUILD)/mesh/Vtb_top
+
+$(BUILD)/mesh/Vtb_top: $(TB_DEPS) $(RTL_DEPS)
+	@mkdir -p $(BUILD)
+	cd $(ROOT) && verilator $(VFLAGS) +define+TB_MESH -Mdir $(BUILD)/mesh -f rtl/pk_fic.f $(TB_SV) $(TB_C)
 
 # The testbench against a behavioural device, to check the environment
 # apart from the RTL

@@ -6,7 +6,9 @@ class apb_master;
   virtual tb_apb_if vif;
   int               idx;
   tb_rng            rng;
-  int               timeout = 4000;
+  // A table access may wait for the table clear after reset, which takes
+  // up to 32,768 core cycles in the full profile
+  int               timeout = (TB_PROFILE == pk_pkg::PROFILE_FULL) ? 20000 : 4000;
   longint           st_accesses;
 
   function new(virtual tb_apb_if apb_if, int dev);

@@ -6,17 +6,31 @@
 // Sizes of the system under test
 // -----------------------------------------------------------------------------
 
-localparam pk_pkg::build_t TB_BUILD = pk_pkg::make_build(pk_pkg::TOPO_FABRIC, pk_pkg::PROFILE_REDUCED);
+// The target measurements build the full profile with TB_FULL
+`ifdef TB_FULL
+localparam pk_pkg::profile_e TB_PROFILE = pk_pkg::PROFILE_FULL;
+`else
+localparam pk_pkg::profile_e TB_PROFILE = pk_pkg::PROFILE_REDUCED;
+`endif
+`ifdef TB_MESH
+localparam pk_pkg::topology_e TB_TOPOLOGY = pk_pkg::TOPO_MESH;
+`else
+localparam pk_pkg::topology_e TB_TOPOLOGY = pk_pkg::TOPO_FABRIC;
+`endif
+localparam pk_pkg::build_t TB_BUILD = pk_pkg::make_build(TB_TOPOLOGY, TB_PROFILE);
 
-localparam int TB_DEVS       = 2;
-localparam int TB_LINKS      = TB_BUILD.links;
-localparam int TB_PORTS      = 32;
-localparam int TB_MAX_PKT    = 9216;
-localparam int TB_BEAT_BYTES = 128;
-localparam int TB_CREDIT     = 2048;
+localparam int TB_DEVS         = 2;
+localparam int TB_LINKS        = TB_BUILD.links;
+localparam int TB_PORTS        = 32;
+localparam int TB_MAX_PKT      = 9216;
+localparam int TB_BEAT_BYTES   = 128;
+localparam int TB_CREDIT       = 2048;
 localparam int TB_CELL_PAYLOAD = 236;
-localparam int TB_FE_ID      = 127;   // device id a fabric element announces
-localparam int TB_FRAME_W    = 2048;
+localparam int TB_FE_ID        = 127;   // device id a fabric element announces
+localparam int TB_XOFF_STARTS  = 6;     // packets of a port that may start after its xoff is sampled
+localparam int TB_COUNT_MOD    = 4096;  // credit count of a VOQ
+localparam int TB_SETTLE_BOUND = 19000;  // lost charge retired at reset SETTLE_WAIT
+localparam int TB_FRAME_W      = 2048;
 
 // Frame types
 localparam int FT_DATA  = 1;
@@ -35,6 +49,7 @@ localparam int MSG_RELEASE_ACK = 7;
 localparam int MSG_SYNC_REQ    = 8;
 localparam int MSG_SYNC_ACK    = 9;
 localparam int MSG_CREDIT_RET  = 10;
+localparam int MSG_SETTLE      = 11;
 
 // Random streams, one per agent
 localparam int RS_CFG   = 0;
@@ -63,11 +78,14 @@ import "DPI-C" function int tb_crc32(input bit [TB_FRAME_W-1:0] frame, input int
 import "DPI-C" function void pkm_dpi_init(input int devs, input int mesh, input int reduced);
 import "DPI-C" function void pkm_dpi_core_reset(input int dev);
 import "DPI-C" function void pkm_dpi_apb_write(input int dev, input int addr, input int data, input int strb);
+import "DPI-C" function void pkm_dpi_table_refused(input int dev);
 import "DPI-C" function int pkm_dpi_expect_read(input int dev, input int addr, output int value);
 import "DPI-C" function int pkm_dpi_addr_listed(input int addr);
 import "DPI-C" function int pkm_dpi_reg(input int dev, input int addr);
 import "DPI-C" function int pkm_dpi_table(input int dev, input int table_id, input int entry);
 import "DPI-C" function int pkm_dpi_predict(input int dev, input longint tuser, input int len, output int count);
+import "DPI-C" function int pkm_dpi_predict_with(input int dev, input longint tuser, input int len, input int group_entry,
+                                                 output int count);
 import "DPI-C" function void pkm_dpi_replica(input int index, output int dst_dev, output int port, output int tc,
                                             output int src_sysport, output int voq);
 

@@ -16,6 +16,15 @@ localparam int R_SYNC_GUARD          = 'h0034;
 localparam int R_LINK_CREDITS        = 'h0020;
 localparam int R_MESH_PEER           = 'h0044;
 localparam int R_PEER_ENABLE         = 'h0050;
+localparam int R_PAUSE_THRESHOLD     = 'h0180;
+localparam int R_FLUSH               = 'h0200;
+localparam int R_SETUP_VOQ           = 'h0210;
+localparam int R_SETUP_PEER          = 'h0214;
+localparam int R_SETUP_RATE          = 'h0218;
+localparam int R_SETUP_MIN           = 'h021C;
+localparam int R_SETUP_CMD           = 'h0220;
+localparam int R_SETUP_STATUS        = 'h0224;
+localparam int R_PORT_RATE           = 'h0100;
 localparam int R_TBL_ADDR            = 'h0300;
 localparam int R_TBL_WDATA           = 'h0304;
 localparam int R_TBL_CMD             = 'h0308;
@@ -51,13 +60,17 @@ localparam int C_REO_PKT_RELEASED    = 'h107C;
 localparam int C_REO_LOSS_DROP       = 'h1080;
 localparam int C_SCHED_CREDIT_ISSUED = 'h10A0;
 localparam int C_SCHED_CREDIT_RET    = 'h10A4;
+localparam int C_SCHED_CREDIT_SETTLED = 'h10A8;
+localparam int C_SCHED_SETTLE_DROPPED = 'h10AC;
 localparam int C_CTL_CELL_SENT       = 'h10B0;
 localparam int C_CTL_CELL_RECEIVED   = 'h10B4;
 localparam int C_CTL_SETUP_REFUSED   = 'h10B8;
 localparam int C_CTL_SETUP_TIMEOUT   = 'h10BC;
 localparam int C_CTL_SYNC_DONE       = 'h10C0;
+localparam int C_CTL_NO_ROUTE        = 'h10C8;
 localparam int C_EGR_PKT_SENT        = 'h10D0;
 localparam int C_EGR_DROP_OVERFLOW   = 'h10D4;
+localparam int C_SCHED_SETTLED_BYTES = 'h10E4;
 localparam int C_FTX_CELL_SENT       = 'h1100;
 localparam int C_FTX_LINK_DOWN       = 'h1140;
 localparam int C_FRX_CELL_RECEIVED   = 'h1180;
@@ -70,6 +83,13 @@ localparam int TBL_VOQ_ATTR  = 2;
 localparam int TBL_VOQ_MIN   = 3;
 localparam int TBL_MC_GROUP  = 4;
 localparam int TBL_MC_MEMBER = 5;
+localparam int TBL_VOQ_STATE = 7;
+
+// VOQ_STATE words
+localparam int VS_BALANCE  = 2;
+localparam int VS_CREDITED = 3;
+localparam int VS_CONSUMED = 4;
+localparam int VS_RETURNED = 5;
 
 localparam int IRQ_LINK_DOWN = 2;
 localparam int IRQ_CRC       = 3;
@@ -127,6 +147,7 @@ class tb_env;
   bit           faults;             // cells lost or links failed on purpose
   bit           link_bounced[TB_DEVS][TB_LINKS];
   bit           expect_no_overflow;
+  bit           flushes;            // VOQs flushed by register
   int           counters[TB_DEVS][int];
 
   function new(virtual tb_ctl_if ctl_if, virtual tb_apb_if apb0, virtual tb_apb_if apb1);
@@ -134,13 +155,22 @@ class tb_env;
     apb[0] = new(apb0, 0);
     apb[1] = new(apb1, 1);
     sb = new();
+`ifdef TB_MESH
+    begin
+      mesh_model mesh;
+      mesh = new(sb);
+      fe = mesh;
+    end
+`else
     fe = new(sb);
+`endif
     rng = new(RS_TEST);
     cycle = 0;
     last_progress = 0;
     watchdog_armed = 0;
     faults = 0;
     expect_no_overflow = 1;
+    flushes = 0;
     for (int d = 0; d < TB_DEVS; d++) begin
       dev_id[d] = d + 1;
       sb.dev_id[d] = dev_id[d];
@@ -217,6 +247,10 @@ class tb_env;
     fe.set_depths(d, 16, 4);
     if (alone) sb.core_reset(d);
     for (int l = 0; l < TB_LINKS; l++) link_bounced[d][l] = 0;
+`ifdef TB_MESH
+    // The peer's end of every link drops with the reset device's end
+    for (int l = 0; l < TB_LINKS; l++) link_bounced[TB_DEVS-1-d][l] = alone;
+`endif
   endfunction
 
   task wait_cycles(int n);
@@ -264,6 +298,31 @@ class tb_env;
     reg_write(d, R_TBL_ADDR, (table_id << 16) | entry);
     reg_write(d, R_TBL_WDATA, data);
     reg_write(d, R_TBL_CMD, 2);
+  endtask
+
+  // The owner may refuse a larger minimum, never a smaller one. A refusal
+  // completes with pslverr, keeps the entry and leaves the minimum in force in
+  // TBL_RDATA.
+  task voq_min_write(int d, int entry, int pages, bit must_refuse = 0);
+    int rdata;
+    int in_force;
+    bit err;
+    bit completed;
+    reg_write(d, R_TBL_ADDR, (TBL_VOQ_MIN << 16) | entry);
+    reg_write(d, R_TBL_WDATA, pages);
+    in_force = pkm_dpi_table(d, TBL_VOQ_MIN, entry);
+    apb[d].access(1, R_TBL_CMD, 2, 'hF, rdata, err, completed);
+    if (!completed) return;
+    if (err && pages <= in_force)
+      tb_log::error($sformatf("device %0d: VOQ_MIN %0d of %0d pages refused with %0d in force", d, entry, pages, in_force));
+    if (!err && must_refuse)
+      tb_log::error($sformatf("device %0d: VOQ_MIN %0d of %0d pages kept, more than the buffer holds", d, entry, pages));
+    if (err) begin
+      pkm_dpi_table_refused(d);
+      reg_read(d, R_TBL_RDATA, rdata);
+    end else begin
+      pkm_dpi_apb_write(d, R_TBL_CMD, 2, 'hF);
+    end
   endtask
 
   task tbl_read(int d, int table_id, int entry, output int data);
@@ -403,6 +462,9 @@ class tb_env;
     int words[4];
     int data;
     reg_write(d, R_DEV_ID, dev_id[d]);
+`ifdef TB_MESH
+    reg_write(d, R_MESH_PEER, dev_id[TB_DEVS-1-d]);
+`endif
     if (sync_guard != 0) reg_write(d, R_SYNC_GUARD, sync_guard);
     for (int w = 0; w < 4; w++) words[w] = 0;
     for (int e = 0; e < TB_DEVS; e++) if (e != d) words[dev_id[e] / 32] |= 1 << (dev_id[e] % 32);
@@ -498,15 +560,22 @@ class tb_env;
     return 1;
   endfunction
 
-  task wait_drivers_idle();
+  // The watchdog counts from the moment it is armed, because configuration
+  // and handshakes can run longer than its limit with no packet moving
+  task arm_watchdog();
+    if (!watchdog_armed) last_progress = cycle;
     watchdog_armed = 1;
+  endtask
+
+  task wait_drivers_idle();
+    arm_watchdog();
     while (!drivers_idle()) wait_cycles(32);
   endtask
 
   // Lifts backpressure and waits until nothing has moved for a while, long
   // enough for a loss timeout to fire and for credit frames to settle
   task drain(int quiet = 4000);
-    watchdog_armed = 1;
+    arm_watchdog();
     for (int d = 0; d < TB_DEVS; d++) begin
       egr[d].cfg.ready_permille = 1000;
       egr[d].cfg.stall_permille = 0;
@@ -553,7 +622,11 @@ class tb_env;
     for (int c = 0; c < 8; c++) addrs.push_back(C_REO_LOSS_DROP + 4 * c);
     addrs.push_back(C_SCHED_CREDIT_ISSUED);
     addrs.push_back(C_SCHED_CREDIT_RET);
+    addrs.push_back(C_SCHED_CREDIT_SETTLED);
+    addrs.push_back(C_SCHED_SETTLE_DROPPED);
+    addrs.push_back(C_SCHED_SETTLED_BYTES);
     for (int a = C_CTL_CELL_SENT; a <= C_CTL_SYNC_DONE; a += 4) addrs.push_back(a);
+    addrs.push_back(C_CTL_NO_ROUTE);
     addrs.push_back(C_EGR_PKT_SENT);
     addrs.push_back(C_EGR_DROP_OVERFLOW);
     for (int l = 0; l < TB_LINKS; l++) begin
@@ -598,6 +671,10 @@ class tb_env;
   endfunction
 
   task end_of_test();
+    // A charge left by a lost cell or control message is retired within two
+    // settle waits, one holder-queue pass and two control-cell delays
+    if (fe.ctrl_dropped + fe.late_for_down + fe.discarded_down + fe.links_lost + fe.cells_corrupted != 0)
+      wait_cycles(TB_SETTLE_BOUND);
     fork
       begin
         read_counters(0);
@@ -612,7 +689,11 @@ class tb_env;
     check_delivery();
     check_devices();
     check_links();
-    if (!sb.device_reset_seen && !$test$plusargs("no_credit_check")) check_credits();
+`ifdef TB_DUT
+    // The behavioural device of the self-test has no end-to-end credits
+    if ($test$plusargs("no_credit_check")) return;
+`endif
+    check_credits();
   endtask
 
   // Every accepted packet delivered or counted by exactly one cause
@@ -623,6 +704,10 @@ class tb_env;
     longint counted;
     longint diff;
     longint passed;
+    longint extra_lo;
+    longint extra_hi;
+    longint admitted_more;
+    admitted_more = 0;
     passed = 0;
     for (int d = 0; d < TB_DEVS; d++) passed += sb.passed_over[d];
     undelivered = passed + sb.close_books();
@@ -643,16 +728,32 @@ class tb_env;
                                 cnt(d, C_ING_DROP_OVERSIZE), sb.pred_oversize[d]));
       check_eq({dev, " EGR_PKT_SENT"}, cnt(d, C_EGR_PKT_SENT), sb.delivered[d]);
       check_eq({dev, " REO_PKT_RELEASED"}, cnt(d, C_REO_PKT_RELEASED), sb.delivered[d] + cnt(d, C_EGR_DROP_OVERFLOW));
-      check_eq({dev, " BUF_PKT_DEQUEUED"}, cnt(d, C_BUF_PKT_DEQUEUED),
-               cnt(d, C_ING_PKT_ACCEPTED) - cnt(d, C_BUF_PKT_FLUSHED));
-      admitted += cnt(d, C_ING_PKT_ACCEPTED) - cnt(d, C_BUF_PKT_FLUSHED);
+      // A multicast packet is one accepted packet and one descriptor per
+      // replica. Which packets admission refused is not known, so the
+      // replicas lie between those of packets known to be admitted and
+      // those of every multicast packet.
+      sb.mc_extra(d, extra_lo, extra_hi);
+      if (cnt(d, C_ING_DROP_ADMISSION) + cnt(d, C_ING_DROP_NO_DESC) == 0) extra_lo = extra_hi;
+      if (extra_hi == 0) begin
+        check_eq({dev, " BUF_PKT_DEQUEUED"}, cnt(d, C_BUF_PKT_DEQUEUED),
+                 cnt(d, C_ING_PKT_ACCEPTED) - cnt(d, C_BUF_PKT_FLUSHED));
+      end else begin
+        longint replicas;
+        replicas = cnt(d, C_BUF_PKT_DEQUEUED) + cnt(d, C_BUF_PKT_FLUSHED) - cnt(d, C_ING_PKT_ACCEPTED);
+        if (replicas < extra_lo || replicas > extra_hi)
+          tb_log::error($sformatf("%s BUF_PKT_DEQUEUED %0d plus BUF_PKT_FLUSHED %0d exceed ING_PKT_ACCEPTED %0d by %0d, the multicast replicas give %0d to %0d",
+                                  dev, cnt(d, C_BUF_PKT_DEQUEUED), cnt(d, C_BUF_PKT_FLUSHED), cnt(d, C_ING_PKT_ACCEPTED),
+                                  replicas, extra_lo, extra_hi));
+      end
+      admitted += cnt(d, C_ING_PKT_ACCEPTED) - cnt(d, C_BUF_PKT_FLUSHED) + extra_lo;
+      admitted_more += extra_hi - extra_lo;
       accounted += longint'(sb.delivered[d]) + loss_drops(d) + cnt(d, C_EGR_DROP_OVERFLOW);
       counted += cnt(d, C_ING_DROP_ADMISSION) + cnt(d, C_ING_DROP_NO_DESC) + cnt(d, C_ING_DROP_OVERSIZE) +
                  cnt(d, C_BUF_PKT_FLUSHED) + loss_drops(d) + cnt(d, C_EGR_DROP_OVERFLOW);
     end
     accounted -= sb.exposed_delivered;
     diff = admitted - accounted;
-    if (diff < -sb.slack_lo || diff > sb.slack_hi)
+    if (diff + admitted_more < -sb.slack_lo || diff > sb.slack_hi)
       tb_log::error($sformatf("%0d admitted packets are neither delivered nor counted (%0d undelivered, %0d counted drops, reset allowance %0d to %0d)",
                               diff, undelivered, counted, -sb.slack_lo, sb.slack_hi));
     tb_log::info($sformatf("delivery: %0d delivered, %0d undelivered, %0d counted drops, %0d seen on the fabric",
@@ -669,8 +770,8 @@ class tb_env;
       check_eq({dev, " FREE_DESCS once quiet"}, cnt(d, R_FREE_DESCS), reset_free_descs[d]);
       check_eq({dev, " REO_FREE_SLOTS once quiet"}, cnt(d, R_REO_FREE_SLOTS), reset_free_slots[d]);
       // A peer reset flushes VOQs and drops cells of the old session
+      if (!sb.device_reset_seen && !flushes) check_eq({dev, " BUF_PKT_FLUSHED"}, cnt(d, C_BUF_PKT_FLUSHED), 0);
       if (!sb.device_reset_seen) begin
-        check_eq({dev, " BUF_PKT_FLUSHED"}, cnt(d, C_BUF_PKT_FLUSHED), 0);
         check_eq({dev, " REO_DROP_EPOCH"}, cnt(d, C_REO_DROP_EPOCH), 0);
         check_eq({dev, " REO_DROP_UNSYNCED"}, cnt(d, C_REO_DROP_UNSYNCED), 0);
       end
@@ -699,6 +800,40 @@ class tb_env;
 
   // Per-link counters against what the fabric saw
   function void check_links();
+`ifdef TB_MESH
+    check_mesh_links();
+  endfunction
+
+  // Per-link counters against the words on the mesh wires. A link that went
+  // down lost words in flight, so only its error counters are compared.
+  function void check_mesh_links();
+    mesh_model mesh;
+    void'($cast(mesh, fe));
+    for (int d = 0; d < TB_DEVS; d++) begin
+      int up_mask;
+      up_mask = 0;
+      for (int l = 0; l < TB_LINKS; l++) begin
+        string where;
+        where = $sformatf("device %0d link %0d", dev_id[d], l);
+        if (fe.up[d][l]) up_mask |= 1 << l;
+        check_eq({where, " FRX_CRC_ERROR"}, cnt(d, C_FRX_CRC_ERROR + 4 * l), 0);
+        if (link_bounced[d][l]) continue;
+        check_eq({where, " FRX_LOST_CELL"}, cnt(d, C_FRX_LOST_CELL + 4 * l), 0);
+        check_eq({where, " FRX_MALFORMED"}, cnt(d, C_FRX_MALFORMED + 4 * l), 0);
+        check_eq({where, " FTX_CELL_SENT (data and control)"}, cnt(d, C_FTX_CELL_SENT + 4 * l), mesh.cells_out[d][l]);
+        check_eq({where, " FRX_CELL_RECEIVED (data and control)"}, cnt(d, C_FRX_CELL_RECEIVED + 4 * l),
+                 mesh.cells_in[d][l]);
+        check_eq({where, " FTX_LINK_DOWN"}, cnt(d, C_FTX_LINK_DOWN + 4 * l), 0);
+      end
+      check_eq($sformatf("device %0d LINK_UP", dev_id[d]), cnt(d, R_LINK_UP), up_mask);
+      if (((cnt(d, R_IRQ_STATUS) & cnt(d, R_IRQ_ENABLE)) != 0) != obs_irq[d])
+        tb_log::error($sformatf("device %0d o_irq is %0d with IRQ_STATUS %02h and IRQ_ENABLE %02h", dev_id[d],
+                                obs_irq[d], cnt(d, R_IRQ_STATUS), cnt(d, R_IRQ_ENABLE)));
+    end
+  endfunction
+
+  function void check_fabric_links();
+`endif
     for (int d = 0; d < TB_DEVS; d++) begin
       int up_mask;
       up_mask = 0;
@@ -725,46 +860,113 @@ class tb_env;
     end
   endfunction
 
-  // Credits issued equal credits consumed plus returned plus outstanding.
-  // Consumption is exact for delivered packets and bounded for lost ones. An
-  // empty VOQ holds at most one credit, and at least minus the cost of the
-  // last packet it sent, because only that packet could overdraw it. That is
-  // the last one delivered from the VOQ or a lost one after it.
-  function void check_credits();
+  // ---------------------------------------------------------------------------
+  // Credit invariant
+  // ---------------------------------------------------------------------------
+
+  // One word of a VOQ's state through the VOQ_STATE table
+  task voq_state(int d, int voq, int word, output longint value);
+    int data;
+    tbl_read(d, TBL_VOQ_STATE, (word << 13) | voq, data);
+    value = longint'(unsigned'(data));
+  endtask
+
+  // The balance word is a signed byte count. A 24-bit field read without
+  // sign extension is taken as negative from bit 23, because no balance
+  // can come near 2^23 bytes.
+  function longint signed_balance(longint raw);
+    if (raw >= 64'h8000_0000) return raw - 64'h1_0000_0000;
+    if (raw >= 64'h80_0000) return raw - 64'h100_0000;
+    return raw;
+  endfunction
+
+  // Credits issued equal credits consumed plus returned plus outstanding,
+  // for every pair of devices at the end of every test.
+  // Toward the other device, issued and returned are the credit and credit
+  // return messages seen on the fabric in the pair's current session (from
+  // the last Sync ack with new epochs), less credits the fabric lost, and
+  // outstanding is the balance of every VOQ of the pair read through
+  // VOQ_STATE. What remains is consumed, which must lie between the cost of
+  // the packets delivered plus those seen whole on the fabric (and so
+  // dequeued in this session), and the cost of every packet accepted on the
+  // pair. Packets
+  // lost to the loss timeout were seen on the fabric, so they count as
+  // consumed. The bounds meet when no packet of the pair went missing.
+  // Through the loopback no message is visible: the credits issued are
+  // SCHED_CREDIT_ISSUED less those seen on the fabric, and the VOQ totals
+  // give credited and consumed, modulo 2^24.
+  task check_credits();
+    longint bal_sum[TB_DEVS][TB_DEVS];
+    longint credited_sum[TB_DEVS];
+    longint consumed_sum[TB_DEVS];
+    longint returned_sum[TB_DEVS];
+    fork
+      begin
+        read_balances(0, bal_sum[0], credited_sum[0], consumed_sum[0], returned_sum[0]);
+      end
+      begin
+        read_balances(1, bal_sum[1], credited_sum[1], consumed_sum[1], returned_sum[1]);
+      end
+    join
+
     for (int s = 0; s < TB_DEVS; s++) begin
       for (int d = 0; d < TB_DEVS; d++) begin
         longint issued;
         longint returned;
+        longint consumed;
         longint low;
         longint high;
-        longint bal_min;
-        longint bal_max;
-        int nvoq;
-        if (s == d) continue;
-        issued = fe.msg_arg[d][s][MSG_CREDIT] * TB_CREDIT;
-        returned = fe.msg_arg[s][d][MSG_CREDIT_RET];
-        nvoq = sb.voq_used[s][d].size();
-        bal_max = issued - returned - sb.cost_delivered[s][d];
-        bal_min = bal_max - sb.cost_missing[s][d];
-        low = 0;
-        foreach (sb.voq_tail_cost[s][d][v]) low -= longint'(sb.voq_tail_cost[s][d][v]);
-        high = longint'(nvoq) * TB_CREDIT;
-        if (bal_max < low || bal_min > high)
-          tb_log::error($sformatf("credits %0d->%0d: %0d bytes issued, %0d returned, %0d to %0d consumed, leaving %0d to %0d outside [%0d, %0d] for %0d VOQs",
-                                  dev_id[d], dev_id[s], issued, returned, sb.cost_delivered[s][d],
-                                  sb.cost_delivered[s][d] + sb.cost_missing[s][d], bal_min, bal_max, low, high, nvoq));
+        low = sb.cost_delivered[s][d] + sb.cost_missing_wire(s, d, s == d ? 0 : fe.session_start[s][d]);
+        high = sb.cost_delivered[s][d] + sb.cost_missing[s][d];
+        if (s != d) begin
+          issued = fe.taken_units[d][s] * TB_CREDIT;
+          returned = fe.msg_arg[s][d][MSG_CREDIT_RET];
+          consumed = issued - returned - bal_sum[s][d];
+          tb_log::info($sformatf("credits %0d->%0d (session %0d): %0d bytes issued, %0d returned, %0d held, %0d consumed, %0d to %0d by the packets",
+                                 dev_id[d], dev_id[s], fe.sessions[s][d], issued, returned, bal_sum[s][d], consumed,
+                                 low, high));
+          if (consumed < low || consumed > high)
+            tb_log::error($sformatf("credit invariant %0d->%0d: %0d bytes issued less %0d returned less %0d held leaves %0d consumed, the packets account for %0d to %0d",
+                                    dev_id[d], dev_id[s], issued, returned, bal_sum[s][d], consumed, low, high));
+        end else begin
+          longint credited;
+          longint lost_inside;
+          longint surplus;
+          issued = (cnt(d, C_SCHED_CREDIT_ISSUED) - fe.credit_units_out[d]) * TB_CREDIT;
+          credited = credited_sum[d];
+          // Within 2^23 either side of the lower bound
+          consumed = (consumed_sum[d] - low) & 64'hFF_FFFF;
+          if (consumed >= 64'h80_0000) consumed -= 64'h100_0000;
+          consumed += low;
+          tb_log::info($sformatf("credits %0d loopback: %0d bytes issued, %0d credited (mod 2^24), %0d held, %0d consumed, %0d to %0d by the packets",
+                                 dev_id[d], issued, credited, bal_sum[d][d], consumed, low, high));
+          // Credits for the other device in control cells that the device
+          // itself discarded (no route, link down) are counted as issued but
+          // never reach the fabric, and so appear here as surplus
+          lost_inside = cnt(d, C_CTL_NO_ROUTE);
+          for (int l = 0; l < TB_LINKS; l++) lost_inside += cnt(d, C_FTX_LINK_DOWN + 4 * l);
+          surplus = (issued - credited) & 64'hFF_FFFF;
+          if (surplus >= 64'h80_0000) surplus -= 64'h100_0000;
+          if (surplus < 0 || (surplus > 0 && lost_inside == 0))
+            tb_log::error($sformatf("credit invariant %0d loopback: %0d bytes issued and %0d credited to the VOQs (mod 2^24), %0d cells discarded by the device",
+                                    dev_id[d], issued, credited, lost_inside));
+          if (consumed < low || consumed > high)
+            tb_log::error($sformatf("credit invariant %0d loopback: the VOQs consumed %0d bytes (mod 2^24), the packets account for %0d to %0d",
+                                    dev_id[d], consumed, low, high));
+        end
       end
     end
 
-    // Counters against the messages on the fabric. Loopback traffic adds
-    // messages the fabric never sees.
+    // Counters against the messages on the fabric, while both devices count
+    // from the same start. Loopback traffic adds messages the fabric never
+    // sees.
+    if (sb.device_reset_seen) return;
+    for (int d = 0; d < TB_DEVS; d++) check_settled(d, bal_sum, returned_sum[d]);
     for (int d = 0; d < TB_DEVS; d++) begin
       longint units_out;
       longint credits_in;
       longint returns_out;
       longint returns_in;
-      longint on_out;
-      longint off_out;
       longint ctrl_out;
       longint ctrl_in;
       bit exact;
@@ -774,15 +976,13 @@ class tb_env;
       credits_in = 0;
       returns_out = 0;
       returns_in = 0;
-      on_out = 0;
-      off_out = 0;
       ctrl_out = 0;
       ctrl_in = 0;
       for (int e = 0; e < TB_DEVS; e++) begin
         units_out += fe.msg_arg[d][e][MSG_CREDIT];
-        credits_in += fe.msg_count[e][d][MSG_CREDIT];
+        credits_in += fe.msg_count[e][d][MSG_CREDIT] - fe.msg_lost[e][d][MSG_CREDIT];
         returns_out += fe.msg_count[d][e][MSG_CREDIT_RET];
-        returns_in += fe.msg_count[e][d][MSG_CREDIT_RET];
+        returns_in += fe.msg_count[e][d][MSG_CREDIT_RET] - fe.msg_lost[e][d][MSG_CREDIT_RET];
       end
       for (int l = 0; l < TB_LINKS; l++) begin
         ctrl_out += fe.ep[d][l].st_rx_cells[FT_CTRL];
@@ -803,7 +1003,95 @@ class tb_env;
       check_ge({dev, " CTL_CELL_SENT"}, cnt(d, C_CTL_CELL_SENT), ctrl_out);
       check_ge({dev, " CTL_CELL_RECEIVED"}, cnt(d, C_CTL_CELL_RECEIVED), ctrl_in);
     end
-  endfunction
+  endtask
+
+  // The destination's identity: issued = consumed + settled + returned +
+  // outstanding, with nothing written off while no device resets. Consumed
+  // is the cost of the packets delivered here, and outstanding is what the
+  // sources hold plus credits sent that no source took. Returns arrive over
+  // the fabric or, from the own VOQs, through the loopback (modulo 2^24).
+  // Packets lost on the way and lost returns leave charges that only
+  // settles retire, and a VOQ whose outstanding credit is not above zero is
+  // not probed until its next credit. What remains unaccounted must
+  // therefore lie between zero and the cost of those losses. Credits that
+  // the device discarded itself never show on the fabric, so with such
+  // discards the upper bound is dropped.
+  task check_settled(int d, longint bal_sum[TB_DEVS][TB_DEVS], longint loop_returned);
+    longint issued;
+    longint consumed;
+    longint settled;
+    longint returned;
+    longint held;
+    longint gap;
+    longint lost;
+    longint lost_inside;
+    issued = cnt(d, C_SCHED_CREDIT_ISSUED) * TB_CREDIT;
+    lost = 0;
+    settled = cnt(d, C_SCHED_SETTLED_BYTES);
+    consumed = 0;
+    returned = 0;
+    held = 0;
+    for (int s = 0; s < TB_DEVS; s++) begin
+      consumed += sb.cost_delivered[s][d];
+      held += bal_sum[s][d];
+      if (s != d) begin
+        lost += sb.cost_missing[s][d] + fe.msg_lost_arg[s][d][MSG_CREDIT_RET];
+        returned += fe.msg_arg[s][d][MSG_CREDIT_RET] - fe.msg_lost_arg[s][d][MSG_CREDIT_RET];
+        held += (fe.msg_arg[d][s][MSG_CREDIT] - fe.taken_units[d][s]) * TB_CREDIT;
+      end
+    end
+    gap = issued - consumed - settled - returned - held;
+    gap = ((gap - loop_returned) & 64'hFF_FFFF);
+    if (gap >= 64'h80_0000) gap -= 64'h100_0000;
+    lost_inside = cnt(d, C_CTL_NO_ROUTE);
+    for (int l = 0; l < TB_LINKS; l++) lost_inside += cnt(d, C_FTX_LINK_DOWN + 4 * l);
+    tb_log::info($sformatf("credits at device %0d: %0d bytes issued, %0d consumed, %0d settled by %0d settles (%0d dropped), %0d returned over the fabric and %0d through the loopback (mod 2^24), %0d outstanding, %0d unaccounted",
+                           dev_id[d], issued, consumed, settled, cnt(d, C_SCHED_CREDIT_SETTLED),
+                           cnt(d, C_SCHED_SETTLE_DROPPED), returned, loop_returned, held, gap));
+    if (gap < 0 || (gap > lost && lost_inside == 0))
+      tb_log::error($sformatf("credit identity at device %0d: %0d bytes issued are not consumed, settled, returned or held, against %0d bytes of packets and returns lost on the way",
+                              dev_id[d], gap, lost));
+  endtask
+
+  // Balances of every VOQ of the mapped VOQ ports, summed per destination.
+  // Every VOQ is empty by now, so each holds at most one credit and owes at
+  // most the cost of one packet.
+  task read_balances(int s, output longint bal[TB_DEVS], output longint credited, output longint consumed,
+                     output longint returned);
+    int seen[int];
+    for (int e = 0; e < TB_DEVS; e++) bal[e] = 0;
+    credited = 0;
+    consumed = 0;
+    returned = 0;
+    foreach (voq_port_of[s][sp]) begin
+      int e;
+      int vp;
+      vp = voq_port_of[s][sp];
+      e = sb.index_of(sp >> 5);
+      if (e < 0 || seen.exists(vp)) continue;
+      seen[vp] = 1;
+      for (int tc = 0; tc < 8; tc++) begin
+        longint raw;
+        longint b;
+        int voq;
+        voq = (vp << 3) | tc;
+        voq_state(s, voq, VS_BALANCE, raw);
+        b = signed_balance(raw);
+        bal[e] += b;
+        if (b > TB_CREDIT || b < -longint'(TB_MAX_PKT + 255))
+          tb_log::error($sformatf("device %0d VOQ %0d (to device %0d) holds a balance of %0d bytes once empty", dev_id[s],
+                                  voq, dev_id[e], b));
+        if (e == s) begin
+          voq_state(s, voq, VS_CREDITED, raw);
+          credited += raw;
+          voq_state(s, voq, VS_CONSUMED, raw);
+          consumed += raw;
+          voq_state(s, voq, VS_RETURNED, raw);
+          returned += raw;
+        end
+      end
+    end
+  endtask
 
   function void report();
     for (int d = 0; d < TB_DEVS; d++) begin

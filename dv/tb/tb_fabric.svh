@@ -58,6 +58,7 @@ class fabric_model extends pkt_sink;
   // Reachability
   bit [127:0]   reach_sent[TB_LINKS];
   longint       reach_last[TB_LINKS];
+  longint       reach_changed[TB_LINKS];
   bit           reach_dirty[TB_LINKS];
   int           reach_period = 1024;
 
@@ -69,14 +70,71 @@ class fabric_model extends pkt_sink;
   int           drop_ctrl[TB_DEVS][TB_LINKS];        // next control cells from the device
   bit           allow_unroutable;
 
+  // Control cells from a device holding a message of a given type: the next
+  // drop_msg[d][type] of them are dropped, and the next hold_msg_left[d][type]
+  // are held back hold_msg_cycles[d][type] cycles while later cells pass
+  int           drop_msg[TB_DEVS][16];
+  int           hold_msg_left[TB_DEVS][16];
+  int           hold_msg_cycles[TB_DEVS][16];
+  frame_t       held_ctrl[$];
+  int           held_link[$];
+  longint       held_due[$];
+  longint       msg_dropped[TB_DEVS][16];
+  longint       msg_held[TB_DEVS][16];
+
+  // A control cell from drop_off_dev holding flow status OFF for
+  // (drop_off_port, drop_off_tc) is dropped while drop_off_left is above zero
+  int           drop_off_dev;
+  int           drop_off_port;
+  int           drop_off_tc;
+  int           drop_off_left;
+  longint       drop_off_at;
+  longint       credits_at_drop;     // watched credits and OFF at the last drop
+  longint       off_at_drop;
+
+  // Control cells leave each plane toward a device at most once every
+  // ctrl_gap[l] cycles
+  int           ctrl_gap[TB_LINKS];
+
+  // Watched (port, class): flow status from watch_src to watch_dst and
+  // credits back
+  int           watch_src;
+  int           watch_dst;
+  int           watch_port;
+  int           watch_tc;
+  longint       watch_credits;
+  longint       watch_off;
+  longint       watch_on;
+
   // Statistics
   longint       unroutable;
   longint       late_for_down;
   longint       discarded_down;
   longint       ctrl_dropped;
+  longint       links_lost;
+  longint       cells_corrupted;
   longint       msg_count[TB_DEVS][TB_DEVS][16];
   longint       msg_arg[TB_DEVS][TB_DEVS][16];
   longint       msg_lost[TB_DEVS][TB_DEVS][16];
+  longint       msg_lost_arg[TB_DEVS][TB_DEVS][16];
+  longint       credit_units_out[TB_DEVS];   // since the device's core reset
+
+  // Credit counts per VOQ in the pair's session: last sent by the scheduler,
+  // and last taken by the source from the cells passed on
+  int           sent_count[int];
+  int           taken_count[int];
+  longint       taken_units[TB_DEVS][TB_DEVS];
+
+  // Session of each pair, restarted by a Sync ack with new epochs
+  bit           ack_seen[TB_DEVS][TB_DEVS];
+  int           ack_epochs[TB_DEVS][TB_DEVS];
+  int           tx_epoch[TB_DEVS][TB_DEVS];    // stamped on credit messages from a to b
+  longint       session_start[TB_DEVS][TB_DEVS];
+  int           sessions[TB_DEVS][TB_DEVS];
+
+  // Setup messages seen: source, destination, port, class, tag, argument
+  bit [63:0]    setup_msgs[$];
+  int           setup_src[$];
   longint       last_cell_move;   // data cells only
   longint       st_wire_packets;
   longint       st_wire_lost;
@@ -85,6 +143,11 @@ class fabric_model extends pkt_sink;
     sb = board;
     rng = new(RS_FE);
     allow_unroutable = 0;
+    drop_off_left = 0;
+    drop_off_at = -1;
+    watch_src = -1;
+    watch_dst = -1;
+    for (int l = 0; l < TB_LINKS; l++) ctrl_gap[l] = 0;
     for (int d = 0; d < TB_DEVS; d++) begin
       rst_prev[d] = 0;
       keepalive[d] = 256;
@@ -109,10 +172,18 @@ class fabric_model extends pkt_sink;
         corrupt_to_dev[d][l] = 0;
         drop_ctrl[d][l] = 0;
       end
+      for (int t = 0; t < 16; t++) begin
+        drop_msg[d][t] = 0;
+        hold_msg_left[d][t] = 0;
+        hold_msg_cycles[d][t] = 0;
+        msg_dropped[d][t] = 0;
+        msg_held[d][t] = 0;
+      end
     end
     for (int l = 0; l < TB_LINKS; l++) begin
       reach_sent[l] = '0;
       reach_last[l] = 0;
+      reach_changed[l] = -1;
       reach_dirty[l] = 0;
     end
     clear_stats();
@@ -123,21 +194,50 @@ class fabric_model extends pkt_sink;
     late_for_down = 0;
     discarded_down = 0;
     ctrl_dropped = 0;
+    links_lost = 0;
+    cells_corrupted = 0;
     last_cell_move = 0;
     st_wire_packets = 0;
     st_wire_lost = 0;
+    watch_credits = 0;
+    watch_off = 0;
+    watch_on = 0;
+    for (int a = 0; a < TB_DEVS; a++) credit_units_out[a] = 0;
     for (int a = 0; a < TB_DEVS; a++)
-      for (int b = 0; b < TB_DEVS; b++)
-        for (int t = 0; t < 16; t++) begin
-          msg_count[a][b][t] = 0;
-          msg_arg[a][b][t] = 0;
-          msg_lost[a][b][t] = 0;
-        end
+      for (int b = 0; b < TB_DEVS; b++) begin
+        clear_pair(a, b);
+        clear_counts(a, b);
+        ack_seen[a][b] = 0;
+        sessions[a][b] = 0;
+        session_start[a][b] = 0;
+      end
+  endfunction
+
+  function void clear_pair(int a, int b);
+    for (int t = 0; t < 16; t++) begin
+      msg_count[a][b][t] = 0;
+      msg_arg[a][b][t] = 0;
+      msg_lost[a][b][t] = 0;
+      msg_lost_arg[a][b][t] = 0;
+    end
+  endfunction
+
+  // Credit counts restart with the session. A device reset alone does not
+  // restart them, because the peer counts on in the old session until the
+  // Sync request reaches it.
+  function void clear_counts(int a, int b);
+    int keys[$];
+    taken_units[a][b] = 0;
+    foreach (sent_count[k]) if ((k >> 12) == a && ((k >> 8) & 'hF) == b) keys.push_back(k);
+    foreach (keys[i]) begin
+      sent_count.delete(keys[i]);
+      taken_count.delete(keys[i]);
+    end
   endfunction
 
   // Counters of a device restart with its core reset, and so do the
   // figures kept here to match them
-  function void device_reset(int d);
+  virtual function void device_reset(int d);
     int keys[$];
     for (int l = 0; l < TB_LINKS; l++) begin
       if (ep[d][l].peer_id_valid)
@@ -145,15 +245,35 @@ class fabric_model extends pkt_sink;
       ep[d][l].clear_stats();
     end
     foreach (keys[i]) streams.delete(keys[i]);
-    for (int e = 0; e < TB_DEVS; e++)
-      for (int t = 0; t < 16; t++) begin
-        msg_count[d][e][t] = 0;
-        msg_arg[d][e][t] = 0;
-        msg_lost[d][e][t] = 0;
-        msg_count[e][d][t] = 0;
-        msg_arg[e][d][t] = 0;
-        msg_lost[e][d][t] = 0;
-      end
+    credit_units_out[d] = 0;
+    for (int e = 0; e < TB_DEVS; e++) begin
+      clear_pair(d, e);
+      clear_pair(e, d);
+      ack_seen[d][e] = 0;
+      ack_seen[e][d] = 0;
+    end
+  endfunction
+
+  // A Sync ack with epochs other than the last ones of the pair starts a
+  // new session, in which credits are counted afresh. A late retry is
+  // answered with the same epochs and changes nothing.
+  function void sync_ack(longint now, int a, int b, int epochs);
+    if (ack_seen[a][b] && ack_epochs[a][b] == epochs) return;
+    ack_seen[a][b] = 1;
+    ack_seen[b][a] = 1;
+    ack_epochs[a][b] = epochs;
+    ack_epochs[b][a] = epochs;
+    tx_epoch[b][a] = epochs & 3;
+    tx_epoch[a][b] = (epochs >> 2) & 3;
+    clear_pair(a, b);
+    clear_pair(b, a);
+    clear_counts(a, b);
+    clear_counts(b, a);
+    session_start[a][b] = now;
+    session_start[b][a] = now;
+    sessions[a][b]++;
+    sessions[b][a]++;
+    tb_log::note($sformatf("session %0d<->%0d restarted, epochs %01h", a, b, epochs));
   endfunction
 
   // Skew of each output link, at most max_skew cycles apart
@@ -173,6 +293,14 @@ class fabric_model extends pkt_sink;
     end
   endfunction
 
+  // Control class of one plane limited to one cell per gap cycles, in both
+  // directions: cells toward the devices are spaced, and control buffers
+  // taken from the devices are freed no faster
+  function void throttle_control(int l, int gap);
+    ctrl_gap[l] = gap;
+    for (int d = 0; d < TB_DEVS; d++) ep[d][l].ctrl_gap = gap;
+  endfunction
+
   function void fail_link(int d, int l, int cycles);
     fail_req[d][l] = 1;
     fail_len[d][l] = cycles;
@@ -186,9 +314,10 @@ class fabric_model extends pkt_sink;
   // Cycle
   // ---------------------------------------------------------------------------
 
-  function void tick(longint now);
+  virtual function void tick(longint now);
     for (int d = 0; d < TB_DEVS; d++) begin
       for (int l = 0; l < TB_LINKS; l++) begin
+        while (ep[d][l].ctrl_passed.size() != 0) control_passed(ep[d][l].ctrl_passed.pop_front());
         link_state(now, d, l);
         while (free_data_due[d][l].size() != 0 && free_data_due[d][l][0] <= now && now >= free_hold_until[d][l]) begin
           void'(free_data_due[d][l].pop_front());
@@ -213,6 +342,7 @@ class fabric_model extends pkt_sink;
     end
 
     for (int l = 0; l < TB_LINKS; l++) announce(now, l);
+    if (held_ctrl.size() != 0) release_held(now);
 
     // Now and then one element stops returning buffers for a while, as a
     // congested output would, so the devices run out of link credit
@@ -262,6 +392,7 @@ class fabric_model extends pkt_sink;
 
   function void take_down(longint now, int d, int l);
     discarded_down += longint'(ep[d][l].q_data.size() + ep[d][l].q_ctrl.size());
+    links_lost++;
     up[d][l] = 0;
     down_at[d][l] = now;
     free_data_due[d][l].delete();
@@ -273,7 +404,7 @@ class fabric_model extends pkt_sink;
 
   function int output_of(int l, int dst_id);
     for (int d = 0; d < TB_DEVS; d++)
-      if (up[d][l] && ep[d][l].peer_id_valid && ep[d][l].peer_id == dst_id) return d;
+      if (up[d][l] && ep[d][l].peer_id_fresh && ep[d][l].peer_id == dst_id) return d;
     return -1;
   endfunction
 
@@ -301,24 +432,87 @@ class fabric_model extends pkt_sink;
     if (f.kind == FT_DATA) begin
       stream_of(f.src_dev, f.dst_dev, hdr_tc(f.data)).add(f, now);
     end else begin
-      control_cell(d, f);
-      if (drop_ctrl[d][l] > 0) begin
-        drop_ctrl[d][l]--;
+      bit off_hit;
+      control_cell(now, d, f, off_hit);
+      if (drop_ctrl[d][l] > 0 || (off_hit && drop_off_left > 0)) begin
+        if (off_hit && drop_off_left > 0) begin
+          drop_off_left--;
+          drop_off_at = now;
+          credits_at_drop = watch_credits;
+          off_at_drop = watch_off;
+          tb_log::note($sformatf("control cell from device %0d with flow status OFF dropped", d));
+        end else begin
+          drop_ctrl[d][l]--;
+        end
         ctrl_dropped++;
         control_lost(d, f);
         return;
       end
+      if (message_hook(now, d, l, f)) return;
     end
+    forward(now, d, l, f);
+  endfunction
 
+  // Drops or holds back a control cell by the types of its messages
+  function bit message_hook(longint now, int d, int l, frame_t f);
+    for (int i = 0; i < hdr_payload(f.data) && i < 5; i++) begin
+      int kind;
+      kind = int'(f.data[8*(16+8*i) +: 8]);
+      if (kind >= 16) continue;
+      if (drop_msg[d][kind] > 0) begin
+        drop_msg[d][kind]--;
+        msg_dropped[d][kind]++;
+        ctrl_dropped++;
+        control_lost(d, f);
+        tb_log::note($sformatf("control cell from device %0d with message type %0d dropped", d, kind));
+        return 1;
+      end
+      if (hold_msg_left[d][kind] > 0) begin
+        hold_msg_left[d][kind]--;
+        msg_held[d][kind]++;
+        held_ctrl.push_back(f);
+        held_link.push_back(l);
+        held_due.push_back(now + longint'(hold_msg_cycles[d][kind]));
+        tb_log::note($sformatf("control cell from device %0d with message type %0d held for %0d cycles", d, kind,
+                               hold_msg_cycles[d][kind]));
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // Held control cells go on once due, behind the cells that overtook them
+  function void release_held(longint now);
+    int i;
+    i = 0;
+    while (i < held_ctrl.size()) begin
+      if (held_due[i] <= now) begin
+        forward(now, sb.index_of(hdr_src(held_ctrl[i].data)), held_link[i], held_ctrl[i]);
+        held_ctrl.delete(i);
+        held_link.delete(i);
+        held_due.delete(i);
+      end else begin
+        i++;
+      end
+    end
+  endfunction
+
+  function void forward(longint now, int d, int l, frame_t f);
+    int out;
     out = output_of(l, f.dst_dev);
     if (out < 0) begin
       int target;
       if (f.kind == FT_CTRL) control_lost(d, f);
       target = sb.index_of(f.dst_dev);
 
-      // A cell already on its way when the link of its device went down is
-      // lost in the fabric, as it would be in a real element
+      // A cell already on its way when the link of its device went down, or
+      // sent before its source applied the last reachability change of the
+      // plane, is lost in the fabric, as it would be in a real element
       if (target >= 0 && !up[target][l] && (down_at[target][l] < 0 || now - down_at[target][l] <= down_grace)) begin
+        late_for_down++;
+        return;
+      end
+      if (target >= 0 && up[target][l] && reach_changed[l] >= 0 && now - reach_changed[l] <= down_grace) begin
         late_for_down++;
         return;
       end
@@ -336,6 +530,7 @@ class fabric_model extends pkt_sink;
       if (corrupt_to_dev[out][l] > 0) begin
         corrupt_to_dev[out][l]--;
         f.corrupt = 1;
+        cells_corrupted++;
       end
       ep[out][l].q_data.push_back(f);
     end else begin
@@ -347,7 +542,8 @@ class fabric_model extends pkt_sink;
     longint due;
     due = now + longint'(rng.range(0, free_delay_max));
     if (ctrl) begin
-      if (free_ctrl_due[d][l].size() != 0 && due < free_ctrl_due[d][l][$]) due = free_ctrl_due[d][l][$];
+      if (free_ctrl_due[d][l].size() != 0 && due < free_ctrl_due[d][l][$] + longint'(ctrl_gap[l]))
+        due = free_ctrl_due[d][l][$] + longint'(ctrl_gap[l]);
       free_ctrl_due[d][l].push_back(due);
     end else begin
       if (free_data_due[d][l].size() != 0 && due < free_data_due[d][l][$]) due = free_data_due[d][l][$];
@@ -372,9 +568,24 @@ class fabric_model extends pkt_sink;
   // Control cells
   // ---------------------------------------------------------------------------
 
-  function void control_cell(int d, frame_t f);
+  // Credit count of a VOQ, keyed by scheduling device, source device, port
+  // and class
+  function int voq_key(int sched, int src, bit [63:0] m);
+    return (sched << 12) | (src << 8) | (int'(m[12:8]) << 3) | int'(m[18:16]);
+  endfunction
+
+  function int count_of(bit [63:0] m);
+    return int'({m[23:20], m[31:24]});
+  endfunction
+
+  function int count_ahead(int n, int from);
+    return (n - from + TB_COUNT_MOD) % TB_COUNT_MOD;
+  endfunction
+
+  function void control_cell(longint now, int d, frame_t f, output bit off_hit);
     int count;
     int to;
+    off_hit = 0;
     count = hdr_payload(f.data);
     to = sb.index_of(f.dst_dev);
     if (count < 1 || count > 5)
@@ -384,24 +595,100 @@ class fabric_model extends pkt_sink;
     for (int i = 0; i < 5; i++) begin
       bit [63:0] m;
       int kind;
+      bit has_epoch;
+      bit has_count;
+      longint units;
       m = f.data[8*(16+8*i) +: 64];
       if (i >= count) begin
         if (m != 0) tb_log::error($sformatf("control cell from device %0d: unused message slot %0d not zero", d, i));
         continue;
       end
       kind = int'(m[7:0]);
-      if (kind < MSG_FLOW_STATUS || kind > MSG_CREDIT_RET) begin
+      if (kind < MSG_FLOW_STATUS || kind > MSG_SETTLE) begin
         tb_log::error($sformatf("control cell from device %0d: message type %0d", d, kind));
         continue;
       end
-      if (m[15:13] != 0 || m[23:20] != 0)
+
+      // Reserved bits
+      has_epoch = kind == MSG_CREDIT || kind == MSG_CREDIT_RET || kind == MSG_SETTLE;
+      has_count = kind == MSG_CREDIT || kind == MSG_SETTLE;
+      if (m[15] || (!has_epoch && m[14:13] != 0) || (!has_count && m[23:20] != 0))
         tb_log::error($sformatf("control message %0d from device %0d with reserved bits set %016h", kind, d, m));
+      if (kind == MSG_CREDIT && m[63:32] > 1)
+        tb_log::error($sformatf("credit from device %0d with argument %0d", d, m[63:32]));
+
+      // Epoch of the pair's session
+      if (to >= 0 && has_epoch && ack_seen[d][to] && int'(m[14:13]) != tx_epoch[d][to])
+        tb_log::error($sformatf("control message %0d from device %0d to %0d with epoch %0d, the session's is %0d", kind,
+                                d, to, m[14:13], tx_epoch[d][to]));
+
+      // Count continuity: a credit adds 1 to 2,047, a probe adds nothing new
+      // unless credits of the same VOQ were lost inside the device, and a
+      // settle is never ahead of the count the scheduler has sent
+      units = longint'(m[63:32]);
+      if (to >= 0 && kind == MSG_CREDIT) begin
+        int key;
+        int ahead;
+        key = voq_key(d, to, m);
+        ahead = count_ahead(count_of(m), sent_count.exists(key) ? sent_count[key] : 0);
+        if (ahead > TB_COUNT_MOD / 2 - 1 || (m[32] && ahead == 0))
+          tb_log::error($sformatf("%s from device %0d to %0d for port %0d tc %0d has count %0d after count %0d",
+                                  m[32] ? "credit" : "probe", d, to, m[12:8], m[18:16], count_of(m),
+                                  sent_count.exists(key) ? sent_count[key] : 0));
+        else sent_count[key] = count_of(m);
+        units = ahead > TB_COUNT_MOD / 2 - 1 ? 0 : longint'(ahead);
+      end
+      if (to >= 0 && kind == MSG_SETTLE) begin
+        int key;
+        key = voq_key(to, d, m);
+        if (count_ahead(sent_count.exists(key) ? sent_count[key] : 0, count_of(m)) > TB_COUNT_MOD / 2 - 1)
+          tb_log::error($sformatf("settle from device %0d to %0d for port %0d tc %0d has count %0d, ahead of the %0d sent",
+                                  d, to, m[12:8], m[18:16], count_of(m), sent_count.exists(key) ? sent_count[key] : 0));
+      end
+
+      if (to >= 0 && kind == MSG_SYNC_ACK) sync_ack(now, d, to, int'(m[35:32]));
+      if (kind == MSG_CREDIT) credit_units_out[d] += units;
       if (to >= 0) begin
         msg_count[d][to][kind]++;
-        msg_arg[d][to][kind] += longint'(m[63:32]);
+        msg_arg[d][to][kind] += units;
       end
-      tb_log::note($sformatf("control %0d->%0d: type %0d port %0d tc %0d on %0d tag %0d arg %08h", f.src_dev, f.dst_dev,
-                             kind, m[12:8], m[18:16], m[19], m[31:24], m[63:32]));
+      if (kind == MSG_SETUP) begin
+        setup_msgs.push_back(m);
+        setup_src.push_back(d);
+      end
+      if (kind == MSG_FLOW_STATUS && !m[19] && d == drop_off_dev && int'(m[12:8]) == drop_off_port &&
+          int'(m[18:16]) == drop_off_tc)
+        off_hit = 1;
+      if (int'(m[12:8]) == watch_port && int'(m[18:16]) == watch_tc) begin
+        if (d == watch_dst && to == watch_src && kind == MSG_CREDIT) watch_credits += units;
+        if (d == watch_src && to == watch_dst && kind == MSG_FLOW_STATUS && m[19]) watch_on++;
+        if (d == watch_src && to == watch_dst && kind == MSG_FLOW_STATUS && !m[19]) watch_off++;
+      end
+      tb_log::note($sformatf("control %0d->%0d: type %0d port %0d tc %0d on %0d epoch %0d tag %0d arg %08h", f.src_dev,
+                             f.dst_dev, kind, m[12:8], m[18:16], m[19], m[14:13], m[31:24], m[63:32]));
+    end
+  endfunction
+
+  // Credits a source takes from a control cell that reached it, by the
+  // source's own count rule
+  function void control_passed(frame_t f);
+    int d;
+    int to;
+    d = sb.index_of(hdr_src(f.data));
+    to = sb.index_of(hdr_dst(f.data));
+    if (d < 0 || to < 0) return;
+    for (int i = 0; i < hdr_payload(f.data) && i < 5; i++) begin
+      bit [63:0] m;
+      int key;
+      int ahead;
+      m = f.data[8*(16+8*i) +: 64];
+      if (int'(m[7:0]) != MSG_CREDIT) continue;
+      key = voq_key(d, to, m);
+      ahead = count_ahead(count_of(m), taken_count.exists(key) ? taken_count[key] : 0);
+      if (ahead >= 1 && ahead <= TB_COUNT_MOD / 2 - 1) begin
+        taken_count[key] = count_of(m);
+        taken_units[d][to] += longint'(ahead);
+      end
     end
   endfunction
 
@@ -412,7 +699,10 @@ class fabric_model extends pkt_sink;
     for (int i = 0; i < hdr_payload(f.data) && i < 5; i++) begin
       bit [63:0] m;
       m = f.data[8*(16+8*i) +: 64];
-      if (m[7:0] < 16) msg_lost[d][to][m[7:0]]++;
+      if (m[7:0] < 16) begin
+        msg_lost[d][to][m[7:0]]++;
+        msg_lost_arg[d][to][m[7:0]] += longint'(m[63:32]);
+      end
     end
   endfunction
 
@@ -424,8 +714,9 @@ class fabric_model extends pkt_sink;
     bit [127:0] bitmap;
     bitmap = '0;
     for (int d = 0; d < TB_DEVS; d++)
-      if (up[d][l] && ep[d][l].peer_id_valid) bitmap[ep[d][l].peer_id] = 1'b1;
+      if (up[d][l] && ep[d][l].peer_id_fresh) bitmap[ep[d][l].peer_id] = 1'b1;
     if (bitmap == reach_sent[l] && !reach_dirty[l] && now - reach_last[l] < longint'(reach_period)) return;
+    if (bitmap != reach_sent[l]) reach_changed[l] = now;
     reach_sent[l] = bitmap;
     reach_last[l] = now;
     reach_dirty[l] = 0;
@@ -466,7 +757,7 @@ class fabric_model extends pkt_sink;
   // ---------------------------------------------------------------------------
 
   // Once the system is quiet every link holds no cell and owes no credit
-  function void final_check();
+  virtual function void final_check();
     for (int d = 0; d < TB_DEVS; d++) begin
       for (int l = 0; l < TB_LINKS; l++) begin
         if (!up[d][l]) continue;

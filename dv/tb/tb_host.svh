@@ -9,11 +9,13 @@
 localparam int LEN_MIX   = 0;
 localparam int LEN_FIXED = 1;
 localparam int LEN_RANGE = 2;
+localparam int LEN_CYCLE = 3;   // lengths of len_cycle in turn
 
 class traffic_cfg;
   bit enabled           = 0;
   int remaining         = 0;      // packets left to draw, -1 for no limit
   int dests[$];                   // destination system ports
+  int dest_tc[$];                 // class of each destination, if given
   int unmapped[$];                // system ports left out of the mapping table
   int unmapped_permille = 0;
   int tc_min            = 0;
@@ -26,7 +28,20 @@ class traffic_cfg;
   int len_max           = TB_MAX_PKT;
   int gap_permille      = 300;    // idle gap after a packet
   int gap_max           = 16;
+  int gap_fixed         = -1;     // idle cycles after every packet, when not negative
   int bubble_permille   = 30;     // idle cycle between beats
+  bit dest_in_turn      = 0;      // destinations in turn rather than at random
+  int dest_next         = 0;
+  int len_cycle[$];
+  int len_next          = 0;
+  int mc_groups[$];               // multicast groups drawn with mc_permille
+  int mc_permille       = 0;
+
+  // Pacing at pace_num / pace_den bytes per cycle, counting pace_overhead
+  // bytes of preamble and gap per packet, when pace_num is not zero
+  int pace_num          = 0;
+  int pace_den          = 1;
+  int pace_overhead     = 20;
 
   function int draw_len(tb_rng rng);
     int pick;
@@ -34,7 +49,13 @@ class traffic_cfg;
     case (len_mode)
       LEN_FIXED: return len_fixed;
       LEN_RANGE: return rng.range(len_min, len_max);
+      LEN_CYCLE: begin
+        len = len_cycle[len_next % len_cycle.size()];
+        len_next++;
+        return len;
+      end
       default: begin
+        // len_min raises the short draws, which the rate tests need
         pick = rng.range(0, 99);
         if (pick < 35) len = rng.range(1, 256);
         else if (pick < 60) len = rng.range(257, 2048);
@@ -49,7 +70,7 @@ class traffic_cfg;
             default: len = 129;
           endcase
         end
-        if (len < 1) len = 1;
+        if (len < len_min) len = len_min;
         if (len > TB_MAX_PKT) len = TB_MAX_PKT;
         return len;
       end
@@ -64,7 +85,7 @@ class egress_cfg;
   int xoff_permille  = 0;         // chance per cycle of raising one port's xoff
   int xoff_min       = 16;
   int xoff_max       = 512;
-  int xoff_chosen    = 15;        // packets already chosen that may still start after xoff
+  int xoff_chosen    = TB_XOFF_STARTS;
 endclass
 
 // -----------------------------------------------------------------------------
@@ -104,11 +125,17 @@ class host_driver;
   longint      st_packets;
   longint      st_beats;
   longint      last_move;
+  longint      pace_bucket;
+  longint      st_bytes;
+  longint      st_last;       // cycle the last packet was taken
 
   function new(int dev, scoreboard board);
     idx = dev;
     sb = board;
     rng = new(RS_ING + dev);
+    pace_bucket = 0;
+    st_bytes = 0;
+    st_last = 0;
     cfg = new();
     tvalid = 0;
     active = 0;
@@ -130,6 +157,13 @@ class host_driver;
     directed.push_back(p);
   endfunction
 
+  function void push_mc(int group, int tc, int src_port, int len);
+    directed_pkt_t p;
+    p.tuser = {5'(src_port), 12'(group), 1'b1, 3'(tc), 12'd0};
+    p.len = len;
+    directed.push_back(p);
+  endfunction
+
   // The core reset cut the packet in progress, so the host drops it
   function void abort();
     active = 0;
@@ -145,16 +179,29 @@ class host_driver;
       len = p.len;
     end else if (cfg.enabled && cfg.remaining != 0 && cfg.dests.size() != 0) begin
       int dst;
+      int pick;
+      int src_port;
+      int tc;
+      pick = -1;
       if (cfg.unmapped.size() != 0 && rng.chance(cfg.unmapped_permille))
         dst = cfg.unmapped[rng.range(0, cfg.unmapped.size() - 1)];
-      else dst = cfg.dests[rng.range(0, cfg.dests.size() - 1)];
-      tuser = {5'(rng.range(cfg.src_port_min, cfg.src_port_max)), 12'd0, 1'b0, 3'(rng.range(cfg.tc_min, cfg.tc_max)),
-               12'(dst)};
+      else if (cfg.mc_groups.size() != 0 && rng.chance(cfg.mc_permille)) dst = -1 - cfg.mc_groups[rng.range(0, cfg.mc_groups.size() - 1)];
+      else if (cfg.dest_in_turn) begin
+        pick = cfg.dest_next % cfg.dests.size();
+        dst = cfg.dests[pick];
+        cfg.dest_next++;
+      end else dst = cfg.dests[rng.range(0, cfg.dests.size() - 1)];
+      src_port = rng.range(cfg.src_port_min, cfg.src_port_max);
+      tc = rng.range(cfg.tc_min, cfg.tc_max);
+      if (pick >= 0 && pick < cfg.dest_tc.size()) tc = cfg.dest_tc[pick];
+      if (dst < 0) tuser = {5'(src_port), 12'(-1 - dst), 1'b1, 3'(tc), 12'd0};
+      else tuser = {5'(src_port), 12'd0, 1'b0, 3'(tc), 12'(dst)};
       len = cfg.draw_len(rng);
       if (cfg.remaining > 0) cfg.remaining--;
     end else begin
       return 0;
     end
+    if (cfg.pace_num != 0) pace_bucket -= longint'(len + cfg.pace_overhead) * longint'(cfg.pace_den);
     uid = sb.new_uid();
     hash = tb_pkt_hash(uid, len);
     beat = 0;
@@ -175,14 +222,24 @@ class host_driver;
   endfunction
 
   function void tick(longint now, bit tready);
+    // The bucket holds at most one largest packet, so a stalled port does
+    // not catch up later
+    if (cfg.pace_num != 0) begin
+      pace_bucket += longint'(cfg.pace_num);
+      if (pace_bucket > longint'(TB_MAX_PKT + cfg.pace_overhead) * longint'(cfg.pace_den))
+        pace_bucket = longint'(TB_MAX_PKT + cfg.pace_overhead) * longint'(cfg.pace_den);
+    end
     if (tvalid && tready) begin
       st_beats++;
       last_move = now;
       if (tlast) begin
         sb.ingress(idx, uid, tuser, len, hash, now);
         st_packets++;
+        st_bytes += longint'(len);
+        st_last = now;
         active = 0;
-        gap = rng.chance(cfg.gap_permille) ? rng.range(1, cfg.gap_max) : 0;
+        if (cfg.gap_fixed >= 0) gap = cfg.gap_fixed;
+        else gap = rng.chance(cfg.gap_permille) ? rng.range(1, cfg.gap_max) : 0;
       end else begin
         beat++;
       end
@@ -193,6 +250,10 @@ class host_driver;
     if (!active) begin
       if (gap > 0) begin
         gap--;
+        tvalid = 0;
+        return;
+      end
+      if (cfg.pace_num != 0 && pace_bucket < 0) begin
         tvalid = 0;
         return;
       end
@@ -230,6 +291,7 @@ class host_monitor;
   longint      beats_at_xoff[TB_PORTS];
   int          starts_in_xoff[TB_PORTS];
   int          forced_left[TB_PORTS];
+  int          most_starts_in_xoff;
 
   // Packet in progress
   bit          in_pkt;
@@ -241,6 +303,14 @@ class host_monitor;
   longint      st_packets;
   longint      st_beats;
   longint      last_move;
+  longint      st_port_bytes[TB_PORTS];
+  longint      st_port_packets[TB_PORTS];
+  longint      st_port_last[TB_PORTS];      // cycle the port's last packet ended
+
+  // The same per source system port and class, keyed by tuser [19:5]
+  longint      st_flow_bytes[int];
+  longint      st_flow_packets[int];
+  longint      st_flow_last[int];
 
   function new(int dev, scoreboard board);
     idx = dev;
@@ -257,9 +327,13 @@ class host_monitor;
       beats_at_xoff[p] = 0;
       starts_in_xoff[p] = 0;
       forced_left[p] = 0;
+      st_port_bytes[p] = 0;
+      st_port_packets[p] = 0;
+      st_port_last[p] = 0;
     end
     in_pkt = 0;
     presented = 0;
+    most_starts_in_xoff = 0;
     st_packets = 0;
     st_beats = 0;
     last_move = 0;
@@ -299,6 +373,7 @@ class host_monitor;
         port = int'(tuser[4:0]);
         if (xoff[port]) begin
           starts_in_xoff[port]++;
+          if (starts_in_xoff[port] > most_starts_in_xoff) most_starts_in_xoff = starts_in_xoff[port];
           if (starts_in_xoff[port] > cfg.xoff_chosen)
             tb_log::error($sformatf("device %0d started packet %0d on port %0d in xoff, raised %0d cycles and %0d beats ago",
                                     sb.dev_id[idx], starts_in_xoff[port], port, now - xoff_since[port],
@@ -333,6 +408,12 @@ class host_monitor;
                              tuser0[7:5], tuser0[19:8]));
       sb.egress(idx, tuser0, len, tb_hash_get(HS_EGR + idx), uid_field, now);
       st_packets++;
+      st_port_bytes[tuser0[4:0]] += longint'(len);
+      st_port_packets[tuser0[4:0]]++;
+      st_port_last[tuser0[4:0]] = now;
+      st_flow_bytes[int'(tuser0[19:5])] += longint'(len);
+      st_flow_packets[int'(tuser0[19:5])]++;
+      st_flow_last[int'(tuser0[19:5])] = now;
       in_pkt = 0;
       presented = 0;
     end

@@ -17,10 +17,13 @@ class link_endpoint;
   int     credit_gap = 8;
   int     my_id      = TB_FE_ID;
   bit     strict     = 1;
+  int     ctrl_gap   = 0;         // least cycles between control cell starts
+  longint last_ctrl_tx;
 
   // Transmit queues and counts
   frame_t    q_reach[$];
   frame_t    q_ctrl[$];
+  frame_t    ctrl_passed[$];    // control cells sent to the device, for the fabric's credit count
   frame_t    q_data[$];
   bit [7:0]  data_sent;
   bit [7:0]  ctrl_sent;
@@ -53,6 +56,7 @@ class link_endpoint;
   frame_t    rx_q[$];
   frame_t    rx_lost_q[$];      // cells dropped here as corrupted
   bit        peer_id_valid;
+  bit        peer_id_fresh;     // announced since the link last came up
   int        peer_id;
   int        drop_rx_data;      // next received data cells to drop as corrupted
   int        drop_rx_ctrl;
@@ -126,16 +130,19 @@ class link_endpoint;
     rx_pos = 0;
     credit_dirty = 1;
     last_credit_tx = now - longint'(keepalive);
+    peer_id_fresh = 0;
     drop_rx_data = 0;
     drop_rx_ctrl = 0;
     send_junk = 0;
     last_credit_rx = now;
+    last_ctrl_tx = now - longint'(ctrl_gap);
   endfunction
 
-  // A reachability or credit frame still being sent at the end of a test is
-  // periodic link traffic, not a cell left behind
+  // A reachability or credit frame still queued or being sent at the end of
+  // a test is periodic link traffic, not a cell left behind. The fabric
+  // replaces a queued reachability frame with each new one, so none piles up.
   function int queued();
-    return q_ctrl.size() + q_data.size() + q_reach.size() +
+    return q_ctrl.size() + q_data.size() +
            ((busy && (cur.kind == FT_DATA || cur.kind == FT_CTRL)) ? 1 : 0);
   endfunction
 
@@ -220,8 +227,11 @@ class link_endpoint;
     end else if (q_reach.size() != 0 && q_reach[0].ready <= now) begin
       cur = q_reach.pop_front();
       st_tx_cells[FT_REACH]++;
-    end else if (q_ctrl.size() != 0 && q_ctrl[0].ready <= now && ctrl_outstanding() < depth_ctrl) begin
+    end else if (q_ctrl.size() != 0 && q_ctrl[0].ready <= now && ctrl_outstanding() < depth_ctrl &&
+                 now - last_ctrl_tx >= longint'(ctrl_gap)) begin
       cur = q_ctrl.pop_front();
+      ctrl_passed.push_back(cur);
+      last_ctrl_tx = now;
       ctrl_sent++;
       st_tx_cells[FT_CTRL]++;
     end else if (q_data.size() != 0 && q_data[0].ready <= now && data_outstanding() < depth_data) begin
@@ -347,6 +357,7 @@ class link_endpoint;
       tb_log::error($sformatf("%s: credit frame with reserved bits set:%s", name, hex_frame(f.data, 1)));
     peer_id = int'(f.data[22:16]);
     peer_id_valid = 1;
+    peer_id_fresh = 1;
     d_ret = f.data[39:32];
     d_snt = f.data[47:40];
     c_ret = f.data[55:48];

@@ -8,7 +8,16 @@ package tb_pkg;
   `include "tb_scoreboard.svh"
   `include "tb_host.svh"
   `include "tb_fabric.svh"
+`ifdef TB_MESH
+  `include "tb_mesh.svh"
+`endif
   `include "tb_apb.svh"
   `include "tb_env.svh"
   `include "tb_tests.svh"
+  `include "tb_tests_features.svh"
+  `include "tb_tests_perf.svh"
+  `include "tb_tests_gaps.svh"
+`ifdef TB_MESH
+  `include "tb_tests_mesh.svh"
+`endif
 endpackage

@@ -18,6 +18,10 @@ class exp_pkt;
   bit     on_wire;
   bit     exposed;       // its source reset after it was accepted
   bit     exposed_dst;   // its destination reset after it was accepted
+  bit     must;          // accepted where no drop is allowed
+  bit     mc;            // a multicast replica
+  int     alt;           // group rewrite: 1 old list, 2 new list, 0 not in question
+  longint wire_cycle;    // when it was seen whole on the fabric
 endclass
 
 // Checks exactly-once, in-order delivery per (source system port, destination
@@ -40,16 +44,34 @@ class scoreboard;
   // Per destination device
   longint    delivered[TB_DEVS];
   longint    passed_over[TB_DEVS];
+  longint    own_bytes[TB_DEVS];        // delivered from the device to itself
+  // Packets that crossed the fabric, per destination and port: seen whole
+  // on the fabric, and delivered
+  longint    port_arrived[TB_DEVS][TB_PORTS];
+  longint    port_delivered[TB_DEVS][TB_PORTS];
 
   // Per (source, destination) pair, for the credit balance
   longint    cost_delivered[TB_DEVS][TB_DEVS];
   longint    cost_missing[TB_DEVS][TB_DEVS];
+  longint    wire_missing_cycle[TB_DEVS][TB_DEVS][$];   // seen whole on the fabric
+  longint    wire_missing_cost[TB_DEVS][TB_DEVS][$];
   bit        voq_used[TB_DEVS][TB_DEVS][int];
   int        voq_tail_cost[TB_DEVS][TB_DEVS][int];
   longint    pair_packets[TB_DEVS][TB_DEVS];
 
   longint    delivered_pair[TB_DEVS][TB_DEVS];
   longint    missed_pair[TB_DEVS][TB_DEVS];
+
+  // Missing packets never seen on the fabric, per source and VOQ
+  longint    missed_off_wire[TB_DEVS][int];
+
+  // Packets a source accepts toward a destination from this cycle on must
+  // all be delivered
+  longint    strict_from[TB_DEVS][TB_DEVS];
+  int        strict_port[TB_DEVS];      // only this egress port, when not negative
+  longint    strict_missed;
+  bit        strict_tally;              // count strict misses rather than fail at once
+  longint    strict_missed_from[TB_DEVS];
 
   // A reset of one device takes packets that no counter sees any more. The
   // drop balance is then allowed to miss by up to slack_hi packets, or to
@@ -66,15 +88,49 @@ class scoreboard;
   longint    last_delivery;
   int        next_uid;
 
+  // Multicast: replicas predicted per packet, and whether one was delivered
+  // or seen whole on the fabric, which proves that the packet was admitted
+  int        mc_replicas[int];
+  int        mc_src[int];
+  bit        mc_seen[int];
+  int        mc_missed[int][int];       // per packet and VOQ
+  longint    uc_delivered[TB_DEVS];     // unicast packets, per destination
+  longint    flow_delivered[int];
+
+  // A group rewritten under traffic: packets of alt_src to alt_group taken
+  // while alt_window is set may go to the old list (entry 0) or the new one
+  // (entry 1), and are expected on both until one of them delivers
+  bit        alt_window;
+  int        alt_src;
+  int        alt_group;
+  int        alt_entry[2];
+  int        alt_uids[$];
+  int        alt_count[int][2];
+  int        alt_got[int][2];
+
+  // Latency of one watched flow, from the last beat in to the last beat out
+  int        latency_flow;
+  longint    latency[$];
+  longint    latency_at[$];
+
   function new();
     next_uid = 1;
+    latency_flow = -1;
     slack_hi = 0;
     slack_lo = 0;
     exposed_delivered = 0;
     device_reset_seen = 0;
     wire_matched = 0;
     last_delivery = 0;
-    for (int d = 0; d < TB_DEVS; d++) clear_device(d);
+    strict_missed = 0;
+    strict_tally = 0;
+    alt_window = 0;
+    for (int d = 0; d < TB_DEVS; d++) begin
+      clear_device(d);
+      for (int e = 0; e < TB_DEVS; e++) strict_from[d][e] = 64'h7FFF_FFFF_FFFF_FFFF;
+      strict_port[d] = -1;
+      strict_missed_from[d] = 0;
+    end
   endfunction
 
   function void clear_device(int d);
@@ -85,16 +141,25 @@ class scoreboard;
     pred_oversize[d] = 0;
     delivered_from[d] = 0;
     delivered[d] = 0;
+    uc_delivered[d] = 0;
     passed_over[d] = 0;
+    own_bytes[d] = 0;
+    for (int p = 0; p < TB_PORTS; p++) begin
+      port_delivered[d][p] = 0;
+      port_arrived[d][p] = 0;
+    end
     for (int e = 0; e < TB_DEVS; e++) begin
       cost_delivered[d][e] = 0;
       cost_missing[d][e] = 0;
+      wire_missing_cycle[d][e].delete();
+      wire_missing_cost[d][e].delete();
       pair_packets[d][e] = 0;
       delivered_pair[d][e] = 0;
       missed_pair[d][e] = 0;
       voq_used[d][e].delete();
       voq_tail_cost[d][e].delete();
     end
+    missed_off_wire[d].delete();
   endfunction
 
   function int new_uid();
@@ -131,6 +196,10 @@ class scoreboard;
     int outcome;
     int count;
     sent[src]++;
+    if (tuser[15] && alt_window && src == alt_src && int'(tuser[27:16]) == alt_group) begin
+      ingress_alt(src, uid, tuser, len, hash, now);
+      return;
+    end
     outcome = pkm_dpi_predict(src, longint'(tuser), len, count);
     tb_log::note($sformatf("ingress %0d: packet %0d, %0d bytes, tuser %09h, outcome %0d", dev_id[src], uid, len, tuser,
                            outcome));
@@ -140,6 +209,10 @@ class scoreboard;
       PKM_DROP_OVERSIZE: pred_oversize[src]++;
       default: begin
         pred_deliver[src]++;
+        if (tuser[15]) begin
+          mc_replicas[uid] = count;
+          mc_src[uid] = src;
+        end
         for (int i = 0; i < count; i++) begin
           exp_pkt p;
           int dst_id;
@@ -164,6 +237,9 @@ class scoreboard;
           p.on_wire = 0;
           p.exposed = 0;
           p.exposed_dst = 0;
+          p.mc = tuser[15];
+          p.alt = 0;
+          p.must = p.dst >= 0 && now >= strict_from[src][p.dst] && (strict_port[p.dst] < 0 || strict_port[p.dst] == port);
           if (p.dst < 0) begin
             tb_log::error($sformatf("packet %0d maps to device %0d, which is not in the system", uid, dst_id));
             continue;
@@ -175,6 +251,124 @@ class scoreboard;
         end
       end
     endcase
+  endfunction
+
+  // A packet to the group being rewritten, expected on the old and on the
+  // new list, each predicted by the reference model from its group entry
+  function void ingress_alt(int src, int uid, bit [32:0] tuser, int len, longint hash, longint now);
+    int delivers;
+    delivers = 0;
+    for (int v = 0; v < 2; v++) begin
+      int count;
+      int outcome;
+      outcome = pkm_dpi_predict_with(src, longint'(tuser), len, alt_entry[v], count);
+      alt_count[uid][v] = outcome == PKM_DELIVER ? count : 0;
+      alt_got[uid][v] = 0;
+      if (outcome != PKM_DELIVER) continue;
+      delivers++;
+      for (int i = 0; i < count; i++) begin
+        exp_pkt p;
+        int dst_id;
+        int port;
+        int tc;
+        int src_sysport;
+        int voq;
+        pkm_dpi_replica(i, dst_id, port, tc, src_sysport, voq);
+        p = new();
+        p.uid = uid;
+        p.len = len;
+        p.hash = hash;
+        p.src = src;
+        p.dst = index_of(dst_id);
+        p.src_sysport = src_sysport;
+        p.dst_id = dst_id;
+        p.port = port;
+        p.tc = tc;
+        p.voq = voq;
+        p.cost = len + (pkm_dpi_reg(src, 'h14) & 8'hFF);
+        p.cycle = now;
+        p.on_wire = 0;
+        p.exposed = 0;
+        p.exposed_dst = 0;
+        p.must = 0;
+        p.mc = 1;
+        p.alt = v + 1;
+        if (p.dst < 0) begin
+          tb_log::error($sformatf("packet %0d maps to device %0d, which is not in the system", uid, dst_id));
+          continue;
+        end
+        flows[flow_key(src_sysport, dst_id, port, tc)].push_back(p);
+        by_uid[uid] = p;
+        voq_used[src][p.dst][voq] = 1;
+        pair_packets[src][p.dst]++;
+      end
+    end
+    if (delivers == 0) begin
+      tb_log::error($sformatf("packet %0d to group %0d in the rewrite window has an empty group in both versions", uid,
+                              alt_group));
+      return;
+    end
+    pred_deliver[src]++;
+    mc_src[uid] = src;
+    alt_uids.push_back(uid);
+  endfunction
+
+  // Replicas beyond the first of the multicast packets of a source: lo
+  // counts those of packets known to be admitted, hi those of every packet
+  // that may have been
+  function void mc_extra(int src, output longint lo, output longint hi);
+    lo = 0;
+    hi = 0;
+    foreach (mc_replicas[uid]) begin
+      if (mc_src[uid] != src) continue;
+      if (mc_seen.exists(uid)) lo += longint'(mc_replicas[uid] - 1);
+      hi += longint'(mc_replicas[uid] - 1);
+    end
+    foreach (alt_count[uid]) begin
+      if (mc_src[uid] != src) continue;
+      if (alt_got[uid][0] != 0) begin
+        lo += longint'(alt_count[uid][0] - 1);
+        hi += longint'(alt_count[uid][0] - 1);
+      end else if (alt_got[uid][1] != 0) begin
+        lo += longint'(alt_count[uid][1] - 1);
+        hi += longint'(alt_count[uid][1] - 1);
+      end else begin
+        hi += longint'((alt_count[uid][0] > alt_count[uid][1] ? alt_count[uid][0] : alt_count[uid][1]) - 1);
+      end
+    end
+  endfunction
+
+  // Every packet of the rewrite window went whole to one list, and along
+  // the packets in the order taken the old list gave way to the new once
+  function void check_alt(output int old_list, output int new_list, output int neither);
+    int last;
+    old_list = 0;
+    new_list = 0;
+    neither = 0;
+    last = 0;
+    foreach (alt_uids[i]) begin
+      int uid;
+      int version;
+      uid = alt_uids[i];
+      version = 0;
+      if (alt_got[uid][0] != 0 && alt_got[uid][1] != 0)
+        tb_log::error($sformatf("packet %0d to group %0d went to %0d members of the old list and %0d of the new one",
+                                uid, alt_group, alt_got[uid][0], alt_got[uid][1]));
+      for (int v = 0; v < 2; v++) begin
+        if (alt_got[uid][v] == 0) continue;
+        version = v + 1;
+        if (alt_got[uid][v] != alt_count[uid][v])
+          tb_log::error($sformatf("packet %0d to group %0d reached %0d of the %0d members of the %s list", uid,
+                                  alt_group, alt_got[uid][v], alt_count[uid][v], v == 0 ? "old" : "new"));
+      end
+      if (version == 1) old_list++;
+      else if (version == 2) new_list++;
+      else neither++;
+      if (version != 0 && version < last)
+        tb_log::error($sformatf("packet %0d to group %0d went to the old list after an earlier packet went to the new one",
+                                uid, alt_group));
+      if (version > last) last = version;
+    end
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -207,6 +401,7 @@ class scoreboard;
     for (int i = 0; i < found; i++) begin
       exp_pkt p;
       p = flows[key].pop_front();
+      if (p.alt != 0) continue;
       miss(p);
       passed_over[dst]++;
       tb_log::note($sformatf("%s: packet %0d (%0d bytes) passed over by a later one", flow_name(key), p.uid, p.len));
@@ -216,8 +411,19 @@ class scoreboard;
       p = flows[key].pop_front();
       retire(p);
       tb_log::note($sformatf("egress %0d: packet %0d delivered", dev_id[dst], p.uid));
+      if (p.mc) mc_seen[p.uid] = 1;
+      else uc_delivered[dst]++;
+      if (!flow_delivered.exists(key)) flow_delivered[key] = 0;
+      flow_delivered[key]++;
+      if (p.alt != 0) alt_got[p.uid][p.alt-1]++;
       by_uid.delete(p.uid);
+      if (key == latency_flow) begin
+        latency.push_back(now - p.cycle);
+        latency_at.push_back(now);
+      end
       delivered[dst]++;
+      if (p.src == dst) own_bytes[dst] += longint'(p.len);
+      if (p.src != dst) port_delivered[dst][port]++;
       last_delivery = now;
       if (p.exposed) exposed_delivered++;
       else begin
@@ -227,6 +433,16 @@ class scoreboard;
         voq_tail_cost[p.src][p.dst][p.voq] = p.cost;
       end
     end
+  endfunction
+
+  // Cost of the missing packets of a pair seen whole on the fabric from a
+  // cycle on, so dequeued and paid for in the session that began then
+  function longint cost_missing_wire(int src, int dst, longint from);
+    longint n;
+    n = 0;
+    foreach (wire_missing_cycle[src][dst][i])
+      if (wire_missing_cycle[src][dst][i] >= from) n += wire_missing_cost[src][dst][i];
+    return n;
   endfunction
 
   function void retire(exp_pkt p);
@@ -240,6 +456,22 @@ class scoreboard;
   endfunction
 
   function void miss(exp_pkt p);
+    if (p.must && strict_tally) begin
+      strict_missed++;
+      strict_missed_from[p.src]++;
+    end else if (p.must) begin
+      strict_missed++;
+      tb_log::error($sformatf("packet %0d of %s, accepted at cycle %0d where every packet must arrive, was not delivered",
+                              p.uid, flow_name(flow_key(p.src_sysport, p.dst_id, p.port, p.tc)), p.cycle));
+    end
+    if (p.mc) begin
+      if (!mc_missed[p.uid].exists(p.voq)) mc_missed[p.uid][p.voq] = 0;
+      mc_missed[p.uid][p.voq]++;
+    end
+    if (!p.on_wire) begin
+      if (!missed_off_wire[p.src].exists(p.voq)) missed_off_wire[p.src][p.voq] = 0;
+      missed_off_wire[p.src][p.voq]++;
+    end
     retire(p);
     by_uid.delete(p.uid);
     if (p.exposed) slack_lo++;
@@ -247,6 +479,10 @@ class scoreboard;
     else begin
       missed_pair[p.src][p.dst]++;
       cost_missing[p.src][p.dst] += longint'(p.cost);
+      if (p.on_wire) begin
+        wire_missing_cycle[p.src][p.dst].push_back(p.wire_cycle);
+        wire_missing_cost[p.src][p.dst].push_back(longint'(p.cost));
+      end
       if (!voq_tail_cost[p.src][p.dst].exists(p.voq) || voq_tail_cost[p.src][p.dst][p.voq] < p.cost)
         voq_tail_cost[p.src][p.dst][p.voq] = p.cost;
     end
@@ -283,7 +519,13 @@ class scoreboard;
     if (flows.exists(key)) begin
       foreach (flows[key][i]) begin
         if (!flows[key][i].on_wire && flows[key][i].len == w.len && flows[key][i].hash == w.hash) begin
+          if ((w.flags & 1) != int'(flows[key][i].mc))
+            tb_log::error($sformatf("packet %0d of %s on the fabric has multicast flag %0d", flows[key][i].uid,
+                                    flow_name(key), w.flags & 1));
+          if (flows[key][i].mc) mc_seen[flows[key][i].uid] = 1;
           flows[key][i].on_wire = 1;
+          flows[key][i].wire_cycle = tb_log::cycle;
+          if (flows[key][i].dst >= 0) port_arrived[flows[key][i].dst][w.port]++;
           wire_matched++;
           return;
         end
@@ -333,9 +575,22 @@ class scoreboard;
       slack_lo += missed_pair[d][e];
     end
     clear_device(d);
+    begin
+      int gone[$];
+      foreach (mc_src[uid]) if (mc_src[uid] == d) gone.push_back(uid);
+      foreach (gone[i]) begin
+        mc_src.delete(gone[i]);
+        mc_replicas.delete(gone[i]);
+        mc_seen.delete(gone[i]);
+        alt_count.delete(gone[i]);
+        alt_got.delete(gone[i]);
+      end
+    end
     for (int e = 0; e < TB_DEVS; e++) begin
       cost_delivered[e][d] = 0;
       cost_missing[e][d] = 0;
+      wire_missing_cycle[e][d].delete();
+      wire_missing_cost[e][d].delete();
       pair_packets[e][d] = 0;
       delivered_pair[e][d] = 0;
       missed_pair[e][d] = 0;
@@ -348,6 +603,14 @@ class scoreboard;
   function void reset_all();
     flows.delete();
     by_uid.delete();
+    mc_replicas.delete();
+    mc_src.delete();
+    mc_seen.delete();
+    mc_missed.delete();
+    flow_delivered.delete();
+    alt_uids.delete();
+    alt_count.delete();
+    alt_got.delete();
     retired.delete();
     slack_hi = 0;
     slack_lo = 0;
@@ -362,6 +625,7 @@ class scoreboard;
     n = 0;
     foreach (flows[k]) begin
       foreach (flows[k][i]) begin
+        if (flows[k][i].alt != 0) continue;
         miss(flows[k][i]);
         n++;
       end

@@ -56,7 +56,11 @@ module tb_stub_fic
   logic [LINKS-1:0] tx_valid_r = '0;
   int         wait_r = 0;
 
-  initial dev = new(LINKS);
+  initial begin
+    dev = new(LINKS);
+    dev.buf_pages = BUILD.buf_pages;
+    dev.rsv_slots = BUILD.rsv_flows;
+  end
 
   // Gated by the reset the way the specification asks of the real device
   assign o_ing_tready = tready_r && i_rst_n;

@@ -12,6 +12,7 @@ package tb_stub_pkg;
   import tb_pkg::*;
 
   localparam int STUB_MODEL_BASE = 8;
+  localparam int RSV_HEADROOM    = 35;
 
   class stub_egr_pkt;
     byte unsigned bytes[$];
@@ -27,6 +28,11 @@ package tb_stub_pkg;
     tb_rng        rng;
     longint       now;
     bit           in_reset;
+
+    // Reserved minimums, kept the way the table owner keeps them
+    int           buf_pages;
+    int           rsv_slots;
+    int           minimum[int];
 
     // Counters and status
     int           counters[int];
@@ -87,6 +93,7 @@ package tb_stub_pkg;
     function void reset();
       pkm_dpi_core_reset(model);
       counters.delete();
+      minimum.delete();
       irq_status = 0;
       configured_at = -1;
       ing_bytes.delete();
@@ -122,8 +129,39 @@ package tb_stub_pkg;
     // Registers
     // -------------------------------------------------------------------------
 
+    // A larger minimum needs shared free pages for the increase, plus the
+    // 35-page headroom for a new slot, and a new slot needs a free one. The
+    // stub holds no pages, so every page outside the set-asides is free.
+    function bit voq_min_kept(int entry, int pages);
+      int old;
+      int increase;
+      int shared_free;
+      old = minimum.exists(entry) ? minimum[entry] : 0;
+      if (pages <= old) return 1;
+      increase = old > 0 ? pages - old : pages + RSV_HEADROOM;
+      if (old == 0 && minimum.num() >= rsv_slots) return 0;
+      shared_free = buf_pages;
+      foreach (minimum[e]) shared_free -= minimum[e] + RSV_HEADROOM;
+      return increase <= shared_free;
+    endfunction
+
     function bit apb_write(int addr, int data, int strb);
       if (in_reset || !pkm_dpi_addr_listed(addr)) return 0;
+
+      // Table write to VOQ_MIN
+      if (addr == R_TBL_CMD && data == 2 && ((pkm_dpi_reg(model, R_TBL_ADDR) >> 16) & 'hF) == TBL_VOQ_MIN) begin
+        int entry;
+        int pages;
+        entry = pkm_dpi_reg(model, R_TBL_ADDR) & 'hFFFF;
+        pages = pkm_dpi_reg(model, R_TBL_WDATA) & 'h7FFF;
+        if (!voq_min_kept(entry, pages)) begin
+          pkm_dpi_table_refused(model);
+          return 0;
+        end
+        if (pages == 0) minimum.delete(entry);
+        else minimum[entry] = pages;
+      end
+
       pkm_dpi_apb_write(model, addr, data, strb);
       if (addr == 'h0400) irq_status &= ~data;
       if (addr == 'h0010) configured_at = now;

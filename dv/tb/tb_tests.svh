@@ -3,6 +3,8 @@
 // =============================================================================
 
 class tb_test extends tb_env;
+  localparam int XOFF_HOLD_THRESHOLD = 65536;   // about three credits at the reset page factor
+
   int scale = 100;   // percent of the default packet counts
 
   function new(virtual tb_ctl_if ctl_if, virtual tb_apb_if apb0, virtual tb_apb_if apb1);
@@ -28,7 +30,7 @@ class tb_test extends tb_env;
     tb_log::test_name = name;
     tb_log::seed = seed;
     tb_rand_seed(seed);
-    pkm_dpi_init(16, 0, 1);
+    pkm_dpi_init(16, int'(TB_BUILD.mesh), TB_PROFILE == pk_pkg::PROFILE_REDUCED);
     case (name)
       "regs":            test_regs();
       "main_random":     test_main_random();
@@ -42,9 +44,26 @@ class tb_test extends tb_env;
       "reset_apb":       test_reset_apb();
       "reset_core_both": test_reset_core_both();
       "reset_core_one":  test_reset_core_one();
-      default:           tb_log::error($sformatf("unknown test %s", name));
+      "egress_small":    test_egress_small();
+      "saturate_ctrl":   test_saturate_ctrl();
+      "flush_voq":       test_flush_voq();
+      "setup_port":      test_setup_port();
+      "status_off_lost": test_status_off_lost();
+      "reset_core_twice": test_reset_core_twice();
+      default:           run_named(name);
     endcase
     tb_log::finish();
+  endtask
+
+  // Tests of derived classes: the perf tests, then the feature tests
+  virtual task run_named(string name);
+    bit found;
+    run_feature(name, found);
+    if (!found) tb_log::error($sformatf("unknown test %s", name));
+  endtask
+
+  virtual task run_feature(string name, output bit found);
+    found = 0;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -98,7 +117,7 @@ class tb_test extends tb_env;
     reg_read(0, R_MESH_PEER, data);
 
     // Unlisted addresses
-    unlisted = '{'h000C, 'h004C, 'h0204, 'h0310, 'h0408, 'h0FFC, 'h1018, 'h2000, 'hFFFC};
+    unlisted = '{'h000C, 'h0068, 'h0204, 'h0310, 'h0408, 'h0FFC, 'h1018, 'h2000, 'hFFFC};
     foreach (unlisted[i]) begin
       if (pkm_dpi_addr_listed(unlisted[i])) continue;
       reg_read(0, unlisted[i], data, 1);
@@ -115,7 +134,7 @@ class tb_test extends tb_env;
       tbl_write(0, TBL_VOQ_ATTR, entry, int'(rng.u32()));
       tbl_read(0, TBL_VOQ_ATTR, entry, data);
       entry = rng.range(0, int'(TB_BUILD.voqs) - 1);
-      tbl_write(0, TBL_VOQ_MIN, entry, rng.range(0, 64));
+      voq_min_write(0, entry, rng.range(0, 64));
       tbl_read(0, TBL_VOQ_MIN, entry, data);
       entry = rng.range(0, int'(TB_BUILD.mc_groups) - 1);
       tbl_write(0, TBL_MC_GROUP, entry, int'(rng.u32()) & 'h07FF_03FF);
@@ -123,6 +142,17 @@ class tb_test extends tb_env;
       entry = rng.range(0, int'(TB_BUILD.mc_members) - 1);
       tbl_write(0, TBL_MC_MEMBER, entry, int'(rng.u32()));
       tbl_read(0, TBL_MC_MEMBER, entry, data);
+    end
+
+    // A minimum beyond the whole buffer must be refused, and a smaller one
+    // kept afterwards
+    begin
+      int entry;
+      entry = rng.range(0, int'(TB_BUILD.voqs) - 1);
+      voq_min_write(0, entry, 'h7FFF, 1);
+      tbl_read(0, TBL_VOQ_MIN, entry, data);
+      voq_min_write(0, entry, 0);
+      tbl_read(0, TBL_VOQ_MIN, entry, data);
     end
 
     // The other device kept its reset values
@@ -228,14 +258,22 @@ class tb_test extends tb_env;
   endtask
 
   // One busy port of device 2 held in xoff while traffic to it and to another
-  // port runs. At most 18 packets already chosen may start on it, the other
-  // port keeps flowing, and nothing overflows.
+  // port runs. At most the specification's count of packets already chosen
+  // may start on it, the other port keeps flowing, and nothing overflows.
   task test_xoff_hold();
     longint delivered_before;
     int held;
+    int loaded;
     bring_up(4, 300);
     backpressure(1000, 0, 0);
     held = ports[0];
+    loaded = 0;
+
+    // At the reset threshold and page factor a port lets one source take
+    // credit at a time, so the two ports get room for a few credits each
+    // and the other port's rate is not bound by its own threshold
+    reg_write(1, R_PAUSE_THRESHOLD + 4 * ports[0], XOFF_HOLD_THRESHOLD);
+    reg_write(1, R_PAUSE_THRESHOLD + 4 * ports[1], XOFF_HOLD_THRESHOLD);
     for (int d = 0; d < TB_DEVS; d++) begin
       traffic_cfg cfg;
       cfg = ing[d].cfg;
@@ -258,6 +296,33 @@ class tb_test extends tb_env;
       tb_log::error($sformatf("device 2 delivered %0d packets while port %0d was in xoff", sb.delivered[1] - delivered_before,
                               held));
     wait_cycles(1500);
+
+    // 64-byte packets from the other device to the held port alone, queued
+    // at the egress while tready is held low, put the most packet starts of
+    // that port in the egress pipeline. Then xoff rises as tready returns,
+    // and the monitor counts the starts from the cycle the bit is sampled
+    // high.
+    ing[1].cfg.enabled = 0;
+    ing[0].cfg.dests.delete();
+    ing[0].cfg.dests.push_back(sysport(1, held));
+    ing[0].cfg.len_mode = LEN_FIXED;
+    ing[0].cfg.len_fixed = 64;
+    ing[0].cfg.bubble_permille = 0;
+    for (int episode = 0; episode < 6; episode++) begin
+      int queued;
+      egr[1].cfg.ready_permille = 0;
+      wait_cycles(1500);
+      queued = int'(sb.port_arrived[1][held] - sb.port_delivered[1][held]);
+      if (queued > loaded) loaded = queued;
+      egr[1].hold_xoff(held, 600, cycle);
+      egr[1].cfg.ready_permille = 1000;
+      wait_cycles(1200);
+    end
+    ing[1].cfg.enabled = 1;
+    tb_log::info($sformatf("xoff: at most %0d packets started after xoff rose (bound %0d), up to %0d packets at device 2 for the port when it rose",
+                           egr[1].most_starts_in_xoff, egr[1].cfg.xoff_chosen, loaded));
+    if (loaded <= egr[1].cfg.xoff_chosen)
+      tb_log::error($sformatf("port %0d had at most %0d packets at device 2 when its xoff rose", held, loaded));
     for (int d = 0; d < TB_DEVS; d++) ing[d].cfg.remaining = 0;
     wait_drivers_idle();
     drain();
@@ -342,24 +407,58 @@ class tb_test extends tb_env;
 
   // One device loses every link with cells queued toward it. The cells are
   // counted as FTX_NO_ROUTE or FTX_LINK_DOWN, and the traffic that does not
-  // need the links keeps flowing.
+  // need the links keeps flowing. Isolation: each device's traffic to its
+  // own ports is the same in turn and length in every window, and the bytes
+  // delivered in a 5,000-cycle window of the outage must be within 1 % of a
+  // window of the same traffic just before it.
   task test_link_loss_all();
     longint delivered_before[TB_DEVS];
+    longint base_bytes[TB_DEVS];
+    longint outage_bytes[TB_DEVS];
+    longint mark[TB_DEVS];
     int outage;
+    int window;
     faults = 1;
     fe.allow_unroutable = 1;
     bring_up(6, 600);
     backpressure(900, 0, 0);
-    for (int d = 0; d < TB_DEVS; d++) traffic(d, -1, 1, 1);
+    for (int d = 0; d < TB_DEVS; d++) begin
+      traffic(d, -1, 1, 1);
+      ing[d].cfg.dest_in_turn = 1;
+      ing[d].cfg.len_mode = LEN_CYCLE;
+      ing[d].cfg.len_cycle = '{64, 300, 1500, 129, 700};
+      ing[d].cfg.gap_fixed = 30;
+      ing[d].cfg.bubble_permille = 0;
+      ing[d].cfg.unmapped_permille = 0;
+    end
+    window = 5000;
+    outage = 8000;
     wait_cycles(4000);
-    outage = 6000;
+    for (int d = 0; d < TB_DEVS; d++) mark[d] = sb.own_bytes[d];
+    wait_cycles(window);
+    for (int d = 0; d < TB_DEVS; d++) base_bytes[d] = sb.own_bytes[d] - mark[d];
+
     for (int l = 0; l < TB_LINKS; l++) begin
       fe.fail_link(1, l, outage);
       link_bounced[1][l] = 1;
     end
     wait_cycles(400);
     for (int d = 0; d < TB_DEVS; d++) delivered_before[d] = sb.delivered[d];
-    wait_cycles(outage - 1000);
+    wait_cycles(1100);
+    for (int d = 0; d < TB_DEVS; d++) mark[d] = sb.own_bytes[d];
+    wait_cycles(window);
+    for (int d = 0; d < TB_DEVS; d++) outage_bytes[d] = sb.own_bytes[d] - mark[d];
+    for (int d = 0; d < TB_DEVS; d++) begin
+      longint change;
+      change = outage_bytes[d] - base_bytes[d];
+      if (change < 0) change = -change;
+      tb_log::info($sformatf("device %0d own ports: %0d bytes in %0d cycles before the outage, %0d during it",
+                             dev_id[d], base_bytes[d], window, outage_bytes[d]));
+      if (base_bytes[d] == 0 || change * 100 >= base_bytes[d])
+        tb_log::error($sformatf("device %0d own ports carried %0d bytes in %0d cycles while device 2 had no link against %0d before, a change of 1 %% or more",
+                                dev_id[d], outage_bytes[d], window, base_bytes[d]));
+    end
+    wait_cycles(outage - 1500 - window);
     for (int d = 0; d < TB_DEVS; d++)
       if (sb.delivered[d] - delivered_before[d] < 20)
         tb_log::error($sformatf("device %0d delivered %0d packets while device 2 had no link", dev_id[d],
@@ -509,5 +608,429 @@ class tb_test extends tb_env;
     wait_drivers_idle();
     drain();
     end_of_test();
+  endtask
+  // ---------------------------------------------------------------------------
+  // Egress buffer and control class
+  // ---------------------------------------------------------------------------
+
+  // 64-byte and 257-byte packets from the peer to one port of device 2 held
+  // in xoff, with small packets to its other ports under random xoff. Each
+  // packet takes whole pages while the pause rule counts bytes. Nothing may
+  // overflow, and every packet to the held port arrives in order once the
+  // xoff clears.
+  task test_egress_small();
+    int held;
+    int sent;
+    bring_up(4, 300);
+    backpressure(1000, 0, 0);
+    held = ports[0];
+    for (int d = 0; d < TB_DEVS; d++) begin
+      traffic_cfg cfg;
+      cfg = ing[d].cfg;
+      cfg.dests.delete();
+      for (int i = 1; i < ports.size(); i++) cfg.dests.push_back(sysport(1, ports[i]));
+      cfg.len_mode = LEN_CYCLE;
+      cfg.len_cycle = '{64, 64, 257, 64};
+      cfg.gap_permille = 1000;
+      cfg.gap_max = 40;
+      cfg.remaining = -1;
+      cfg.enabled = 1;
+      egr[d].cfg.xoff_permille = 4;
+      egr[d].cfg.xoff_min = 200;
+      egr[d].cfg.xoff_max = 2000;
+    end
+    wait_cycles(1000);
+
+    // Packets to the held port are all expected unless admission refuses
+    // them. Once the port's pause threshold is reached they wait in the
+    // source VOQs, where admission may refuse some.
+    egr[1].hold_xoff(held, 30000, cycle);
+    sb.strict_tally = 1;
+    sb.strict_from[0][1] = cycle;
+    sb.strict_port[1] = held;
+    sent = 0;
+    for (int k = 0; k < scaled(600); k++) begin
+      ing[0].push(sysport(1, held), k % 8, k % 32, (k % 3 == 2) ? 257 : 64);
+      sent++;
+      if (k % 16 == 15) wait_cycles(8);
+    end
+    wait_cycles(20000);
+    sb.strict_from[0][1] = 64'h7FFF_FFFF_FFFF_FFFF;
+    for (int d = 0; d < TB_DEVS; d++) ing[d].cfg.remaining = 0;
+    egr[1].release_xoff();
+    wait_drivers_idle();
+    drain();
+    end_of_test();
+    tb_log::info($sformatf("%0d packets sent to port %0d in xoff, %0d packets delivered at device 2, %0d missing, %0d refused at device 1",
+                           sent, held, sb.delivered[1], sb.strict_missed_from[0],
+                           cnt(0, C_ING_DROP_ADMISSION) + cnt(0, C_ING_DROP_NO_DESC)));
+    if (sb.strict_missed_from[0] > cnt(0, C_ING_DROP_ADMISSION) + cnt(0, C_ING_DROP_NO_DESC))
+      tb_log::error($sformatf("%0d packets to port %0d in xoff are missing, more than the %0d refused at device 1",
+                              sb.strict_missed_from[0], held, cnt(0, C_ING_DROP_ADMISSION) + cnt(0, C_ING_DROP_NO_DESC)));
+  endtask
+
+  // Both directions saturated with mixed sizes while every plane limits its
+  // control class to one cell per 16 to 256 cycles. Credit and flow status
+  // must keep moving: no stall, and every admitted packet is delivered.
+  task test_saturate_ctrl();
+    longint delivered_at[TB_DEVS];
+    int gaps[4];
+    bring_up(8, 300);
+    backpressure(1000, 0, 0);
+    gaps = '{16, 64, 128, 256};
+    for (int l = 0; l < TB_LINKS; l++) fe.throttle_control(l, gaps[l % 4]);
+    for (int d = 0; d < TB_DEVS; d++) begin
+      traffic(d, -1, 1, 1);
+      ing[d].cfg.gap_permille = 0;
+      ing[d].cfg.bubble_permille = 0;
+    end
+    watchdog_armed = 1;
+    for (int w = 0; w < 6; w++) begin
+      for (int d = 0; d < TB_DEVS; d++) delivered_at[d] = sb.delivered[d];
+      wait_cycles(4000);
+      for (int d = 0; d < TB_DEVS; d++)
+        if (sb.delivered[d] - delivered_at[d] < 10)
+          tb_log::error($sformatf("device %0d delivered %0d packets in 4,000 saturated cycles with the control class throttled",
+                                  dev_id[d], sb.delivered[d] - delivered_at[d]));
+    end
+    for (int d = 0; d < TB_DEVS; d++) ing[d].cfg.remaining = 0;
+    wait_drivers_idle();
+    drain();
+    end_of_test();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // VOQ flush, reserved flows and flow status
+  // ---------------------------------------------------------------------------
+
+  // Flushes by register while the VOQs hold packets and credits are on their
+  // way: four VOQs toward a port of device 2 in xoff, and one toward a port
+  // that flows. Every flushed packet is counted, later traffic to the same
+  // VOQs is delivered, and the credit invariant holds at the end.
+  task test_flush_voq();
+    int held;
+    int open_port;
+    int voqs[$];
+    longint flushed;
+    longint missing;
+    longint missing_other;
+    longint refused;
+    flushes = 1;
+    bring_up(4, 300);
+    backpressure(1000, 0, 0);
+    held = ports[0];
+    open_port = ports[1];
+    begin
+      traffic_cfg cfg;
+      cfg = ing[0].cfg;
+      cfg.dests.delete();
+      cfg.dests.push_back(sysport(1, held));
+      cfg.dests.push_back(sysport(1, open_port));
+      cfg.dests.push_back(sysport(0, ports[2]));
+      cfg.tc_min = 0;
+      cfg.tc_max = 3;
+      cfg.len_mode = LEN_RANGE;
+      cfg.len_min = 64;
+      cfg.len_max = 600;
+      cfg.gap_permille = 1000;
+      cfg.gap_max = 60;
+      cfg.remaining = -1;
+      cfg.enabled = 1;
+    end
+    traffic(1, -1, 1, 1);
+    ing[1].cfg.len_mode = LEN_RANGE;
+    ing[1].cfg.len_min = 64;
+    ing[1].cfg.len_max = 600;
+    ing[1].cfg.gap_permille = 1000;
+    ing[1].cfg.gap_max = 60;
+    wait_cycles(3000);
+
+    egr[1].hold_xoff(held, 6000, cycle);
+    wait_cycles(3000);
+    for (int tc = 0; tc < 4; tc++) voqs.push_back((voq_port_of[0][sysport(1, held)] << 3) | tc);
+    voqs.push_back((voq_port_of[0][sysport(1, open_port)] << 3) | 1);
+    foreach (voqs[i]) reg_write(0, R_FLUSH, voqs[i]);
+    wait_cycles(6000);
+    egr[1].release_xoff();
+    wait_cycles(3000);
+    for (int d = 0; d < TB_DEVS; d++) ing[d].cfg.remaining = 0;
+    wait_drivers_idle();
+    drain();
+    end_of_test();
+
+    flushed = cnt(0, C_BUF_PKT_FLUSHED);
+    refused = cnt(0, C_ING_DROP_ADMISSION) + cnt(0, C_ING_DROP_NO_DESC);
+    missing = 0;
+    foreach (voqs[i]) if (sb.missed_off_wire[0].exists(voqs[i])) missing += sb.missed_off_wire[0][voqs[i]];
+    missing_other = 0;
+    foreach (sb.missed_off_wire[0][v]) begin
+      bit flushed_voq;
+      flushed_voq = 0;
+      foreach (voqs[i]) if (voqs[i] == v) flushed_voq = 1;
+      if (!flushed_voq) missing_other += sb.missed_off_wire[0][v];
+    end
+    tb_log::info($sformatf("flush: BUF_PKT_FLUSHED %0d, %0d packets of the flushed VOQs missing, %0d of others, %0d refused at admission",
+                           flushed, missing, missing_other, refused));
+    if (flushed == 0) tb_log::error("five VOQs with packets queued were flushed and BUF_PKT_FLUSHED is zero");
+    if (missing < flushed || missing > flushed + refused)
+      tb_log::error($sformatf("%0d packets of the flushed VOQs are missing, BUF_PKT_FLUSHED is %0d with %0d refused at admission",
+                              missing, flushed, refused));
+    if (missing_other > refused)
+      tb_log::error($sformatf("%0d packets of VOQs that were not flushed are missing with %0d refused at admission",
+                              missing_other, refused));
+  endtask
+
+  // A reserved flow whose VOQ port differs, in its low five bits, from its
+  // egress port. The request and the Setup name the destination device and
+  // egress port, so the rate must be reserved at the egress port: the Setup
+  // carries it, and a second flow to that port that would exceed the port
+  // rate together with the first is refused.
+  task test_setup_port();
+    int egress_port;
+    int vp_first;
+    int rate;
+    int status;
+    bring_up(4, 300);
+    backpressure(1000, 0, 0);
+    egress_port = -1;
+    foreach (ports[i]) if ((voq_port_of[0][sysport(1, ports[i])] & 'h1F) != ports[i]) begin
+      egress_port = ports[i];
+      break;
+    end
+    if (egress_port < 0) begin
+      tb_log::error("no mapped VOQ port differs from its egress port in the low five bits");
+      return;
+    end
+    vp_first = voq_port_of[0][sysport(1, egress_port)];
+
+    // Three quarters of the port rate, then a half
+    rate = (pkm_dpi_reg(1, R_PORT_RATE + 4 * egress_port) & 'hFFFF) * 3 / 4;
+    setup_request(0, 0, (vp_first << 3) | 5, (egress_port << 8) | dev_id[1], rate, 8, status);
+    if (((status >> 8) & 1) == 0)
+      tb_log::error($sformatf("reserved flow at three quarters of the rate of an idle port was not granted (SETUP_STATUS %08h)",
+                              status));
+    check_setup_port(egress_port, 5);
+    rate = (pkm_dpi_reg(1, R_PORT_RATE + 4 * egress_port) & 'hFFFF) / 2;
+    // The second flow is another class of the same VOQ port, because two VOQ
+    // ports must not name one destination port
+    setup_request(0, 1, (vp_first << 3) | 6, (egress_port << 8) | dev_id[1], rate, 8, status);
+    check_setup_port(egress_port, 6);
+    if (((status >> 8) & 1) != 0)
+      tb_log::error($sformatf("reserved flows of three quarters and one half of the rate of egress port %0d were both granted: the first was reserved at port %0d",
+                              egress_port, vp_first & 'h1F));
+
+    // Traffic on both VOQs, then teardown
+    ing[0].push(sysport(1, egress_port), 5, 3, 1000);
+    for (int k = 0; k < 20; k++) ing[0].push(sysport(1, egress_port), 5, 3, 64 + 50 * k);
+    wait_drivers_idle();
+    wait_cycles(2000);
+    setup_request(0, 0, 0, dev_id[1], 0, 0, status, 1);
+    setup_request(0, 1, 0, dev_id[1], 0, 0, status, 1);
+    drain();
+    end_of_test();
+  endtask
+
+  // One guaranteed-flow request or teardown, waiting for its answer
+  task setup_request(int d, int flow, int voq, int peer, int rate, int min_pages, output int status,
+                     input bit teardown = 0);
+    longint deadline;
+    if (!teardown) begin
+      reg_write(d, R_SETUP_VOQ, voq);
+      reg_write(d, R_SETUP_PEER, peer);
+      reg_write(d, R_SETUP_RATE, rate);
+      reg_write(d, R_SETUP_MIN, min_pages);
+    end
+    reg_write(d, R_SETUP_CMD, (int'(teardown) << 8) | flow);
+    deadline = cycle + 40000;
+    forever begin
+      reg_read(d, R_SETUP_STATUS, status);
+      if (((status >> 31) & 1) != 0 && (status & 'h3F) == flow) break;
+      if (cycle > deadline) begin
+        tb_log::error($sformatf("device %0d: no answer to the %s of flow %0d within 40,000 cycles", dev_id[d],
+                                teardown ? "teardown" : "setup", flow));
+        break;
+      end
+      wait_cycles(64);
+    end
+    tb_log::info($sformatf("device %0d flow %0d %s: SETUP_STATUS %08h", dev_id[d], flow, teardown ? "teardown" : "setup",
+                           status));
+  endtask
+
+  // The last Setup seen on the fabric names the egress port and class
+  function void check_setup_port(int port, int tc);
+    bit [63:0] m;
+    if (fe.setup_msgs.size() == 0) begin
+      tb_log::error("no Setup message was seen on the fabric");
+      return;
+    end
+    m = fe.setup_msgs[$];
+    if (int'(m[12:8]) != port || int'(m[18:16]) != tc)
+      tb_log::error($sformatf("Setup for egress port %0d class %0d carries port %0d class %0d", port, tc, m[12:8],
+                              m[18:16]));
+  endfunction
+
+  // Design review L1: the flow status OFF that a VOQ sends when it empties
+  // is lost with its control cell. Every cell from device 1 holding an OFF
+  // of the VOQ is dropped until its last packet has arrived, with whatever
+  // else the cell holds. The scheduler
+  // still counts the source as active and sends it credit, and a credit that
+  // reaches the VOQ while it is OFF must send OFF again, so the credits stop.
+  task test_status_off_lost();
+    int port;
+    int tc;
+    longint stop_at;
+    longint credits_before;
+    longint credits_late;
+    longint off_before;
+    int dropped;
+    faults = 1;
+    bring_up(4, 300);
+    backpressure(1000, 0, 0);
+    port = ports[1];
+    tc = 6;
+
+    // At the reset threshold one credit fills most of the port's limit, so a
+    // VOQ that goes OFF holding two credits would keep the port paused and no
+    // credit would ever meet it while OFF
+    reg_write(1, R_PAUSE_THRESHOLD + 4 * port, XOFF_HOLD_THRESHOLD);
+    fe.watch_src = 0;
+    fe.watch_dst = 1;
+    fe.watch_port = port;
+    fe.watch_tc = 6;
+    fe.drop_off_dev = 0;
+    fe.drop_off_port = port;
+    fe.drop_off_tc = tc;
+    fe.drop_off_left = 1000;
+    for (int k = 0; k < 30; k++) ing[0].push(sysport(1, port), tc, 2, 1000);
+    wait_drivers_idle();
+    wait_delivered(20000);
+    dropped = 1000 - fe.drop_off_left;
+    fe.drop_off_left = 0;
+    if (dropped == 0) begin
+      tb_log::error($sformatf("VOQ to port %0d class %0d emptied and sent no flow status OFF", port, tc));
+      return;
+    end
+    stop_at = cycle;
+    credits_before = fe.watch_credits;
+    off_before = fe.watch_off;
+    tb_log::info($sformatf("%0d cells with flow status OFF dropped, the last at cycle %0d", dropped, fe.drop_off_at));
+    wait_cycles(2500);
+    credits_late = fe.watch_credits;
+    wait_cycles(4000);
+    tb_log::info($sformatf("after the last delivery: %0d credits, %0d OFF sent, %0d credits in the last 4,000 cycles",
+                           fe.watch_credits - credits_before, fe.watch_off - off_before,
+                           fe.watch_credits - credits_late));
+    if (fe.watch_credits - credits_late != 0)
+      tb_log::error($sformatf("device 2 still sends credit to the VOQ of port %0d class %0d %0d cycles after its OFF was lost (%0d credits in the last 4,000 cycles)",
+                              port, tc, cycle - stop_at, fe.watch_credits - credits_late));
+    tb_log::info($sformatf("after the last lost OFF: %0d credits, %0d OFF sent", fe.watch_credits - fe.credits_at_drop,
+                           fe.watch_off - fe.off_at_drop));
+    if (fe.watch_credits == fe.credits_at_drop)
+      tb_log::error("no credit reached the VOQ after its last OFF was lost, so the repair was not exercised");
+    else if (fe.watch_off == fe.off_at_drop)
+      tb_log::error("credit reached a VOQ whose status is OFF and no OFF was sent again");
+    drain();
+    end_of_test();
+  endtask
+
+  // Design review R6: device 2 is reset a second time within the sync guard
+  // time of the first sync, under traffic. Its hold-off makes the peer take
+  // the new request for a reset. Every packet admitted after the second
+  // reset is delivered exactly once and in order, except packets device 1
+  // queued toward device 2 before it learnt of the reset, which may be
+  // flushed and counted. Packets refused at admission are not known one by
+  // one, so the missing packets of each source may not exceed its admission
+  // and descriptor drops since the second reset.
+  task test_reset_core_twice();
+    int data;
+    int sessions_seen;
+    int refused_at_reset;
+    int flushed_at_sync;
+    int value;
+    flushed_at_sync = 0;
+    bring_up(6, 300);
+    backpressure(900, 0, 0);
+    for (int d = 0; d < TB_DEVS; d++) begin
+      traffic(d, -1, 1, 1);
+      ing[d].cfg.len_mode = LEN_RANGE;
+      ing[d].cfg.len_min = 64;
+      ing[d].cfg.len_max = 1500;
+      ing[d].cfg.gap_permille = 1000;
+      ing[d].cfg.gap_max = 60;
+    end
+    wait_cycles(4000 + rng.range(0, 2000));
+
+    for (int round = 0; round < 2; round++) begin
+      @(negedge ctl.clk);
+      if (round == 1) begin
+        tb_log::info($sformatf("second reset %0d cycles after the first sync", cycle - fe.session_start[0][1]));
+        if (cycle - fe.session_start[0][1] >= longint'(sync_guard))
+          tb_log::error($sformatf("second reset came %0d cycles after the sync, not within the guard time of %0d",
+                                  cycle - fe.session_start[0][1], sync_guard));
+      end
+      ctl.rst_n[1] = 0;
+      ing[1].cfg.enabled = 0;
+      reg_read(1, R_ID, data, 1);
+      if (round == 1) begin
+        reg_read(0, C_ING_DROP_ADMISSION, value);
+        refused_at_reset = value;
+        reg_read(0, C_ING_DROP_NO_DESC, value);
+        refused_at_reset += value;
+      end
+      wait_cycles(rng.range(4, 40));
+      @(negedge ctl.clk);
+      ctl.rst_n[1] = 1;
+      first_access_after_core_reset(1);
+      read_reset_figures(1);
+      if (round == 1) begin
+        sb.strict_tally = 1;
+        sb.strict_from[0][0] = cycle;
+        sb.strict_from[1][0] = cycle;
+        sb.strict_from[1][1] = cycle;
+        sessions_seen = fe.sessions[0][1];
+
+        // Device 1 learns of the reset at the Sync request and answers at
+        // once, so its packets toward device 2 count from its ack on
+        fork
+          begin
+            while (fe.sessions[0][1] == sessions_seen) @(posedge ctl.clk);
+            sb.strict_from[0][1] = cycle;
+            reg_read(0, C_BUF_PKT_FLUSHED, flushed_at_sync);
+          end
+        join_none
+      end
+      configure_device(1);
+      wait_synced();
+      traffic(1, -1, 1, 1);
+      ing[1].cfg.len_mode = LEN_RANGE;
+      ing[1].cfg.len_min = 64;
+      ing[1].cfg.len_max = 1500;
+      ing[1].cfg.gap_permille = 1000;
+      ing[1].cfg.gap_max = 60;
+      if (round == 0) wait_cycles(rng.range(200, sync_guard / 2));
+    end
+
+    if (fe.sessions[0][1] == sessions_seen)
+      tb_log::error("device 2 synchronized after its second reset without a new session (same epochs)");
+    wait_cycles(8000);
+    for (int d = 0; d < TB_DEVS; d++) ing[d].cfg.remaining = 0;
+    wait_drivers_idle();
+    drain();
+    end_of_test();
+    // A packet that device 1 accepts after the full sync may still go with
+    // its VOQ when the peer-reset pass flushes it, so flushes since the sync
+    // count with the refusals
+    for (int d = 0; d < TB_DEVS; d++) begin
+      longint refused;
+      longint flushed;
+      refused = cnt(d, C_ING_DROP_ADMISSION) + cnt(d, C_ING_DROP_NO_DESC) - (d == 0 ? refused_at_reset : 0);
+      flushed = d == 0 ? cnt(d, C_BUF_PKT_FLUSHED) - flushed_at_sync : 0;
+      tb_log::info($sformatf("device %0d: %0d packets missing after the second reset, %0d refused at admission and %0d flushed since",
+                             dev_id[d], sb.strict_missed_from[d], refused, flushed));
+      if (sb.strict_missed_from[d] > refused + flushed)
+        tb_log::error($sformatf("device %0d: %0d packets admitted after the second reset were not delivered (%0d missing, %0d refused at admission, %0d flushed)",
+                                dev_id[d], sb.strict_missed_from[d] - refused - flushed, sb.strict_missed_from[d], refused,
+                                flushed));
+    end
   endtask
 endclass

@@ -82,8 +82,8 @@ module tb_top;
     end
 
     `TB_DUT #(
-      .TOPOLOGY(TOPO_FABRIC),
-      .PROFILE (PROFILE_REDUCED)
+      .TOPOLOGY(TB_TOPOLOGY),
+      .PROFILE (TB_PROFILE)
     ) u_fic (
       .i_clk       (clk),
       .i_rst_n     (ctl.rst_n[d]),
@@ -170,7 +170,11 @@ module tb_top;
   // Environment
   // ---------------------------------------------------------------------------
 
-  tb_test env;
+`ifdef TB_MESH
+  tb_mesh_tests env;
+`else
+  tb_gaps env;
+`endif
 
   initial begin
     env = new(ctl, apb[0], apb[1]);

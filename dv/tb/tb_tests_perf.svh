@@ -1,0 +1,585 @@
+// =============================================================================
+// tb_tests_perf.svh : throughput, isolation and latency targets
+// =============================================================================
+
+import "DPI-C" function void pkm_dpi_share_clear();
+import "DPI-C" function int pkm_dpi_share_add(input real weight, input real demand);
+import "DPI-C" function void pkm_dpi_share_solve(input real capacity);
+import "DPI-C" function real pkm_dpi_share(input int index);
+
+// Egress figures of a device or a port up to the end of its last packet
+typedef struct {
+  longint bytes;
+  longint packets;
+  longint last;
+} rate_tally_t;
+
+class tb_perf extends tb_features;
+  // A rate of g Gb/s at 600 MHz is 5g / 24 bytes per cycle
+  localparam int PACE_DEN      = 24;
+  localparam int TARGET_GBPS   = 400;
+  localparam int LINE_OVERHEAD = 20;
+  localparam int RSV_SLACK     = 1200;
+  localparam int RSV_CLASS     = 7;
+  localparam int RSV_SRC_PORT  = 9;
+  localparam int ISO_PERMILLE  = 10;
+  localparam int R_ALPHA       = 'h0048;
+  localparam int R_QUANTUM     = 'h00C0;
+  localparam int R_PAGE_FACTOR = 'h0060;
+
+  int warmup;
+  int window;
+  int skew;
+  string misses;
+
+  function new(virtual tb_ctl_if ctl_if, virtual tb_apb_if apb0, virtual tb_apb_if apb1);
+    super.new(ctl_if, apb0, apb1);
+    misses = "";
+  endfunction
+
+  virtual task run_named(string name);
+    warmup = arg_int("warmup", 4000);
+    window = arg_int("window", 8000);
+    skew = arg_int("skew", 300);
+    case (name)
+      "perf_tput":      test_perf_tput();
+      "perf_context":   test_perf_context();
+      "perf_isolation": test_perf_isolation();
+      "perf_reserved":  test_perf_reserved();
+      "perf_fairness":  test_perf_fairness();
+      default:          super.run_named(name);
+    endcase
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Plusargs
+  // ---------------------------------------------------------------------------
+
+  function int arg_int(string key, int fallback);
+    int value;
+    if ($value$plusargs({key, "=%d"}, value)) return value;
+    return fallback;
+  endfunction
+
+  // Comma-separated packet lengths, 0 for the random mix
+  function void arg_lens(output int lens[$]);
+    string text;
+    int start;
+    lens.delete();
+    if (!$value$plusargs("lens=%s", text)) text = "64,65,101,128,256,257,1500,9216,0";
+    start = 0;
+    for (int i = 0; i <= text.len(); i++) begin
+      if (i == text.len() || text[i] == ",") begin
+        if (i > start) lens.push_back(text.substr(start, i - 1).atoi());
+        start = i + 1;
+      end
+    end
+  endfunction
+
+  function string len_name(int len);
+    return len == 0 ? "mix" : $sformatf("%0d B", len);
+  endfunction
+
+  // A measured miss is recorded, and the test fails after its end checks
+  function void miss(string what);
+    tb_log::info({"MISS ", what});
+    if (misses == "") misses = what;
+  endfunction
+
+  task finish_misses();
+    if (misses != "") tb_log::error(misses);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Rates
+  // ---------------------------------------------------------------------------
+
+  // Line rate counts the preamble and gap of every packet
+  function real gbps(longint bytes, longint packets, longint cycles);
+    if (cycles <= 0) return 0.0;
+    return real'(bytes + LINE_OVERHEAD * packets) * 4.8 / real'(cycles);
+  endfunction
+
+  function rate_tally_t egress_tally(int d, int port);
+    rate_tally_t t;
+    t.bytes = 0;
+    t.packets = 0;
+    t.last = 0;
+    for (int p = 0; p < TB_PORTS; p++) begin
+      if (port >= 0 && p != port) continue;
+      t.bytes += egr[d].st_port_bytes[p];
+      t.packets += egr[d].st_port_packets[p];
+      if (egr[d].st_port_last[p] > t.last) t.last = egr[d].st_port_last[p];
+    end
+    return t;
+  endfunction
+
+  function rate_tally_t flow_tally(int d, int src_sysport, int tc);
+    rate_tally_t t;
+    int key;
+    key = (src_sysport << 3) | tc;
+    t.bytes = egr[d].st_flow_bytes.exists(key) ? egr[d].st_flow_bytes[key] : 0;
+    t.packets = egr[d].st_flow_packets.exists(key) ? egr[d].st_flow_packets[key] : 0;
+    t.last = egr[d].st_flow_last.exists(key) ? egr[d].st_flow_last[key] : 0;
+    return t;
+  endfunction
+
+  function rate_tally_t ingress_tally(int d);
+    rate_tally_t t;
+    t.bytes = ing[d].st_bytes;
+    t.packets = ing[d].st_packets;
+    t.last = ing[d].st_last;
+    return t;
+  endfunction
+
+  // Rate between the ends of two packets, so no partial packet is counted
+  function real tally_rate(rate_tally_t from, rate_tally_t to);
+    return gbps(to.bytes - from.bytes, to.packets - from.packets, to.last - from.last);
+  endfunction
+
+  // The ends of the window are known to one cycle each, so the target is
+  // met when the bytes fill the window less two cycles
+  function bit meets_target(rate_tally_t from, rate_tally_t to);
+    return gbps(to.bytes - from.bytes, to.packets - from.packets, to.last - from.last - 2) >= real'(TARGET_GBPS);
+  endfunction
+
+  // One beat per cycle carries at most one packet of ceil(len / 128) beats
+  function real bus_limit(int len);
+    int beats;
+    if (len == 0) return 0.0;
+    beats = (len + TB_BEAT_BYTES - 1) / TB_BEAT_BYTES;
+    return real'(len + LINE_OVERHEAD) * 4.8 / real'(beats);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Configuration
+  // ---------------------------------------------------------------------------
+
+  // The reset pause threshold lets a port hold one credit at a time. Each
+  // port in use gets a share of the egress buffer instead, so it can cover
+  // the page factor times its rate over the credit round trip. The device
+  // check of the scheduler keeps the sum within the buffer. +threshold sets
+  // the bytes directly, and +alpha the admission exponents.
+  task share_egress_buffer(int d, int shares);
+    int threshold;
+    int alpha;
+    int factor;
+    threshold = int'(TB_BUILD.egr_pages) * 256 / shares;
+    if (threshold > (1 << 21) - 1) threshold = (1 << 21) - 1;
+    threshold = arg_int("threshold", threshold);
+    foreach (ports[i]) reg_write(d, R_PAUSE_THRESHOLD + 4 * ports[i], threshold);
+    if ($value$plusargs("alpha=%h", alpha)) for (int e = 0; e < TB_DEVS; e++) reg_write(e, R_ALPHA, alpha);
+    if ($value$plusargs("page_factor=%h", factor)) reg_write(d, R_PAGE_FACTOR, factor);
+    tb_log::info($sformatf("device %0d: PAUSE_THRESHOLD %0d bytes on ports %p, ALPHA %08h, PAGE_FACTOR %03h, PORT_RATE at reset",
+                           dev_id[d], threshold, ports, pkm_dpi_reg(d, R_ALPHA), pkm_dpi_reg(d, R_PAGE_FACTOR)));
+  endtask
+
+  function void set_len(traffic_cfg cfg, int len);
+    if (len == 0) begin
+      cfg.len_mode = LEN_MIX;
+      cfg.len_min = 64;
+    end else begin
+      cfg.len_mode = LEN_FIXED;
+      cfg.len_fixed = len;
+    end
+  endfunction
+
+  // Paced traffic to the given system ports in turn, with no gaps of its own
+  function void paced(int d, int rate_gbps, int dests[$], int tc, int len);
+    traffic_cfg cfg;
+    cfg = ing[d].cfg;
+    cfg.dests = dests;
+    cfg.dest_tc.delete();
+    cfg.dest_in_turn = 1;
+    cfg.dest_next = 0;
+    cfg.unmapped.delete();
+    cfg.unmapped_permille = 0;
+    cfg.tc_min = tc;
+    cfg.tc_max = tc;
+    cfg.src_port_min = 0;
+    cfg.src_port_max = 31;
+    cfg.gap_permille = 0;
+    cfg.gap_fixed = -1;
+    cfg.bubble_permille = 0;
+    cfg.pace_num = 5 * rate_gbps;
+    cfg.pace_den = PACE_DEN;
+    cfg.remaining = -1;
+    cfg.enabled = 1;
+    set_len(cfg, len);
+  endfunction
+
+  // The scheduler issues no credit while it clears its tables after reset,
+  // 256 cycles per device of the build, so traffic starts after that
+  task perf_bring_up(int nports);
+    longint clear_done;
+    bring_up(nports, skew);
+    backpressure(1000, 0, 0);
+    clear_done = longint'(256 * int'(TB_BUILD.devices) + 1000);
+    if (cycle < clear_done) wait_cycles(int'(clear_done - cycle));
+    last_progress = cycle;
+  endtask
+
+  function void ports_of(int d, output int dests[$]);
+    dests.delete();
+    foreach (ports[i]) dests.push_back(sysport(d, ports[i]));
+  endfunction
+
+  // Holds the sources and waits until what they sent has arrived, so the
+  // next measurement starts from empty queues
+  task quiesce();
+    longint deadline;
+    for (int d = 0; d < TB_DEVS; d++) ing[d].cfg.enabled = 0;
+    deadline = cycle + longint'(window);
+    while (cycle < deadline && (sb.outstanding() != 0 || cycle - sb.last_delivery < 500)) wait_cycles(50);
+    for (int d = 0; d < TB_DEVS; d++) begin
+      ing[d].pace_bucket = 0;
+      ing[d].cfg.enabled = 1;
+    end
+  endtask
+
+  task stop_traffic();
+    for (int d = 0; d < TB_DEVS; d++) begin
+      ing[d].cfg.remaining = 0;
+      ing[d].cfg.pace_num = 0;
+    end
+    wait_drivers_idle();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Throughput
+  // ---------------------------------------------------------------------------
+
+  // Both devices send at the line rate, in turn over four ports of the other
+  // device (or of their own with +to_own) and at random over four classes,
+  // one size after the other. Each size is measured at both host ports after
+  // a warm-up. Every VOQ that holds credit is charged a largest packet at the
+  // destination, so more VOQs would need more egress buffer than the reduced
+  // profile has.
+  task test_perf_tput();
+    int lens[$];
+    bit own;
+    arg_lens(lens);
+    own = $test$plusargs("to_own");
+    perf_bring_up(arg_int("ports", 4));
+    for (int d = 0; d < TB_DEVS; d++) share_egress_buffer(d, arg_int("shares", 2));
+    for (int d = 0; d < TB_DEVS; d++) begin
+      int dests[$];
+      ports_of(own ? d : 1 - d, dests);
+      paced(d, TARGET_GBPS, dests, 0, lens[0]);
+      ing[d].cfg.tc_max = arg_int("classes", 4) - 1;
+    end
+    foreach (lens[i]) begin
+      rate_tally_t ing_from[TB_DEVS];
+      rate_tally_t egr_from[TB_DEVS];
+      if (i != 0) quiesce();
+      for (int d = 0; d < TB_DEVS; d++) set_len(ing[d].cfg, lens[i]);
+      wait_cycles(warmup);
+      for (int d = 0; d < TB_DEVS; d++) begin
+        ing_from[d] = ingress_tally(d);
+        egr_from[d] = egress_tally(d, -1);
+      end
+      wait_cycles(window);
+      for (int d = 0; d < TB_DEVS; d++) begin
+        rate_tally_t ing_to;
+        rate_tally_t egr_to;
+        string limit;
+        ing_to = ingress_tally(d);
+        egr_to = egress_tally(d, -1);
+        limit = "";
+        if (lens[i] != 0 && bus_limit(lens[i]) < real'(TARGET_GBPS))
+          limit = $sformatf(", host-bus limit %0.1f Gb/s", bus_limit(lens[i]));
+        tb_log::info($sformatf("RATE throughput %s %s device %0d: ingress %0.1f Gb/s, egress %0.1f Gb/s over %0d cycles (target %0d%s)",
+                               len_name(lens[i]), own ? "own ports" : "to the peer", dev_id[d],
+                               tally_rate(ing_from[d], ing_to), tally_rate(egr_from[d], egr_to), window, TARGET_GBPS,
+                               limit));
+        if (!meets_target(ing_from[d], ing_to) || !meets_target(egr_from[d], egr_to))
+          miss($sformatf("%s at device %0d: ingress %0.1f Gb/s and egress %0.1f Gb/s, below %0d Gb/s%s",
+                         len_name(lens[i]), dev_id[d], tally_rate(ing_from[d], ing_to), tally_rate(egr_from[d], egr_to),
+                         TARGET_GBPS, limit));
+      end
+    end
+    stop_traffic();
+    drain();
+    end_of_test();
+    finish_misses();
+  endtask
+
+  // One source sends at the line rate to one port and class, so every
+  // packet goes through one VOQ and one reorder context
+  task test_perf_context();
+    int lens[$];
+    bit own;
+    int dst;
+    int port;
+    int dests[$];
+    arg_lens(lens);
+    own = $test$plusargs("to_own");
+    perf_bring_up(4);
+    dst = own ? 0 : 1;
+    port = ports[0];
+    share_egress_buffer(dst, arg_int("shares", 1));
+    dests.push_back(sysport(dst, port));
+    paced(0, TARGET_GBPS, dests, 3, lens[0]);
+    ing[0].cfg.src_port_min = 5;
+    ing[0].cfg.src_port_max = 5;
+    foreach (lens[i]) begin
+      rate_tally_t ing_from;
+      rate_tally_t egr_from;
+      rate_tally_t ing_to;
+      rate_tally_t egr_to;
+      if (i != 0) quiesce();
+      set_len(ing[0].cfg, lens[i]);
+      wait_cycles(warmup);
+      ing_from = ingress_tally(0);
+      egr_from = egress_tally(dst, port);
+      wait_cycles(window);
+      ing_to = ingress_tally(0);
+      egr_to = egress_tally(dst, port);
+      tb_log::info($sformatf("RATE one context %s %s: ingress %0.1f Gb/s, egress %0.1f Gb/s over %0d cycles (target %0d)",
+                             len_name(lens[i]), own ? "through the loopback" : "to the peer", tally_rate(ing_from, ing_to),
+                             tally_rate(egr_from, egr_to), window, TARGET_GBPS));
+      if (!meets_target(ing_from, ing_to) || !meets_target(egr_from, egr_to))
+        miss($sformatf("one context %s: ingress %0.1f Gb/s and egress %0.1f Gb/s, below %0d Gb/s", len_name(lens[i]),
+                       tally_rate(ing_from, ing_to), tally_rate(egr_from, egr_to), TARGET_GBPS));
+    end
+    stop_traffic();
+
+    // Once idle, the VOQ holds no page, so single packets must be admitted
+    begin
+      int refused;
+      int refused_after;
+      wait_cycles(2000);
+      reg_read(0, C_ING_DROP_ADMISSION, refused);
+      for (int k = 0; k < 4; k++) begin
+        ing[0].push(sysport(dst, port), 3, 5, 1500);
+        wait_drivers_idle();
+        wait_cycles(500);
+      end
+      reg_read(0, C_ING_DROP_ADMISSION, refused_after);
+      tb_log::info($sformatf("four single packets on the idle VOQ: %0d refused at admission", refused_after - refused));
+      if (refused_after != refused)
+        miss($sformatf("%0d of four single packets refused at admission by the idle VOQ", refused_after - refused));
+    end
+    drain();
+    end_of_test();
+    finish_misses();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Isolation
+  // ---------------------------------------------------------------------------
+
+  // Both devices send paced traffic in a fixed turn of ports and lengths to
+  // five ports of device 2. One of them is then held in xoff for good, and
+  // the rate of every other port must stay within 1 % of its rate before.
+  task test_perf_isolation();
+    int rate;
+    int held;
+    rate_tally_t from[TB_PORTS];
+    real base_rate[TB_PORTS];
+    rate = arg_int("rate", 200);
+    perf_bring_up(5);
+    for (int d = 0; d < TB_DEVS; d++) share_egress_buffer(d, arg_int("shares", ports.size()));
+    for (int d = 0; d < TB_DEVS; d++) begin
+      int dests[$];
+      ports_of(1, dests);
+      paced(d, rate, dests, 2, 0);
+      ing[d].cfg.len_mode = LEN_CYCLE;
+      ing[d].cfg.len_cycle = '{64, 1500, 300, 700};
+    end
+    held = ports[0];
+    wait_cycles(warmup);
+    foreach (ports[i]) from[ports[i]] = egress_tally(1, ports[i]);
+    wait_cycles(window);
+    foreach (ports[i]) base_rate[ports[i]] = tally_rate(from[ports[i]], egress_tally(1, ports[i]));
+
+    egr[1].hold_xoff(held, 1 << 30, cycle);
+    wait_cycles(warmup);
+    foreach (ports[i]) from[ports[i]] = egress_tally(1, ports[i]);
+    wait_cycles(window);
+    foreach (ports[i]) begin
+      real blocked_rate;
+      real change;
+      int p;
+      p = ports[i];
+      blocked_rate = tally_rate(from[p], egress_tally(1, p));
+      change = base_rate[p] > 0.0 ? (blocked_rate - base_rate[p]) * 100.0 / base_rate[p] : 100.0;
+      tb_log::info($sformatf("RATE isolation device 2 port %0d%s: %0.2f Gb/s before, %0.2f Gb/s with port %0d blocked, change %0.2f %%",
+                             p, p == held ? " (blocked)" : "", base_rate[p], blocked_rate, held, change));
+      if (p != held && (change >= real'(ISO_PERMILLE) / 10.0 || change <= -real'(ISO_PERMILLE) / 10.0))
+        miss($sformatf("port %0d of device 2 changed from %0.2f to %0.2f Gb/s (%0.2f %%) with port %0d blocked", p,
+                       base_rate[p], blocked_rate, change, held));
+    end
+    egr[1].release_xoff();
+    stop_traffic();
+    drain();
+    end_of_test();
+    finish_misses();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Reserved-flow latency
+  // ---------------------------------------------------------------------------
+
+  // A reserved flow from device 1 to one port of device 2. Its zero-load
+  // latency is the mean over packets sent one at a time. Then best-effort
+  // traffic from both devices overloads the port while the flow runs at its
+  // rate, and every packet of the flow must arrive within 1,200 cycles of
+  // that latency.
+  task test_perf_reserved();
+    int port;
+    int rsv_gbps;
+    int source_gbps;
+    int len;
+    int voq;
+    int status;
+    int key;
+    int dests[$];
+    longint zero_sum;
+    longint zero_min;
+    longint zero_max;
+    longint zero;
+    longint worst;
+    longint oldest;
+    real offered;
+    int expected;
+    rate_tally_t port_from;
+    rate_tally_t port_to;
+    rsv_gbps = arg_int("rsv", 200);
+    source_gbps = arg_int("rate", 400);
+    len = arg_int("len", 512);
+    perf_bring_up(4);
+    port = ports[0];
+    share_egress_buffer(1, arg_int("shares", 1));
+
+    // Half of device 1's rate goes to the reserved flow
+    voq = (voq_port_of[0][sysport(1, port)] << 3) | RSV_CLASS;
+    setup_request(0, 0, voq, (port << 8) | dev_id[1], rsv_gbps * 160 / 3, 64, status);
+    if (((status >> 8) & 1) == 0) begin
+      tb_log::error($sformatf("reserved flow of %0d Gb/s to an idle port was not granted (SETUP_STATUS %08h)", rsv_gbps,
+                              status));
+      return;
+    end
+    key = scoreboard::flow_key((dev_id[0] << 5) | RSV_SRC_PORT, dev_id[1], port, RSV_CLASS);
+    sb.latency_flow = key;
+
+    // Zero load
+    for (int k = 0; k < 16; k++) begin
+      ing[0].push(sysport(1, port), RSV_CLASS, RSV_SRC_PORT, len);
+      wait_drivers_idle();
+      wait_delivered(6000);
+    end
+    zero_sum = 0;
+    zero_min = 64'h7FFF_FFFF;
+    zero_max = 0;
+    foreach (sb.latency[i]) begin
+      zero_sum += sb.latency[i];
+      if (sb.latency[i] < zero_min) zero_min = sb.latency[i];
+      if (sb.latency[i] > zero_max) zero_max = sb.latency[i];
+    end
+    zero = sb.latency.size() == 0 ? 0 : zero_sum / sb.latency.size();
+    tb_log::info($sformatf("RATE reserved flow zero-load latency of %0d-byte packets: mean %0d, min %0d, max %0d cycles over %0d packets",
+                           len, zero, zero_min, zero_max, sb.latency.size()));
+
+    // Reserved and best-effort packets alternate at device 1, and device 2
+    // loads the port through its loopback
+    dests.push_back(sysport(1, port));
+    dests.push_back(sysport(1, port));
+    paced(0, 2 * rsv_gbps, dests, 0, len);
+    ing[0].cfg.dest_tc = '{RSV_CLASS, 0};
+    ing[0].cfg.src_port_min = RSV_SRC_PORT;
+    ing[0].cfg.src_port_max = RSV_SRC_PORT;
+    dests.delete();
+    dests.push_back(sysport(1, port));
+    paced(1, source_gbps, dests, 1, 0);
+    wait_cycles(warmup);
+    sb.latency.delete();
+    sb.latency_at.delete();
+    port_from = egress_tally(1, port);
+    wait_cycles(window);
+    port_to = egress_tally(1, port);
+    worst = 0;
+    foreach (sb.latency[i]) if (sb.latency[i] > worst) worst = sb.latency[i];
+    oldest = 0;
+    if (sb.flows.exists(key) && sb.flows[key].size() != 0) oldest = cycle - sb.flows[key][0].cycle;
+    offered = real'(2 * rsv_gbps + source_gbps) / real'(TARGET_GBPS);
+    expected = int'(real'(window) * real'(rsv_gbps) / 4.8 / real'(len + LINE_OVERHEAD));
+    tb_log::info($sformatf("RATE reserved flow of %0d Gb/s under %0.2f:1 load of the port: %0d packets in %0d cycles (%0d offered), latency up to %0d cycles, oldest waiting %0d, against %0d + %0d",
+                           rsv_gbps, offered, sb.latency.size(), window, expected, worst, oldest, zero, RSV_SLACK));
+    if (worst > zero + RSV_SLACK || oldest > zero + RSV_SLACK)
+      miss($sformatf("reserved flow of %0d Gb/s under %0.2f:1 load: latency up to %0d cycles, oldest waiting %0d, zero-load %0d",
+                     rsv_gbps, offered, worst, oldest, zero));
+    if (sb.latency.size() == 0) miss("no packet of the reserved flow arrived under load");
+
+    // The port must be busy, or the best-effort traffic did not overload it
+    tb_log::info($sformatf("RATE reserved flow: port %0d of device 2 carried %0.1f Gb/s under load", port,
+                           tally_rate(port_from, port_to)));
+    if (!meets_target(port_from, port_to))
+      miss($sformatf("port %0d carried %0.1f Gb/s, so the best-effort traffic did not load it to %0d Gb/s", port,
+                     tally_rate(port_from, port_to), TARGET_GBPS));
+    stop_traffic();
+    setup_request(0, 0, 0, dev_id[1], 0, 0, status, 1);
+    drain();
+    end_of_test();
+    finish_misses();
+  endtask
+  // ---------------------------------------------------------------------------
+  // Fairness
+  // ---------------------------------------------------------------------------
+
+  // Classes 0 to 3 weighted 1:2:4:8 by their quanta, each sent by both
+  // devices to one port of device 2, which is eight sources. Each source's
+  // rate in every window must be within 3 % of its weighted max-min share
+  // of the port, with the demands the sources offer.
+  task test_perf_fairness();
+    int port;
+    int windows;
+    int rates[TB_DEVS];
+    int index[TB_DEVS][4];
+    int dests[$];
+    rate_tally_t from[TB_DEVS][4];
+    windows = arg_int("windows", 2);
+    rates[0] = arg_int("rate", 400);
+    rates[1] = TARGET_GBPS;
+    perf_bring_up(4);
+    port = ports[0];
+    share_egress_buffer(1, arg_int("shares", 1));
+    for (int c = 0; c < 4; c++) reg_write(1, R_QUANTUM + 4 * c, TB_CREDIT << c);
+    for (int c = 0; c < 4; c++) dests.push_back(sysport(1, port));
+    for (int d = 0; d < TB_DEVS; d++) begin
+      paced(d, rates[d], dests, 0, arg_int("len", 1500));
+      ing[d].cfg.dest_tc = '{0, 1, 2, 3};
+      ing[d].cfg.src_port_min = d + 1;
+      ing[d].cfg.src_port_max = d + 1;
+    end
+
+    // Shares of the port's line rate, from the rate each source offers
+    pkm_dpi_share_clear();
+    for (int d = 0; d < TB_DEVS; d++)
+      for (int c = 0; c < 4; c++) index[d][c] = pkm_dpi_share_add(real'(1 << c), real'(rates[d]) / 4.0);
+    pkm_dpi_share_solve(real'(TARGET_GBPS));
+
+    wait_cycles(warmup);
+    for (int w = 0; w < windows; w++) begin
+      for (int d = 0; d < TB_DEVS; d++)
+        for (int c = 0; c < 4; c++) from[d][c] = flow_tally(1, sysport(d, d + 1), c);
+      wait_cycles(window);
+      for (int d = 0; d < TB_DEVS; d++)
+        for (int c = 0; c < 4; c++) begin
+          real got;
+          real share;
+          got = tally_rate(from[d][c], flow_tally(1, sysport(d, d + 1), c));
+          share = pkm_dpi_share(index[d][c]);
+          tb_log::info($sformatf("RATE fairness window %0d device %0d class %0d (weight %0d): %0.2f Gb/s, share %0.2f Gb/s, off by %0.2f %%",
+                                 w, dev_id[d], c, 1 << c, got, share, (got - share) * 100.0 / share));
+          if (got > share * 1.03 || got < share * 0.97)
+            miss($sformatf("window %0d: device %0d class %0d took %0.2f Gb/s against a share of %0.2f Gb/s", w,
+                           dev_id[d], c, got, share));
+        end
+    end
+    stop_traffic();
+    drain();
+    end_of_test();
+    finish_misses();
+  endtask
+endclass
