@@ -30,12 +30,12 @@ ELAB_SCRIPT = read_slang -DSYNTHESIS -f syn/asap7/macro_models.f -f rtl/pk_fic_$
   hierarchy -top pk_fic; proc; flatten; opt_clean; check -assert; \
   select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr
 
-.PHONY: all ci lint elab test test-units test-top model synth clean
+.PHONY: all ci lint elab test test-units test-top perf mutants mutants-ci model synth clean
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix unit-,$(UNIT_TBS))
 
 all: ci
 
-ci: lint elab test
+ci: lint elab test mutants-ci
 
 lint: $(addprefix lint-,$(BUILDS))
 
@@ -58,8 +58,23 @@ $(addprefix unit-,$(UNIT_TBS)): unit-%:
 test-top:
 	@$(MAKE) --no-print-directory -C dv/tb
 
+# Target measurements on two full-profile devices, not in CI
+perf:
+	@$(MAKE) --no-print-directory -C dv/tb perf
+
 model:
 	@$(MAKE) --no-print-directory -C dv/model model
+
+# Mutant rows: every row, or the rows of the units named in MUTANT_UNITS (rtl
+# folder or testbench name). CI runs the units whose share has joined it.
+MUTANT_UNITS    ?=
+MUTANT_CI_UNITS := lib pk_buf pk_ing_rx pk_seg
+
+mutants:
+	@dv/mutants/run $(MUTANT_UNITS)
+
+mutants-ci:
+	@MUTANT_JOBS=4 dv/mutants/run $(MUTANT_CI_UNITS)
 
 # Synthesis and timing of one unit or the whole block, not in CI
 UNIT    ?= pk_fic

@@ -27,17 +27,22 @@ The following table gives the fields that the two handshakes use.
    * - 0
      - type
      - 3 Setup, 4 Accept, 5 Refuse, 6 Release, 7 Release ack, 8 Sync request,
-       9 Sync ack (1, 2 and 10 are flow status, credit and credit return)
+       9 Sync ack (1, 2, 10 and 11 are flow status, credit, credit return and
+       credit settle)
    * - 1
-     - egress port
-     - Setup: port of the reserved flow. Echoed in every answer.
+     - egress port, epoch
+     - Setup: port of the reserved flow in bits [4:0]. Echoed in every
+       answer. Credit, credit return and credit settle (types 2, 10, 11):
+       the epoch of section 3.4 in bits [6:5], bit 7 zero.
    * - 2
      - class, ON
      - Setup: class in bits [2:0]. Echoed in every answer.
    * - 3
      - tag
      - Setup handshake: flow tag chosen by the source. Sync: retry count of
-       the request, echoed by the ack.
+       the request, echoed by the ack. Credit and credit settle (types 2,
+       11): low bits of the credit count (interface specification,
+       section 6).
    * - 4..7
      - argument
      - Setup: rate and buffer minimum. Sync ack: bits [1:0] hold the epoch
@@ -213,8 +218,9 @@ the sender as reset. This is a full sync, in which the answerer:
   in WAIT or ACTIVE, moves it to RELEASING and tells software, so that a
   Setup still in flight is released or refused at the sender,
 - restarts its own sequence numbers toward the sender,
-- returns the credit balance of its VOQs toward the sender and resends their
-  flow status,
+- writes off the credit balance of its VOQs toward the sender without a
+  message, flushes those VOQs and sends their flow status again (interface
+  specification, section 6.4),
 - advances both epochs by one,
 - answers with both epochs and the request's tag, and starts its guard time.
 
@@ -290,6 +296,84 @@ A cell that a peer sent before it was reset is accepted until this device
 learns of the reset through its Sync request, because this device is still in
 the old session until then. It is never accepted after the full sync.
 
+3.4 Epoch of credit messages
+----------------------------
+
+After a full sync both devices count the credits of every VOQ of the pair from
+zero again (interface specification, section 6.1). A credit, credit return or
+credit settle of the old session can still be in flight: the answerer sent it
+before the Sync request reached it, and it can overtake the ack on another link.
+Read against the new counts, an old credit with a high count would be taken as many
+credits, and an old return or settle would retire credit of the new session.
+
+pk_ctl therefore writes the pair's transmit epoch toward the peer into byte 1
+bits [6:5] of every credit (type 2), credit return (type 10) and credit settle
+(type 11) as the message enters pk_ctl, with bit 7 zero. pk_voq and pk_egr_sched
+leave bits [7:5] zero and never read them. A received message of these types whose
+bits [7:5] differ from {0, receive epoch of its sender} is dropped and counted as a
+protocol error. The count field of credits and settles (byte 2 bits [7:4] and byte
+3) is not checked, and pk_ctl routes credit settles to pk_egr_sched like credit
+returns. Every full sync advances both epochs, and the guard time exceeds twice
+the largest control-cell delay, so an old message can never meet its epoch again.
+The own device has epoch 0 both ways. The count rule of pk_voq and this check must be in place
+together, because either alone lets an old credit count.
+
+3.5 Peer loss
+-------------
+
+A device holds charges for the credit it has issued to each peer until the peer
+spends, returns or settles it. A peer with no link can do none of these, so its
+charges would keep the pause limits of this device's ports filled. A synchronized
+peer to which no link has been usable for the loss time is therefore declared
+lost. The loss timer of a peer counts ticks of ``PEER_LOSS_TICK`` cycles while no
+link to the peer is usable and restarts at zero whenever one is, and the peer is
+declared lost when it reaches eight ticks, so after 7 to 8 ticks without a link
+(896 to 1,024 cycles at reset). The own device, and a peer that is not
+synchronized or not enabled, is never declared lost. Toward a declared peer the
+device then does what a core reset of its own would do, and nothing more:
+
+- it gives the peer-reset pulse of a full sync, so the peer's reorder contexts are
+  dropped (counted), its charges, active-source bits and rate reservations are
+  written off, and the balances of the own VOQs toward it are cleared without a
+  credit return,
+- it closes the setup entries toward the peer as a full sync does,
+- it moves the peer to HOLD, with epochs at their reset value, and requests Sync
+  after the hold-off, as after a core reset.
+
+Packets queued toward the lost peer belong to the old session. pk_voq renews the
+VOQs of that device on the peer-reset pulse and flushes the packets they hold,
+counted as flushed.
+
+Declarations that fall in one cycle wait in a pending bit per peer, and the
+peer-reset pulses leave one per cycle in device order, after any pulse of a full
+sync in the same cycle. Every receiver of the pulse keeps its own set of devices
+to reset, so one pulse per cycle is accepted. A declared peer stays in HOLD until
+its pulse has left. With an idle accounting pipeline the charges of a peer are
+therefore written off within
+
+  8 x ``PEER_LOSS_TICK`` + D + k x 264 cycles
+
+after its last link went down, where D is the device count of the build (16
+reduced, 128 full) and k the number of peers declared together, because
+pk_egr_sched walks the reset devices one after another, 8 cycles and 256 steps
+each. At reset values one lost peer is written off within 1,304 cycles (reduced
+profile) or 1,416 (full profile), and every peer at once within 5,000 (reduced,
+15 peers) or 34,680 (full, 127 peers). The charges are held by design until then.
+
+When a link returns, the existing Sync exchange restores the session. A peer
+that did not declare the loss answers the request with a full sync, because its
+guard time has expired, and so clears its own state toward this device. When both
+declared, both request and the lower id answers. Either side may declare alone.
+
+The hold-off is required. A declaration that requested at once could reach a peer
+still inside its guard time, which would take the request for a late retry and
+keep its old state while the declaring device cleared its own. The model finds
+this case (section 6).
+
+A peer that can reach this device while this device cannot reach it is declared
+lost by this device only. Its own charges for this device's credit stay until it
+can reach this device again.
+
 4. Timers
 =========
 
@@ -324,6 +408,11 @@ table gives the rules.
      - twice the guard time after the Release ack
      - every message of the previous use of the tag is gone and the tombstone
        has expired
+   * - loss time
+     - 8 ticks of ``PEER_LOSS_TICK``, no lower bound for safety
+     - the hold-off after the declaration covers every message in flight,
+       so the loss time only trades short outages that keep the session
+       against the time for which a lost peer's charges are held
    * - setup retry, setup timeout, release retry, sync retry
      - free
      - no safety rule depends on them. Retries must continue while the state
@@ -364,13 +453,16 @@ states that were measured on 8 threads.
        ends in one session with equal epochs, receiver never ahead of the
        sender, no unexpected message, both synchronized and quiet always
        reachable, no deadlock
-     - two devices resetting at any time, two control messages in flight
-       each way, two data cells in flight, 2-bit epochs, two cells per
-       session, retry tags 0 and 1
+     - two devices resetting or declaring the peer lost at any time, two
+       control messages in flight each way, two data cells in flight, 2-bit
+       epochs, two cells per session, retry tags 0 and 1
      - 569,039
 
 On 8 threads pk_setup finishes in seconds and pk_sync in about a minute and a
-half. pk_sync also passes with 1-bit epochs, so the 2-bit field has margin. The
+half. The peer-loss declaration of section 3.5 is modelled at any moment in
+SYNCED, which covers every link history, so the link state is left out. With the
+hold-off it has the effect of a core reset toward the peer and adds no state, and
+pk_sync still reaches 569,039 states (4 threads, 181 seconds on a loaded machine). pk_sync also passes with 1-bit epochs, so the 2-bit field has margin. The
 models leave out the following:
 
 - one source and one destination in pk_setup. Other sources appear only as a
@@ -392,8 +484,11 @@ models leave out the following:
 ==================
 
 Each rule below was added because a model found the failing case, or was
-checked by clearing its switch. The top-level tests in the last column do not
-exist yet. The following table gives the cases for the setup handshake.
+checked by clearing its switch. The setup cases run at the top level in the
+tests ``setup_cex`` and, for RULE_RELEASE_RETRY, ``setup_lost``, each ending
+with a check that the port holds no rate. The top-level tests of the Sync cases
+do not exist yet, apart from ``reset_core_twice`` for RULE_HOLD_OFF. The
+following table gives the cases for the setup handshake.
 
 .. list-table::
    :header-rows: 1
@@ -505,3 +600,14 @@ reset within the guard time, which the model confirmed in both of its forms.
      - RULE_CREDIT_RETURN
      - peer reset while the answerer holds credit toward it, check no
        unsynchronized-source drop after the sync
+   * - A resets and B declares A lost, and the two resync with A answering.
+       A then declares B lost and requests at once. B is inside the guard
+       time that it started on taking A's ack and takes the request for a
+       late retry, keeping the session that A has left.
+     - a peer-loss declaration enters HOLD and requests only after the
+       hold-off
+     - RULE_LOSS_HOLD_OFF
+     - fail every link between two devices just after they synchronized,
+       for longer than the loss time, check a full sync at the peer (its
+       ``REO_DROP_RESET`` counts the contexts) and in-order delivery after
+       the links return

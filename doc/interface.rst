@@ -133,10 +133,53 @@ Bits       Field                    Meaning
 =========  =======================  ===================================================
 
 Ports are served round-robin among ports with a packet queued and ``i_egr_xoff``
-low, and within a port the highest non-empty class goes first. A port whose xoff
-bit is high is not chosen again. Packets already chosen for it before xoff was
-seen, at most 15, still start, and a packet already started completes. Once
-``o_egr_tvalid`` is high the beat stays until it is taken.
+low, and within a port the highest non-empty class goes first. A packet starts in
+the first cycle in which ``o_egr_tvalid`` is high with its first beat, and a packet
+that has started always completes. Once ``o_egr_tvalid`` is high the beat stays
+until it is taken.
+
+``i_egr_xoff[p]`` is sampled at every rising edge of ``i_clk``. Let E be an edge at
+which it is sampled high, and count the cycles from E, the cycle that begins at E
+being the first. Then the following bound holds.
+
+- At most 6 packets of port p that had not started before E start at or after E
+  while ``i_egr_xoff[p]`` stays high. Their first beats are among the first 6 beats
+  that appear on the egress stream at or after E, where a beat already presented
+  before E is not counted.
+- With ``i_egr_tready`` high in every cycle from E on, the last of them starts no
+  later than the seventh cycle.
+
+These are the packets whose first beat had already been read from the egress
+buffer when xoff was sampled. Every other packet of port p, whether already chosen
+or still queued, waits until ``i_egr_xoff[p]`` is sampled low and then starts in
+its queue order.
+
+4.3 Multicast
+-------------
+
+A packet with the multicast bit set is replicated to the VOQ ports named by
+``MC_MEMBER`` entries base to base + count - 1 of its group's ``MC_GROUP`` entry,
+each replica in the packet's class. Every replica is delivered as a packet of its
+own, with bit 0 of its packet header flags set, and is ordered with the unicast
+packets of its (source port, destination port, class). A group with a count of
+zero, or a group number the build does not have, drops the packet
+(``ING_DROP_MC_EMPTY``). The member VOQ ports of one group must lead to distinct
+destination ports, because replicas on two VOQs keep no order between them.
+
+Multicast is admitted against the per-class limits ``MC_PAGE_LIMIT`` and
+``MC_DESC_LIMIT``, which are zero after reset, so software must set them before it
+sends multicast. One multicast packet counts once in ``ING_PKT_ACCEPTED`` and once
+per replica in ``BUF_PKT_DEQUEUED`` and ``BUF_PKT_FLUSHED``.
+
+A group in use is changed by writing the new member list into ``MC_MEMBER``
+entries that the old list does not use and then writing the ``MC_GROUP`` entry
+once. Each packet to the group then goes to every member of the old list or to
+every member of the new list, never to part of a list or to a mix of both. A
+packet whose first beat is taken after the ``MC_GROUP`` write has completed goes to
+the new list. An earlier packet may go to either list, and in the order in which
+the packets are taken, every packet that goes to the old list comes before every
+packet that goes to the new one. The entries of the old list may be written again
+once a packet to the group, taken after the ``MC_GROUP`` write, has been delivered.
 
 5 Link frames
 =============
@@ -274,9 +317,12 @@ Bytes       Bits      Field             Meaning
 ==========  ========  ================  ==================================================
 0           [7:0]     type              message type
 1           [4:0]     port              egress port at the scheduling device
+1           [6:5]     epoch             credit, credit return, credit settle: the
+                                        sender's epoch (control protocol document)
 2           [2:0]     class             traffic class
 2           [3]       on                flow status: 1 ON, 0 OFF
-3           [7:0]     tag               handshake tag
+2           [7:4]     count [11:8]      credit, credit settle: credit count, high bits
+3           [7:0]     tag, count [7:0]  handshake tag, or the credit count's low bits
 4 to 7      [31:0]    argument          depends on the type
 ==========  ========  ================  ==================================================
 
@@ -286,7 +332,7 @@ The following table gives the message types.
 Type     Name           Direction                        Argument
 =======  =============  ===============================  ====================================
 1        flow status    source VOQ to egress scheduler   none
-2        credit         egress scheduler to source VOQ   number of 2 KiB credits
+2        credit         egress scheduler to source VOQ   credits added, 1, or 0 for a probe
 3        setup          source to destination            rate [15:0], buffer minimum [30:16]
 4        accept         destination to source            none
 5        refuse         destination to source            none
@@ -295,10 +341,135 @@ Type     Name           Direction                        Argument
 8        sync request   device to peer                   zero
 9        sync ack       peer to device                   epochs [3:0]
 10       credit return  source VOQ to egress scheduler   bytes returned
+11       credit settle  source VOQ to egress scheduler   balance in bytes, two's complement
 =======  =============  ===============================  ====================================
 
 The guaranteed-flow and Sync handshakes are specified in the control protocol
-document (``doc/control_protocol.rst``).
+document (``doc/control_protocol.rst``), and so is the epoch that credit, credit
+return and credit settle messages carry in byte 1 bits [6:5]. Section 6.1 gives the
+rules of the credit messages at the scheduler, and sections 6.2 to 6.4 the rules at
+the source.
+
+6.1 Credit messages
+-------------------
+
+The egress scheduler counts, per source VOQ (egress port, class, source device),
+the credits it has issued modulo 4,096, and every credit message carries that count
+after the message in its count field (bytes 2 and 3). The argument holds 1 for a
+credit and 0 for a probe, which adds no credit and asks the source for a settle. The
+source keeps, per VOQ, the count of credits it has taken. A credit message with
+count *n* gives the VOQ *g* = (*n* - count) mod 4,096 credits when *g* is 1 to
+2,047, and sets its count to *n*. Otherwise it gives nothing. So a credit message
+lost in a control cell is taken with the next message to the VOQ, and a duplicate
+or an older message overtaken by a newer one adds nothing. Every other rule of a
+credit (section 7.1) then applies to the *g* credits.
+
+The source answers every probe at once with a settle: the VOQ's count in the count
+field and its balance in bytes after the probe, two's complement, in the argument.
+A settle needs a free message-queue entry and a synchronized peer, like a credit
+return, and is not sent without them. No other event sends a settle. The count of a VOQ is cleared at core reset and
+together with its balance when its destination device resets, by the same
+mechanism, so that a credit of the new session that reaches the VOQ first finds
+count zero.
+
+The egress scheduler applies a settle ``SETTLE_WAIT`` cycles after it took it, when
+everything the source sent before the settle has arrived or is lost. It lowers its
+outstanding credit for the VOQ to the settle's balance plus 2,048 times the credits
+issued and not yet taken (its count less the settle's), if that is less, and counts
+the difference as settled. A settle whose count is ahead of the scheduler's by more
+than 2,047 is dropped. ``SETTLE_WAIT`` must exceed the largest control-cell delay
+and the largest time from a packet's dequeue at a source to its arrival report at
+the destination (fabric skew, ``LOSS_TIMEOUT``, one ``LOSS_TICK`` and the reorder
+release backlog). The pk_egr_sched document, section 3, gives the bound within which
+a lost charge is retired.
+
+``PKT_OVERHEAD`` must be equal on every device, because a source and a destination
+must count the same cost for a packet.
+
+6.2 Flow status, credits and credit returns at the source
+---------------------------------------------------------
+
+A VOQ's flow status toward its destination device is ON while the VOQ holds a
+packet and its balance is below two credits (4,096 bytes), and OFF otherwise. The
+source sends ON when an enqueue finds the VOQ empty with a balance below two
+credits, and sends the new status when a burst changes it. A credit that leaves the
+status OFF sends OFF again. The status walker sends ON again for every VOQ that is
+ON, one VOQ every ``STATUS_INTERVAL`` cycles. A VOQ whose VOQ port is not mapped
+toward a synchronized peer sends nothing.
+
+An empty VOQ keeps at most one credit and returns the rest with a credit return
+(type 10) whose argument is the bytes returned. A flush returns the whole positive
+balance. A VOQ that stays empty with a positive balance for ``RTT_INTERVAL`` cycles
+returns all of it.
+
+The source takes every credit message in the cycle it is offered, whatever the
+state of its own outgoing messages. A flow status or a credit return that cannot
+leave at once is owed: the return bytes count as returned at once, and the status
+and the bytes are sent later in one message pair, as soon as the outgoing queue has
+room. Consequently:
+
+- A credit return may carry the bytes of several return decisions of one VOQ. The
+  sum of the arguments of all returns sent for a VOQ equals its returned total less
+  the bytes still owed (``VOQ_STATE`` words 5 and 6).
+- An owed flow status is sent with the value the VOQ has when it leaves, which may
+  differ from the one that was owed. Between two messages of one VOQ, the later one
+  reflects the later state.
+- A flow status can be sent twice with the same value.
+
+At every credit-side change of a VOQ, credited = consumed + returned + balance
+(``VOQ_STATE`` words 3, 4, 5 and 2), modulo 2^24.
+
+6.3 Credit counts and settles at the source
+-------------------------------------------
+
+Each VOQ holds a 12-bit credit count K (``VOQ_STATE`` word 7), zero after reset
+and after a peer reset (section 6.4). A credit message carries in its count field
+(byte 2 bits [7:4] above byte 3) the number of credits the destination has issued
+to the VOQ, modulo 4,096. The source takes g = (count - K) modulo 4,096 credits when
+1 <= g <= 2,047: the balance and the credited total rise by 2,048 x g and K becomes
+the count. Otherwise it takes nothing and K is kept (a repeated message, an older
+message overtaken by a newer one, or a probe that brings nothing new). The argument
+never sets the amount. A credit message lost on the way is therefore taken with the
+next one. Every rule of section 6.2 for a credit then applies, with g credits taken,
+including g = 0.
+
+A credit message whose argument is zero is a probe. The source answers it with a
+credit settle (type 11) whose count field is K and whose argument is the balance in
+bytes, two's complement, both as they stand after the probe and any return it
+caused. The settle follows that return and the flow status of the same
+operation. It is sent only toward a synchronized peer, only when the balance lies
+between -2^19 and 2^19 - 1, and only when the outgoing queue has room at once.
+Otherwise it is not sent and is never owed, because the destination probes again.
+Probes that reach the source in consecutive cycles for one VOQ, together with
+credits between them, can be answered by one settle after all of them. No other
+message is answered with a settle.
+
+6.4 Peer reset at the source
+----------------------------
+
+When this device answers a Sync request with a full sync (control protocol,
+section 3.1), the credit session with that peer restarts. The following rules hold
+for every VOQ whose destination is that peer.
+
+- The balance of the old session is written off without a message: it is added to
+  the returned total (a negative balance lowers the total), and the credit count
+  K becomes zero together with it. Nothing owed from the old session is sent, and no credit return or flow status decided before the full
+  sync reaches the peer after it, except one already offered to the control plane.
+- Every credit that the peer issues after its restart is added to the new balance.
+  It is spent, returned or held, and is never written off.
+- A burst started before the full sync and reported after it does not charge the
+  new balance. Its cost is added to both the consumed and the credited total.
+- Enqueues, bursts and credits to every device continue without a pause. A pass
+  over all VOQs completes within eight cycles per VOQ (8,192 cycles in the
+  reduced profile, 65,536 in the full profile), and bursts to other devices lose
+  at most one issue slot in eight while it runs.
+- A VOQ that holds packets at the full sync and takes no enqueue before the pass
+  or another credit-side operation reaches it is flushed, unless the eight-entry
+  peer-reset flush queue is full at that moment: its packets are discarded and
+  counted in ``BUF_PKT_FLUSHED``. Otherwise its packets are sent in the new
+  session. A packet accepted after the full sync is discarded only when its VOQ
+  is being flushed this way, and a VOQ that was empty at the full sync is never
+  flushed for it.
 
 7 Delivery and drops
 ====================
@@ -312,10 +483,28 @@ destination system port and class are delivered in the order they were accepted.
 A delivered packet carries the bytes it was accepted with, the class it was sent
 with, and its source system port.
 
-A VOQ is (destination VOQ port, class). It sends only against credit. A credit is
+A VOQ is (destination VOQ port, class). Each VOQ port names one destination device
+and egress port in ``VOQ_ATTR``, and two VOQ ports must not name the same pair,
+because the destination keeps one flow status and one credit count per source
+device, egress port and class. A VOQ sends only against credit. A credit is
 2 KiB, and a packet costs its length plus the per-packet overhead register
 (20 bytes at reset). A VOQ may send while its balance is positive, so one packet may
 take the balance negative.
+
+Credit is conserved per VOQ: credits issued equal credits consumed plus credits
+returned plus credits outstanding. Consumed covers packets that reached the egress
+buffer and, through settles (section 6.1), packets and credit returns lost on the
+way. A peer reset writes off what was outstanding toward the reset device. At the
+end of a test in which every source has gone idle, the destination's counters
+satisfy
+
+  issued = consumed + settled + returned + written off + outstanding,
+
+where outstanding is the sum of the balances the sources still hold. Software reads
+issued (``SCHED_CREDIT_ISSUED`` x 2,048), settled (``SCHED_SETTLED_BYTES``) and the
+message counts of returns and settles. Consumed is the sum of packet costs of the
+egress packet counters, and the balances are read through the ``VOQ_STATE`` table
+of each source.
 
 7.2 Drops
 ---------
@@ -358,6 +547,14 @@ synchronizes with every enabled peer before it sends data or flow status to it.
 An APB reset alone leaves the core running with its configuration. An APB access
 that the APB reset interrupts has no effect on the core. The first access after
 either reset ends completes normally.
+
+A reset of either domain must start at least 16 ``i_pclk`` cycles after the end of
+the previous reset of either domain, and ``i_pclk`` must be no faster than ``i_clk``.
+The register crossings come up again within that time. A reset that starts while
+a crossing is still coming up can lose an access handed to it between the two
+resets: the access is taken by the crossing and then neither performed nor
+answered with PSLVERR. Each crossing checks the rule with an assertion in
+simulation.
 
 9 Registers
 ===========

@@ -7,83 +7,178 @@ Pukaki-FIC Known Issues
 
 A test listed here stays in the suite. It runs in ``make test`` and is reported as
 ``XFAIL`` with its reason, so it does not stop the run. The same reasons stand in
-``dv/tb/tests.list``. The following table lists the top-level tests that fail on the
-design as it stands (``make test-top``).
+``dv/tb/tests.list``, ``dv/tb/mesh.list`` and ``dv/mutants/known.tsv``. The following
+table lists the tests that fail on the design as it stands.
 
-=======================  ==========================================================================
-Test                     Reason
-=======================  ==========================================================================
-``regs``                 A ``VOQ_MIN`` write that the shared pool cannot cover, or that finds every
-                         reserved-flow slot used, is not kept and reads back zero. The
-                         specification does not yet say what such a write does.
-``crc_recovery``         Packets lost to the loss timeout never retire their credit at
-                         pk_egr_sched, so the exposure of the ports they were sent to stays above
-                         the pause limit and those ports never get credit again.
-``link_loss_all``        Credit held by the other device for ports it cannot reach fills the pause
-                         limit of those ports, so traffic to the device's own ports stops while it
-                         has no link. This breaks the isolation requirement for the B8 case.
-=======================  ==========================================================================
+=========================  ==========================================================================
+Test                       Reason
+=========================  ==========================================================================
+``link_loss_all``          Traffic to each device's own ports changes by far more than 1 % when the
+                           other device loses its links (25,586 to 60,654 bytes in 5,000 cycles at
+                           one device). In the reduced build the egress device check (852 pages)
+                           holds about twelve source VOQs with credit at the reset page factor,
+                           17,408 bytes each, and an idle VOQ keeps one credit for
+                           ``RTT_INTERVAL``, so both devices' VOQs share that room until the lost
+                           device's charges are written off.
+``mesh_link_fail``         In the reduced mesh build a device's own-port traffic stalls while one
+                           link of the group is down, and in one seed one admitted packet is
+                           neither delivered nor counted. The last CI run passed it from both
+                           initial states, so the failure depends on timing.
+``perf_tput`` seed 41      Egress through the loopback reaches 238.6 Gb/s of 400 at 64 bytes (65:
+                           241.0, 101: 292.6, 128: 293.3, 256: 357.3, 257: 290.2, 1,500: 393.5,
+                           9,216: 398.0, mix: 373.3) with the ingress at 400 (section 2).
+``perf_tput`` seed 42      129 and 146 bytes reach 219.0 and 237.4 Gb/s, below the host-bus limits
+                           of 357.6 and 398.4 Gb/s.
+``perf_context``           One context carries 399.9 Gb/s at 1,500 bytes and 196.1 Gb/s at 64
+                           bytes.
+``perf_reserved``          Two devices load the port to about 300 Gb/s through the loopback, so it
+                           is not overloaded. The reserved flow of 80 Gb/s stays within 540 cycles
+                           against 328 + 1,200.
+``perf_fairness``          The port carries about 363 Gb/s, not 400, under 1.4:1 load, so the class
+                           0 and 1 sources get 16.0 and 32.1 Gb/s against shares of 22.5 and 40 to
+                           45 Gb/s, while the classes 2 and 3 come within 3.6 %.
+=========================  ==========================================================================
 
-2 Features and targets not yet shown
-====================================
+2 Targets not met
+=================
 
-The following table lists what is built but not yet measured or tested, and what is
-not built.
+The following table lists the targets of the requirements and of the timing plan
+that are missed or not yet measured, with the best figure and the make target that
+measured it. The top-level figures come from ``make test-top`` (reduced profile,
+through each device's loopback, because four links carry only 199.7 Gb/s) and from
+``make perf`` (full profile, zero initial state).
 
 ==========================================  ==================================================================
-Item                                        State
+Target                                      State
 ==========================================  ==================================================================
-Throughput target (400 Gb/s, 64 to 9,216    not measured: no full-size throughput test yet. The reduced
-bytes)                                      profile has four links, 200 Gb/s of fabric.
-129- to 146-byte packets at 400 Gb/s        cannot be met on a 1,024-bit bus, because each packet takes two
-                                            beats (architecture plan, section 3). Not measured yet.
-Fairness target (1:2:4:8 within 3 %)        the scheduler unit test meets it over 200,000 cycles. Over
-                                            30,000-cycle windows one 2 KiB credit is about 5 % of the
-                                            lowest-weight source's share, so the window target is at risk.
-                                            No top-level fairness test yet.
-Reserved-flow latency target                not measured
-Isolation target                            not measured
+Throughput, 400 Gb/s, 64 to 9,216 bytes     missed: 238.6 Gb/s at 64 bytes up to 398.0 at 9,216 bytes
+                                            (``perf_tput``, ``make test-top``, section 1). pk_reo's parser
+                                            takes about 1.6 steps per 64-byte packet (one per header and
+                                            one per slot a packet continues into), so it releases about 0.6
+                                            packets per cycle, and the credit loop follows that rate.
+129- to 146-byte packets at 400 Gb/s        cannot be met on a 1,024-bit bus, which takes each packet in two
+                                            beats (357.6 and 398.4 Gb/s at most). Measured: 219.0 and 237.4
+                                            Gb/s.
+Fairness (1:2:4:8 within 3 %)               the scheduler unit test meets it with sixteen sources over
+                                            200,000 cycles (``make -C dv/unit/pk_egr_sched``). At the top
+                                            level two devices give eight sources, and the port carries
+                                            385.7 Gb/s at the full profile (``make perf``), so the shares
+                                            miss by 1.9 to 4.9 %.
+Reserved-flow latency                       two devices load a port 2:1 (full) or 1.4:1 (reduced), not 4:1.
+                                            At the full profile a 200 Gb/s reserved flow reached 2,199 cycles
+                                            against 439 + 1,200 (``make perf``).
+Isolation (under 1 %)                       met at 150 Gb/s per device with one egress port blocked (largest
+                                            change 0.27 %, ``perf_isolation``). At 200 Gb/s per device the
+                                            other ports rise by 15 % at the full profile, because the device
+                                            delivers about 377 Gb/s of the 400 offered.
+Single reorder context at 400 Gb/s          451 Gb/s at 1,500 bytes in the pk_reo unit test; at the top level
+                                            399.9 Gb/s at 1,500 bytes and 196.1 Gb/s at 64 bytes
+                                            (``perf_context``)
 Three-card mesh bandwidth (design review    not measured. Four links per peer carry 199.7 Gb/s against the
 B7)                                         216.7 Gb/s needed at 9,216 bytes.
-Multicast                                   structures built (group table, member lists, replica count,
-                                            reference counts), no test drives multicast traffic
-Mesh build                                  lint and elaboration only. The link unit test runs the reduced
-                                            mesh build on request (``make -C dv/unit/pk_link mesh``).
-Guaranteed-flow setup at the top level      built and model-checked, no top-level test yet
-Coverage, formal, mutants in CI, synthesis  not in CI yet. ``make model`` runs the protocol models outside CI.
-and layout
-Review rows without a test                  see the design review table: O1, O4, O5, L1, L4, R1 (many-source
-                                            case), R2 (top-level case), R4, R6 (top-level case)
+Unit cells, about 60,000 at the reduced     missed by pk_ftx (63,486), pk_reo (173,539, before its rework),
+                                            pk_egr_tx (99,081) and pk_egr_sched (63,956) (``make synth``,
+                                            timing document section 4)
+profile
+200 ps slack at the full profile            every unit measured meets it; pk_buf and pk_reo have no
+                                            full-profile figure, and the pk_ctl run was stopped after
+                                            55 minutes
+``pk_fic`` synthesized as a whole           not run
+Layout (``make pnr``)                       not run
+Coverage and formal in CI                   not in CI. ``make model`` runs the protocol models outside CI.
+Mutants in CI                               the rows of the library, pk_buf, pk_ing_rx and pk_seg run in CI (``make mutants-ci``); the
+                                            other units' rows run only under ``make mutants``, and six rows
+                                            whose lines are gone were replaced by a later draw.
 ==========================================  ==================================================================
 
-3 Weaknesses found in design and review
+3 Features not yet shown at the top level
+=========================================
+
+The reference-model peer devices are not built, so every top-level test has two
+RTL devices, fairness has eight sources and multicast groups reach at most the
+ports of two devices. The many-source case of review row R1, the 64-byte VOQ
+rate of row O1 and the mesh flow-status cap of row L4 have no top-level test, and
+the reduced mesh build has one peer group only.
+
+4 Surviving mutants
+===================
+
+The following table lists the mutant rows that no test catches yet. Each is a
+deliberate test bug applied only to a copy, and each waits for a test.
+
+=====  =======================================================================================
+Row    Reason
+=====  =======================================================================================
+14     Every link that is up counts as announcing. No test keeps a link up without
+       announcements and checks that cells still spray over every link that reaches the
+       destination.
+17     The reserved-pool extra count starts at all ones and is cleared in the next cycle.
+       The ingress is closed for the table clear in that cycle, so the row is probably
+       equivalent; no proof has been run.
+20     The loss-timeout search pointer starts at all ones instead of zero after reset. The
+       pk_reo unit test did not tell the two apart, and the effect has not been analysed.
+26     The segmenter keeps a peer's recent context writes across that peer's reset.
+       ``peer_reset_ctx`` did not catch it; a burst timed to the peer's Sync request is
+       the likely test.
+=====  =======================================================================================
+
+5 Weaknesses found in design and review
 =======================================
 
 The following list gives weaknesses that the designers found by reasoning or in
 their own benches and that no test yet shows.
 
-- The Setup message carries the low five bits of the VOQ port as its egress port,
-  because the reservation request has no destination port field. A reserved flow whose
-  VOQ port differs from its egress port is set up on the wrong port.
-- pk_voq takes credits only while its own outgoing message queue has room. A pair of
-  saturated devices could in principle stall through pk_ctl and the links.
-- After a peer reset, a credit that the restarted peer issued before a VOQ's flush was
-  reported is cleared with the old balance, so that credit is lost at the peer's
-  scheduler.
-- Up to 15 packets already chosen for an egress port still start after its xoff rises.
-- pk_egr_sched charges one worst-case packet for every source that holds credit, so the
-  reset pause threshold of 32 KiB lets only two sources hold credit on an idle port.
-- Egress occupancy is counted in bytes while the buffer is allocated in 256-byte pages,
-  so many small packets can overflow the buffer below the byte threshold (counted as
-  egress overflow).
-- A single reorder context reaches 0.73 beats per cycle (about 450 Gb/s), below the
-  one-slot-read-per-cycle bound of the design.
-- Synthesis at 600 MHz, slow corner, reduced profile, without wire delay (``make synth``,
-  see the timing document): pk_reo fails by 1,201.8 ps (header parse and the context and
-  walk loop), pk_egr_sched passes by only 43.7 ps, and pk_fic as a whole was not timed.
-  Six units need the flow's memory limit raised because wide flop FIFOs are inferred as
-  memories.
-- ``pk_realign`` stalls all stages together, so its ready depends combinationally on
-  the downstream ready.
-- A word crossing ``pk_cdc_req`` can be lost when two source resets come closer than one
-  handshake round trip.
+- At the reset page factor of 4, a port held in xoff that receives packets shorter
+  than 44 bytes can overflow. A factor of 16 covers every length but multiplies the
+  headroom each credit needs by four.
+- The reset ``PAUSE_THRESHOLD`` is 262,144 bytes, the whole reduced egress buffer,
+  so one port keeps 400 Gb/s up to a 704-cycle credit round trip at the full profile
+  (574 cycles at the reduced one, where the device check binds first). In the reduced
+  build a port held in xoff can fill the buffer up to the device check, and the other
+  ports slow until it drains.
+- A busy VOQ's lost charge is retired only once the VOQ is quiet for a probe round. A
+  loss that leaves the destination's outstanding credit at or below zero is settled
+  only after that VOQ's next credit. A variant of ``seq_wrap`` with short packets left
+  one control cell queued 20,000 cycles after a lost cell from random state, which
+  may be this weakness.
+- A peer reset does not flush every VOQ toward the reset peer: a VOQ that takes an
+  enqueue of the new session before the background pass reaches it, or whose flush
+  finds the flush queue full, sends its older packets in the new session, and a
+  packet accepted after the sync can still be flushed in the short gap before its
+  VOQ's flush reaches pk_buf. The 3-bit peer generation aliases only after eight
+  resets of one device within one pass.
+- Peer loss: only the side that cannot reach the other declares it, so with one-way
+  reachability the other side keeps its charges. Any outage longer than the loss time
+  resets the pair, which drops reorder contexts and releases reservations. With every
+  peer lost at once, charges are written off within 5,000 cycles (reduced, 15 peers) or
+  34,680 cycles (full, 127 peers).
+- pk_ftx: the input waits for every destination while pk_frx holds all 16 loopback
+  cells; the shared store fills if more than half the side queues reach their 32-cell
+  cap at once; a control cell waiting for a busy link holds the shared control input.
+  The queue heads' link masks trail the reachability table by one cycle, so a cell can
+  go to a link one cycle after that link stopped reaching its device.
+- pk_frx: after a pk_reo stall longer than one cycle, up to two cycles are lost, and
+  any pk_ctl stall costs a few cycles because the control output has no skid.
+- Outputs not taken straight from a flop: the readies of pk_buf and pk_ing_rx and
+  ``o_tready``, and the readies and valids of pk_seg and pk_ftx, are gated with the
+  unit's reset, because a synchronous reset clears a flop only at the first edge of
+  reset. pk_voq's ``o_tbl_rsp`` is an OR of three registered answers.
+- The page memory now takes a write into its bank or skid in the cycle it is
+  accepted, so the write key reaches the bank enables and addresses in that cycle,
+  and a macro output passes the row and bank select before the output register.
+  Both pk_buf and pk_egr_tx meet the clock with it at the reduced profile
+  (``make synth``), but neither has been synthesized at the full profile since.
+- pk_reo: the input stops while any of three slot banks has fewer than three free
+  rows, so banks that drift apart stop it early (frees lift the stop).
+- pk_voq: a VOQ set again while it is the owed candidate, or set in both owed banks,
+  sends its flow status twice, the second carrying nothing owed.
+- pk_egr_tx takes no input for 256 cycles after a core reset while its queue totals
+  are cleared.
+- ``pk_cdc_req`` loses a word when a source reset starts while the crossing is coming
+  up. The interface specification requires 16 ``i_pclk`` cycles between the end of
+  one reset and the start of the next, and an assertion checks it approximately,
+  because the destination reset is sampled on the source clock. pk_regs' own
+  request and echo handshake has the same structure and was not analysed.
+- ``status_off_lost`` depends on a credit arriving after the last lost OFF, so a
+  change of a few cycles in the path can leave the repair unexercised; its runs then
+  fail on that check, not on data.

@@ -141,7 +141,10 @@ D        sub-list head written, report totals registered
 =======  ===================================================================
 
 Packets go from stage C into a three-stage reference count pipeline and then
-into a packet queue of 16 entries.
+into a packet queue of 16 entries, a ``pk_fifo_ram`` on register-file macros. A
+pop takes a queue entry and the entry is returned when the reader takes the
+packet, seven cycles later for a packet that the reader takes at once. The nine
+further entries absorb the reader while it is held by the output credit.
 
 6 Reference Counts and Reader
 =============================
@@ -157,9 +160,21 @@ The reader takes packets from the packet queue in order. Beat b of a packet
 is beat b mod 2 of its page b / 2. The next page is read from the chain table
 at the first beat of a page and arrives when the page's second beat has been
 issued. Page memory reads leave one cycle after the decision, and their data
-returns four cycles later into an output queue of eight beats. A read is
-issued only while the output queue has a free entry counted with the reads in
-flight. A page is freed two cycles after its last read is issued.
+returns three cycles later into the output queue, with its metadata carried
+along a four-stage delay line. A page is freed two cycles after its last read
+is issued.
+
+The output queue writes each returned beat with its metadata into a 6-entry
+RAM of 1,070 bits and reads the beats back in order. A word read from the RAM
+is taken in the next cycle into the output register that drives ``o_seg``,
+or into a spare register while the output register waits. The two registers
+cover the two-cycle loop from a RAM read to the pop that frees the next read.
+The reader issues a read only while it holds one of eight credits, and a credit
+returns in the cycle after pk_seg takes the beat. The loop from the read
+decision through the page memory (four cycles), the queue RAM (two cycles) and
+the output register to the credit return is eight cycles, so eight credits
+sustain one beat per cycle. The RAM holds the six credits that the two
+registers do not.
 
 A flushed packet produces no beats. Its reader walks the chain at one page
 per two cycles if it frees the chain, and is skipped in one cycle otherwise.
@@ -185,15 +200,112 @@ Readers started                pages         11            11                rea
 Descriptor free list (FIFO)    descriptors   14            10                pop, enqueue
 =============================  ============  ============  ================  ==================
 
-The page memory is ``pk_page_mem`` with four banks of one-port macros. The
-VOQ tables, the dequeue counts, the sub-list heads and the readers-started
-table are cleared after reset by a walk of one entry per cycle, 16,384 cycles
-in the full profile and 1,024 in the reduced one. ``o_desc_ready`` and
+The page memory is ``pk_page_mem`` with four banks of one-port macros
+(section 8). The VOQ tables, the dequeue counts, the sub-list heads and the
+readers-started table are cleared after reset by a walk of one entry per cycle,
+16,384 cycles in the full profile and 1,024 in the reduced one. ``o_desc_ready`` and
 ``o_burst_ready`` stay low until the walk ends. The write port is ready at
 once.
 
-8 Requests That Meet
-====================
+8 Page Memory
+=============
+
+``pk_page_mem`` holds the pages in four banks of one-port macros, one
+``pk_ram_sp`` per bank, and a page's two beats sit in the bank given by the low
+page bits. A read request is registered on entry and takes its bank in the next
+cycle, and its data returns three cycles after the request. A write is made in
+the cycle it is accepted. It goes to its bank at once when the bank is not read
+in that cycle and holds no older waiting write. Otherwise the write waits in
+the skid.
+
+The skid has four slots. Their keys (page and beat), valid bits and age order
+are flops, and their beats are held in a ``pk_ram_1r1w`` of four 1,024-bit words
+on register-file macros. A slot drains into its bank in the cycle after the skid
+RAM is read for it, and one drain starts per cycle. The read request of a cycle
+names the only bank that is read in the next one, so a drain is started only
+for a slot whose bank is then free, and it always lands. The oldest waiting
+slot of a bank is chosen, so the copies of one beat reach the bank in age order.
+
+A read that finds its beat in the skid takes the youngest matching slot from
+the skid RAM, and no drain starts in that cycle. Because a write is made in the
+cycle it is accepted, a beat can be read from that cycle on. Its bank or its
+slot holds it when the read reaches the banks one cycle later.
+
+The bank macros and the skid RAM leave their words unregistered
+(``OUTPUT_REG`` off in the RAM wrappers). The macro row select and the source
+select (bank or skid) lie between a macro output and the one output register
+of the read port, and a drained beat passes from the skid RAM through its bank's
+write select into the bank macro. No other logic follows a macro output. Write
+data reaches the macro inputs through the same write select in the cycle it is
+accepted, so it should come from a register.
+
+``o_wr_ready`` is low while every slot of the skid is taken, whether or not the
+next write would need one, so the ready depends on no input. The allocator
+offers a page from a bank that the read port does not use in the next two
+cycles, and keeps one free list per bank in a ``pk_fifo_ram`` on register-file
+macros.
+
+Every macro row of a bank adds one input to the read select of each of the
+1,024 bits, so the bank wrappers are held to as few rows as the tallest macro
+allows (``MAX_ROWS``) and take ``fakeram7_2048x39`` in 27 columns. A bank of the
+full profile is 8,192 beats deep and takes four rows (108 macros) where
+``fakeram7_256x256`` would take 32 rows. A bank of the reduced profile is 512 beats
+deep and takes one row (27 macros), of which three quarters of the words are
+unused. Two rows of ``fakeram7_256x256`` (8 macros) would hold it, at the cost of
+a further 1,024 two-input selects per bank.
+
+The unit testbench measures the write side under a continuous read stream. In
+20,000 cycles with a write offered in every cycle, all 20,000 writes are taken
+in each of the five runs of ``make -C dv/unit/pk_page_mem``, against the 99.9 %
+the testbench requires.
+
+9 Storage
+=========
+
+The following table lists every array of the unit with its shape in the reduced
+and the full profile, the loop or count that sets its depth, and where it is
+held. Arrays on macros sit behind ``pk_ram_sp`` (page memory banks) or
+``pk_ram_1r1w`` (all others).
+
+============================  ===========================  ================================  ==============
+Array                         Reduced / full               Depth set by                      Storage
+============================  ===========================  ================================  ==============
+Page memory banks             4 x 512 / 4 x 8,192 x 1,024  pages, two beats each             macros, 108 /
+                                                                                             432
+Page memory skid              4 x 1,024                    writes met while the reader       macros, keys
+                                                           stays in one bank for two pages   in flops
+                                                           (4 beats)
+Page memory free lists        4 x 256 x 8 /                pages of a bank                   macros
+                              4 x 4,096 x 12
+Page chain                    pages x 10 / 14              pages                             macros
+Descriptor record, link       descriptors x 36 / 40,       descriptors                       macros
+                              x 25 / 29
+List state, engine view       VOQs x 81 / 101, x 61 / 73   VOQs                              macros
+Dequeue counts, heads         VOQs x 11 / 15 (two),        VOQs                              macros
+                              x 26 / 30 (two)
+Replica count, readers        pages x 11 (each)            pages                             macros
+started
+Descriptor free list          descriptors x 10 / 14        descriptors                       macros
+Burst slots                   4 x 172 / 4 x 199            accept to first pop (4 cycles),   flops
+                                                           every slot follows every view
+                                                           write
+Packet queue                  16 x 63 / 16 x 67            pop to release (7 cycles), and    macros
+                                                           a reader held by its credit
+Read metadata delay line      4 x 46                       read decision to data (4 cycles)  flops, 184 bits
+Output queue RAM              6 x 1,070                    eight credits less the two of     macros
+                                                           the output stage
+Output stage                  2 x 1,070                    RAM read to pop (2 cycles)        flops
+Abort drain page list         36 x 10 / 36 x 14            pages of a maximum packet         flops, 360 bits
+============================  ===========================  ================================  ==============
+
+The burst slots stay in flops because every slot compares its VOQ with every
+view write in each cycle. The metadata delay line has no read select, because
+the page memory returns every read at the same delay. The abort drain list is
+still a flop array, which would save about 300 flops on a register-file macro
+at the cost of a two-cycle read in the abort drain.
+
+10 Requests That Meet
+=====================
 
 The following table gives the outcome where requests meet on one address or
 resource.
@@ -214,15 +326,17 @@ Replicas of one chain on several VOQs         The pop order decides. The last re
 Two pops of one chain in consecutive cycles   The readers-started count is forwarded, so both count.
 Reader frees and abort drain                  The reader takes the free port first, and holds back
                                               page-freeing beats while a drain runs.
-Page write and read in one bank               Resolved in ``pk_page_mem`` by its skid buffer.
+Page write and read in one bank               The read goes first, the write waits in the skid
+                                              (section 8).
+Page read in the cycle its write is taken     Allowed. The write is made in that cycle (section 8).
 ============================================  ==========================================================
 
 The first replica of a chain, the one with ``set_refs``, must be enqueued
 before the other replicas of that chain. A replica is read at least six
 cycles after its own enqueue, so the count is always written first.
 
-9 Verification
-==============
+11 Verification
+===============
 
 The unit testbench is in ``dv/unit/pk_buf``. ``make`` there builds it under
 Verilator with assertions on and runs every test on fixed seeds, with and
@@ -263,21 +377,65 @@ descriptor is freed twice, descriptor conservation, and that every popped
 descriptor is the next element of its VOQ.
 
 The following table gives the runs of ``make`` in ``dv/unit/pk_buf`` and their
-results.
+results. The macro build defines ``PK_MACRO_MODELS``, so every RAM wrapper that
+maps to macros in synthesis runs on the macro models.
 
-=========  ================  =====  =============  ===================================
-Profile    Test              Seed   Initial flops  Result
-=========  ================  =====  =============  ===================================
-reduced    ``random``        1      zero           pass, 1,076 packets, 1,713 bursts
-reduced    ``random``        2      random         pass, 1,046 packets, 2,489 bursts
-reduced    ``race``          3      random         pass, 15,577 packets
-reduced    ``race``          4      zero           pass, 15,649 packets
-reduced    ``rate_one_voq``  5      random         pass, 256 packets in 256 cycles
-reduced    ``rate_bursts``   6      random         pass, 192 packets in 146 bursts,
-                                                   no idle cycle
-reduced    ``reset``         7      random         pass
-full       ``random``        8      random         pass, 418 packets, 2,306 bursts
-full       ``race``          9      random         pass, 6,244 packets
-full       ``rate_one_voq``  10     random         pass, 256 packets in 256 cycles
-=========  ================  =====  =============  ===================================
+==================  ================  =====  =============  ===================================
+Build               Test              Seed   Initial flops  Result
+==================  ================  =====  =============  ===================================
+reduced             ``random``        1      zero           pass, 1,018 packets, 1,872 bursts
+reduced             ``random``        2      random         pass, 1,019 packets, 2,091 bursts
+reduced             ``race``          3      random         pass, 15,667 packets
+reduced             ``race``          4      zero           pass, 15,639 packets
+reduced             ``rate_one_voq``  5      random         pass, 256 packets in 256 cycles
+reduced             ``rate_bursts``   6      random         pass, 192 packets in 146 bursts,
+                                                            no idle cycle
+reduced             ``reset``         7      random         pass
+full                ``random``        8      random         pass, 438 packets, 1,867 bursts
+full                ``race``          9      random         pass, 6,268 packets
+full                ``rate_one_voq``  10     random         pass, 256 packets in 256 cycles
+reduced, macros     ``random``        11     random         pass, 650 packets, 1,196 bursts
+reduced, macros     ``race``          12     random         pass, 7,751 packets
+reduced, macros     ``rate_one_voq``  13     random         pass, 256 packets in 256 cycles
+reduced, macros     ``rate_bursts``   14     random         pass, 192 packets in 140 bursts,
+                                                            no idle cycle
+==================  ================  =====  =============  ===================================
 
+``make`` in ``dv/unit/pk_page_mem`` runs the page memory alone at 256 and 1,024
+pages, and once at 1,024 pages on the macro models, with random traffic, a reset
+in mid-traffic, a directed fill of the skid, a reader that takes beats in the
+cycle their writes are accepted, and a continuous read stream. All five runs
+pass.
+
+12 Synthesis
+============
+
+The following table gives the figures of ``make synth UNIT=pk_buf PROFILE=reduced``
+and ``PROFILE=full``, timed at the slow corner. Cells count standard cells and
+macros. Slack is the worst setup slack in picoseconds, as synthesized and after
+``repair_design``. The reduced figures of the first row were measured before the
+page memory and output queue changes described in sections 6 and 8.
+
+==============  ========  ======  ======  ================  ================  ======
+Profile         Cells     Flops   Macros  Slack (netlist)   Slack (repaired)  Levels
+==============  ========  ======  ======  ================  ================  ======
+reduced, old    77,185    15,056  192     +223.6            +525.9            14
+reduced         not run
+full            not run
+==============  ========  ======  ======  ================  ================  ======
+
+Neither profile of the present design has been synthesized, because no
+synthesis slot came free before this revision. The page memory now holds one
+1,024-bit register, its read output, where it held seven (the four bank output
+registers, the skid RAM output register, the write request register and the
+read output), and the output queue holds two registers of 1,070 bits where it
+held three. The remaining datapath cells are the write
+select of each bank (1,024 two-input selects per bank), the read select over the
+four banks and the skid, and the output register and spare of the output queue.
+Taking the bank macros to ``fakeram7_2048x39`` removes the 4,096 row selects of
+the reduced profile.
+
+At the full profile each bank is four rows of ``fakeram7_2048x39`` behind a row
+select of three two-input selects per bit. The tables of 8,192 and 16,384
+entries are stacks of 64 and 128 register-file macros, each behind a row select
+of 63 or 127 two-input selects per bit, about 33,000 in all.

@@ -34,8 +34,9 @@ While ``i_rst_n`` is low every valid and ready output is low and
 Port                            Dir  Type                   Use
 ==============================  ===  =====================  ==============================================
 ``i_cfg``                       in   ``regs_cfg_t``         ``dev_id``, ``peer_enable``, ``sync_guard``,
-                                                            ``setup_timeout``
-``i_cmd``                       in   ``regs_cmd_t``         ``setup_valid``, ``setup``: software request
+                                                            ``setup_timeout``, ``peer_loss_tick``
+``i_cmd``                       in   ``regs_cmd_t``         ``setup_valid``, ``setup``, ``setup_port``:
+                                                            software request
                                                             or teardown
 ``o_ctrl_valid/ready``          out  handshake              control cells to pk_ftx
 ``o_ctrl``                      out  ``ctrl_cell_t``        cell, destination and link
@@ -129,12 +130,20 @@ taken one per cycle, in order, and sent as the following table gives.
 Message                        From a synced peer       Otherwise
 =============================  =======================  ====================================
 credit                         pk_voq                   dropped
-flow status, credit return     pk_egr_sched             dropped
+flow status, credit return,    pk_egr_sched             dropped
+credit settle
 Setup, Release                 setup destination        dropped
 Accept, Refuse, Release ack    setup source             dropped
 Sync request, Sync ack         Sync machine             Sync machine
 any other type                 protocol error           protocol error
 =============================  =======================  ====================================
+
+A credit, credit return or credit settle from a synced peer whose epoch field
+(byte 1 bits [7:5]) is not the receive epoch of that peer (control protocol,
+section 3.4) is dropped and counted as a protocol error. On the transmit side, each
+such message from pk_voq or pk_egr_sched takes the transmit epoch of its
+destination in that field as it enters pk_ctl, so a message made before a full sync
+keeps the old epoch while it waits.
 
 pk_voq and pk_egr_sched each have a two-entry output queue, and a message
 waits at the head of the cell while its target is full. After a Sync message
@@ -189,6 +198,25 @@ An ack carries in argument bits [1:0] the epoch that the requester stamps
 accepts (the answerer's transmit epoch). A request carries a zero argument.
 An ack that finds the four-entry Sync output queue full is dropped, and the
 requester's retry is answered as a late retry.
+
+5.3 Peer loss
+-------------
+
+A peer is linked while any bit of its row of ``i_usable_links`` is set, taken
+through one register. A SYNCED peer that is not linked counts a second 4-bit age
+on a tick of ``peer_loss_tick`` cycles (none when the register is zero) and is
+declared lost when that age reaches 8. The age is cleared whenever the peer is
+linked or not SYNCED. A declaration moves the peer to HOLD with epoch 0 both
+ways and sets its pending bit, as the control protocol document, section 3.5,
+requires. A Sync message of the same peer decided in the same cycle wins over
+the declaration.
+
+A pointer visits one device per cycle and stops on a pending bit. The bit
+leaves as an ``o_peer_reset_valid`` pulse for that device in the next cycle that
+has no pulse of a full sync or a taken ack, and counts ``peer_lost``. The setup
+parts take the pulse like that of a full sync. A peer leaves HOLD only with its
+pending bit clear, so a pulse can never reach a later session, and every
+pending bit leaves within ``BUILD.devices`` cycles.
 
 6 Guaranteed-flow setup
 =======================
@@ -285,7 +313,8 @@ table gives their sizes.
 =====================================  ====================  ==================
 Table                                  Full                  Reduced
 =====================================  ====================  ==================
-peer table (state, age, tag, epochs)   128 x 21 bits         16 x 21 bits
+peer table (state, ages, tag, epochs,  128 x 27 bits         16 x 27 bits
+link, pending)
 source tags (state, age, flow, peer)   128 x 21 bits         32 x 19 bits
 source flows (state, request, marks)   64 x 69 bits          16 x 67 bits
 destination entries (state, key, age)  64 x 21 bits          16 x 21 bits
@@ -337,6 +366,7 @@ Field                    Event
 ``sync_done``            full sync as answerer or ack taken as requester
 ``protocol_error``       unexpected message or bad control cell, dropped
 ``no_route_drop``        cell dropped for a destination with no usable link
+``peer_lost``            peer-reset pulse of a peer declared lost
 =======================  ===================================================
 
 Protocol errors of the receive side, the Sync machine and the setup source
@@ -345,9 +375,33 @@ are ORed, so two in one cycle count once.
 10 Limits
 =========
 
-The request from pk_regs names no egress port at the destination, so Setup
-carries bits [4:0] of the VOQ port as the port. Software must map a VOQ port
-that carries a reserved flow so that those bits are its egress port.
-
 A draining entry relies on pk_egr_sched finishing its peer-reset walk within
 one guard time.
+
+A peer that can reach this device while this device cannot reach it is declared
+lost here only. Its charges for this device's credit stay at the peer until it
+can reach this device again.
+
+11 Synthesis
+============
+
+The following table gives the figures of ``make synth UNIT=pk_ctl PROFILE=reduced``
+at 600 MHz, slow corner, without wire delay. The full profile has no figures.
+
+==========================  ==============  ==============================
+Figure                      Reduced         Full
+==========================  ==============  ==============================
+Cells                       44,270          not finished
+Macros                      0               none expected
+Setup slack, netlist        +514.4 ps       not finished
+Setup slack, repaired       +447.9 ps       not finished
+==========================  ==============  ==============================
+
+``make synth UNIT=pk_ctl PROFILE=full`` was stopped after 55 minutes, 44 of them in
+technology mapping, which ran at about a fifth of one processor on a loaded
+machine. Synthesis had then reached 962 MB and technology mapping 208 MB. The
+source tags and flows and the peer table make up most of the full profile's logic,
+because every table of section 7 is in flops and is read and written through
+indexed selects over 64 flows, 128 tags and 128 peers.
+Placing the source tables and the peer table in register-file RAMs, with their
+ages kept in flops on the common tick, would remove most of that logic.

@@ -12,13 +12,14 @@ flow of the port that has a full credit of tokens, otherwise DWRR over the 8 cla
 with active sources, and within the class round-robin over the active-source bitmap
 after the class's pointer. Flow-status messages from the sources set and clear the
 bitmap bits. A credit leaves as a ``MSG_CREDIT`` message to pk_ctl with ``peer`` the
-source device, the port and class, and ``arg`` 1.
+source device, the port and class, and the VOQ's credit count (section 3.3).
 
-Every credit is charged to its port until it is spent or returned, at its size plus
-one worst-case packet, and a port takes a credit only while its buffered bytes plus
-that charge stay within its pause threshold and the whole buffer (section 3). Credit
-is spent when pk_egr_tx reports the packet's arrival, and returned by
-``MSG_CREDIT_RET`` messages from idle VOQs.
+Every credit is charged to its port, in buffer bytes, until it is spent, returned or
+settled, and a port takes a credit only while its buffer occupancy plus that charge
+stays within its pause threshold and the whole buffer (section 3.2). Credit is spent
+when pk_egr_tx reports the packet's arrival, returned by ``MSG_CREDIT_RET`` messages
+from idle VOQs, and settled when a source's ``MSG_CREDIT_SETTLE`` proves that a packet
+or a return was lost.
 
 2 Ports
 =======
@@ -29,22 +30,23 @@ The following table lists the ports.
 Port                        Dir  Type                       Use
 ==========================  ===  =========================  =========================================
 ``i_cfg``                   in   ``regs_cfg_t``             ``port_rate``, ``pause_threshold``,
-                                                            ``quantum``, ``pkt_overhead``
-``i_port_occupancy``        in   32 x ``OCC_W``             buffered bytes per port, from pk_egr_tx
+                                                            ``quantum``, ``pkt_overhead``,
+                                                            ``page_factor``, ``settle_wait``
+``i_port_occupancy``        in   32 x ``OCC_W``             buffer bytes per port (256 x pages held)
 ``i_reo_free_slots``        in   ``[SLOT_W:0]``             free reorder slots, from pk_reo
 ``i_arrival_valid``         in   pulse                      a packet reached the egress buffer
 ``i_arrival``               in   ``egr_arrival_t``          port, class, source device, length
 ``i_ctl_msg_valid/ready``   in   handshake                  messages from pk_ctl, one per cycle
-``i_ctl_msg``               in   ``peer_msg_t``             flow status and credit returns
+``i_ctl_msg``               in   ``peer_msg_t``             flow status, credit returns, settles
 ``o_credit_valid/ready``    out  handshake                  credit messages to pk_ctl
-``o_credit``                out  ``peer_msg_t``             ``MSG_CREDIT``, ``arg`` 1
+``o_credit``                out  ``peer_msg_t``             ``MSG_CREDIT``, credits and probes
 ``i_rsv_valid``             in   pulse                      reservation setup or release
 ``i_rsv``                   in   ``rsv_req_t``              flow, port and class, source, rate
 ``o_rsv_rsp_valid``         out  pulse                      answer, two cycles after the request
 ``o_rsv_rsp``               out  ``rsv_rsp_t``              flow and ``granted``
 ``i_peer_reset_valid``      in   pulse                      a peer device has reset
 ``i_peer_reset_dev``        in   device id                  the device
-``o_stats``                 out  ``egr_sched_stats_t``      ``credit_issued``, ``credit_returned``
+``o_stats``                 out  ``egr_sched_stats_t``      credits issued, returns, settles
 ==========================  ===  =========================  =========================================
 
 An arrival must be reported no earlier than the cycle in which ``i_port_occupancy``
@@ -53,115 +55,162 @@ Messages of other types are consumed and ignored, as are messages and arrivals t
 name a device at or above ``BUILD.devices``. While ``i_rst_n`` is low,
 ``o_ctl_msg_ready`` and ``o_credit_valid`` are low.
 
-After reset the unit clears its debt table (section 3.3), one entry per cycle, and
-issues no credit until it is done: 256 x ``BUILD.devices`` cycles, 4,096 in the reduced
-and 32,768 in the full profile. Flow-status messages are taken meanwhile.
+After reset the unit clears its VOQ tables, one entry per cycle, and issues no credit
+until it is done: 256 x ``BUILD.devices`` cycles, 4,096 in the reduced and 32,768 in
+the full profile. Flow-status messages are taken meanwhile.
 
 3 Credit accounting
 ===================
 
-3.1 Exposure of a source
-------------------------
+3.1 Outstanding credit and charge
+---------------------------------
 
 A source VOQ sends while its balance is positive, so its last packet may take the
-balance negative by up to one packet. Let *M* be the largest packet cost,
-9,216 + ``pkt_overhead`` bytes. For each source VOQ *v* (port, class, source device)
-the unit keeps the outstanding credit
+balance negative by up to one packet. For each source VOQ *v* (port, class, source
+device) the unit keeps the outstanding credit
 
-  O(v) = issued(v) - consumed(v) - returned(v),
+  O(v) = issued(v) - consumed(v) - returned(v) - settled(v),
 
 where consumed counts the cost (length plus ``pkt_overhead``) of each reported
-arrival. The bytes that may still arrive from *v* are at most
+arrival. While O(v) > 0 the source can still cause packets of total cost below O(v)
+and then one packet of any size to arrive. The last packet takes at most 36 pages,
+9,216 bytes. An earlier packet of length *L* takes 256 x ceil(*L* / 256) bytes, at
+most K times its cost if the page factor K = 2^a + 2^b (``PAGE_FACTOR``) satisfies
 
-  F(v) = O(v) + M - 1 when O(v) > 0, and 0 otherwise.
+  256 x ceil(L / 256) <= K x (L + pkt_overhead)
+
+for every packet length *L* the port can receive. The charge of *v* is therefore
+
+  F(v) = ceil(K x O(v)) + 9,216 when O(v) > 0, and 0 otherwise,
+
+and the charge of a port, S(p), is the sum of F over its VOQs. At the reset factor 4
+and overhead 20 the rule holds from 44 bytes. Packets of 1,500 bytes and more need
+only 1.17. A port that can receive shorter packets needs a larger factor, and every
+credit then costs more headroom (section 3.2).
 
 Packets of one VOQ arrive in the order sent. While any of them is in flight, O(v) is
 at least the balance the source had before its last packet, which was positive. So
 O(v) <= 0 means that nothing is in flight and nothing more will be sent until new
-credit arrives. The charge of a port, S(p), is the sum of F(v) over its sources.
+credit arrives.
 
 3.2 Pause rule and bound
 ------------------------
 
-A decision for port *p* starts only when
+A credit adds at most Q = K x 2,048 + 9,216 to S(p), 17,408 bytes at the reset
+factor. A decision for port *p* starts only when
 
-  occupancy(p) + S(p) + 2,048 + M - 1 <= ``pause_threshold[p]``
+  occupancy(p) + S(p) + Q <= ``pause_threshold[p]``
 
 and, over the whole device,
 
-  sum of occupancy + sum of S + charges of decisions in flight + 2 x (2,048 + M - 1) <= egress buffer bytes.
+  sum of occupancy + sum of S + Q per decision in flight + 2 x Q <= egress buffer bytes.
 
-A new credit adds at most 2,048 + M - 1 to S(p), so both sums stay within their
-limits after it. The device check keeps a second charge because its registered
-inputs may not yet include the decision started just before. Arrivals move bytes from S to the occupancy and lower the sum by at
-least the overhead, and drains and returns only lower it. Therefore, measured in
-packet bytes, a port never holds more than its pause threshold and the buffer never
-holds more than its size. The bound does not depend on the round-trip time, on xoff,
-or on how long a source keeps an idle balance. The occupancy is counted in packet
-bytes, while a packet holds whole 256-byte pages in pk_egr_tx, so thresholds that
-must also cover page rounding keep that margin.
+Both checks count whole pages and round the occupancy and the charge up, so they are
+stricter than written by at most three pages per port. The device check keeps a second
+charge because its registered inputs may not yet include the decision started just
+before. An arrival moves bytes from S(p) to the occupancy: a packet that leaves
+O(v) > 0 lowers S(p) by K x cost, no less than its pages, and the packet that takes
+O(v) to zero or below lowers it by K x O(v) + 9,216, no less than its pages. Neither
+sum grows between decisions, so a port never holds more buffer bytes than its pause
+threshold and the buffer never holds more than its size. The bound does not depend
+on the round-trip time, on xoff, or on how long a source keeps an idle balance.
 
-In the review case, 128 sources each keep 1,964 bytes after one 64-byte packet.
-Each is charged 1,964 + 9,235 = 11,199 bytes at the reset overhead of 20 bytes, so a
-port whose threshold is the whole 1 MiB buffer lets at most 93 of them hold credit,
-and their 9,216-byte packets cannot exceed it. pk_voq returns an idle balance after
-``cfg.rtt_interval`` cycles, and the charge then falls to zero.
+A threshold must cover K times the port's rate times the credit round trip, plus
+9,216 for each source expected to hold credit at once, plus Q and three pages. A
+threshold below Q plus three pages stops the port. pk_voq returns an idle balance
+after ``cfg.rtt_interval`` cycles, and the charge of that source then falls to zero.
 
-The charge makes every source holding credit cost M bytes of headroom beyond its
-outstanding credit. A threshold must cover the port's rate times the round trip plus
-M for each source expected to hold credit at once. At the reset threshold of
-32,768 bytes an empty port lets two new sources take credit at a time.
+The reset threshold is 262,144 bytes, the whole egress buffer of the reduced profile
+and a quarter of the full one. With one source holding credit at the reset factor 4
+it leaves (262,144 - 17,408 - 9,216 - 768) / 4 = 58,688 bytes of credit in flight,
+which is the reset port rate of 83.3 bytes per cycle (400 Gb/s) for a credit round
+trip of up to 704 cycles, at every packet size. In the reduced profile the device
+check binds first: 852 pages less one decision's Q and one source's 9,216 bytes
+leave 47,872 bytes, line rate up to a round trip of 574 cycles. Each further source
+that holds credit at once takes 9,216 bytes of that room, 2,304 bytes of credit in
+flight. A VOQ that holds one credit is charged 17,408 bytes at the reset factor, so
+the reduced buffer lets about twelve VOQs hold a credit at once. Traffic spread thinly
+over more VOQs than that, each keeping an idle credit for ``cfg.rtt_interval``, is
+limited by the device check rather than by the port rates. The test ``line_rate``
+(section 8) measures the port at the reset values and a round trip of 500 cycles,
+and finds it at its line rate.
 
-3.3 State
----------
+The reset values favour the rate of one port over isolation in the reduced profile.
+A port held in xoff there can fill the buffer up to the device check, and the other
+ports then share one decision's charge until it drains. In the full profile a held
+port takes at most a quarter of the buffer, and the others keep line rate up to a
+round trip of about 2,100 cycles.
 
-Sources with O(v) > 0 hold a slot. There are ``HOLDERS`` slots, the power of two at or
-above the buffer size divided by 9,216: 128 in the full and 32 in the reduced
-profile, since no more sources can be charged at once. A slot keeps the source, its
-issued total and its consumed total (23-bit wrapping counters). Every other source
-has a debt, zero or negative, in a one-read one-write RAM indexed by
-{port, class, source}. The following table gives what each event does.
+3.3 Credit counts, probes and settles
+-------------------------------------
 
-========================  ======================================================================
-Event                     Effect
-========================  ======================================================================
-credit to a holder        issued += 2,048, S(p) += 2,048
-credit to another source  O = debt + 2,048; if O > 0 the source takes a free slot,
-                          S(p) += O + M - 1 and the debt becomes 0; otherwise the debt
-                          becomes O. Without a free slot the decision fails
-arrival                   holder's consumed += cost, S(p) -= cost; an arrival of a source
-                          without a slot is counted as unmatched and changes nothing
-return                    holder's issued -= bytes, S(p) -= bytes; unmatched otherwise
-sweep of a slot           when O <= 0, S(p) -= O + M - 1, the debt becomes O, the slot is freed
-peer reset, per VOQ       slot freed and its O written off, or the debt written off; debt 0
-========================  ======================================================================
+The unit counts, per VOQ, the credits it has issued modulo 4,096 (N), and each credit
+message carries the count after it. A source takes a credit message as the
+difference between its count and its own, so a lost credit message is taken with the
+next one. The interface specification, section 6.1, gives the message rules.
 
-Arrivals are applied in their own pipeline, one per cycle. An arrival lowers S(p) by
-its cost even when it takes O to zero or below. The difference is removed by the
-sweeper, which checks one slot in every cycle the update pipeline has free. So S(p)
-may exceed the sum of F(v) for a few cycles, never fall below it.
+Every VOQ with O(v) > 0 is probed once per probe round of ``settle_wait`` cycles: a
+credit message that adds no credit and carries N. The source answers with a settle
+holding its own count C and its balance B. The unit applies the settle
+``settle_wait`` cycles after taking it. By then everything the source sent before
+the settle has arrived or is lost, so what can still arrive from the source, or is
+still held by it, is at most
 
-3.4 Invariant
+  E = B + 2,048 x ((N - C) mod 4,096),
+
+where N is the count when the settle is applied. If E < O(v), O(v) becomes E and the
+difference is counted as settled. A settle never raises O(v), and it never retires
+credit that the source holds or that is on its way to it, so it keeps the pause rule
+sound. A settle whose count is ahead of N by more than 2,047 is dropped as stale.
+
+If the source sent nothing and took no credit between its settle and its
+application, E is exactly what it holds and every lost charge of the VOQ is retired.
+If it did, the charge stays too high by what it sent, never too low, and a later
+probe retires the rest. A loss that leaves O(v) at or below zero charges nothing,
+and is settled after the VOQ's next credit.
+
+3.4 Retirement bound
+--------------------
+
+Once a source VOQ neither takes credit nor sends a packet or a return (it is idle, or
+it waits for credit with a balance at or below zero), every charge of that VOQ left
+by a lost cell or control message is retired within
+
+  2 x ``settle_wait`` + C + 2 x (largest control-cell delay) + 4 x settle-queue depth
+
+cycles, where C is one circulation of the holder queue (section 4.3), at most 256
+cycles in the reduced and 1,024 in the full profile. A lost probe or settle adds one
+``settle_wait``. A port that is paused only by lost charges issues no credit, its
+sources go quiet within ``rtt_interval``, and the port resumes within the bound. At
+reset values in the reduced profile this is about 17,000 cycles plus two control-cell
+delays.
+
+3.5 Invariant
 -------------
 
-For the whole unit, issued = consumed + returned + written off + outstanding, where
-outstanding is the sum of O over the slots plus the sum of the debts and written off
-counts what a peer reset discarded. The assertion ``a_credit_invariant`` checks it in
-every cycle from wrapping 32-bit totals kept for checks only, and ``a_exposure_exact``
-checks that each S(p) equals the charge of its slot holders. The following table gives
+For the whole unit, issued = consumed + returned + settled + written off +
+outstanding, where outstanding is the sum of O over all VOQs and written off counts
+what a peer reset discarded. The assertion ``a_credit_invariant`` checks it in every
+cycle from wrapping 32-bit totals kept for checks only. The following table gives
 the totals, which a testbench can read.
 
 ==================================  ============================================
 Signal in ``u_account``             Content
 ==================================  ============================================
 ``issued_bytes_r``                  2,048 per credit committed
-``consumed_bytes_r``                cost of every matched arrival
-``returned_bytes_r``                bytes of every matched return
+``consumed_bytes_r``                cost of every arrival of a known device
+``returned_bytes_r``                bytes of every return
+``settled_bytes_r``                 bytes retired by settles
 ``written_off_r``                   outstanding discarded by peer resets
-``slot_sum``, ``debt_sum_r``        outstanding in slots and in debts
-``unmatched_arrivals_r``            arrivals of a source without a slot
-``unmatched_returns_r``             returns of a source without a slot
+``outstanding_r``                   sum of O over all VOQs
+``negative_held_r``                 operations that found a negative charge
+``cancelled_issues_r``              credit decisions cancelled
+``probes_r``                        probes sent
 ==================================  ============================================
+
+``o_stats`` reports a credit issued, a return taken, a settle that retired credit, a
+settle dropped (queue full, stale count, reset of its device, or ``settle_wait``
+zero), and the bytes a settle retired, for the counters of the register block.
 
 4 Microarchitecture
 ===================
@@ -173,64 +222,133 @@ A decision starts at most every other cycle, for a port that has at least a cred
 of shaper tokens, demand (an active class or a ready reserved flow), room under the
 pause rule and no decision in flight. The eligibility, the global check and the
 reorder check are registered, and starting only every other cycle keeps them
-current. The occupancy inputs are registered on entry and summed over three
-stages, and the charge and each port's threshold less one charge are registered
-from the configuration. An occupancy increase therefore reaches every check before
-the arrival that caused it lowers S. The port is picked round-robin. The following
-table gives the stages.
+current. The port rule is checked for one port per cycle, in two stages, and kept
+as a room flag per port. Between two decisions of a port its occupancy plus charge
+never grows, so the flag stays true until the port's next decision, which clears
+it. A released port is checked first, in the cycle after its commit reaches the
+charge. Otherwise the check goes to the next port after the last one checked that
+has no room and is not busy, so a paused port is checked again within as many cycles
+as there are paused ports, 32 at most. A check is written only for a port that was
+not busy in either stage. The occupancy inputs come from flops of pk_egr_tx and are
+summed over three stages for the device check. The check compares the port's
+occupancy plus its charge plus Q, rounded up, and two pages, all in whole pages,
+with its threshold, which it reads from the configuration. A lower ``pause_threshold`` takes
+effect at the port's next check after its next decision. ``page_factor`` may change
+only while no credit is outstanding, because the charges recorded per VOQ were
+scaled with it. The occupancy reaches the check in the cycle it is reported, so an
+occupancy increase reaches every check before the arrival that caused it lowers S.
+The port is picked round-robin. The following table gives the stages.
 
 =======  ======================================================================
 Stage    Work
 =======  ======================================================================
 D0       port choice, the port is marked busy and the charge is reserved
-D1       the port's active classes, deficits, pointer and ready reserved flows
-D2       first ready reserved flow after the flow pointer, otherwise DWRR
-D3       bitmap read of (port, class), round-robin pointer of (port, class)
-D5       bitmap word, with the updates of the two cycles before it
-D6       first active source at or after the pointer; update entry in section 4.2
-D11      commit: credit queued, tokens, deficit and pointers updated
-D12      port and its reserved charge released
+D1       DWRR word of the port read
+D2       the port's active classes and ready reserved flows
+D3       DWRR word, next active class after the pointer, reserved flow search
+D4       quantum added, class picked, DWRR word written back
+D5       bitmap and round-robin pointer of (port, class) read
+D7       bitmap word with the updates of the two cycles before it
+D8       first active source at or after the pointer, operation issued
+D16      commit: credit queued, tokens and round-robin pointer updated
+D17      port and its reserved charge released, charge updated
+D18      room check of the port, first stage
+D19      room flag written
 =======  ======================================================================
+
+A port's next decision can start in D21, so one port takes a credit every 21 cycles,
+468 Gb/s, and eight ports take one every 2.6 cycles (section 8).
 
 DWRR serves the class at the pointer while its deficit covers a credit. Otherwise
 the pointer moves to the next active class, which gains its quantum, and is served
 if that covers a credit. A class without active sources has its deficit cleared.
-With quanta of at least 2,048 bytes every decision yields a credit. A decision fails
-when no class or source is found, when the source is under a peer reset, when no
-slot is free or when its accounting update is cancelled (section 6). A failed
-decision changes no deficit or token count.
+With quanta of at least 2,048 bytes every decision yields a credit. The credit is
+taken from the deficit in D4. A decision fails when no class or source is found,
+when the source is under a peer reset, when the holder queue is full or when its
+accounting operation is cancelled (section 6). A failed decision takes no shaper
+tokens. When its class was picked in D4, the port keeps a refund flag with the class,
+and the port's next decision adds the credit back to that deficit in D3 before it
+picks, so a failure costs the class nothing.
 
-4.2 Accounting pipeline
------------------------
+4.2 Accounting pipelines
+------------------------
 
-The per-source state is updated in one pipeline of six stages, which takes one
-operation per cycle: credit updates from D6 first, then peer-reset write-offs, then
-returns, then sweeps. The following table gives the stages.
+The per-VOQ state is split by writer, so that every arrival and every other
+operation is taken in the cycle it comes. The arrival table holds, per VOQ, the
+cost that arrived (A) and the charge the arrivals took from the port (P), and a
+copy of it is written with it. The operation table holds, per VOQ, the credit
+issued less returns, settles and write-offs (I), the charge base (G) and the count
+N. So O = I - A, and the charge the VOQ still holds in S(p) is G - P.
+
+An arrival passes five stages, A0 to A4, and takes one packet per cycle. It reads
+the arrival table in A2 and writes both copies in A4, adding the cost and the
+charge it takes: its pages, at most K times its cost. The ports' charges fall by
+that amount one cycle later. The writes of the two cycles before A4 are forwarded.
+
+Every other operation (credit, return, settle, sweep, reset write-off) passes eight
+stages in one pipeline that takes one operation per cycle. The following table gives
+them.
 
 =======  ======================================================================
 Stage    Work
 =======  ======================================================================
-I0       entry, slot lookup by comparison with all slots, debt RAM read
-I1       slot index
-I2       slot totals, debt and the free-slot candidate
-I3       outstanding of the holder, or the opening value of a new holder
-I4       outcome and change of S(p)
-I5       commit of slot and debt
-I6       S(p) and the device total take the change
+E0       entry, operation table and arrival copy read
+E2       both words, with the arrival writes of the two cycles before
+E3       outstanding O and the held charge G - P, count difference of a settle
+E4       new outstanding of a credit, return or reset, or the bound E of a settle
+E5       settle takes the lower value, both candidates scaled by K
+E6       charge F, settled bytes, new I
+E7       change of the port charge F - (G - P), new base F + P, queue check
+E8       commit of the operation table, the queue and the port charge
 =======  ======================================================================
 
-Arrivals reach S(p) one cycle after their slot, like the operations. A port is
-released one cycle after its credit's commit, so its next decision sees the new
-S(p), and a charge that is still to land has been reserved until then.
+An operation sees every arrival committed before its E2 and counts the later ones
+after itself. Those lower the charge it sets, which is what G = F + P at E2 records,
+so an arrival and a credit of one VOQ in the same cycle, or in any order around E2,
+leave S(p) equal to the VOQ's charge less the later arrivals' pages. Because a
+charge only falls by at most K times the cost that arrived, the charge a VOQ holds is
+never below F(O), and the next operation on the VOQ sets it to F(O) exactly.
 
-No two operations on one source are in flight at once. An operation that would meet
-one waits at the entry, except a credit update, which has a fixed slot. It kills a
-sweep of the same source that has not reached I5, and is cancelled otherwise.
-Arrivals for a slot that commit after its totals were read are added to the
-operation as it passes, and I4 also counts the arrival that will commit in the
-cycle of I5, so a removal takes out exactly what the slot holds.
+Rates at 64-byte packets: one 400 Gb/s port receives 0.99 arrivals per cycle, within
+the arrival pipeline's one per cycle, and needs a credit every 24.6 cycles, which
+leaves the operation pipeline over 90 % of its cycles for returns, settles and
+sweeps.
 
-4.3 Bitmaps
+No two operations on one VOQ are in flight at once. A credit has a fixed slot. It
+kills a sweep of its VOQ in E1 to E7, which puts the VOQ back in the queue
+unchanged, and is cancelled by any other operation of its VOQ. A sweep already in
+E8 is not killed, so that the commit does not wait for the source search of the
+same cycle. It commits, and the credit takes the committed word in E2 in place of
+the table read, which missed that write. Other operations wait at the entry.
+After credits, reset write-offs go first, then returns and settles take turns with
+sweeps, so a sweep gets at least one cycle in four.
+
+4.3 Holder queue and probes
+---------------------------
+
+Every VOQ that holds a charge is in the holder queue: once, or twice after a peer
+reset wrote it off while it was queued. A credit that gives a charge to a VOQ that
+held none puts it in the queue, and fails when the queue has no room. A sweep takes
+the head, sets the VOQ's charge to F(O) and puts it back while F(O) > 0, so a VOQ
+whose last packet took O(v) to zero leaves the port's charge within one circulation.
+A sweep of a VOQ with O(v) > 0 sends its probe when the VOQ has not been probed in
+the current probe round. The probe waits in a register and leaves when no credit
+waits, and a sweep sends no probe while one waits. A credit of the same VOQ that
+commits while the probe waits leaves before it, so the probe takes that credit's
+count. No credit message then carries a count older than one sent before it. The queue holds 2 x HOLDERS entries, where HOLDERS is the power of two
+at or above the buffer size divided by 9,216 (32 reduced, 128 full): the pause rule
+allows no more VOQs with O(v) > 0, because each is charged at least 9,216 bytes, and
+the second half holds VOQs whose outstanding fell to zero since their last sweep.
+
+Settles wait in arrival order in a queue of 2 x HOLDERS entries with their arrival
+cycle and the reset generation of their device. A settle is applied through the
+operation pipeline when it is due. One whose device was reset since it arrived is
+dropped, and so is one that finds the queue full, because the next probe round asks
+again. At most HOLDERS VOQs are probed in a round, and a settle waits one round, so
+two rounds of settles fit. With ``settle_wait`` zero there are no probes, and every
+settle is dropped.
+
+4.4 Bitmaps
 -----------
 
 The active-source bitmaps, one ``BUILD.devices``-bit word per (port, class), sit in two
@@ -242,25 +360,35 @@ flag in flops follows every write. The peer-reset walker clears bits through the
 same pipeline and goes first, then refresh reads for new reserved flows, then
 flow-status messages.
 
-4.4 Reserved flows
+4.5 Reserved flows
 ------------------
 
 A flow is granted when ``i_rsv.flow`` is below ``BUILD.rsv_flows``, the source is a known
 device and the port's reserved rate plus the flow's rate does not exceed
 ``cfg.port_rate``. A setup for a flow that exists is granted again only if it repeats
 the same port, class, source and rate. A release frees the flow if it names its
-source. Each flow has a token bucket in 8.8 fixed point, capped at two credits, and
-the buckets are filled in turn, one per cycle, with their rate times
-``BUILD.rsv_flows``. A flow is ready when it has a credit of tokens and its source's
+source. Each flow has a token bucket, capped at two credits, and the buckets are
+filled in turn, one per cycle, each with ``BUILD.rsv_flows`` cycles of its rate. The
+tokens count bytes in units of ``BUILD.rsv_flows`` / 256, so a fill adds the 8.8
+rate as it is. A flow is ready when it has a credit of tokens and its source's
 bit for (port, class) is set. A new flow learns that bit through a refresh read of
 the bitmap, and every later update of the bit reaches it.
 
-4.5 Shapers and the reorder buffer
+A fill selects the bucket and its rate in one cycle and adds and caps in the next.
+A credit taken from the bucket in the first cycle is taken off the selected value,
+and a bucket cleared for a new flow in that cycle skips the fill. A setup adds its
+rate to the port's reserved rate, and to the value forwarded from the previous
+commit, in parallel, and the forwarded sum is selected after the comparison.
+
+4.6 Shapers and the reorder buffer
 ----------------------------------
 
-Each port's shaper adds ``cfg.port_rate`` (bytes per cycle in 8.8) every cycle, capped
-at two credits, and a credit takes 2,048 bytes of it. Reserved credits take shaper
-tokens too.
+Each port's shaper gains ``cfg.port_rate`` (bytes per cycle in 8.8) per cycle, capped
+at two credits, and a credit takes 2,048 bytes of it. Four fill lanes serve eight
+ports each in turn and add eight cycles' worth at once, so a shaper is filled every
+eight cycles, and a fill that meets a credit of its port waits one cycle. The tokens
+count 1/32 bytes, so a fill adds the rate register as it is. Reserved
+credits take shaper tokens too.
 
 pk_reo forwards in-order bytes at once, so its buffer holds only cells waiting for an
 earlier sequence number and the release backlog, and outstanding credit no longer
@@ -272,19 +400,31 @@ behind a loss.
 5 Memories and sizes
 ====================
 
-The following table gives the storage, for the full and the reduced profile.
+The following table gives the storage, for the full and the reduced profile, and the
+loop that sets each depth. Tables read one entry at a time are RAMs behind
+``pk_ram_1r1w``. The small ones are placed on macros with ``FORCE_MACROS``, because
+the flops and their read multiplexers would cost more cells.
 
-==========================  ==========================  ==========================  =============
-Storage                     Full                        Reduced                     Kind
-==========================  ==========================  ==========================  =============
-debt table                  32,768 x 15                 4,096 x 15                  RAM 1r1w
-bitmaps, two copies         256 x 128 each              256 x 16 each               RAM 1r1w
-slots                       128 x 62                    32 x 59                     flops
-DWRR deficits and pointers  32 x (8 x 17 + 3)           as full                     flops
-round-robin pointers        256 x 7                     256 x 4                     flops
-reserved flows              64 x 55                     16 x 55                     flops
-shapers                     32 x 21                     as full                     flops
-==========================  ==========================  ==========================  =============
+=========================  ===============  ===============  ===========  ==========================================
+Storage                    Full             Reduced          Kind         Depth set by
+=========================  ===============  ===============  ===========  ==========================================
+operation table            32,768 x 58      4,096 x 58       RAM          one word per VOQ
+arrival table and copy     32,768 x 46, 2   4,096 x 46, 2    RAM          one word per VOQ
+holder queue               256 x 16         64 x 13          RAM (FIFO)   2 x HOLDERS, section 4.3
+settle queue               256 x 76         64 x 73          RAM (FIFO)   two probe rounds of HOLDERS settles
+bitmaps, two copies        256 x 128        256 x 16         RAM          one word per (port, class)
+DWRR words                 32 x 139         32 x 139         RAM          one word per port
+round-robin pointers       256 x 7          256 x 4          RAM          one per (port, class)
+credit queue               8 x 28           8 x 25           flops        decisions in flight, one per two cycles
+                                                                          over the 16 cycles to the commit
+probe register             1 x 28           1 x 25           flops        no probe is sent while one waits
+return queue               4 x 47           4 x 44           flops        one return per cycle from pk_ctl
+port charges               32 x 24          32 x 24          flops        read all at once by the pause checks
+shapers                    32 x 18          32 x 18          flops        read all at once
+reserved flows             64 x 49          16 x 51          flops        read all at once for readiness
+DWRR refunds               32 x 4           32 x 4           flops        one per port, written at the commit
+active and written flags   2 x 256          2 x 256          flops        read all at once
+=========================  ===============  ===============  ===========  ==========================================
 
 6 Requests that meet
 ====================
@@ -297,68 +437,126 @@ Case                                                 Outcome
 flow status and a decision read of the same word     either order, the decision fails if the
 in the same cycle                                    bit it needed was cleared
 two updates of one bitmap word in successive cycles  both applied, in arrival order
-credit update and a sweep of the same source         the sweep is killed before I5; at I5 the
-                                                     credit update is cancelled
-credit update and a return or write-off of the same  the credit update is cancelled
-source in flight
-return or write-off meeting any operation on its     waits at the entry
-source
-arrival and a removal of its slot in one cycle       the removal accounts for the arrival
-arrival for a slot removed earlier                   unmatched, counted, no effect
+arrival and an operation of one VOQ in one cycle     the arrival counts before the operation
+                                                     if it committed before the operation's
+                                                     E2, after it otherwise (section 4.2)
+credit and a sweep of the same VOQ                   the sweep is killed, its VOQ requeued,
+                                                     unless it is in E8, where it commits
+                                                     and the credit takes its word
+credit of a VOQ whose probe waits                    the credit leaves first, the probe
+                                                     takes its count
+credit and a return, settle or write-off of the      the credit is cancelled
+same VOQ in flight
+return, settle or write-off meeting any operation    waits at the entry
+on its VOQ
+credit that gives a charge when the holder queue     the credit is cancelled
+is full
+settle of a device reset since it arrived            dropped, counted
 two setups of one reserved flow in successive        the second sees the first (forwarded)
 cycles
 setup and release in one cycle                       the request goes first, the walker waits
 peer reset of a device already being walked          walked again after the current walk
-peer reset and a credit for that device in flight    cancelled, unless it commits in the
+peer reset and a credit for that device in flight    cancelled in E7, unless it commits in the
                                                      cycle after the pulse
 ===================================================  ==========================================
 
 7 Peer reset
 ============
 
-A reset of device *d* blocks every decision for *d* from the next cycle, and credit
-updates for *d* already in the accounting pipeline are cancelled at I4. Only a credit
-committed in the cycle after the reset pulse still leaves, and the walk writes it
-off with the rest. After eight cycles, so
-that arrivals already reported have landed, a walker takes 256 steps, one per
-(port, class). Each step clears bit *d* of the bitmap word, writes off the outstanding
-or the debt of VOQ (port, class, *d*) and, in the first ``BUILD.rsv_flows`` steps,
-releases flow *step* if its source is *d*. A step takes at least one cycle and more
-when the accounting pipeline is busy. The block ends with the walk. Flow-status
-messages wait while the walker uses the bitmap port.
+A reset of device *d* blocks every decision for *d* from the next cycle, flips the
+reset generation of *d* so that its queued settles are dropped, and cancels credit
+operations for *d* still before E8. Only a credit committed in the cycle after the
+reset pulse still leaves, and the walk writes it off with the rest. After eight
+cycles, so that arrivals already reported have landed, a walker takes 256 steps, one
+per (port, class). Each step clears bit *d* of the bitmap word, writes off the
+outstanding of VOQ (port, class, *d*), sets its count to zero and, in the first
+``BUILD.rsv_flows`` steps, releases flow *step* if its source is *d*. A step takes at
+least one cycle and more when the operation pipeline is busy. The block ends with the
+walk. Flow-status messages wait while the walker uses the bitmap port.
 
 8 Verification
 ==============
 
-The unit testbench (``dv/unit/pk_egr_sched``) models the source VOQs (balance,
-flow status ON below two credits, idle returns), the control and fabric delays and
-the egress buffer, and sends flow-status messages in every cycle, filling idle
-cycles with updates for unscheduled ports. Expected values come from the model. The
-following table gives the tests and what the reduced build measured.
+The unit testbench (``dv/unit/pk_egr_sched``) models the source VOQs (balance, credit
+count, flow status ON below two credits, idle returns, settles in answer to probes),
+the control and fabric delays and the egress buffer in whole pages, and sends
+flow-status messages in every cycle, filling idle cycles with updates for
+unscheduled ports. Expected values come from the model. ``make -C dv/unit/pk_egr_sched``
+runs seed 1 from zero, seed 2 from random initial state and seed 3 with the macro
+models behind the RAM wrappers, all with assertions on. The following table gives
+the tests and what the reduced build measured with seed 1.
 
 ============  =====================================================  ====================================
 Test          Check                                                  Measured
 ============  =====================================================  ====================================
-fairness      16 sources, classes weighted 1:2:4:8, one port: each   8,105 credits in 200,000 cycles
-              within 3 % of its weighted max-min share               (8,138 at the port rate), every
-                                                                     source within one credit
-decision      8 ports without rate limit: at least one credit        one credit every 2 cycles,
-              every 16 cycles, no gap over 16 cycles                 longest gap 2 cycles
+fairness      16 sources, classes weighted 1:2:4:8, one port: each   8,121 credits in 200,000 cycles
+              within 3 % of its weighted max-min share               (8,138 at the port rate)
+decision      8 ports without rate limit: at least one credit        7,620 credits in 20,000 cycles,
+              every 16 cycles, no gap over 16 cycles                 longest gap 7 cycles
+line_rate     one source of 64-byte packets at the reset rate,       4,069 credits in 100,000 cycles
+              threshold and page factor, 60 cycles of control and    (4,068.9 at the port rate), peak
+              440 of fabric delay, the buffer draining a packet per  2,622 buffer bytes
+              cycle: at least 99 % of the port rate
 pause         the review case on a 65,536-byte threshold with the    peak 55,296 bytes, every source
-              port stopped; occupancy within the threshold, then     served after the port resumes
+              port stopped, occupancy within the threshold, then     served after the port resumes
               every source finishes
-accounting    random sizes, returns, credit backpressure and a peer  totals, outstanding and exposure
-              reset; totals and exposure against the model           equal to the model
-reserved      a flow at a quarter of the port rate against an        1,525 credits, 610 needed; the
+accounting    random sizes, returns, credit backpressure and a peer  totals, outstanding and charge
+              reset; totals and charges against the model            equal to the model
+loss          random traffic losing 3 % of data packets and credits  57,169 bytes lost, 57,077 settled,
+              and 5 % of returns, probes and settles; afterwards     the rest left at or below zero;
+              settled at most lost, the rest only where O <= 0, and  no charge left over
+              every port's charge equal to the model
+pages         64-byte and 257-byte packets from 8 sources to a port  peak 49,394 buffer bytes of 65,536
+              in xoff at 65,536 bytes, factor 4: buffer bytes
+              within the threshold, then every source finishes
+reserved      a flow at a quarter of the port rate against an        1,524 credits, 610 needed; the
               overloading class; an excess flow refused              excess flow refused
+probe_order   two sources on unlimited ports, probe rounds of 64     1,162 probes and 3,876 credits in
+              cycles and the credit output ready a quarter of the    40,000 cycles, every count in order
+              time: every probe and credit carries the VOQ's count
 ============  =====================================================  ====================================
 
-Each test also checks, at every credit, that the model's occupancy plus the model's
-F(v) of the port is within its threshold, and at every arrival that the model's
-buffer is within its threshold and size. The runs use seed 1 from zero and seed 2
-from random initial state, with assertions on.
+Each test also checks, at every credit, that the model's occupancy plus the charge of
+the port's true outstanding is within its threshold, and at every arrival that the
+model's buffer is within its threshold and size.
 
-The reduced fabric build was synthesized with the project flow (``syn/Makefile``)
-and timed at the slow corner with ideal clocks: 154,068 cells and 32 macros, worst
-setup slack -212.5 ps on 34 endpoints as synthesized and +152.3 ps after
-electrical repair. Neither layout nor the full profile was run.
+9 Synthesis
+===========
+
+The unit was synthesized with ``make synth UNIT=pk_egr_sched PROFILE=full`` and
+``make synth UNIT=pk_egr_sched PROFILE=reduced`` and timed at the slow corner with ideal
+clocks and no wire load. The full profile was run on the current RTL. The reduced
+profile was last run before the paths of this section were pipelined and was not run
+again. The following table gives the results. Layout was not run.
+
+=========================  ==========  ==========
+Figure                     Reduced     Full
+=========================  ==========  ==========
+cells, macros included     65,874      171,357
+flops                      7,618       11,268
+macros                     109         788
+area (um2)                 37,270      234,249
+setup slack, synthesized   -1,745.9    -18,902.7
+setup slack, repaired      +273.7      +247.0
+failing endpoints          0           0
+=========================  ==========  ==========
+
+The reduced build misses the target of about 60,000 cells. Much of its logic is the
+row selects of the three VOQ tables, 32 macro rows of 46 to 58 bits each, and the
+synthesis inserts 6,966 buffers. Its flops hold the operation stages, the per-port
+charges and shapers, and the queues. Before repair, single gates drive the hundreds
+of loads of the stage registers, which the repaired figure removes.
+
+The full build meets timing after repair. Its worst path, 20 levels at +247.0 ps,
+adds four ports' occupancies from ``i_port_occupancy`` into ``occ_quad_r``, and the
+next run from the operation entry to the read enables and addresses of the VOQ table
+macros, 17 to 19 levels at +258.5 to +292.0 ps. The paths that failed before are
+pipelined as follows. The reserved-flow fill selects the bucket and its rate a cycle
+ahead of the add and cap (section 4.5). A setup forms both of its rate sums before
+the forwarding select. A credit no longer kills a sweep in E8, which took the source
+search into the commit (section 4.2). The shaper fill turn and the ports of the
+charge updates are registered one-hot.
+
+In the reduced build of the earlier RTL the worst paths ran from a reserved-flow
+request (``u_rsv.r1_qid_r``) to the flow table and the port's reserved rate, 19 and
+20 levels at +273.7 and +274.7 ps.

@@ -6,21 +6,26 @@ pk_frx Fabric Receive
 ==========
 
 pk_frx parses each link's word stream into frames, checks every frame's CRC, and
-drops and counts any frame that fails. Good data cells are staged per link as whole
-cells and handed to pk_reo one per cycle, round-robin over the links and the
-internal loopback. Control cells go to pk_ctl through their own staging and queue,
-reachability cells go to pk_ftx, and credit frames update the link-level credits.
-The frame formats are those of the Pukaki-FIC Interface Specification, section 5.
+drops and counts any frame that fails. Good data and control cells are staged in
+RAM word lanes, and whole cells are read out round-robin over the links and the
+internal loopback, data cells to pk_reo and control cells to pk_ctl, one of each
+per cycle. Reachability cells go to pk_ftx, and credit frames update the
+link-level credits. The frame formats are those of the Pukaki-FIC Interface
+Specification, section 5.
+
+The links are taken in groups of four (``FRX_LANE_PHASES``). A group shares one
+set of staging lanes, and the loopback has lanes of its own. The reduced build has
+one group and the full build three.
 
 2 Ports
 =======
 
-The following table lists the ports.
+The following table lists the ports. Every output is driven by a register.
 
 =========================  ===  ==========================  =========================================
 Port                       Dir  Type                        Use
 =========================  ===  ==========================  =========================================
-``i_cfg``                  in   ``regs_cfg_t``              not used
+``i_cfg``                  in   ``regs_cfg_t``              link credit fields, read by an assertion
 ``i_rx_data/valid``        in   per link                    received word, no backpressure
 ``i_link_up``              in   per link                    words are ignored while it is low
 ``i_lb_valid/cell``        in   ``lb_cell_t``               loopback cell, taken in its cycle
@@ -32,18 +37,22 @@ Port                       Dir  Type                        Use
 ``o_lb_data_return``       out  pulse                       a loopback data cell left staging
 ``o_lb_ctrl_return``       out  pulse                       a loopback control cell left staging
 ``o_reach_valid/reach``    out  ``reach_upd_t``             one link's announced device bitmap
-``o_stats``                out  ``frx_stats_t``             section 7
+``o_stats``                out  ``frx_stats_t``             section 8
 =========================  ===  ==========================  =========================================
 
 Loopback cells carry ``link`` = ``LOOPBACK_LINK`` on ``o_cell`` and ``o_ctrl``. In
-``o_cell`` the words past the cell's length are zero. While ``i_rst_n`` is low,
-``o_cell_valid``, ``o_ctrl_valid`` and ``o_reach_valid`` are low.
+``o_cell`` the words past the cell's length are zero. The cell length of a
+loopback cell is read from its header, so ``i_lb_cell.words`` is not used. While
+``i_rst_n`` is low, ``o_cell_valid``, ``o_ctrl_valid`` and ``o_reach_valid`` are
+low. ``i_cell_ready`` and ``i_ctrl_ready`` are used in the cycle they are
+presented.
 
 3 Framing and CRC check
 =======================
 
-Outside a frame every word is tried as a frame start. The following table gives the
-starts that are accepted.
+Each link's word and valid are registered at the input, and the parser works on
+the registered word. Outside a frame every word is tried as a frame start. The
+following table gives the starts that are accepted.
 
 =================  ===============  ============================================
 Type (byte 0)      Words (byte 1)   Frame
@@ -63,8 +72,8 @@ The CRC runs one word per cycle, 16 bytes per word and 12 bytes for the last wor
 The last word's CRC and the stored CRC (bytes 12 to 15, least significant byte
 first) are registered and compared in the next cycle, the check stage. A frame
 that fails is dropped and counted as a CRC error. A data or control cell that
-arrives while its staging is full breaks the credit rule; it is counted as
-malformed when it starts, and not staged.
+arrives while its staging is full breaks the credit rule. It is counted as
+malformed when it starts, and it is not staged.
 
 4 Link credits
 ==============
@@ -84,59 +93,157 @@ peer control returned  a credit frame passes its check (copied from byte 6)
 
 When a credit frame passes, its sent count minus the received count of the same
 class is the gap. A gap of 1 to 127 counts that many cells as received and freed at
-once and is reported in ``lost_cell`` one per cycle; a larger gap is taken as stale
+once and is reported in ``lost_cell`` one per cycle. A larger gap is taken as stale
 and ignored. A lost cell therefore never leaks a credit, and a lost frame is
 corrected by the next. The returned counts are published as ``own_*_returned`` and
 the peer's as ``peer_*_returned`` in ``o_link_credit[l]``. Every count of a link is
-held at zero while ``i_link_up`` is low, and the link's staging is cleared when the
-link comes up.
+held at zero while the link is down, and the link's staging is cleared in the
+first cycle the registered link status is up.
 
-5 Staging and arbitration
-=========================
+A staging slot is counted as taken from the check of its cell until the cell
+leaves staging. A cell that starts while all ``FRX_DATA_CELLS`` (or
+``FRX_CTRL_CELLS``) slots of its link are taken is the credit violation of
+section 3.
 
-Each link stages data cells whole in 16 word lanes of ``pk_ram_1r1w`` and control
-cells in 4 lanes. A word is written into lane k of the tail slot as word k arrives,
-and the slot is committed when the cell passes its check. A failed cell's slot is
-reused by the next cell. The following table gives the staging of one link, and
-the loopback has the same.
+5 Staging
+=========
 
-===============  =======  ====================================  ========================
-Staging          Slots    Shape                                 Depth constant
-===============  =======  ====================================  ========================
-data             16       16 lanes of 16 x 128 bits             ``FRX_DATA_CELLS``
-control          4        4 lanes of 4 x 128 bits               ``FRX_CTRL_CELLS``
-===============  =======  ====================================  ========================
+5.1 Word lanes
+--------------
 
-The credit registers (``cfg.link_data_credits``, ``cfg.link_ctrl_credits``) of the
-peer must not exceed these depths.
+A group stages data cells in 16 word lanes and control cells in 4, each lane a
+``pk_ram_1r1w`` of 128-bit words. The address of a lane is the link's index in the
+group and the slot. Word k of a cell is written into lane base + k (modulo the
+lane count), so a whole cell is read in one cycle from all lanes at one address
+and rotated back by its base.
 
-Each cycle a round-robin choice among the links and the loopback with a staged data
-cell reads one cell, all lanes at once. The read returns two cycles later and
-enters a 4-cell output queue to pk_reo. A read is issued only while the reads in
-flight and the queued cells number fewer than 4, so the queue never overflows and
-one cell per cycle is sustained while pk_reo takes one per cycle. The cell's credit
-is returned when its read is issued. Control cells have the same arbitration and a
-queue of their own toward pk_ctl, so a stalled pk_reo never holds up control cells.
+Every lane can take one write per cycle, and the four links of a group may deliver
+a word in the same cycle. The lanes are therefore split into four classes by their
+index modulo 4, and in cycle t link j may write only lanes of class t + j (modulo
+4). Consecutive words of a cell fall into consecutive classes, so once a cell's
+first word is written the words behind it follow one per cycle. The first word
+takes the class its link owns in its write cycle, and that class is the cell's
+base. It is kept per slot in a small table beside the lanes.
 
-A data cell reaches ``o_cell_valid`` five cycles after its last word arrives when
-no other cell waits: the check, the commit, the read issue, two cycles of read, and
-the output queue.
+5.2 Delay line
+--------------
 
-Loopback cells are written whole into the loopback staging in the cycle they
-arrive and are committed at once, without a CRC check. pk_ftx sends them only
-against the loopback credits, which equal the staging depths, so they always fit.
+A word is given its write cycle when it leaves the parser, one to four cycles
+later, and waits for it in a four-stage delay line that shifts every cycle. A word
+follows the word ahead of it when that word is still waiting. Otherwise the first
+word of a cell leaves in the next cycle, and any other word in the next cycle that
+its link owns the class of its lane, which is at most four cycles away. Words
+arrive at most one per cycle, so no word waits longer, and the delay line needs no
+flow control.
 
-6 Reachability cells
+A cell is committed to its slot when its last word is written and its check has
+passed. The check falls in the first cycle that word can be written. A failed or
+malformed cell is not committed, and its slot is reused by the next cell.
+
+5.3 Loopback
+------------
+
+Loopback cells are written whole into the loopback lanes (16 for data, 4 for
+control) in the cycle they arrive and are committed at once, without a CRC check
+and with a base of zero. pk_ftx sends them only against the loopback credits,
+which equal the staging depths, so they always fit.
+
+5.4 Storage and depths
+----------------------
+
+The following table lists every array of the unit, with the loop that sets its
+depth. Macro counts are those that ``pk_ram_1r1w`` chooses, per group where the
+array is per group.
+
+=========================  ==================  ===========================  ==========================================
+Array                      Words x bits        Form                         Depth set by
+=========================  ==================  ===========================  ==========================================
+data lanes, per group      16 x 64 x 128       32 ``fakeregfile_64x64``     4 links x ``FRX_DATA_CELLS``, section 5.5
+control lanes, per group   4 x 16 x 128        12 ``fakeregfile_32x46``     4 links x ``FRX_CTRL_CELLS``, section 5.5
+cell base, per link        16 x 2 and 4 x 2    flops                        one entry per slot
+loopback data lanes        16 x 16 x 128       48 ``fakeregfile_32x46``     ``FRX_DATA_CELLS``, section 5.5
+loopback control lanes     4 x 4 x 128         12 ``fakeregfile_32x46``     ``FRX_CTRL_CELLS``, section 5.5
+delay line, per link       4 x 128             flops                        longest wait for a lane class
+RAM output registers       one cell per stage  flops                        macro outputs registered
+output register and skid   2 x 2,057 (data)    flops                        section 6
+output register            1 x 516 (control)   flops                        section 6
+reachability bitmap        1 x 128 per link    flops                        one announcement waiting per link
+=========================  ==================  ===========================  ==========================================
+
+The reduced build has 104 macros and the full build 192.
+
+5.5 Credit loops
+----------------
+
+A link's data depth is the number of cells the peer may have outstanding, and it
+must cover the credit round trip at the link rate. At 50 Gb/s a link carries a
+word in about 65 % of cycles, so ``FRX_DATA_CELLS`` = 16 cells last 394 cycles of
+16-word cells and 98 cycles of 4-word cells. The following table gives the share
+of the round trip spent in pk_frx when the output is free. The rest is the peer's
+transmit queue, pk_ftx inserting the credit frame, and the PCS and wire in both
+directions.
+
+==========================================================  ===========
+Step                                                        Cycles
+==========================================================  ===========
+last word of a cell at ``i_rx_data`` to its commit          2 to 5
+commit to the cell reaching the output register             3
+output register to ``own_data_returned`` moving             1
+credit frame at ``i_rx_data`` to ``peer_data_returned``     3
+==========================================================  ===========
+
+``FRX_CTRL_CELLS`` = 4 control cells last 25 cycles at the full link rate, which
+is less than the round trip, so a link that carries nothing but control cells is
+paced by its control credits. Control cells are a small share of normal traffic.
+
+The loopback loop runs from pk_ftx sending a cell to ``o_lb_data_return``
+reaching pk_ftx. The cell is written in the cycle ``i_lb_valid`` is high, reaches
+the output register three cycles later, and ``o_lb_data_return`` follows one cycle
+after that. pk_frx thus holds the credit for four cycles and pk_ftx's registers
+add at least one, so one loopback cell per cycle needs at least five credits. The
+loopback staging holds ``FRX_DATA_CELLS`` because pk_ftx grants that many, and a
+``fakeregfile_32x46`` holds 32 words whatever depth up to 32 is used.
+
+6 Readout
+=========
+
+Data and control cells each have a readout of the same form. Each cycle a
+round-robin choice among the links and the loopback with an unread staged cell
+reads one whole cell. The data returns two cycles later in the RAM output
+registers. It is rotated by its base, words past its length are cleared, and the
+cell is loaded into the output register in that cycle.
+
+A read does not free its slot. The cell leaves staging, and its credit is
+returned, when it enters the output register (or the skid of the data readout).
+When a read returns and finds no room, that cell and the reads behind it,
+including one issued in the same cycle, are dropped and read again from their
+slots. Reads thus go out without regard to ``i_cell_ready``, which only decides
+which cells are kept. Several reads of one source can be in flight, at successive slots behind
+its head. The data readout has a skid of one cell, so a stall of one cycle costs
+no read again. A longer stall costs two cycles after it ends. The control readout
+has no skid. A link that comes up drops every read in flight in the same way,
+because its slots restart.
+
+A data cell reaches ``o_cell_valid`` six cycles after its last word arrives when
+its words came back to back and no other cell waits: the input register, one
+cycle of delay line, the commit, two cycles of RAM read and the output register. A
+word that waits for its lane class adds up to three cycles. A loopback cell
+reaches ``o_cell_valid`` four cycles after ``i_lb_valid``.
+
+7 Reachability cells
 ====================
 
-A reachability cell that passes its check leaves its word 1 in a per-link holding
-register. One held bitmap per cycle goes out on ``o_reach``, round-robin over the
-links. A newer announcement on a link replaces one that is still waiting.
+A reachability cell's word 1 is copied into a per-link holding register as it
+arrives, and the bitmap is announced once the cell passes its check. One held
+bitmap per cycle goes out on ``o_reach``, round-robin over the links. A newer
+reachability cell on a link replaces a bitmap that is still waiting, and if the
+newer cell then fails its check, neither is announced. The fabric element repeats
+its announcement within the reachability age interval.
 
-7 Statistics
+8 Statistics
 ============
 
-The following table gives the event fields, each one bit per link.
+The following table gives the event fields, each one bit per link and registered.
 
 =====================  ===================================================
 Field                  Pulse per
@@ -148,23 +255,61 @@ Field                  Pulse per
 ``lost_cell[l]``       cell counted as lost from a credit frame's gap
 =====================  ===================================================
 
-8 Requests on one resource
+9 Requests on one resource
 ==========================
 
-A cell that commits in the check stage and the next cell's first word meet in one
-cycle. The new cell takes the slot after the committed one. A commit and a read of
-the same staging in one cycle both apply. A credit frame's gap and a read in one
-cycle both add to the returned count. A read and a link coming up in one cycle
-meet on the staging pointers: the read still returns its cell, and the pointers
-restart.
+The following table gives the outcome where two requests meet.
 
-9 Verification
-==============
+====================================================  ===================================================
+Requests in one cycle                                 Outcome
+====================================================  ===================================================
+a cell's last word written, the next cell's first     the first word waits in the delay line and is
+word parsed                                           written one or more cycles later, in the next slot
+two links of a group with a word to write             each writes its own lane class, no conflict
+commit and departure on one link's staging            both apply
+credit frame gap and a departure on one link          both add to the returned count
+departure of a link's cell and that link coming up    the cell is delivered, the slots restart, and no
+                                                      credit is returned for it
+loopback cell and a full loopback staging             cannot happen, pk_ftx holds the credit
+====================================================  ===================================================
 
-The link unit testbench (dv/unit/pk_link) checks that every cell and control cell
-arrives intact, exactly once and in order per link, through random receive
-backpressure. The ``corrupt`` test flips bits in about one word in a hundred, then
-corrupts the type byte of four data cells, and requires the CRC error and malformed
-counts to cover them, every link credit to come back, and full link use afterwards.
-The ``flap`` test drops links under traffic and reconciles every cell as delivered,
-lost on the wire, or counted as discarded.
+10 Synthesis
+============
+
+The following table gives the figures of ``make synth UNIT=pk_frx PROFILE=reduced``
+and ``make synth UNIT=pk_frx PROFILE=full`` at the slow corner. Cells include the
+macros, and slack is the worst setup slack as synthesized and after electrical
+repair.
+
+==========  ========  ======  ======  ==========  ==========  =========================================
+Profile     Cells     Flops   Macros  Slack (ps)  Slack (ps)  Worst path after repair
+                                      netlist     repaired
+==========  ========  ======  ======  ==========  ==========  =========================================
+reduced     54,501    14,392  104     -1,043.3    +538.6      data stage base to ``o_cell``, 12 levels
+full        119,134   28,422  192     -2,679.2    +310.3      data stage base to ``o_cell``, 16 levels
+==========  ========  ======  ======  ==========  ==========  =========================================
+
+The report lists the worst paths of each register group, and none of them has
+more than 18 levels. Paths outside that list have not been counted. The netlist
+failures are the fanout of the read controls to the macros and of the format
+selects, which repair buffers. The full profile was synthesized before reads
+stopped waiting for the ready inputs, a change that only removes logic from paths
+that start at ``i_cell_ready`` and ``i_ctrl_ready``, and it has not been
+synthesized since.
+
+11 Verification
+===============
+
+The link unit testbench (dv/unit/pk_link, ``make -C dv/unit/pk_link``) checks that
+every cell and control cell arrives intact, exactly once and in order per link,
+through random receive backpressure and link words at 65 % of cycles. The
+``corrupt`` test flips bits in about one word in a hundred, then corrupts the type
+byte of four data cells, and requires the CRC error and malformed counts to cover
+them, every link credit to come back, and full link use afterwards. The ``flap``
+test drops links under traffic and reconciles every cell as delivered, lost on the
+wire, or counted as discarded. ``make -C dv/unit/pk_link mesh`` runs the mesh build,
+and ``make -C dv/unit/pk_link macros`` runs ``seg_rate``, ``traffic``, ``flap`` and
+``side_queue`` with every tiled RAM on the macro models (``PK_MACRO_MODELS``). The
+assertions of each module check the delay line (one word per write cycle, every word
+in its lane class, one cell end waiting), the staging counts, the readout's
+in-flight counts and a stable output under stall.

@@ -14,7 +14,7 @@ counts, the reserved minimums and the multicast replica-count copy.
 
 The unit accepts one beat per cycle and one packet start per cycle. ``o_tready`` is
 low in reset, during the table clear that follows reset (section 8), and when the
-data FIFO or the packet record space is full.
+beat RAM or the packet record space is full.
 
 2 Ports
 =======
@@ -28,26 +28,37 @@ Port                       Dir    Type                 Function
 ``i_cfg``                  in     ``regs_cfg_t``       ``alpha``, ``mc_page_limit``, ``mc_desc_limit``
 ``i_tbl_valid/i_tbl_req``  in     ``tbl_req_t``        table access, one cycle
 ``o_tbl_rsp``              out    ``tbl_rsp_t``        answers ``MAP`` and ``VOQ_MIN``, zero otherwise
-``i_tvalid`` .. ``i_tuser``  in   AXI4-Stream          host packets (interface specification 4.1)
+``i_tvalid`` to            in     AXI4-Stream          host packets (interface specification 4.1)
+``i_tuser``
 ``o_buf_wr*``              out    ``buf_wr_t``         beats of admitted packets, valid/ready
 ``i_buf_wr_done*``         in     ``buf_wr_done_t``    chain of each finished packet, in order
 ``i_free_pages``           in     15 bits              free buffer pages
 ``i_free_descs``           in     15 bits              free packet descriptors
 ``i_page_rel*``            in     ``page_rel_t``       one per descriptor popped, no ready
 ``o_enq*``                 out    ``enq_req_t``        enqueue request to pk_voq, valid/ready
-``i_rsv/o_rsv_rsp``        in/out ``rsv_req_t``        reserved minimum requests from pk_ctl
+``i_rsv/o_rsv_rsp``        both   ``rsv_req_t``        reserved minimum requests from pk_ctl
 ``o_stats``                out    ``ing_rx_stats_t``   one-cycle event pulses
 =========================  =====  ===================  ===========================================
 
 3 Pipeline
 ==========
 
-Every accepted beat enters the data FIFO (8 beats of 1,024 bits) and, in parallel,
-a lookup pipeline that never stalls. The decision for each beat is pushed into a
-decision FIFO of the same depth. A beat leaves when both heads are present: an
-admitted beat waits for ``i_buf_wr_ready``, and a refused beat is dropped at once.
-A beat takes seven cycles from acceptance to its decision, so eight data entries
-sustain one beat per cycle. The following table gives the lookup stages.
+Every accepted beat is written into the beat RAM and, in parallel, enters a lookup
+pipeline that never stalls. The decision for each beat is pushed into a decision
+FIFO. Beats are read from the RAM in order, each in the first cycle after its
+decision is known in which the output stage has a credit. A refused beat is
+dropped when its read data arrives and gives its credit back at once. An admitted
+beat moves into the output register, or into a spare register behind it, and
+waits there for ``i_buf_wr_ready``. ``o_buf_wr_valid`` and ``o_buf_wr`` come
+straight from the output register.
+
+The output stage holds three beats: the RAM output register, the output register
+and the spare. A read lands two cycles after it is issued and reaches the output
+register one cycle later, and the credit of a beat that pk_buf takes is returned
+in the same cycle, so three credits sustain one beat per cycle. A beat is decided
+six cycles after its acceptance, read one cycle later, and its RAM entry is seen
+free by ``o_tready`` one cycle after that, so the beat RAM needs eight entries. The
+following table gives the lookup stages.
 
 =====  ==========================================================================
 Stage  Work
@@ -103,7 +114,10 @@ through the shared pool.
 Back-to-back packets to one VOQ see each other's pages. C5 keeps the running
 count of the packet just decided, and the admitted-count read is forwarded from the
 last three writes, so a packet decided one cycle after another on the same VOQ
-counts all of its pages.
+counts all of its pages. C5 also keeps the released total of that VOQ and takes
+every release written for it, so a VOQ that receives every packet for a long time
+sees its pages fall as pk_buf frees them. The released total read for a new packet
+is forwarded from the releases written while it is read.
 
 4.2 Reserved minimums
 ---------------------
@@ -131,7 +145,9 @@ then at least as large as the rule above requires.
 
 Minimums live in ``BUILD.rsv_flows`` slots (64 full, 16 reduced), one per VOQ. A
 request comes from pk_ctl on ``i_rsv`` or from software as a ``VOQ_MIN`` write, and
-both take the same path, one request at a time:
+both take the same path, one request at a time. The engine compares the VOQ with
+every slot, then registers the matching slot and its minimum, and only then decides,
+so a request is answered three or four cycles after it starts:
 
 1. A release, a minimum of zero, or a smaller minimum applies at once.
 2. A larger minimum is granted when the shared free pages cover the increase
@@ -262,3 +278,64 @@ below the pages handed over in the last four cycles; every ``i_buf_wr_done`` mat
 record and its abort flag; no FIFO overflows; handshake payloads hold while stalled;
 ``tkeep`` is all ones before the last beat and contiguous on it; one table request
 at a time.
+
+11 Storage
+==========
+
+The following table lists every array of the unit with its depth, the loop that
+sets the depth, and where it is held. Sizes are given for the reduced and the
+full profile. Arrays on macros sit behind ``pk_ram_1r1w``.
+
+=====================  ====================  ==================================  ===================
+Array                  Entries x bits        Depth set by                        Storage
+=====================  ====================  ==================================  ===================
+Beat RAM               8 x 1,024             acceptance to decision (6), read    macros
+                                             (1), count seen free (1)
+Output stage           3 x 1,024             RAM read to pop (3), credit         flops (pipeline and
+                                             returned in the pop cycle           skid)
+Decision FIFO          8 x 5                 as the beat RAM                     flops, 40 bits
+Packet records         32 x 88               packets between acceptance and      macros
+                                             ``i_buf_wr_done``
+Enqueue requests       32 x 87               as the packet records               macros
+``MAP``                512 / 4,096 x 11      system ports                        macros
+Group counts           256 / 4,096 x 11      groups                              macros
+Admitted totals        1,024 / 8,192 x 15    VOQs                                macros
+Released totals        1,024 / 8,192 x 15    VOQs                                macros
+Released copy          1,024 / 8,192 x 15    VOQs                                macros
+Reserved slots         16 / 64 x 78          reserved flows, read all at once    flops
+                                             by the set-aside sum and the
+                                             admission match
+Multicast counts       8 x 31                classes, updated in every cycle     flops
+Reservation queue      4 x 36                requests from pk_ctl, one at a      flops
+                                             time
+=====================  ====================  ==================================  ===================
+
+The record and enqueue FIFOs are ``pk_fifo_ram`` with ``FORCE_MACROS`` set, and the
+group counts use ``FORCE_MACROS`` in the reduced profile, where they are under the
+flop limit. The multicast counts stay in flops because an admission and a release
+can change two classes in one cycle. The decision FIFO (40 bits) and the
+reservation queue (144 bits) are small flop FIFOs.
+
+12 Synthesis
+============
+
+The following table gives the figures of ``make synth UNIT=pk_ing_rx PROFILE=reduced``
+and ``PROFILE=full``, timed at the slow corner. Cells count standard cells and
+macros. Slack is the worst setup slack in picoseconds, as synthesized and after
+``repair_design``.
+
+=========  ========  ======  ======  ==================  ==================  ======
+Profile    Cells     Flops   Macros  Slack (netlist)     Slack (repaired)    Levels
+=========  ========  ======  ======  ==================  ==================  ======
+reduced    42,521    7,584   57      +61.5               +404.7              20
+full       86,199    12,121  283     -2,783.5            +335.5              20
+=========  ========  ======  ======  ==================  ==================  ======
+
+Levels is the deepest of the ten worst register groups after repair. At the
+reduced profile the worst paths after repair run from the reservation engine
+(``u_pool.op_r``) and the release pipeline into the slot page counts, and from
+the admission decision (``u_adm.o_dec_valid``) into the multicast counts. At the
+full profile the set-aside sum over 64 slots (``u_pool.tree_r``) comes first.
+The negative netlist slack of the full profile is the unbuffered fanout of the
+table clear flag into the write ports of the count tables, and no endpoint fails
+after repair. The reduced profile meets the cell target of about 60,000.

@@ -38,7 +38,8 @@ Port                           Dir    Type                   Function
 ``o_burst_req``                out    ``burst_req_t``        VOQ of the burst
 ``i_dev_ready``                in     one bit per device     device has a usable link and queue room
 ``i_peer_synced``              in     one bit per device     device synchronized
-``o_stats``                    out    ``ing_sched_stats_t``  burst started, destination parked
+``o_stats``                    out    ``ing_sched_stats_t``  burst started, destination parked, a cycle
+                                                             after the decision
 =============================  =====  =====================  ===========================================
 
 An event sets class ``voq[2:0]`` of destination ``voq[12:3]`` eligible in
@@ -60,7 +61,7 @@ Destination bitmaps, 2 copies  VOQ ports       8 classes per lane, device       
 Class pointers                 VOQ ports       3 bits per lane                         RAM
 Lane FIFOs, one per lane       VOQ ports       destination                             RAM FIFO
 Parked-lane links              2 x VOQ ports   next parked lane of the same device     RAM
-Busy, queued per lane, known   VOQ ports       1 bit each                              flops
+Busy, queued per lane          VOQ ports       1 bit each                              flops
 Device lists                   devices         head, tail, non-empty                   flops
 Request queue                  4               VOQ                                     flops
 =============================  ==============  ======================================  ==========
@@ -68,8 +69,16 @@ Request queue                  4               VOQ                              
 The event pipeline writes both bitmap copies, reads one and applies the event
 in a read-modify-write of four stages. The pick pipeline reads the other copy
 and the pointers. A destination lane is in at most one FIFO or device list at
-a time, so each FIFO holds at most the VOQ port count. Until a destination's
-first event, its bitmap reads as zero, so the RAM needs no initialization.
+a time, so each FIFO holds at most the VOQ port count.
+
+The busy and queued bits stay in flops, because the event and the pick pipeline
+both change them in one cycle, which a one-write RAM cannot take. Each change is
+decoded per port, and the event reads the pick's change through a port compare,
+so a bit costs a few gates at 1,024 ports.
+
+After reset the bitmaps and pointers are cleared, one port per cycle. pk_voq
+clears its own tables for at least eight times as long after the same reset and
+sends no eligibility event before it is done, which an assertion checks.
 
 4 Pipelines
 ===========
@@ -81,8 +90,8 @@ Stage    Action
 =======  ===================================================================
 0        read of the destination bitmaps
 1        wait for the read
-2        new bitmaps, end of the burst, push to the lane FIFOs
-3        write of both bitmap copies
+2        new bitmaps, end of the burst, lane queued
+3        write of both bitmap copies, push to the lane FIFOs
 =======  ===================================================================
 
 The following table gives the pick stages.
@@ -101,8 +110,13 @@ Stage 2 drops the lane when its destination has a burst running or the lane
 has no eligible class, parks it when its device is not ready, and otherwise
 pushes the request and marks the destination busy. A request waits in a queue
 of four, and a pick starts only when it holds a slot there, so the pipeline
-never stalls. From an event on an idle destination to its request takes six
+never stalls. From an event on an idle destination to its request takes seven
 cycles when the FIFOs are empty.
+
+The push into a lane FIFO is registered at stage 3, a cycle after the lane is
+marked queued, so that the pick decision of stage 2 (which can end a burst's
+busy mark in the same cycle) does not reach the FIFO write. A lane marked queued
+but not yet in its FIFO cannot be picked, which only delays it by one cycle.
 
 5 Parking
 =========
@@ -143,7 +157,37 @@ Device goes not ready under a decision       The ready bits are registered once,
                                              decision, and it may then wait in the request queue.
 ===========================================  =========================================================
 
-7 Verification
+7 Synthesis
+===========
+
+The following table gives the figures of ``make synth UNIT=pk_ing_sched
+PROFILE=reduced`` and ``PROFILE=full`` at 600 MHz, slow corner, without wire delay.
+The reduced figures were measured before the table clear and the per-port update
+decodes of section 3 went in, and have not been measured since.
+
+==========================  ==============  ==============
+Figure                      Reduced         Full
+==========================  ==============  ==============
+Cells                       52,112          46,359
+Macros                      0               56 ``fakeregfile_128x64``
+Flops                       8,540           6,866
+Setup slack, netlist        +466.3 ps       -120.4 ps
+Setup slack, repaired       +342.0 ps       +335.0 ps
+Failing endpoints           0               0
+==========================  ==============  ==============
+
+The full profile has fewer cells than the reduced one, because every table of
+1,024 ports is on macros while the 128-port tables of the reduced profile are in
+flops. Its synthesis took 35 minutes on a loaded machine, of which technology
+mapping took 378 seconds of processor time. An earlier run of the design before
+the changes of section 3 was stopped in technology mapping after 29 minutes.
+
+The worst full-profile path runs from the stage 2 pick register through the
+device's tail pointer to the write address of the parked-lane links (9 levels and
+21 buffers after repair). No path reported after repair has more than 16 levels.
+Every output port comes from a flop or from the request FIFO's registers.
+
+8 Verification
 ==============
 
 pk_ing_sched has no unit testbench in the repository and is covered by the

@@ -185,8 +185,14 @@ a set enable bit.
 The two domains are reset independently, and each reset alone gives the outcome of
 the tables below, whatever its length. A request is never performed twice, and never
 after the reset that ended its access. The rules assume that ``i_pclk`` is no faster
-than ``i_clk`` and that two resets of one domain are at least 16 ``i_pclk`` cycles
-apart. A core reset must last at least four ``i_pclk`` cycles for an access that
+than ``i_clk`` and that every reset of either domain starts at least 16 ``i_pclk``
+cycles after the previous reset of either domain ended, as the interface
+specification requires. Within that time both ``pk_cdc_req`` crossings are up
+again. A source reset of a crossing that is still coming up (its up flag raised,
+the echo not yet back) can leave a stale echo in flight, which would let the next
+source session hand over a word that the destination then discards. The
+assertion ``a_src_reset_spacing`` of ``pk_cdc_req`` flags such a reset while the
+destination is out of reset. A core reset must last at least four ``i_pclk`` cycles for an access that
 starts in the first cycle after it to complete normally, because the APB side must
 see the reset before it ends. After a shorter core reset such an access can end
 with PSLVERR and no effect.
@@ -283,8 +289,33 @@ that a request is offered only while the APB side is up, that the core takes a
 request only when idle and never answers an abandoned access, that a table request
 is a single pulse issued in a table access, that one access gives at most one
 command, and that no command, table request or interrupt leaves during core reset.
+Each ``pk_cdc_req`` checks the reset spacing of section 4.1.
 
-7 Verification
+7 Synthesis
+===========
+
+The following table gives the figures of ``make synth UNIT=pk_regs PROFILE=reduced``
+and ``PROFILE=full`` at 600 MHz, slow corner, without wire delay. The full profile
+has per-link counters for twelve links instead of four and synchronized status for
+128 devices instead of 16.
+
+==========================  ==============  ==============
+Figure                      Reduced         Full
+==========================  ==============  ==============
+Cells                       30,395          41,008
+Macros                      0               0
+Flops                       not recorded    6,783
+Setup slack, netlist        +835.7 ps       +833.4 ps
+Setup slack, repaired       +792.6 ps       +792.6 ps
+Failing endpoints           0               0
+==========================  ==============  ==============
+
+The worst paths after repair run from ``i_rst_n`` through one gate to ``o_cmd``,
+``o_irq`` and ``o_tbl_valid``, which are their registers gated by the core reset so
+that nothing leaves during reset. The deepest register path reported is the counter
+increment (9 levels).
+
+8 Verification
 ==============
 
 The unit testbench (``dv/unit/pk_regs``) runs the unit under Verilator with a 600 MHz

@@ -23,7 +23,7 @@ Quantity                             Full             Reduced
 Contexts (devices x 8 classes)       1,024            128
 Receive lists per context            13 (12 + 1)      5 (4 + 1)
 Slots of 128 bytes                   2,048            1,024
-Turn entries                         6                6
+Turn entries                         4                4
 ===================================  ===============  ===============
 
 Each context has one list per receive link and one for the loopback. pk_frx marks
@@ -51,11 +51,15 @@ Port                      Dir  Type                       Use
 ``o_stats``               out  ``reo_stats_t``            event pulses, see section 7
 ========================  ===  =========================  ============================================
 
-``i_rx_epoch``, ``i_peer_synced`` and the reset pulse are registered on entry, so
-``o_cell_ready`` depends on registers only. ``i_rx_epoch`` of a source must carry its
-new value no later than the cycle of that source's reset pulse. While ``i_rst_n``
-is low, and for one cycle per context after it (the tables are written with their
-reset contents), ``o_cell_ready`` and ``o_beat_valid`` are low.
+``i_rx_epoch``, ``i_peer_synced`` and the reset pulse are registered on entry.
+Every output comes from a register. ``o_cell_ready`` is registered and is high
+while the spare entry of the two-entry header skid is free and the slot banks have
+room (section 3.2), ``o_beat`` and ``o_beat_valid`` are the head entry of a
+two-entry output skid, and ``o_stats`` is registered one cycle after its events.
+``i_rx_epoch`` of a source must carry its new value no later than the cycle of that
+source's reset pulse. While ``i_rst_n`` is low, and for one cycle per context after
+it (the tables are written with their reset contents), ``o_cell_ready`` and
+``o_beat_valid`` are low.
 
 3 Microarchitecture
 ===================
@@ -63,22 +67,60 @@ reset contents), ``o_cell_ready`` and ``o_beat_valid`` are low.
 3.1 Storage
 -----------
 
-The following table gives the tables and their shapes (entries x bits, full build
-first).
+Every table that is read one entry at a time sits behind ``pk_ram_1r1w`` or
+``pk_ram_sp`` on ASAP7 macros. The following table gives the tables, their shapes
+(entries x bits, full build first) and the loop or count that sets each depth.
 
-=====================  ==============  ============================  ======================================
-Table                  Wrapper         Shape                         Content
-=====================  ==============  ============================  ======================================
-Slot banks             ``pk_ram_sp``   4 x (512 / 256) x 1,024       cell payload, 128 bytes per slot
-Free lists             ``pk_fifo_ram`` 4 x (512 / 256) x (9 / 8)     freed rows of each bank
-Context table          ``pk_ram_1r1w`` 1,024 x 729 / 128 x 289       release point and every list's head
-                                                                     (slots, sequence, stamp) and tail
-Link table             ``pk_ram_1r1w`` 2,048 / 1,024 x 43            successor of each cell in its list
-Cell information       ``pk_ram_1r1w`` 2,048 / 1,024 x 32            payload bytes, first offset, index
-Stream table           ``pk_ram_1r1w`` 1,024 / 128 x 134             byte stream position of each context
-Ready queue            ``pk_fifo_ram`` 1,024 / 128 x (10 / 7)        contexts with releasable bytes
-Context flags          flops           9 bits per context            queued, waiting, expired, oldest stamp
-=====================  ==============  ============================  ======================================
+=====================  ==================  =============================  =============================================
+Table                  Wrapper             Shape                          Depth set by
+=====================  ==================  =============================  =============================================
+Slot banks             ``pk_ram_sp``       4 x (512 / 256) x 1,024        buffer budget of section 8, in four banks
+Free lists             ``pk_fifo_ram``     4 x (512 / 256) x (9 / 8)      every row of a bank can be free
+Context table          ``pk_ram_1r1w``     (1,024 / 128) x (729 / 289)    one record per context: release point and
+                                                                          each list's head (slots, sequence, stamp)
+                                                                          and tail
+Link table             ``pk_ram_1r1w``     (2,048 / 1,024) x 43           one successor word per slot
+Cell information       ``pk_ram_1r1w``     (2,048 / 1,024) x 32           one word per slot: payload bytes, first
+                                                                          offset, packet index
+Stream table           ``pk_ram_1r1w``     (1,024 / 128) x 134            one byte stream position per context
+Ready queue            ``pk_fifo_ram``     (1,024 / 128) x (10 / 7)       a context is queued at most once
+=====================  ==================  =============================  =============================================
+
+The free lists and the reduced build's ready queue are below the flop limit of the
+wrappers and are placed on macros with ``FORCE_MACRO``, because their read
+multiplexers in flops cost more than the macros. The following table gives the
+state kept in flops.
+
+=====================  ==============================  ================================================
+State                  Shape                           Depth set by
+=====================  ==============================  ================================================
+Header skid            2 x 85                          registered ready, a two-entry skid
+                                                       of header fields, link, slots and drop
+                                                       flags
+Slot read register     1 x 1,024                       the one read per cycle of all banks
+Turn entries           4 x record                      an entry is held from its load through the three
+                                                       cycles of table latency, the walk, the three
+                                                       cycles of the age scan and its write-back, so
+                                                       four let the next loads run while one entry
+                                                       walks and one is scanned
+Write history          3 x record                      table write to read latency of three cycles
+Context in flight      1 x record, and one 14-bit      the one context the walker serves
+                       distance per list
+Token queue            8 x 40                          walker to read side, where one token takes up
+                                                       to four slot reads
+Turn queue             4 x 174                         stream lookup latency of two cycles and the
+                                                       registered credit
+Turns in flight        8 x context                     turns between their stream lookup and their
+                                                       stream write-back
+Item and data queues   4 x 250 and 4 x 1,024           slot read latency of three cycles and the
+                                                       registered credit, for one item per cycle
+Parser free and end    2 x 24 and 2 x 11               two-entry skids, so the parser's room test
+queues                                                 reads registers only
+Output skid            2 x 1,079                       registered ready towards pk_egr_tx
+Context flags          10 bits per context             read by all contexts at once on every expiry
+                                                       tick: queued, waiting, resume, expired and the
+                                                       6-bit oldest stamp
+=====================  ==============================  ================================================
 
 A cell of up to 128 payload bytes takes one slot, a longer one two slots in two
 banks. Rows that were never used are handed out by a counter per bank, so no list
@@ -88,12 +130,19 @@ reset, one context per cycle.
 3.2 Input and context pipeline
 ------------------------------
 
-The input stage registers the cell and checks the source. A cell from a source that
-is not synchronized or whose epoch differs from ``i_rx_epoch`` is dropped there. A
-stored cell gets its slots in the same cycle: the allocator takes the two banks with
-the most free rows among those that the read port does not hold in that cycle, so
-the one write per bank and the one read never meet. The payload and the cell
-information are written at once, and the cell enters the context pipeline.
+The input stage checks the source of each cell as it is taken. A cell from a
+source that is not synchronized or whose epoch differs from ``i_rx_epoch`` gets no
+slots and is dropped when it reaches the head of the header skid. A stored cell
+gets its slots in the cycle it is taken, and its payload is written at once. The
+allocator takes the two banks with the most free rows among those that the read
+port does not hold in that cycle, so the one write per bank and the one read never
+meet. Only the header, the receive link and the slot numbers wait in the two-entry
+header skid, and the cell enters the context pipeline from its head entry, where
+its cell information is written. Because the ready is a register, it is raised
+only while three banks have at least three free rows each. That covers the take of
+the current cycle, the read bank of the next and the latency of the free lists, so
+a taken cell always finds its slots. A cell that arrives while the head entry waits
+is kept in the spare entry, and the ready is low until the spare is empty again.
 
 The context pipeline is a read-modify-write over the context table in five stages.
 Stage 0 reads the table, stage 2 has the data, stage 3 takes in the writes of the
@@ -106,42 +155,54 @@ is dropped in stage 4 and its slots are freed.
 ---------
 
 A context is ready when the cell with its release sequence number is held. Ready
-contexts wait in the ready queue. A turn loads the context's record into one of six
+contexts wait in the ready queue. A turn loads the context's record into one of four
 turn entries through the same pipeline. From stage 3 on, the entry owns the
 context: arrivals for it are applied to the entry in stage 4, and the entry writes
 the record back when the turn is over. Loads and write-backs use separate table
 ports, so a load and a write-back can share a cycle.
 
-The walker serves one entry at a time. Every cycle it compares the release sequence
-number with the head of each list in parallel. Because the fabric keeps the order
-of each link, the next cell in sequence is always one of these heads, so no search
-is needed. The matching head is popped, its successor is read from the link table,
-and the refill is used in the cycle it lands, so one list gives a cell every second
-cycle and several lists a cell per cycle. A head behind the release point (a
-duplicate) is popped and freed. A turn ends when no head matches and no refill is
+The walker serves one entry at a time. When it starts on an entry it copies the
+record into its own registers, the context in flight, and keeps beside each list
+the distance of the list's head from the release point. From then on the copy is
+the record: arrivals for the entry are appended to it, and it goes back to the
+entry in the cycle after the turn ends. Every cycle the walker looks for a list
+whose distance is zero. Because the fabric keeps the order of each link, the next
+cell in sequence is always one of the heads, so no search is needed. The matching
+head is popped, the release point and every distance move by one, and the
+successor is read from the link table. A refill is used in the cycle it lands,
+matched on sequence equality, so one list gives a cell every second cycle and
+several lists a cell per cycle. A head behind the release point (a duplicate) is
+popped and freed. A turn ends in the first cycle with nothing to pop and no refill
 outstanding, or once the turn has read ``reo_quota`` bytes in slots of 128 bytes
-while another context waits. A lone context keeps its turn. When the cell just
-popped was the last one of its list and no other head follows, the turn ends in the
-same cycle. At the end, two register stages find the oldest stamp among the list
-heads for the loss timer.
+while another context waits. A lone context keeps its turn. At the end, two
+register stages find the oldest stamp among the list heads for the loss timer.
 
 3.4 Read side
 -------------
 
-The walker sends one token per popped cell. The fetch stage reads the stream
-position of a context at the first token of its turn. A turn that starts while an
-earlier turn of the same context is still on the read side waits until that turn
-has written its position back. Each token becomes one read per slot, with the cell
-information read beside it, and the results reach the parser three cycles later.
+The walker sends one token per popped cell and one at the end of a turn. The fetch
+stage reads the stream position of a context at the first token of its turn. A
+turn that starts while an earlier turn of the same context is still on the read
+side waits until that turn has written its position back. Each token becomes one
+read per slot, with the cell information read beside it. When the read lands three
+cycles later, the slot's limit, the bytes from the start position and the position
+of the cell's first header inside the slot are worked out, and the item and the
+data enter their queues.
 
 The parser keeps the open packet's remaining length, a partly received header, the
 next packet index and the number of bytes of the beat in progress. Per cycle it
 completes one header and passes the following packet bytes, or passes one run of
-packet bytes, to the aligner. A run that ends a packet after a full beat is cut at
-the beat, so each run yields at most one beat. The aligner rotates the run into
-place over two register stages and merges it with the residue of the beat in
-progress in a third. The parser supplies the residue length with every run, so the
-aligner keeps no context state.
+packet bytes. A run that ends a packet after a full beat is cut at the beat, so
+each run yields at most one beat. The step uses the registered cursor, the bytes
+left in the slot and the held count, and picks the header bytes at the cursor with
+a shift that keeps only the eight bytes it needs. Beside the step it rotates the
+slot data by the low four bits of the packing offset and registers the run. The
+end of a turn takes a cycle of its own after the last item. Frees, turn ends and
+loss counts leave through small queues and registers, and the parser steps only
+while all of them and the aligner have room, which it reads from registers. The
+aligner finishes the rotation, merges the run with the residue of the beat in
+progress and places full beats in the output skid. The parser supplies the residue
+length with every run, so the aligner keeps no context state.
 
 3.5 Rates
 ---------
@@ -155,9 +216,14 @@ Cells in                                           1 per cycle
 Slot reads                                         1 per cycle, full cell in 2 cycles
 Pops of the walker, several lists                  1 per cycle
 Pops of the walker, one list (loopback)            1 per 2 cycles
+Parser steps                                       1 per cycle, and 1 cycle per turn end
 Beats out, all contexts                            1 per cycle
-One context at 9 KiB packets (measured)            0.73 beats per cycle, 451 Gb/s
+One context at 9 KiB packets (measured)            0.734 beats per cycle, 451 Gb/s
 =================================================  =================================
+
+The single-context figure is the ``throughput`` test of section 10
+(``make -C dv/unit/pk_reo``). In that test the parser waits for items in about a
+fifth of the cycles, so the read side, not the parser, sets the rate.
 
 4 Output to pk_egr_tx
 =====================
@@ -203,7 +269,9 @@ the held cell nearest in sequence, drops the open packet (a drop beat if its fir
 beat was sent) and its slots, and resumes at the first packet header that starts in
 a cell, using the cell's first offset. The partial packet counts one loss drop, and
 the packets between it and that header count the difference of the packet indexes.
-The counts are made per class and leave one pulse per cycle.
+A new or reset context starts from packet index 0, as its sender does, so the
+packets of cells lost before the first header that the context sees are counted
+too. The counts are made per class and leave one pulse per cycle.
 
 At the end of every turn the oldest stamp among the held cells is recomputed. When
 that cell has already waited the timeout, the context is expired at once. After a
@@ -272,8 +340,11 @@ two-slot cells, which pk_seg sends only at the end of a burst, could need more.
 Cells of an unfinished beat take at most two slots per context and are freed by
 the next cell or by the loss timer.
 
-When the allocator finds no free slot in a usable bank, the cell waits in the input
-stage and ``o_cell_ready`` is low, which stops pk_frx and with it the link credits.
+When fewer than three banks have three free rows, ``o_cell_ready`` is low, which
+stops pk_frx and with it the link credits. The allocator takes the banks with the
+most free rows, which keeps them close to each other, so few slots of a nearly full
+buffer go unused. The frees of released cells lift the stop, because release goes
+on while the input waits.
 Release goes on, and if the missing cell is itself held back, the loss timeout frees
 slots by dropping the context's gap. This is a last resort that drops intact packets.
 
@@ -289,12 +360,17 @@ Two cells of one context in consecutive cycles     the later sees the earlier th
                                                    forwarding of the last four writes
 Arrival for a context held by a turn entry         appended to the entry, window checked
                                                    against the entry's release point
+Arrival for the context in flight                  appended to the walker's copy, window
+                                                   checked against the walker's release point
 Walker pops the last cell of a list as a cell      the new cell becomes the head
 is appended to it
+Walker's write-back and an arrival for the same    the arrival is appended to the written
+entry                                              record
 Entry write-back and an arrival in stage 4         the write-back waits for a cycle without
                                                    an arrival
 Slot write and slot read in one bank               never, the allocator avoids the read bank
-Window drop and a free from the parser             the drop frees first, the parser waits
+Window drop and a free from the parser             the drop frees first, the parser's free
+                                                   waits in its queue
 Two turns of one context on the read side          the second waits for the first's write-back
 Expiry tick and an arrival on one context          the arrival wins, the context is ready
 Turn end report and an arrival or load of one      the report is dropped, the arrival or
@@ -311,20 +387,66 @@ the links with a per-link skew of up to 600 cycles (per-link order kept) and che
 every packet byte-exact, in order, once, from byte 0, against the model. Packets
 with any byte in a lost cell are expected to drop. ``make`` in that folder runs
 every test on the reduced build and ``basic``, ``link_fail`` and ``reset`` on the
-full build, each on two seeds from random initial state. The following table gives
-the tests and their results (reduced build, seed 1).
+full build, each on two seeds from random initial state, and ``basic``, ``loss`` and
+``reset`` once more on the reduced build with the RAM wrappers on the macro models
+(``PK_MACRO_MODELS``). The following table gives the tests and their results
+(reduced build, seed 1).
 
 ==============  =========================================================  ==================================
 Test            Case                                                       Result
 ==============  =========================================================  ==================================
 ``basic``       12 contexts on 3 sources with loopback, 30 % backpressure  300 packets, pass
 ``loss``        one lost cell holding ends and starts of several packets   492 delivered, 8 lost, pass
-``link_fail``   eight lost cells on one link, about every fourth sequence  recovered in 1,621 cycles, pass
+``loss_first``  the same with the first cell of the context lost           395 delivered, 5 lost, pass
+``link_fail``   eight lost cells on one link, about every fourth sequence  recovered in 1,634 cycles, pass
 ``wrap``        over 2^14 cells on one context with 600-cycle skew         3,000 packets, pass
 ``drops``       stale epoch, unsynchronized and out-of-window cells        counted exactly, pass
-``throughput``  one context, 8 to 9 KiB packets, no backpressure           0.73 beats per cycle, pass
+``throughput``  one context, 8 to 9 KiB packets, no backpressure           0.734 beats per cycle, pass
 ``reset``       peer reset under traffic, new epoch traffic after it       flushed, new traffic exact, pass
 ==============  =========================================================  ==================================
 
-On the full build ``link_fail`` recovers in 1,707 cycles. With the immediate expiry
-of section 5 removed, it recovers only after 91,090 cycles and fails.
+On the full build ``link_fail`` recovers in 1,712 cycles. With the immediate expiry
+of section 5 removed (``store_late`` tied low), the reduced build recovers only after
+91,090 cycles and the test fails.
+
+11 Synthesis
+============
+
+``make synth UNIT=pk_reo PROFILE=reduced`` synthesizes the unit and times the
+netlist at the slow corner. The current RTL has not been synthesized at either
+profile. The last run of the reduced profile, before the payload of the input skid
+went to the slot banks at once and the bank output registers were merged into the
+slot read register, gave the following figures. The full profile has not been run.
+
+=========================  ===============================
+Figure                     Reduced profile, previous RTL
+=========================  ===============================
+Cells                      173,539
+Macros                     49
+Flops                      27,393
+Slack, netlist             +257.9 ps
+Slack after repair         +236.2 ps
+Failing endpoints          0
+=========================  ===============================
+
+The two changes remove 6,868 flops (3,794 of the input skid and 3,074 of the bank
+output registers) and their enable multiplexers. The unit stays well over the cell
+target of the reduced build. The rest of the beat datapath is kept in flops: the
+data queue (4 x 1,024), the parser's run register, the aligner's rotation stage,
+residue and output skid, and the 1,024-bit rotation itself. The worst path after
+repair of that run goes from the walked entry number through the record multiplexer
+into the walker's copy (20 levels). The following table lists the paths of more
+than 20 levels with their reason.
+
+====================  =====================  ======  ==========  =================================
+Start                 End                    Levels  Slack (ps)  Reason
+====================  =====================  ======  ==========  =================================
+``u_ctx.c4_owner_r``  ``u_slots`` free list  21      +272.8      window check of an arrival, then
+                                                                 the free of a dropped cell
+``u_ctx.state_r``     age arrival flag       21      +326.2      ownership test over the entries,
+                                                                 then the in-order test
+``u_ctx.c4_owner_r``  ``u_walk.delta_r``     21      +329.1      window check, then the new head's
+                                                                 distance
+====================  =====================  ======  ==========  =================================
+
+Each of them passes with more than 200 ps, so they are left as they are.

@@ -64,46 +64,59 @@ Port                       Dir  Type                     Use
 =========================  ===  =======================  =========================================
 
 Every beat except a packet's last carries 128 bytes, and ``burst_end`` is set only
-with ``eop``. While ``i_rst_n`` is low, ``o_beat_ready`` and ``o_cell_valid`` are
-low.
+with ``eop``. Every output is driven by a flop. ``o_beat_ready`` and ``o_cell_valid``
+are also gated by ``i_rst_n``, so they are low while the reset is asserted.
+``o_stats.cell_sent`` follows the handshake by one cycle.
 
 3 Microarchitecture
 ===================
 
-The unit is a five-stage pipeline that advances as a whole when the output register
-is empty or taken. ``o_beat_ready`` follows from ``i_cell_ready`` through that
-advance signal. The following table gives the stages.
+The unit is a pipeline that advances as a whole when the output register is empty
+or taken. ``o_beat_ready`` is a register. It is set when the skid register will be
+free in the next cycle, and a beat that arrives while the pipeline holds waits
+there. The following table gives the stages.
 
 =======  =====================================================================
 Stage    Work
 =======  =====================================================================
+skid     beat that arrived while S0 was held
 S0       input register, and the read of the context state table
-P1       context state with forwarding, byte count, cell closing, headers
-P2       chunk masked to its byte count, shifted by whole words
-P3       chunk shifted by bytes into a 372-byte window
-P4       window merged into the open cell, cell emitted into the output register
+P1       context state with forwarding, byte count, cell closing, headers, and
+         the chunk rotated to the fill of the open cell
+P2       rotated chunk merged into the open cell, cell emitted into the output
+         register
 =======  =====================================================================
 
 A chunk is the beat with the packet header placed ahead of it on a packet's first
-beat, at most 136 bytes. P1 keeps the fill of the open cell (0 to 235 bytes). The
-chunk lands at that offset in a window of 236 + 136 bytes, so the window's upper
-part holds the start of the next cell when the chunk fills the current one. The
-two shifts of P2 and P3 are each a 16-way select of 2,976 bits.
+beat, at most 136 bytes. Bytes beyond the beat's count are cleared as the beat
+moves from S0 to P1. P1 keeps the fill of the open cell (0 to 235 bytes) and
+rotates the chunk by the fill, by whole bytes modulo the 236-byte payload, in eight
+steps of 1 to 128 bytes. Because a chunk is shorter than a payload, its bytes land
+from the fill upwards and, when the chunk fills the cell, wrap to the bottom. P2
+keeps the bytes at and above the fill for the open cell and takes the wrapped bytes
+below the fill as the start of the next cell.
 
 The context state table holds, per context, the 14-bit sequence number and the
-16-bit packet index. The following table gives its shape.
+16-bit packet index. The following table gives the storage of the unit.
 
-===============================  =================  ==============
-Table                            Full               Reduced
-===============================  =================  ==============
-Context state, ``pk_ram_1r1w``   1,024 x 30 bits    128 x 30 bits
-Known-context flags, flops       1,024 bits         128 bits
-===============================  =================  ==============
+===============================  =================  ==============  ==============================
+Array                            Full               Reduced         Depth set by
+===============================  =================  ==============  ==============================
+Context state, ``pk_ram_1r1w``   1,024 x 30 bits    128 x 30 bits   one entry per context
+Known-context flags, flops       1,024 bits         128 bits        one per context, cleared by
+                                                                    device at once
+Beat registers, flops            3 x 1,074 bits     3 x 1,074 bits  skid, S0 and P1 stages
+Rotated chunk, flops             1,888 bits         1,888 bits      P2 stage
+Open cell, flops                 1,888 bits         1,888 bits      the cell being filled
+Output cell, flops               2,060 bits         2,060 bits      output register
+===============================  =================  ==============  ==============================
 
-The table is read when a beat enters S0 and written when the beat is committed in
-P1, so it is a read-modify-write loop over two registers of distance. A beat
-reaches P1 two cycles after its read at the earliest. The read data lands in S0 or
-in P1, wherever the beat is when it returns.
+The table is mapped to a macro in both profiles through the wrapper's
+``FORCE_MACROS`` parameter (one ``fakeregfile_128x64`` reduced, eight full). It is
+read when a beat enters S0 and written when the beat is committed in P1, so it is a
+read-modify-write loop over two registers of distance. A beat reaches P1 two cycles
+after its read at the earliest. The read data lands in S0 or in P1, wherever the
+beat is when it returns.
 
 4 Rates
 =======
@@ -129,7 +142,22 @@ reset and a write of the same device meet in one cycle, the reset wins. Cells th
 are already past P1 keep the numbers they were given, so the reset is meant for a
 device with no traffic in flight, which pk_voq ensures by its flush.
 
-6 Verification
+6 Synthesis
+===========
+
+The following table gives the figures of ``make synth UNIT=pk_seg PROFILE=reduced``
+and ``PROFILE=full``. Slack is the worst setup slack at the slow corner after the
+repair step of the target.
+
+=========  ==========  =======  ======  ===========  ==========
+Profile    Cells       Flops    Macros  Slack        Slack
+                                        (netlist)    (repaired)
+=========  ==========  =======  ======  ===========  ==========
+reduced    57,734      9,434    1       +741.5       +616.7
+full       63,462      10,336   8       +276.4       +492.9
+=========  ==========  =======  ======  ===========  ==========
+
+7 Verification
 ==============
 
 The link unit testbench (dv/unit/pk_link) drives random bursts of 1 to 9,216 byte

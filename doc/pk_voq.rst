@@ -53,30 +53,35 @@ owns the dequeued totals and the credit totals. Backlog and balance are differen
 of wrapping totals, and each side reads a copy of the totals it does not own. The
 following table gives the tables, all ``pk_ram_1r1w`` except where stated.
 
-=====================  ===============  ======================================  ================
-Table                  Words            Word                                    Written by
-=====================  ===============  ======================================  ================
-enqueued totals        VOQs x 40        packets 16, bytes 24                    enqueue side
-copy for credit side   VOQs x 40        as above                                enqueue side
-credit word            VOQs x 139       dequeued packets 16, dequeued bytes 24, credit side
+=====================  ===============  ===========================================  ================
+Table                  Words            Word                                         Written by
+=====================  ===============  ===========================================  ================
+enqueued totals        VOQs x 40        packets 16, bytes 24                         enqueue side
+copy for credit side   VOQs x 43        as above, generation of the last enqueue     enqueue side
+credit word            VOQs x 178       dequeued packets 16, dequeued bytes 24,      credit side
                                         credited 24, consumed 24, returned 24,
-                                        balance 24, flushed, idle mark, flush
+                                        balance 24, owed 24, credit count 12,
+                                        generation 3, flushed, idle mark, flush
                                         done toggle
-copy for enqueue side  VOQs x 40        dequeued packets, balance               credit side
-copy for burst path    VOQs x 25        balance, flush done toggle              credit side
-flush issued toggle    VOQs x 1         one bit                                 burst path
-VOQ attributes         VOQ ports x 12   three copies, one per reader            table
-mapping copy           devices x 32     [15] valid, [9:0] VOQ port              table
+copy for enqueue side  VOQs x 43        dequeued packets, balance, generation        credit side
+copy for burst path    VOQs x 28        balance, flush done toggle, generation       credit side
+flush issued toggle    VOQs x 1         one bit                                      burst path
+VOQ attributes         VOQ ports x 12   three copies, one per reader                 table
+mapping copy           devices x 32     [15] valid, [9:0] VOQ port                   table
                        x 11
-group table            groups x 25      base 14, count 11                       table
-member list            members x 10     VOQ port                                table
-idle queue             min(VOQs, 2048)  VOQ, enqueued count, time stamp         credit side
+group table            groups x 25      base 14, count 11                            table
+member list            members x 10     VOQ port                                     table
+idle queue             min(VOQs, 2048)  VOQ, enqueued count, time stamp              credit side
                        entries          (``pk_fifo_ram``)
-reserved marks         reserved flows   VOQ, in flops                           ``i_voq_rsv``
-=====================  ===============  ======================================  ================
+owed bitmap, 2 banks   VOQs / 64 x 64   one bit per VOQ, summary flop per word       one side each
+reserved marks         reserved flows   VOQ, in flops                                ``i_voq_rsv``
+peer generations       devices x 3      in flops                                     ``i_peer_reset``
+=====================  ===============  ===========================================  ================
 
 The credited, consumed and returned totals and the balance satisfy
-credited = consumed + returned + balance, modulo 2^24, at every write.
+credited = consumed + returned + balance, modulo 2^24, at every write. The owed
+field holds credit-return bytes that are already counted as returned but whose
+message has not left yet (section 5.3).
 
 4 Enqueue side
 ==============
@@ -87,7 +92,8 @@ replica per cycle for entries base to base + count - 1 of the member list, each 
 VOQ (member port, class). The replica count is the one pk_ing_rx admitted with,
 carried in ``enq.refs``. ``o_enq_ready`` is low while replicas are
 emitted, for two cycles per multicast request while the base is read, and whenever
-the output FIFOs could not take every operation already in the pipeline.
+the descriptor or event FIFO could not take every operation already in the
+pipeline.
 
 Each operation passes four stages. E0 reads the enqueued totals, the copy of the
 credit-side totals and the VOQ attributes. E2 adds the packet to the totals, using
@@ -98,7 +104,10 @@ replica has ``set_refs`` with ``refs`` = the replica count; a unicast descriptor
 ``set_refs`` with ``refs`` = 1.
 
 An enqueue to an empty VOQ sends an eligible event if the balance is positive, and
-flow status ON if the balance is below two credits and the peer is synchronized.
+flow status ON if the balance is below two credits and the peer is synchronized. A
+balance of an older generation (section 8) counts as zero here. The ON goes to a
+four-entry queue, and when that queue is full the VOQ's owed bit is set instead
+(section 5.3), so flow status never holds an enqueue.
 
 5 Credit side
 =============
@@ -106,16 +115,33 @@ flow status ON if the balance is below two credits and the peer is synchronized.
 5.1 Operations
 --------------
 
-One operation per cycle enters the credit pipeline, in this priority: burst
-reports, ``VOQ_STATE`` reads, the status walker, credits, idle checks. An operation
-never follows one on the same VOQ in the next cycle, because the pipeline computes
-over two stages (C2 and C3) and forwards only finished results (C4 to C6). Reports
-wait in an 8-entry queue for that one cycle.
+One operation per cycle enters the credit pipeline. Credits go first, then the
+peer-reset pass when it is due (section 8). Burst reports and the other sources
+(``VOQ_STATE`` reads, the status walker, owed messages, idle checks, in that order)
+take turns when both wait. An operation never follows one on the same VOQ in the
+next cycle, because the pipeline computes over two stages (C2 and C3) and forwards
+only finished results (C4 to C6).
 
-A credit message (type 2) from peer *d* for port *p* and class *c* is translated
-through the mapping copy: system port (*d*, *p*) gives the VOQ port, and the VOQ is
-(VOQ port, *c*). ``arg`` is the number of credits. A credit for an unmapped system
-port is dropped. Other message types are consumed and ignored.
+``o_ctl_msg_ready`` is high in every cycle outside reset and the table clear, so a
+credit is taken in the cycle it arrives, whatever the state of the outgoing message
+path. A credit message (type 2) from peer *d* for port *p* and class *c* is
+translated through the mapping copy in three cycles: system port (*d*, *p*) gives
+the VOQ port, and the VOQ is (VOQ port, *c*). The count field ({``reserved_tc``,
+``tag``}) is the count of credits the destination has issued to the VOQ, and the
+argument is zero for a probe (interface specification, section 6.3). A credit for an unmapped system port is
+dropped. Other message types are consumed and ignored. Translated credits wait in
+a four-entry queue, and a credit for the VOQ at its tail merges into that entry,
+which keeps the count that is further on (by the modulo step rule) and is a probe
+if either was. Neighbouring entries therefore never share a VOQ, the same-VOQ rule
+holds the head back for one cycle at most, and the queue never fills (asserted).
+
+Reports have no ready. Every burst and flush handed to pk_buf yields exactly one
+report, so the burst path starts a burst or flush only while the reports
+outstanding plus those in its own four stages stay below 16, the depth of the
+report queue. That depth covers the burst round trip (four burst stages, the
+four-entry burst queue, pk_buf's acceptance, dequeue and report stages, and the
+report queue itself), so the bound holds back bursts only while credits take
+every issue slot.
 
 5.2 Rules
 ---------
@@ -132,19 +158,28 @@ burst report    dequeued totals += packets and bytes, consumed += cost; if empty
 flush report    dequeued totals += packets and bytes, cost ignored; return the whole
                 positive balance; flow status sent (ON only if packets arrived after
                 the flush and the balance is below two credits); event without
-                ``burst_done``; mark the VOQ flushed if empty. In a peer reset pass
-                a negative balance is cleared too and added to the credited total
-credit          credited += 2,048 x ``arg``; if empty, return all of it when flushed,
-                otherwise all but one credit; OFF resent whenever the status after
-                the credit is OFF; eligible event when a non-empty VOQ's balance
-                turns positive
+                ``burst_done``; mark the VOQ flushed if empty
+credit          g = count - K modulo 4,096; when 1 <= g <= 2,047, credited and
+                balance += 2,048 x g and K := count; if empty, return all of it
+                when flushed, otherwise all but one credit; OFF resent whenever
+                the status after the credit is OFF; eligible event when a
+                non-empty VOQ's balance turns positive; a probe also sends a
+                settle of K and the balance when the message queue has room and
+                the balance fits 20 bits
 walker          ON resent when non-empty and below two credits; an empty VOQ with a
                 positive balance is marked, and returns it all at the next visit if
                 still marked
 idle check      returns the whole positive balance if the VOQ is still empty and its
                 enqueued count equals the one recorded when it emptied
+owed message    sends the flow status as it stands (ON when non-empty and below
+                two credits, OFF otherwise) and every owed return byte
+pass            no change beyond the renewal of section 8
 state read      no change; answers the word of section 10
 ==============  ==================================================================
+
+Returns and flow status are decided only toward a synchronized peer. Before any of
+these rules, an operation that finds the VOQ's generation older than its device's
+renews the word (section 8).
 
 Flow status is ON while the VOQ is non-empty and its balance is below two credits,
 and OFF otherwise. A burst report compares the status before and after and sends
@@ -164,10 +199,40 @@ the review case of 128 idle VOQs each keeping 1,964 bytes: after ``rtt_interval`
 (2,048 cycles at reset) each returns its 1,964 bytes. If the idle queue is full, the
 walker returns the balance within two walker rounds instead.
 
-A return needs a free entry in the credit-side message queue and a synchronized
-peer. Without them the credit stays, and the VOQ is checked again later (the idle
-check queues the VOQ again). Flow status is skipped the same way; a lost ON is sent
-again by the walker and a lost OFF by the next credit.
+A return is decided whenever the rules call for it and the peer is synchronized.
+The decision never waits for the message path. At C4 the operation's message
+(flow status, return or both, with every byte owed before) enters the eight-entry
+credit-side message queue if it has room. Otherwise the return bytes are added to
+the owed field of the word, they count as returned at once, and the VOQ's bit is
+set in the credit side's bank of the owed bitmap. An ON from the enqueue side that
+finds its queue full sets the VOQ's bit in the enqueue side's bank.
+
+The owed bitmap holds one bit per VOQ in two banks, one for each side, because each
+side can set a bit in every cycle. Each bank is a RAM of 64-bit words (``VOQs / 64``
+words, on a register-file macro at every size) with one summary flop per word. Its
+pipeline does one read-modify-write per cycle in four stages (read, wait, modify,
+write) and forwards the three writes ahead of it: a set ORs its bit in, and a scan
+step takes the lowest set bit of a word out into the bank's candidate register.
+Sets never wait. A scan starts when no set arrives, no scan is in flight and the
+candidate is free. It picks the next word whose summary bit is set after the last
+word served, so one bank finds a VOQ every fourth cycle at most. A summary flop
+follows every write of its word.
+
+The two candidates move in turn into an output register, which the issue stage
+reads, so no path runs from the issue decision into a bank. The issue stage takes
+the VOQ only while the message queue has room for the five operations between C0 and
+C4. The owed-message operation then sends the current flow status with all owed
+bytes in one entry, and sets the bit again if the queue has filled meanwhile. A VOQ
+that is set again while it is a candidate, or set in both banks, is offered twice,
+and the second operation sends its flow status again with nothing owed. Any later
+message of the VOQ also carries its owed bytes. A flow status and a return that
+leave late therefore describe the VOQ as it is when they leave, and no byte of a
+return is lost or sent twice.
+
+The output register sends the parts of a credit-side entry in the order return,
+flow status, settle, one per cycle, ahead of the enqueue side's ON messages. A
+settle is never owed: it enters the queue with its operation's other parts or not
+at all.
 
 5.4 Walker
 ----------
@@ -192,14 +257,18 @@ Events carry the destination device and the reserved mark of the VOQ.
 A burst request reads the balance, the flush toggles and the attributes, and hands
 pk_buf a burst with the balance. The balance is given as zero when a flush of the
 VOQ is still on its way through pk_buf (its issued toggle differs from its done
-toggle), when the peer is not synchronized, or when the balance is not positive, so
-pk_buf then takes no packet and only reports. This keeps a burst queued behind a
-flush from spending credit that the flush report returns.
+toggle), when the VOQ's generation is older than its device's, when the peer is not
+synchronized, or when the balance is not positive, so pk_buf then takes no packet
+and only reports. This keeps a burst queued behind a flush from spending credit
+that the flush report returns, and keeps credit of a session that the peer has
+restarted from being spent. Each burst and flush handed over is tagged, in a
+16-entry queue, with its device's generation at that time, and its report takes
+the tag.
 
 A flush (``i_cmd.flush_valid``) is sent as a burst with ``flush`` set, after every burst
 already handed over. Its report returns the balance and sends the flow status
-(section 5.2). Register flushes queue four deep and are served before burst
-requests.
+(section 5.2). Register flushes queue four deep and are served before peer-reset
+flushes (section 8), which are served before burst requests.
 
 8 Peers
 =======
@@ -209,26 +278,60 @@ is low. A message already offered when the bit falls is still delivered. Bursts 
 an unsynchronized device get a zero balance. A VOQ that turned ON while its peer was
 not synchronized is announced by the walker once the peer is.
 
-``i_peer_reset_valid`` adds the device to a walk set and starts a pass over all VOQs,
-shared evenly with burst requests. Every VOQ whose destination device is in the set
-is flushed. While a pass runs or any flush is outstanding, a credit return toward a
-device in the set is silent: the balance is cleared and counted in the returned
-total, and no message is sent, because the peer has restarted its scheduler. A
-negative balance is cleared as well, because the restarted peer has written off the
-debt of the packet that overdrew it. Kept, it would absorb the first credits of the
-new session, which the peer counts as held by the VOQ. A credit that the restarted
-peer issues before a VOQ's flush is reported is cleared with the old balance.
+Each device has a 3-bit generation in flops, cleared at reset and advanced by every
+``i_peer_reset_valid`` for it. Every VOQ word holds the generation it was last
+written in. Nothing stalls at a peer reset: enqueues, bursts and credits to every
+device continue, and each VOQ of the reset device is brought into the new session
+by the first credit-side operation that touches it.
 
-No flow status is sent toward a device in the set while the pass runs, because an
-ON would draw credit from the restarted peer that the pass would then clear
-without a message. The walker announces a non-empty VOQ once the pass has ended.
+- Renewal. An operation that finds the word's generation older than the device's
+  first writes off the balance of the old session into the returned total (a
+  negative balance lowers it), without a message, clears the credit count, the
+  owed bytes, the flushed flag and the idle mark, and stamps the new generation.
+  It then applies its own rule and sends the flow status as it stands, because
+  the restarted peer knows nothing of the VOQ. A credit that the restarted peer
+  issued is therefore always added to a renewed balance and is never cleared with
+  the old one.
+- Old reports. A burst report whose tag is older than the device's generation
+  belongs to the old session. Its packets and bytes are dequeued as usual, its
+  cost is added to the consumed and to the credited total, and the balance is left
+  as it is.
+- Old messages. A credit-side message queued in the old session is dropped at the
+  output instead of being offered to the restarted peer.
+- Bursts and enqueues. A burst of a VOQ whose word is of an older generation takes
+  no packet, and an enqueue treats that balance as zero, so it may send ON and
+  sends no eligible event.
 
-The enqueue side takes no new enqueue or replica into its pipeline while the walk
-set is not empty, so ``o_enq_ready`` falls once one request is held. A packet
-accepted after the peer reset therefore reaches its VOQ only after the flush, and
-sends ON only when the old balance is gone. The stall lasts one pass, at most two
-cycles per VOQ (2,048 cycles in the reduced profile, 16,384 in the full profile)
-plus the last flush.
+``i_peer_reset_valid`` also starts a pass of the credit pipeline over all VOQs, one
+operation per VOQ that does nothing but the renewal, so every VOQ of the device is
+renewed within one pass. A second reset of any device restarts the pass. The pass
+takes an issue slot that no other source wants, and one slot in eight cycles
+after credits otherwise, so reports and the bursts behind them lose at most one
+slot in eight during a pass, and only while every slot is in use. A pass lasts
+between one and eight cycles per VOQ (1,024 to 8,192 cycles in the reduced
+profile, 8,192 to 65,536 in the full profile).
+
+The renewal also decides the fate of the packets queued for the reset peer. If the
+VOQ holds packets and none of them was enqueued after the reset (the enqueue side
+stamps the generation into its totals), the credit side asks the burst path for a
+flush of the VOQ. These flushes wait in an eight-entry queue, behind register
+flushes and ahead of burst requests, and are register flushes in every other
+respect (section 5.2). A pass operation is issued only while that queue has room
+for the five credit-side stages. When another operation renews a VOQ and finds the
+queue without room, no flush is asked for. A VOQ that has taken an enqueue of the
+new session before its renewal is not flushed either. In both cases its older
+packets are sent in the new session against new credit. A packet enqueued after
+the reset is therefore discarded only when its VOQ held older packets, had taken no
+enqueue since the reset, and the flush was asked for but had not yet reached
+pk_buf's dequeue engine.
+
+A generation of three bits aliases only when one device resets eight times while
+one of its VOQs sees no credit-side operation. Every flush of a pass is such an
+operation, and a restarted pass reaches every VOQ within one pass length. A device
+holds off for twice the guard time after each of its resets, so eight resets take
+more than 16 guard times (131,072 cycles at the reset value), longer than the
+longest pass. A guard time below 4,096 cycles in the full profile gives up this
+margin.
 
 9 Operations that meet
 ======================
@@ -277,6 +380,8 @@ Word   Content
 3      credited total
 4      consumed total
 5      returned total
+6      owed return bytes
+7      credit count K
 =====  ======================================================================
 
 A state read is a credit-side operation and answers after five to eight cycles.
@@ -300,5 +405,101 @@ sent.
 The unit asserts at every credit-side write that credited equals consumed plus
 returned plus balance, that the balance is never below minus one maximum packet
 cost (9,216 + 255 bytes), that a VOQ that returns credit keeps at most one credit,
-that the backlog never goes negative, and that no queue overflows and no stalled
-output changes.
+and that the backlog never goes negative. It also asserts that a return message
+carries bytes, that the credit queue and the report queue never overflow, that the
+reports outstanding never exceed the report queue, that each owed bank runs one
+scan at a time, takes no set during the table clear and never overwrites its
+candidate, and that no stalled output changes.
+
+13 Storage
+==========
+
+Every per-VOQ and per-port table sits behind ``pk_ram_1r1w``, which maps an array
+over 4,096 bits to the register-file macros and a smaller one to flops. The three
+attribute copies are placed on macros at every size (``FORCE_MACROS``), because in
+flops each costs 1,536 flops and their read multiplexer in the reduced profile. The
+following table gives each array, the size that sets its depth and where it is
+placed in the reduced (1,024 VOQs) and full (8,192 VOQs) profiles.
+
+=========================  ==========  ============================================  ==============
+Array                      Words x     Depth set by                                  Reduced / full
+                           bits
+=========================  ==========  ============================================  ==============
+enqueued totals            VOQs x 40   one word per VOQ                              macro / macro
+copy for credit side       VOQs x 43   one word per VOQ                              macro / macro
+credit word                VOQs x 178  one word per VOQ                              macro / macro
+copy for enqueue side      VOQs x 43   one word per VOQ                              macro / macro
+copy for burst path        VOQs x 28   one word per VOQ                              macro / macro
+flush issued toggle        VOQs x 1    one bit per VOQ                               flops / macro
+VOQ attributes (3 copies)  ports x 12  one word per VOQ port                         macro / macro
+mapping copy               512 x 11    one word per system port                      macro / macro
+group table                groups x    one word per group                            macro / macro
+                           25
+member list                members x   one word per member entry                     macro / macro
+                           10
+idle queue                 1,024 x 42  one entry per VOQ, at most 2,048              macro / macro
+owed bitmap, 2 banks       VOQs/64 x   one bit per VOQ, 64 to a word; one set per    macro / macro
+                           64 each     side and cycle
+owed summary, 2 banks      VOQs/64 x 1 scanned for work, read all at once            flops / flops
+credit queue               4 x 23      merged tail: one entry held back one cycle,   flops / flops
+                                       one arriving, two in the mapping stages
+report and tag queues      16 x 81     burst round trip: four burst stages, four     flops / flops
+                                       queued bursts, pk_buf's four pending bursts,
+                                       its active burst and three report stages
+credit-side messages       8 x 78      five credit stages between an owed send and   flops / flops
+                                       its push, plus three entries of drain slack
+credit-side events         4 x 23      popped every cycle ahead of the enqueue side  flops / flops
+descriptor and event       16 each     six enqueue stages in flight plus pk_buf's    flops / flops
+queues (enqueue side)                  descriptor stall
+enqueue-side status queue  4 x 71      an ON that finds it full is owed instead      flops / flops
+burst queue                4 x 50      four burst stages between the room check      flops / flops
+                                       and the push
+register and peer-reset    4, 8        register writes far apart; five credit        flops / flops
+flush queues                           stages that can ask, plus three
+=========================  ==========  ============================================  ==============
+
+Only the owed summaries grow with the VOQ count in flops: one flop per 64 VOQs and
+bank, 32 in the reduced profile and 256 in the full profile. The owed bits were
+held in 8,192 flops in the full profile, each set or cleared by three indexed
+writes, which made up most of the unit's logic and kept its full-profile synthesis
+from finishing.
+
+14 Synthesis
+============
+
+The following table gives the figures of ``make synth UNIT=pk_voq PROFILE=reduced``
+and ``PROFILE=full`` at 600 MHz, slow corner, without wire delay. The reduced
+figures were measured before the owed bitmap moved into RAM banks. The full figures
+are those of the first version with RAM banks, which wrote each word in the third
+stage and offered both bank candidates to the issue stage through a multiplexer.
+
+==========================  ==============  ==============================
+Figure                      Reduced         Full
+==========================  ==============  ==============================
+Cells                       58,684          112,007
+Macros                      81              746 ``fakeregfile_128x64``
+Flops                       9,592           9,618
+Setup slack, netlist        -87.7 ps        -9,012.2 ps
+Setup slack, repaired       +319.5 ps       +76.8 ps
+Failing endpoints           0               0
+==========================  ==============  ==============================
+
+The full profile misses the 200 ps target. Its worst path ran from a bank's modify
+stage through the forwarding compare, the lowest-bit search and the new word into
+the summary flops (17 levels and 20 buffers, +76.8 ps). The banks now write in a
+fourth stage from registered data, and the candidates reach the issue stage through
+an output register. That version has not been synthesized in the full profile.
+Its synthesis took 28 minutes on a loaded machine, of which technology mapping took
+1,001 seconds. The version with the owed bits in 8,192 flops was stopped in
+technology mapping after an hour.
+
+Three groups of paths have more than 20 levels. The issue stage of the credit
+pipeline picks one of seven sources in one cycle, each checked against the VOQ of
+the previous operation, and ends in the walker, pass and idle-queue pointers (21
+levels and +319.5 ps reduced, 22 levels and +194.9 ps full). C2 forwards the word from C4
+to C6 and adds three operands for the balance (21 levels, +391.4 ps reduced). C4
+selects the return and the owed bytes for the credit word's write data, which
+drives 64 macros per column in the full profile (20 levels and +349.8 ps reduced, 22
+levels and +202.7 ps full). Every output port comes from a flop or a FIFO register,
+except ``o_tbl_rsp``, the OR of three registered answers, ``o_enq_ready`` and
+``o_burst_req_ready``, which depend only on the unit's own state.

@@ -52,14 +52,21 @@ Offset   Name                       Bits      Reset        Function
 0x0044   ``MESH_PEER``              [22:0]    0            mesh peer device of group 0 [6:0], 1 [14:8],
                                                            2 [22:16]
 0x0048   ``ALPHA``                  [31:0]    0x22222222   admission exponent of class c at [4c+3:4c]
+0x004C   ``SETTLE_WAIT``            [15:0]    8192         cycles a credit settle waits before it is
+                                                           applied, 0 turns probes and settles off
 0x0050   ``PEER_ENABLE0..3``        [31:0]    0            peer device d enabled at bit d mod 32 of word
                                                            d / 32, stride 4
+0x0060   ``PAGE_FACTOR``            [8:0]     0x002        egress page factor K = 2^a + 2^b: [3:0] a,
+                                                           [7:4] b, both -3 to 4 in two's complement,
+                                                           [8] enables the b term
+0x0064   ``PEER_LOSS_TICK``         [15:0]    128          tick of the peer-loss timers in cycles, 0 turns
+                                                           the declaration off
 0x0080   ``MC_PAGE_LIMIT0..7``      [14:0]    0            multicast page limit per class, stride 4
 0x00A0   ``MC_DESC_LIMIT0..7``      [14:0]    0            multicast descriptor limit per class, stride 4
 0x00C0   ``QUANTUM0..7``            [15:0]    2048         DWRR quantum per class in bytes, stride 4
 0x0100   ``PORT_RATE0..31``         [15:0]    0x5355       credit rate per egress port in bytes per
                                                            cycle, 8.8 fixed point, stride 4
-0x0180   ``PAUSE_THRESHOLD0..31``   [20:0]    32768        pause threshold per egress port in bytes,
+0x0180   ``PAUSE_THRESHOLD0..31``   [20:0]    262144       pause threshold per egress port in bytes,
                                                            stride 4
 =======  =========================  ========  ===========  ==============================================
 
@@ -73,7 +80,8 @@ Offset   Name                     Bits      Reset        Function
 =======  =======================  ========  ===========  ==============================================
 0x0200   ``FLUSH``                [12:0]    0            write a VOQ number to flush that VOQ, WO
 0x0210   ``SETUP_VOQ``            [12:0]    0            VOQ of a guaranteed-flow request
-0x0214   ``SETUP_PEER``           [6:0]     0            destination device of the request
+0x0214   ``SETUP_PEER``           [12:0]    0            destination of the request: [6:0] device,
+                                                         [12:8] egress port
 0x0218   ``SETUP_RATE``           [15:0]    0            rate, bytes per cycle, 8.8 fixed point
 0x021C   ``SETUP_MIN``            [14:0]    0            buffer minimum in pages
 0x0220   ``SETUP_CMD``            [8:0]     0            [5:0] flow, [8] 1 release, 0 setup, WO
@@ -96,7 +104,9 @@ A write to ``FLUSH`` of a VOQ that the build does not have (at or above 1,024 in
 reduced profile, 8,192 in the full profile) completes with ``o_pslverr`` and no
 effect. A write to ``SETUP_CMD`` sends the request made of ``SETUP_VOQ``,
 ``SETUP_PEER``, ``SETUP_RATE``, ``SETUP_MIN`` and the flow and release bits of the
-written value. ``SETUP_STATUS`` holds the last answer: bit 31 is set by every answer
+written value. The egress port names the port at the destination device that the
+reserved flow leaves on, and it need not match the port bits of ``SETUP_VOQ``.
+``SETUP_STATUS`` holds the last answer: bit 31 is set by every answer
 and cleared by a ``SETUP_CMD`` write, and an answer in the same cycle as that write
 keeps it set.
 
@@ -105,7 +115,9 @@ APB write completes when the table has answered. ``TBL_RDATA`` takes the answer 
 reads and writes. A command other than 1 or 2, or a table number outside 1 to 7,
 completes with ``o_pslverr`` and performs nothing. An access that gets no answer
 within 2,048 core cycles (reduced profile) or 32,768 (full profile) completes with
-``o_pslverr`` and leaves ``TBL_RDATA`` unchanged. The bound is twice the table clear
+``o_pslverr`` and leaves ``TBL_RDATA`` unchanged. A write that the table owner
+refuses completes with ``o_pslverr`` and leaves the entry as it was, and ``TBL_RDATA``
+takes the owner's answer. The bound is twice the table clear
 that follows a core reset, during which the owners hold table accesses. The
 following table gives the tables. The unit documents give each entry's word.
 
@@ -113,13 +125,21 @@ following table gives the tables. The unit documents give each entry's word.
 Id     Table              Entry
 =====  =================  ==========================================================
 1      ``MAP``            system port to VOQ port: [15] valid, [9:0] VOQ port
-2      ``VOQ_ATTR``       VOQ port to destination: [6:0] device, [12:8] port
+2      ``VOQ_ATTR``       VOQ port to destination: [6:0] device, [12:8] port, one VOQ
+                          port per destination port
 3      ``VOQ_MIN``        VOQ reserved minimum: [14:0] pages
 4      ``MC_GROUP``       group: [13:0] member list base, [26:16] member count
 5      ``MC_MEMBER``      member entry: [9:0] VOQ port
 6      ``REACH``          reachability override per link (pk_ftx document)
 7      ``VOQ_STATE``      VOQ backlog and balance, read only (pk_voq document)
 =====  =================  ==========================================================
+
+``VOQ_MIN`` is the only table that refuses writes. A larger minimum is refused when
+the shared free pages cannot cover the increase, and a minimum for a VOQ that has
+none is refused when every reserved-flow slot is in use. A minimum of zero and a
+smaller minimum are always kept. After a refused write, ``TBL_RDATA`` [14:0] holds
+the minimum still in force, so software can retry with a smaller value or after
+releasing another minimum.
 
 The interrupt causes are setup done (bit 0), setup refused or timed out (1), link
 down (2), frame CRC error (3), loss-timeout drop (4) and egress overflow (5).
@@ -175,6 +195,9 @@ Offset   Name                         Event
 0x1080   ``REO_LOSS_DROP0..7``        loss-timeout packet drops per class, stride 4
 0x10A0   ``SCHED_CREDIT_ISSUED``      credit issued
 0x10A4   ``SCHED_CREDIT_RETURNED``    credit return received
+0x10A8   ``SCHED_CREDIT_SETTLED``     credit settle that retired credit
+0x10AC   ``SCHED_SETTLE_DROPPED``     credit settle dropped: queue full, stale count,
+                                      reset of its device or ``SETTLE_WAIT`` zero
 0x10B0   ``CTL_CELL_SENT``            control cell sent
 0x10B4   ``CTL_CELL_RECEIVED``        control cell received
 0x10B8   ``CTL_SETUP_REFUSED``        guaranteed-flow setup refused
@@ -183,10 +206,13 @@ Offset   Name                         Event
 0x10C4   ``CTL_PROTOCOL_ERROR``       control message or cell that the protocol does
                                       not expect
 0x10C8   ``CTL_NO_ROUTE``             control cell dropped with no usable link
+0x10CC   ``CTL_PEER_LOST``            peer declared lost
 0x10D0   ``EGR_PKT_SENT``             packet sent on the egress stream
 0x10D4   ``EGR_DROP_OVERFLOW``        egress buffer full
 0x10D8   ``EGR_PKT_ABORTED``          open egress packet freed by a drop beat
 0x10E0   ``REO_DROP_RESET``           reorder cell flushed by a peer reset
+0x10E4   ``SCHED_SETTLED_BYTES``      bytes of credit retired by settles, added per
+                                      settle
 0x1100   ``FTX_CELL_SENT0..11``       cells sent per link, stride 4
 0x1140   ``FTX_LINK_DOWN0..11``       TX FIFO cells discarded at link down, stride 4
 0x1180   ``FRX_CELL_RECEIVED0..11``   cells received per link, stride 4

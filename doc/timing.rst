@@ -72,11 +72,13 @@ There is no false path, multicycle path or delay override. The reset input
 3 Measurement
 =============
 
-``make synth UNIT=<unit> PROFILE=reduced`` runs the OpenROAD flow up to
+``make synth UNIT=<unit> PROFILE=<reduced|full>`` runs the OpenROAD flow up to
 ``1_synth`` with the slang front end, then times the netlist at the slow corner
 (WC, ASAP7 SS libraries at 0.63 V and 100 C) with ideal clocks and no wire
-load. A unit is built with its default ``BUILD``, which the target checks is the
-reduced fabric build. The RAM wrappers choose ASAP7 macros, which stay black
+load. A unit is built with its default ``BUILD``. The target defines
+``PK_UNIT_PROFILE_FULL`` for the full profile, which makes that default the full
+fabric build, and checks that the default is the fabric build of the profile asked
+for. The RAM wrappers choose ASAP7 macros, which stay black
 boxes with their Liberty timing. The macros have one timing view, which serves
 both corners. The summary goes to
 ``build/synth/<unit>/timing_fabric_reduced.rpt``.
@@ -89,106 +91,89 @@ the missing buffer trees from the figure. A path that still fails after repair i
 and is handed to the unit's designer. Neither figure includes wire delay, so a
 unit with less than about 200 ps of slack after repair is at risk in layout.
 
-The flow stops any inferred memory over 4,096 bits. Six units hold wider flop
-arrays (section 5), so their figures were measured with
-``SYNTH_MEMORY_MAX_BITS=65536`` given to ``make synth``. That setting only
-lets those arrays through as flops, as they would be in any case. The plain
-target fails on those units until their arrays are split or moved behind the
-RAM wrappers.
+The flow stops any inferred memory over 4,096 bits. Every array of that size sits
+behind the RAM wrappers, so every figure below comes from the plain target at the
+flow's limit, which each summary states.
 
 4 Results
 =========
 
-The following table gives the units of the reduced fabric build, each measured
-by ``make synth UNIT=<unit> PROFILE=reduced``. Cells count the standard cells
-and macros of the synthesized netlist, and area is their total in square
-micrometres. Slack is the worst setup slack in picoseconds at the slow corner.
-The failing count is the number of endpoints with negative slack after repair.
+The following table gives every unit of the fabric build at both profiles, each
+measured by ``make synth UNIT=<unit> PROFILE=<profile>``. Cells count the standard
+cells and macros of the synthesized netlist. Slack is the worst setup slack in
+picoseconds at the slow corner, as synthesized and after repair. The cell target
+applies to the reduced profile (about 60,000, so that ``make pnr`` can take each unit
+alone on one machine), and the slack target is 200 ps after repair at both profiles.
+A figure marked with a commit was measured on that commit, before the unit's last
+change.
 
-=================  ==========  =======  =========  ===========  ==========  ========
-Unit               Cells       Macros   Area       Slack        Slack       Failing
-                                        (um2)      (netlist)    (repaired)
-=================  ==========  =======  =========  ===========  ==========  ========
-pk_ing_rx          111,246     28       22,752     +169.8       +160.3      0
-pk_buf             210,558     136      143,875    +356.8       +624.1      0
-pk_voq             56,612      78       28,941     -151.0       +345.7      0
-pk_ing_sched       52,813      0        6,980      +340.6       +167.3      0
-pk_seg             93,870      0        12,581     +683.2       +596.6      0
-pk_ftx             534,432     213      97,938     -788.0       +133.5      0
-pk_frx             1,073,803   0        152,440    +357.4       +261.0      0
-pk_reo             226,505     40       80,460     -939.3       -1,201.8    15,427
-pk_egr_tx          342,543     58       139,830    +430.2       +397.0      0
-pk_egr_sched       154,068     32       28,355     -212.5       +43.7       0
-pk_ctl             43,903      0        5,946      +613.2       +522.2      0
-pk_regs            28,918      0        4,042      +836.1       +792.8      0
-=================  ==========  =======  =========  ===========  ==========  ========
+==============  =========  ======  ==========  ==========  =======  ======  ==========  ====================
+Unit            Reduced    Macros  Slack       Slack       Full     Macros  Slack       Remark
+                cells              (netlist)   (repaired)  cells    (full)  (full,
+                                                                            repaired)
+==============  =========  ======  ==========  ==========  =======  ======  ==========  ====================
+pk_ing_rx       42,521     57      +61.5       +404.7      86,199   283     +335.5      both on fa99001
+pk_buf          56,719     268     -530.1      +473.1      not run
+pk_voq          53,809     83      -52.7       +352.3      111,977  746     +330.5      one full path of 21
+                                                                                        levels
+pk_ing_sched    52,112     0       +466.3      +342.0      46,359   56      +335.0      reduced on fa99001
+pk_seg          57,734     1       +741.5      +616.7      63,462   8       +492.9
+pk_ftx          63,486     49      -326.0      +333.7      201,732  113     +312.9      over the cell target
+pk_frx          54,501     104     -1,043.3    +538.6      119,030  192     +375.1
+pk_reo          173,539    49      +257.9      +236.2      not run                      reduced on fa99001,
+                                                                                        over the cell target
+pk_egr_tx       99,081     232     -103.1      +308.7      186,160  362     +203.9      full on d8e8fdf; over
+                                                                                        the cell target
+pk_egr_sched    63,956     109     -1,767.5    +300.7      171,357  788     +247.0      over the cell target
+pk_ctl          44,270     0       +514.4      +447.9      stopped                      full stopped after
+                                                                                        55 minutes
+pk_regs         30,395     0       +835.7      +792.6      41,008   0       +792.6
+==============  =========  ======  ==========  ==========  =======  ======  ==========  ====================
 
-Flop storage dominates the two link units. pk_frx holds 212,170 flops, most of
-them in the per-lane receive stage RAMs of 16 words by 128 bits, which stay
-under the macro limit one lane at a time. pk_ftx holds 98,118 flops, most of
-them in whole-cell FIFOs.
+The earlier design added up to about 2.9 million cells at the reduced profile, with
+pk_frx at 1,073,803 and pk_ftx at 534,432 cells, and pk_reo failed by 1,201.8 ps. The
+units now add up to about 1.0 million cells, and every measured unit meets 600 MHz
+with at least 200 ps after repair at both profiles. pk_voq has one path of 21
+levels at the full profile (the credit word's issue stage into its balance sum,
++368.1 ps), where the stage picks one of seven sources.
 
-The library modules are timed inside their users. The worst path into
-``pk_page_mem`` has +673.5 ps in pk_buf and +589.0 ps in pk_egr_tx after repair,
-and the worst path out of it +699.7 ps in pk_buf. ``pk_crc32_step`` ends the
-worst path of pk_ftx and pk_frx in the CRC register (+145.2 ps and +261.0 ps),
-both from input ports. ``pk_realign`` has no user yet and has not been timed.
+Large negative slack as synthesized comes from unbuffered fanout of one register
+to many macro pins or flops (for example the table-clear flags), which repair
+buffers. Neither figure includes wire delay.
 
-4.1 Failing and marginal paths
-------------------------------
+4.1 Misses
+----------
 
-The following table lists the paths that fail after repair or pass by less
-than 200 ps with a long register-to-register path. Levels count the cells
-between the two flops, buffers excluded.
+The following table lists the units that miss a target, with the reason the
+designers give. Each is also in the known-issues list.
 
-============  =============================  ============================  ======  ==========
-Unit          Start                          End                           Levels  Slack (ps)
-============  =============================  ============================  ======  ==========
-pk_reo        ``u_fetch.u_items`` read side  ``u_parse.loss_pending_r``    44      -1,201.8
-pk_reo        ``u_fetch.u_items`` read side  ``u_slots`` free list         26      -802.7
-pk_reo        ``u_ctx`` state                ``u_ctx.rec_r`` via u_walk    25      -668.9
-pk_reo        ``u_ctx`` state                ``u_ctx.abs_stamp_r``         22      -577.9
-pk_egr_sched  ``d2_ptr_r``                   ``deficit_r``                 21      +43.7
-pk_ing_rx     ``u_pool.hit_r``               ``u_pool.aside_r``            19      +160.3
-pk_ing_sched  ``p2_r`` (``issue_voq``)       lane FIFOs ``g_lane.u_fifo``  16      +167.3
-============  =============================  ============================  ======  ==========
+==============  ====================================================================
+Unit            Reason
+==============  ====================================================================
+pk_buf          meets the cell target with the page memory on fakeram7_2048x39, whose
+                area is larger than the 256x256 macros it replaced. The full profile
+                has not been run.
+pk_ftx          per-link transmit prefetch, control buffer and CRC step, and the
+                store's lane output registers and 16-to-1 lane select. The full
+                profile meets the clock with each queue head registered with its
+                device's link mask.
+pk_reo          beat-wide registers and their selects: data queue, parser run
+                register, aligner rotation, residue and output skid. The input skid
+                now holds a record instead of the cell and the four bank output
+                registers became one, which removes 6,868 flops. The new RTL has not
+                been through ``make synth``.
+pk_egr_tx       the page memory, the output FIFO of 1,024-bit words, and the 3-bit
+                level per queue that the port selection reads all at once. The
+                reduced profile fell from 269,330 to 99,081 cells and the full
+                profile from 286,549 to 186,160.
+pk_egr_sched    three VOQ tables split by writer, with the row select of each
+                4,096-entry table over 32 macro rows.
+pk_ctl          at the full profile the setup-source tables and the peer table are
+                flops behind indexed selects (about 100,000 generic gates), and
+                technology mapping did not finish in 55 minutes.
+==============  ====================================================================
 
-In pk_reo, ``pk_reo_parse`` takes an item at the head of the fetch FIFO and in
-the same cycle selects the byte window at its cursor from the 1,024-bit word,
-decodes the packet header, compares the header offset against the cursor,
-subtracts the packet indices for the loss count, and adds that count into
-``loss_pending_r``. The free-list push of ``pk_reo_slots`` depends on the same
-step. The second group runs from the context state through the walk decision of
-``pk_reo_walk`` back into the context record in one cycle, and also fails at
-``u_walk.pending_r`` (-534.5 ps). In pk_ing_rx the pool lookup encodes the
-one-hot hit, selects the slot minimum, compares it and writes the slot with an
-add in one stage. In pk_egr_sched the DWRR step selects the deficit at the
-pointer, compares it, searches for the next active class, selects that deficit,
-adds the quantum and writes the result into the 4,352-bit deficit array in one
-stage.
-
-5 Arrays over the flow limit
-============================
-
-The following table lists the flop arrays over 4,096 bits that stop the plain
-``make synth``. None of them sits behind a RAM wrapper.
-
-=============  ================================================  ============  =======
-Unit           Array                                             Words x bits  Bits
-=============  ================================================  ============  =======
-pk_ing_rx      ``u_data.mem_r`` (pk_fifo)                        8 x 1,024     8,192
-pk_buf         ``u_rd.u_out.mem_r`` (pk_fifo)                    8 x 1,070     8,560
-pk_ftx         ``u_lb_queue.mem_r`` (pk_fifo)                    8 x 2,060     16,480
-pk_ftx         ``slot_data_r`` of 5 pk_fifo_ram queues           4 x 2,060     8,240
-pk_ftx         ``mem_r`` of 5 two-entry pk_fifo                  2 x 2,060     4,120
-pk_frx         ``u_data_out.mem_r`` (pk_fifo)                    4 x 2,057     8,228
-pk_reo         ``u_fetch.u_items.mem_r`` (pk_fifo)               4 x 1,240     4,960
-pk_egr_tx      ``u_data_fifo.mem_r`` (pk_fifo)                   6 x 1,024     6,144
-pk_egr_tx      ``u_read.u_out_fifo.mem_r`` (pk_fifo)             8 x 1,053     8,424
-pk_egr_tx      ``u_queue.head_r``, ``u_queue.tail_r``            256 x 20      5,120
-=============  ================================================  ============  =======
-
-6 Not run
+5 Not run
 =========
 
 The following items have not been measured.
@@ -196,13 +181,11 @@ The following items have not been measured.
 ==================================  ==============================================================
 Item                                Reason
 ==================================  ==============================================================
-``pk_fic``, reduced and full        The units of the reduced build add up to about 2.9 million
-                                    cells. The one flat run reached 4.9 GB before the host ran out
-                                    of memory, and the whole design needs more than the 8 GB
-                                    allowed for one job.
-Full profile of the units           A unit takes only its default build. The full profile is
-                                    reached through ``pk_fic``.
-Mesh build                          as for the full profile
+``pk_fic``, reduced and full        not run. The units of the reduced build add up to about
+                                    1.0 million cells, most of them in pk_egr_tx and pk_reo.
+Full profile of pk_buf, pk_reo      see the table in section 4
+and pk_ctl
+Mesh build                          reached only through ``pk_fic``
 Hold and the fast corner            need clock trees, so they belong to layout
-Layout (``make pnr``)               not run. Every unit but pk_regs is over 40,000 cells.
+Layout (``make pnr``)               not run
 ==================================  ==============================================================

@@ -32,6 +32,7 @@ Part                     Function
                          reset
 ``tb_env.svh``           configuration, bring-up, drain and the end-of-test checks
 ``tb_tests.svh``         the tests
+``tb_tests_perf.svh``    the target measurements (section 5)
 ``tb_dpi.c``             random streams, packet payloads, FNV-1a hashes and zlib ``crc32``
 ``dv/cmodel``            transaction-level reference model of the configuration and of
                          where each packet is delivered
@@ -73,12 +74,51 @@ packet found on the fabric must match a packet accepted at the source.
 
 The fault hooks corrupt a data cell toward a device (one payload bit, so the
 framing holds), drop a data cell from a device as if it were corrupted, drop
-a control cell, send a word of unknown type between frames, hold the buffer
-returns of a link, and fail a link for a time. A failed link goes down
-between frames. The links of a device are held down while its core is in
-reset.
+a control cell, drop the control cells of a device that hold a flow status
+OFF of one (port, class), send a word of unknown type between frames, hold
+the buffer returns of a link, and fail a link for a time. A failed link goes
+down between frames. The links of a device are held down while its core is
+in reset. A plane can also limit its control class to one cell per given
+number of cycles, both toward the devices and in the buffers it frees for
+them. For the handshakes, the next control cells of a device that carry a
+message of a given type can be dropped, or held back for a given number of
+cycles while later cells of the plane overtake them.
 
-1.3 Scoreboard
+The element records every control message by type and pair, with the credit
+count of credit messages and the bytes of credit returns, and the messages it
+lost. A Sync ack whose epochs differ from the last ack of the pair starts a
+new session of the pair, and the credit figures of the pair restart there.
+
+1.3 Mesh link model
+-------------------
+
+A second configuration, built with the ``TB_MESH`` define, joins two devices of
+the reduced mesh build (4 links, one peer group) with no fabric element. Link l
+of device 1 is wired to link l of device 2, and ``MESH_PEER`` of each device
+names the other. Every word that a device sends on a strobe reaches the peer
+after a fixed delay of 8 cycles plus the skew of that link direction, so the
+order on a link is kept. Skews are drawn per link direction up to 600 cycles
+apart. Strobes run at 13 words in 20 cycles as in the fabric model. Link-level
+credits are exchanged by the two devices themselves, and the model only
+watches them.
+
+Every frame a device sends is checked for type, length, CRC and, for data and
+control cells, source and destination (the peer only). Each credit frame must
+carry the sender's id, and its returned counts never pass the cells delivered
+to the sender on that link. A device may never have more cells of a class
+outstanding on a link than its ``LINK_CREDITS`` allows, counted against the
+returns delivered to it. Data cells feed the same cell stream checkers as in
+the fabric model, and control messages the same books of messages, credits and
+sessions. Cells sent to the own device take the internal loopback and never
+appear on a link.
+
+A link is up at both ends or at neither. It goes down at both ends when it is
+failed on purpose, at any word, or while either device is in core reset, and
+every word in flight is then lost. A lost control cell is booked as lost with
+its messages. The link comes up at both ends a random 8 to 120 cycles after the
+failure time ends or the last reset is released.
+
+1.4 Scoreboard
 --------------
 
 Packets are kept in order per flow (source system port, destination device,
@@ -88,6 +128,15 @@ A delivered packet that matches nothing is an error, and its id field (bytes
 0 to 3 of every packet of 4 bytes or more) names the flow where it was
 expected. A duplicate, a reordered packet, a corrupted byte and a wrong port,
 class or source all end the test at the packet.
+
+A multicast packet is expected once per replica that the reference model
+predicts, on the flow of each member, and each replica seen on the fabric must
+carry the multicast flag in its packet header. While a group is rewritten, the
+packets to it are expected on both the old and the new list. At the end each of
+them must have reached every member of one list and no member of the other, and
+along the packets in the order they were taken the old list must give way to
+the new one once. The reference model predicts both lists from the two group
+entries.
 
 2 Running
 =========
@@ -104,13 +153,27 @@ model self-test fails. One run is started by hand as
 ``build/tb/rtl/Vtb_top +test=<name> +seed=<n>``, with ``+verbose`` for a trace
 and ``+scale=<percent>`` to change the packet counts.
 
+``make -C dv/tb run-mesh`` builds the mesh configuration in ``build/tb/mesh``
+and runs ``dv/tb/mesh.list`` in the same way, with logs in
+``build/tb/mesh_logs``. ``make -C dv/tb`` (and so ``make test-top``) runs it
+after the fabric list, and either failing fails the command. A fabric list
+chosen with ``LIST=<file>`` runs alone, without the mesh list. One mesh run is
+started by hand as ``build/tb/mesh/Vtb_top +test=<name> +seed=<n>``.
+
 ``LINK_CREDITS`` is written only with values within the receive staging,
 which the interface specification requires.
+
+``make perf`` (or ``make -C dv/tb perf``) builds the same testbench with two
+devices of the full profile (``+define+TB_FULL``, in ``build/tb/full``) and runs
+``dv/tb/perf.list`` in the same way. It is not part of CI. The build takes
+about 17 minutes on a loaded machine.
 
 ``make -C dv/tb selftest`` checks the testbench apart from the RTL. It runs the
 tests against a behavioural device (``tb_stub_fic.sv``) that packs each
 packet into its own cells, sprays them and reassembles them, with no
-end-to-end credits, admission or control cells. It then injects nine faults
+end-to-end credits, admission or control cells. Only in this build does
+``+no_credit_check`` leave out the credit invariant, which the behavioural
+device cannot meet. It then injects nine faults
 into that device, and every one of them must be caught. The following table
 lists the faults and the check that catches each.
 
@@ -125,7 +188,7 @@ wrong egress port     scoreboard, with the expected flow named
 wrong first offset    cell stream checker in the fabric model
 bad frame CRC         fabric model
 link credit overrun   fabric model, against the returns it has announced
-no credits at all     credit balance
+no credits at all     credit invariant
 ====================  ==============================================================
 
 3 Checks
@@ -144,7 +207,7 @@ Check                                           Source of the rule
 egress beat held until taken, ``tkeep`` full    interface specification, section 4.2
 before the last beat and contiguous on it,
 ``tuser`` constant within a packet
-at most 15 packets start on a port after its    interface specification, section 4.2
+at most 6 packets start on a port after its     interface specification, section 4.2
 xoff bit rises, while it stays high
 in-order, exactly-once delivery with the        interface specification, section 7.1
 accepted bytes, class and source system port
@@ -152,8 +215,17 @@ frame format, CRC and link credits on every     interface specification, section
 link, cell format and packet stream
 a credit frame on every link at least once per  interface specification, section 5.4
 ``KEEPALIVE`` cycles
-every APB access completes within 4,000 APB     register reference, section 1
-cycles, register reads equal the model
+control messages of types 1 to 11 only, with    interface specification, section 6, and
+reserved bits zero, the epoch of the pair's     control protocol, section 3.4
+session on credits, returns and settles, a
+credit count 1 to 2,047 ahead of the VOQ's
+last one on a credit, at most 2,047 ahead on a
+probe, and a settle count never ahead of the
+count sent to the VOQ
+every APB access completes within 4,000 APB     register reference, sections 1 and 3
+cycles (20,000 in the full profile, where a
+table access may wait for the table clear),
+register reads equal the model
 no progress for 20,000 cycles while packets     watchdog
 are outstanding
 ==============================================  ===================================================
@@ -175,7 +247,10 @@ packets taken at each ingress port equal              every packet counted once
 equal the predicted drops
 admitted packets less ``BUF_PKT_FLUSHED`` equal       delivered or counted by one cause
 delivered packets plus ``REO_LOSS_DROP`` plus
-``EGR_DROP_OVERFLOW``
+``EGR_DROP_OVERFLOW``, where a multicast packet
+counts once per replica. When admission refused
+packets, a multicast packet with no replica seen
+counts as none to all of its replicas.
 ``EGR_PKT_SENT``, ``REO_PKT_RELEASED`` and            scoreboard
 ``BUF_PKT_DEQUEUED`` agree with the deliveries
 ``FREE_PAGES``, ``FREE_DESCS`` and                    buffers conserved
@@ -190,9 +265,34 @@ links that are up
 no cell queued and no link credit outstanding on      link credits conserved
 any link
 for each pair of devices, credit bytes issued less    credits issued equal consumed plus returned
-returned less consumed lie between minus the cost     plus outstanding
-of the last packet of each VOQ and one credit per
-VOQ
+returned less the balances of the pair's VOQs (read   plus outstanding, packets lost to the loss
+through ``VOQ_STATE``) lie between the cost of the    timeout counted as consumed
+packets delivered plus those seen whole on the
+fabric, and the cost of all accepted packets of the
+pair, in the pair's current session. Credit bytes
+issued are the credits the source took, by its own
+count rule applied to the credit messages that
+reached it.
+through the loopback, ``SCHED_CREDIT_ISSUED`` less    credits issued equal consumed plus returned
+the credits seen on the fabric equals the VOQs'       plus outstanding
+credited totals (or exceeds them when the device
+discarded control cells, counted in ``CTL_NO_ROUTE``
+or ``FTX_LINK_DOWN``), and their consumed totals lie
+in the same bounds (modulo 2^24)
+every VOQ in use holds at most one credit and owes    architecture plan, section 5.3, and the pk_voq
+at most one packet once empty                         document, section 10
+at each device with no device reset,                  interface specification, section 7.1: issued
+``SCHED_CREDIT_ISSUED`` x 2,048 less the cost of the  equals consumed plus settled plus returned
+packets delivered there, ``SCHED_SETTLED_BYTES``,     plus outstanding, with the tolerance of
+the returns that arrived (over the fabric and,        assumption 14
+modulo 2^24, through the loopback), the sources'
+balances and the credits sent that no source took
+is zero without losses, and otherwise lies between
+zero and the cost of the packets and returns lost
+on the way (no upper bound when the device
+discarded control cells). After a lost cell or
+control message the check waits 19,000 cycles, the
+retirement bound at the reset ``SETTLE_WAIT``.
 ``SCHED_CREDIT_ISSUED``, ``VOQ_CREDIT_IN``,           fabric model message counts (equal without
 ``VOQ_CREDIT_RETURNED`` and                           loopback traffic, at least otherwise)
 ``SCHED_CREDIT_RETURNED`` against the messages seen
@@ -215,60 +315,451 @@ table lists the tests and their status in the last regression run against
 the RTL in the tree. Each test runs from the default and from random initial
 state, and takes at most a minute.
 
-===================  ======================================================  ===========================  ======================
-Test                 Stimulus and checks                                     Covers                       Status
-===================  ======================================================  ===========================  ======================
-``regs``             reset values of every configuration register, write     register reference,          fails: bit 31 set in
-                     masks, byte strobes, unlisted addresses answered with   sections 1 to 3              ``VOQ_MIN`` reads,
-                     ``pslverr``, table writes and reads                                                  other registers pass
-``main_random``      600 random packets from each device to both devices,    interface specification,     fails on 3 of 4 runs:
-                     1 % to unmapped ports, random sizes and gaps, egress    sections 4, 5 and 7          a loss timeout with
-                     ``tready`` at 70 % with stalls, random xoff,                                         no cell lost
-                     400-cycle skew and link credit holds of up to 200
-                     cycles, which together stay within the 600-cycle
-                     bound
-``cell_boundary``    packets of 236k - 9 to 236k - 6 bytes, each alone in    corner case: a packet        passes
-                     its context, then pairs whose second header straddles   ending one byte past a cell
-                     a cell boundary                                         boundary
-``b2b_64``           2,000 back-to-back 64-byte packets to one VOQ, across   architecture plan, section   passes
-                     the fabric from one device and through the loopback     5.1 (forwarding of
-                     on the other                                            back-to-back counts)
-``jumbo``            9,216-byte packets in every direction                   interface specification,     passes
-                                                                             section 4.1
-``xoff_hold``        one port of device 2 held in xoff for 5,000 cycles      interface specification,     passes
-                     while both devices send to it and to a second port.     section 4.2
-                     At most 15 packets start on it, the second port keeps
-                     flowing, and nothing overflows.
-``oversize``         packets of 9,217 to 12,216 bytes among normal traffic   interface specification,     passes
-                                                                             section 7.2
-``crc_recovery``     data cells corrupted toward both devices (eight per     design review L2             fails: packets left
-                     round on one link, over twice the link's credits),                                   in VOQs after the
-                                                                                                          losses
-                     cells from the devices dropped as corrupted, words of
-                     unknown type. Afterwards every link must carry at
-                     least 15 % of the data cells, and a sweep of one
-                     packet per context lets the losses be counted.
-``link_loss_all``    all four links of device 2 fail for 6,000 cycles        design review B8, corner     fails: loopback
-                     with traffic queued toward it. Cells toward it must     case: a link failing with    traffic stalls, a
-                     be counted as ``FTX_NO_ROUTE`` or ``FTX_LINK_DOWN``,    cells in flight              control credit is
-                     loopback traffic must keep flowing, and traffic                                      never returned
-                     resumes afterwards.
-``reset_apb``        APB reset alone, four times in mid-traffic, cutting a   interface specification,     passes
-                     write to ``SCRATCH``. The first access after the        section 8
-                     reset completes normally, the cut write has no effect,
-                     the configuration is kept and no packet is lost.
-``reset_core_both``  core reset of both devices in the same cycle in         interface specification,     passes
-                     mid-traffic. Accesses in reset fail with no effect,     section 8
-                     the first access after it completes, every register
-                     and counter is at its reset value, a packet held on
-                     the ingress port through the reset is counted as
-                     unmapped, and traffic resumes after reconfiguration.
-``reset_core_one``   core reset of device 2 alone in mid-traffic, then       corner case: a peer device   known issue: needs
-                     reconfiguration and Sync. Packets of the other device   reset under traffic          the Sync handshake
-                     to its own ports must not be lost.
-===================  ======================================================  ===========================  ======================
+======================  ======================================================  ===========================  ======================
+Test                    Stimulus and checks                                     Covers                       Status
+======================  ======================================================  ===========================  ======================
+``regs``                reset values of every configuration register, write     register reference,          passes
+                        masks, byte strobes, unlisted addresses answered with   sections 1 to 3
+                        ``pslverr``, table writes and reads. A ``VOQ_MIN``
+                        write may be refused only when it raises the
+                        minimum, and a minimum beyond the whole buffer must
+                        be. A refusal completes with ``pslverr``, keeps the
+                        entry and leaves the minimum in force in
+                        ``TBL_RDATA``.
+``main_random``         600 random packets from each device to both devices,    interface specification,     passes
+                        1 % to unmapped ports, random sizes and gaps, egress    sections 4, 5 and 7
+                        ``tready`` at 70 % with stalls, random xoff,
+                        400-cycle skew and link credit holds of up to 200
+                        cycles, which together stay within the 600-cycle
+                        bound
+``cell_boundary``       packets of 236k - 9 to 236k - 6 bytes, each alone in    corner case: a packet        passes
+                        its context, then pairs whose second header straddles   ending one byte past a cell
+                        a cell boundary                                         boundary
+``b2b_64``              2,000 back-to-back 64-byte packets to one VOQ, across   architecture plan, section   passes
+                        the fabric from one device and through the loopback     5.1 (forwarding of
+                        on the other                                            back-to-back counts)
+``jumbo``               9,216-byte packets in every direction                   interface specification,     passes
+                                                                                section 4.1
+``xoff_hold``           one port of device 2 held in xoff for 5,000 cycles      interface specification,     passes
+                        while both devices send to it and to a second port,     section 4.2
+                        both with ``PAUSE_THRESHOLD`` 65,536, then six rises
+                        of xoff on it as egress ``tready`` returns after 1,500
+                        cycles low, with more than 6 packets of 64 bytes
+                        waiting at device 2 for the port. At most 6 packets
+                        start on the port from the cycle its xoff bit is
+                        sampled high, the second port delivers at least 100
+                        packets in 4,000 cycles, and nothing overflows.
+``oversize``            packets of 9,217 to 12,216 bytes among normal traffic   interface specification,     passes
+                                                                                section 7.2
+``crc_recovery``        data cells corrupted toward both devices (eight per     design review L2             fails from random
+                        round on one link, over twice the link's credits),                                   state: 2 admitted
+                                                                                                             packets neither
+                                                                                                             delivered nor
+                                                                                                             counted, passes from
+                                                                                                             zero state
+                        cells from the devices dropped as corrupted, words of
+                        unknown type. Afterwards every link must carry at
+                        least 15 % of the data cells, and a sweep of one
+                        packet per context lets the losses be counted.
+``link_loss_all``       all four links of device 2 fail for 8,000 cycles        design review B8, corner     fails: device 1's
+                        with traffic queued toward it. Cells toward it must     case: a link failing with    own ports carry
+                        be counted as ``FTX_NO_ROUTE`` or ``FTX_LINK_DOWN``,    cells in flight; isolation   57,217 bytes in the
+                        traffic resumes afterwards, and each device's traffic   target                       outage window
+                                                                                                             against 20,571
+                                                                                                             before, device 2's
+                                                                                                             65,325 against 4,093
+                        to its own ports, sent in a fixed turn of ports and
+                        lengths, delivers within 1 % of the same bytes in a
+                        5,000-cycle window of the outage as in the 5,000
+                        cycles before it.
+``reset_apb``           APB reset alone, four times in mid-traffic, cutting a   interface specification,     passes
+                        write to ``SCRATCH``. The first access after the        section 8
+                        reset completes normally, the cut write has no effect,
+                        the configuration is kept and no packet is lost.
+``reset_core_both``     core reset of both devices in the same cycle in         interface specification,     passes
+                        mid-traffic. Accesses in reset fail with no effect,     section 8
+                        the first access after it completes, every register
+                        and counter is at its reset value, a packet held on
+                        the ingress port through the reset is counted as
+                        unmapped, and traffic resumes after reconfiguration.
+``reset_core_one``      core reset of device 2 alone in mid-traffic, then       corner case: a peer device   passes
+                        reconfiguration and Sync. Packets of the other device   reset under traffic
+                        to its own ports must not be lost.
+``reset_core_twice``    device 2 reset, synchronized, and reset again within    design review R6, control    passes
+                        the guard time of that sync (checked), under traffic.   protocol section 3
+                        The second sync must start a new session, and every
+                        packet admitted after the second reset is delivered
+                        exactly once and in order, except packets device 1
+                        queued toward device 2 before its ack, which may be
+                        flushed. The missing packets of each source may not
+                        exceed its admission refusals since the reset plus,
+                        for device 1, its ``BUF_PKT_FLUSHED`` since the ack,
+                        because the peer-reset pass may flush a VOQ that
+                        took a packet after the full sync.
+``egress_small``        600 packets of 64 and 257 bytes from device 1 to one    architecture plan, section   passes
+                        port of device 2 held in xoff for 30,000 cycles, with   6.3
+                        small packets to its other ports under random xoff, at
+                        the reset pause thresholds. ``EGR_DROP_OVERFLOW``
+                        stays zero and the packets to the held port arrive in
+                        order after the xoff. Those that wait at device 1
+                        once the port's threshold is reached may be refused
+                        at admission, so no more may be missing than device 1
+                        refused.
+``saturate_ctrl``       both directions saturated with mixed sizes while the    architecture plan, section   passes
+                        four planes limit their control class to one cell per   8 (control class)
+                        16, 64, 128 and 256 cycles. Both devices deliver in
+                        every 4,000-cycle window, and every admitted packet
+                        is delivered.
+``flush_voq``           four VOQs toward a port in xoff and one toward a port   corner case: a VOQ flush     passes
+                        that flows flushed through ``FLUSH`` while they hold    while credits are
+                        packets. ``BUF_PKT_FLUSHED`` equals the missing         outstanding
+                        packets of those VOQs, no other VOQ loses a packet,
+                        and the credit invariant holds.
+``setup_port``          a reserved flow whose VOQ port differs in its low       interface specification,     fails from zero
+                        five bits from its egress port, with the egress port    section 6; control protocol  state: device 2 stops
+                        written to ``SETUP_PEER`` [12:8]. The Setup must name   section 2                    crediting the granted
+                        the egress port, and a second flow to that port that                                 flow's VOQ, and 10 of
+                        would exceed its rate together with the first must be                                21 packets are
+                        refused. Packets on the first flow's VOQ are then                                    neither delivered nor
+                        delivered across its teardown.                                                       counted
+``status_off_lost``     every control cell of device 1 holding the flow status  design review L1             passes from both
+                        OFF of one VOQ is dropped until its last packet has                                  states in the
+                        arrived, with ``PAUSE_THRESHOLD`` 65,536 at the                                      last full run
+                        VOQ's egress port. Credit must reach the VOQ after
+                        the last lost OFF, OFF must be sent again, and no
+                        credit may follow in the last 4,000 of 6,500 cycles.
+``mc_mix``              unicast and multicast from both devices, 30 %           interface specification,     passes
+                        multicast, to groups of 1, 2, 3, 5, 8, 13, 24 and 32    section 4.3
+                        members drawn from every destination port of both
+                        devices (the own device through the loopback), an
+                        empty group, and three 9,216-byte packets to the
+                        32-member group. Every replica the model predicts must
+                        arrive once and in order, and ``ING_DROP_MC_EMPTY``
+                        must equal the packets to the empty group.
+``mc_xoff``             device 1 sends multicast to a group of every port of    design review O4             passes
+                        device 2 and two of its own, and unicast to device 2,
+                        while one member port is in xoff for 9,000 cycles.
+                        Unicast delivered in 4,000 cycles of the hold must be
+                        at least half of that in 4,000 cycles before it.
+``mc_rewrite``          a group rewritten twice under traffic, first from 3 to  interface specification,     passes
+                        3 other members and then to 6, by new member entries    section 4.3
+                        and one ``MC_GROUP`` write, with packets to it every
+                        30 to 120 cycles. Every packet of the window reaches
+                        all of one list and nothing of the other, the change
+                        happens once in packet order, packets taken after the
+                        write reach the new list, and a packet of the window
+                        that reaches no list needs a refusal counted
+                        meanwhile.
+``mc_flush``            two member ports of device 2 in xoff while multicast    corner case: a VOQ flush     passes
+                        to a group of four piles up, then the VOQ of one of     with other replicas of its
+                        them flushed. ``BUF_PKT_FLUSHED`` equals the missing    pages pending
+                        replicas of that VOQ, every other replica of the same
+                        packets arrives intact after the xoff, and every page
+                        comes back.
+``setup_basic``         a reserved flow granted, one refused at the source for  control protocol, section    passes
+                        a minimum beyond the buffer (no Setup sent), one        2; register reference,
+                        refused at the destination for its rate (Refuse,        section 3
+                        Release and Release ack seen), ``IRQ_STATUS`` bits 0
+                        and 1, and after the teardown a flow of seven eighths
+                        of the port rate granted
+``setup_lost``          a Setup, an Accept, a Release and a Release ack         control protocol, sections   passes
+                        dropped once each, an Accept held 1,500 cycles, and     2 and 6
+                        every Accept dropped until the setup timeout with the   (RULE_RELEASE_RETRY)
+                        first Release after it dropped. Each handshake
+                        completes, and afterwards the port holds no rate.
+``setup_cex``           the setup model's counterexamples as directed cases:    control protocol, section 6  passes
+                        Setup copies held past their Release, a Refuse delayed
+                        while a later copy is accepted, a Setup copy arriving
+                        1,500 and 2,040 cycles after its first copy (behind
+                        the teardown's Release), and ten quick setups and
+                        teardowns of one flow with delayed answers. Late
+                        copies must be refused, and the port must hold no rate
+                        after each case.
+``rsv_jumbo``           two reserved flows with a minimum of 80 pages take two  design review R4             passes
+                        9,216-byte packets each while their ports are in xoff.
+                        Filler traffic on 14 other VOQs, with ``ALPHA`` zero
+                        so that one VOQ may take the whole shared pool, runs
+                        until admission refuses every filler VOQ, and each
+                        flow then takes a third 9,216-byte packet below its
+                        minimum. All three packets of each flow are delivered
+                        intact.
+``peer_reset_mix``      core reset of device 2 under traffic while device 1     corner case: a peer device   passes
+                        holds a reserved flow toward it, both devices send      reset under traffic
+                        multicast to groups with members on both, and credits
+                        are outstanding. After Sync the flow is reported not
+                        granted, a flow of seven eighths of the port is
+                        granted, and traffic resumes.
+``seq_wrap``            one context from device 1 to device 2 carries over      corner case: sequence wrap   passes
+                        17,000 cells (about 140,000 cycles) at the largest      inside a full reorder
+                        skew, and a cell lost on the wire 120 cells before the  window
+                        sequence wraps makes the receiver hold every later
+                        cell across the wrap until the loss timeout, which
+                        must count a drop
+``link_fail_one``       link 2 of device 2 fails for 3,000 cycles with cells    corner case: a link failing  passes
+                        in flight both ways, then returns. Some cell must have  with cells in flight
+                        been in flight, every loss is counted, and the link
+                        carries at least 15 % of the data cells toward device
+                        2 afterwards.
+``peer_reset_ctx``      device 1 sends on one reorder context only (one port    interface specification,     passes
+                        and class of device 2, one packet of up to 200 bytes    section 5.3: sequence and
+                        every 100 cycles) while device 2 takes a core reset.    packet index restart at
+                        Every packet accepted after the Sync is delivered,      the Sync
+                        device 2 counts no ``REO_LOSS_DROP`` and device 1 no
+                        admission refusal after it. Packets accepted while
+                        device 2 was down join the reset allowance.
+``peer_reset_ctx_rev``  as ``peer_reset_ctx`` with the roles swapped: device    as ``peer_reset_ctx``        passes
+                        1 takes the reset and device 2 sends
+``reset_first_cycle``   an APB write and a waiting packet meet the first        interface specification,     passes
+                        cycle after device 2's core reset under traffic. The    sections 7.2 and 8,
+                        access completes normally and the packet is dropped     pk_ing_rx document,
+                        as unmapped. A ``VOQ_MIN`` of the reset free pages      section 4.2
+                        less 79 is granted and one page more is refused, and
+                        a second minimum is refused. Six best-effort packets
+                        are all refused while the minimum holds the shared
+                        pool, the reserved VOQ takes its six, and after the
+                        release six more are all admitted.
+======================  ======================================================  ===========================  ======================
 
-5 Assumptions
+
+4.1 Mesh build
+--------------
+
+The mesh tests configure both devices as above, with ``MESH_PEER`` group 0
+set to the other device before the peers are enabled. Every test ends with
+the checks of section 3.2, the per-link counters compared with the words on
+the mesh wires instead of the fabric element's figures, and with every link
+credit returned on every link that is up. The following table lists the tests
+of ``dv/tb/mesh.list`` and their status in the last run of ``make -C dv/tb
+run-mesh JOBS=2``.
+
+====================  ======================================================  ===========================  ======================
+Test                  Stimulus and checks                                     Covers                       Status
+====================  ======================================================  ===========================  ======================
+``mesh_random``       500 packets from each device of random size to eight    mesh build, design review    passes
+                      ports of both devices, so own ports go through the      row O5
+                      loopback, 1 % to unmapped ports, egress backpressure
+                      and random xoff, skews up to 600 cycles. Every pair
+                      of devices, the loopback included, must deliver.
+``mesh_link_fail``    one random link of the group fails for 1,000 to 3,000   corner case: a link failing  fails, known issue
+                      cycles under traffic both ways. A cell must have been   with cells in flight
+                      on the wire, every pair must deliver while the link
+                      is down, and the link must carry cells again within
+                      4,000 cycles of its return. One packet on every
+                      context then exposes a loss at the tail.
+                      ``STATUS_INTERVAL`` is 16, and the drain waits for
+                      18,000 quiet cycles, so the walker resends a flow
+                      status ON lost with the link within the test.
+``mesh_reset_one``    core reset of a random device under traffic both ways,  corner case: a peer device   passes
+                      an access in the first cycle after it, then             reset under traffic
+                      configuration and Sync again, and every pair must
+                      deliver within 8,000 cycles of the restart
+====================  ======================================================  ===========================  ======================
+
+5 Target measurements
+=====================
+
+5.1 Method
+----------
+
+The targets of the requirements are measured by the tests of
+``tb_tests_perf.svh`` on the same two devices and with every check of section
+3. A paced source gains its rate in bytes in every cycle and pays the length
+of each packet plus 20 bytes of preamble and gap when the packet starts, so it
+offers exactly its rate in line terms (400 Gb/s is 83.33 bytes per cycle at
+600 MHz). Its budget holds at most one largest packet, so time lost to a low
+``o_ing_tready`` is not made up later. Rates are counted the same way at the
+ingress and at the egress, between the ends of two packets, so no partial
+packet enters a figure and each end of a window is known to one cycle. A rate
+meets 400 Gb/s when its bytes fill the window less those two cycles. Sizes are
+measured one after another, and the sources stop between two sizes until the
+queues are empty.
+
+The reset ``PAUSE_THRESHOLD`` lets a port hold one credit at a time (pk_egr_sched
+document, section 3.2), so each test raises the thresholds of the ports it uses.
+A test of one port gives it the whole egress buffer, the throughput test half of
+it per port, and the isolation test an equal share per port, while the device
+check of the scheduler keeps the sum within the buffer. ``PORT_RATE``,
+``PAGE_FACTOR``, ``ALPHA`` and ``PKT_OVERHEAD`` stay at their reset values, which
+give every port exactly the line rate and cover every length from 44 bytes. The
+fabric skew is drawn up to 300 cycles, half the specification's bound. The
+traffic waits until the scheduler has cleared its tables after reset (256 cycles
+per device of the build). The plusargs ``+threshold``, ``+shares``,
+``+page_factor``, ``+alpha`` and ``+skew`` override these settings for a run by
+hand.
+
+The reduced profile has four links, 199.7 Gb/s of fabric before cell overhead,
+so traffic between the two devices cannot reach 400 Gb/s there. CI therefore
+measures the rates through the loopback of each device (``+to_own``), and
+``make perf`` measures them across the fabric with twelve links.
+
+5.2 Tests
+---------
+
+The following table lists the tests. Each takes its sizes, windows and rates
+from plusargs, and every figure it measures is printed on a line that starts
+with ``RATE``. A test that measures a miss prints ``FAIL`` with the first miss
+after its end checks.
+
+===================  ===========================================================  ======================
+Test                 Stimulus and measurement                                     Target
+===================  ===========================================================  ======================
+``perf_tput``        both devices send at 400 Gb/s, in turn over four ports of    throughput, 400 Gb/s
+                     the other device (``+to_own``: of their own) and at random   in each direction
+                     over four classes, for each size of ``+lens`` (0 is a
+                     random mix from 64 to 9,216 bytes). Ingress and egress
+                     rate of each device over ``+window`` cycles. For 129 to
+                     146 bytes the host-bus limit is printed beside the target.
+``perf_context``     device 1 sends at 400 Gb/s to one port and class, one VOQ    one reorder context
+                     and one reorder context, then four single packets on the     at 400 Gb/s
+                     idle VOQ, which admission must take
+``perf_isolation``   both devices send at ``+rate`` each, in a fixed turn of      isolation, under 1 %
+                     five ports of device 2 and of the lengths 64, 1,500, 300
+                     and 700. One port is then held in xoff for good, and the
+                     rate of every other port is compared with its rate before
+``perf_reserved``    a reserved flow of ``+rsv`` Gb/s from device 1 (VOQ          reserved-flow latency
+                     minimum 64 pages). Its zero-load latency is the mean over    within 1,200 cycles
+                     16 packets of 512 bytes sent one at a time. Device 1 then
+                     alternates reserved and best-effort packets at twice that
+                     rate, and device 2 sends best effort at ``+rate`` to the
+                     same port through its loopback. Every packet of the flow
+                     must arrive within the zero-load latency plus 1,200
+                     cycles, and the port must carry 400 Gb/s, or it was not
+                     overloaded.
+``perf_fairness``    classes 0 to 3 with quanta of 2, 4, 8 and 16 KiB, sent by    fairness, within 3 %
+                     both devices to one port of device 2, which is eight         of the weighted
+                     sources. Device 2 offers 400 Gb/s and device 1 ``+rate``.    max-min share
+                     Each source's rate in every window of ``+window`` cycles
+                     against its share from ``pkm_maxmin`` in the C model
+===================  ===========================================================  ======================
+
+Two devices can offer at most 800 Gb/s to one port, so ``perf_reserved``
+loads the port 2:1 (1.4:1 in the reduced profile, where the fabric carries
+less), not 4:1. ``perf_fairness`` has eight sources, not sixteen (section 5.4).
+
+5.3 Results
+-----------
+
+The following table gives the figures of the reduced profile, measured in
+``make test-top`` (entries of ``dv/tb/tests.list`` from zero state) through the
+loopback. Rates are at the egress, with the ingress at the offered 400 Gb/s
+unless stated.
+
+==============================  ================================  ==========================================
+Measurement                     Figure                            State
+==============================  ================================  ==========================================
+throughput, 64 / 65 bytes       238.6 / 241.0 Gb/s                missed
+throughput, 101 / 128 bytes     292.6 / 293.3 Gb/s                missed
+throughput, 256 / 257 bytes     357.3 / 290.2 Gb/s                missed
+throughput, 1,500 / 9,216       393.5 / 398.0 Gb/s                missed
+bytes
+throughput, random mix          373.3 Gb/s                        missed
+throughput, 129 / 146 bytes     219.0 / 237.4 Gb/s, host-bus      missed, below the bus limit too
+                                limit 357.6 / 398.4 Gb/s
+one context, 1,500 and 64       399.9 and 196.1 Gb/s, every       missed
+bytes                           single packet on the idle VOQ
+                                admitted
+isolation, 150 Gb/s from each   largest change 0.27 % (0.57 %     met
+device to five ports            from random state) over 60,000
+                                cycles
+reserved flow, 80 Gb/s          up to 540 cycles against a        not reached: the port carries 299.7 Gb/s,
+                                zero-load mean of 328             so it is not overloaded
+fairness, eight sources,        port total about 363 Gb/s,        missed: sources below their demand get
+1.4:1                           classes 0 and 1 at 16.0 and 32.1  about 71 to 80 % of their share, while
+                                Gb/s                              the ratios follow the weights
+==============================  ================================  ==========================================
+
+These figures were measured on the design with the admission fix, the page
+memory that reads a beat in its write cycle and the reworked egress buffer, and
+before the pipelined credit scheduler. The rate below 1,500 bytes is set by
+pk_reo's parser, which takes one step per packet header and one more for each
+128-byte slot a packet continues into (about 1.6 steps per 64-byte packet), and
+the credit loop then settles at that rate.
+
+Over 30,000-cycle windows the isolation test saw a change of 1.02 % from random
+state, where the same run over 60,000 cycles sees 0.65 %. At 60 Gb/s per port a
+window of 30,000 cycles holds about 180 credits of the port's sources, so
+credit-sized steps in the backlog reach 1 %, and the CI entry uses 60,000
+cycles.
+
+The following table gives the figures of the full profile across the fabric,
+measured with the entries of ``dv/tb/perf.list`` from zero state on the simulator
+that ``make perf`` builds (the random-state runs were not made), on the design
+before the admission fix and the probe-count fix. The 101-byte figure comes from
+a run of seed 51 with that size alone.
+
+==============================  ================================  ==========================================
+Measurement                     Figure                            State
+==============================  ================================  ==========================================
+throughput, 64 / 65 bytes       239.3 / 238.4 Gb/s                missed
+throughput, 101 / 128 bytes     292.1 / 307.7 Gb/s                missed
+throughput, 256 / 257 bytes     348.4 / 294.0 Gb/s                missed
+throughput, 1,500 / 9,216       384.3 / 386.2 Gb/s                missed
+bytes
+throughput, random mix          378.8 Gb/s                        missed
+throughput, 129 / 146 bytes     215.5 / 237.2 Gb/s, host-bus      missed, below the bus limit too
+                                limit 357.6 / 398.4 Gb/s
+one context, 1,500 bytes        399.4 Gb/s                        missed by 0.15 %, and the idle VOQ
+                                                                  refuses 2 of 4 single packets
+isolation, 150 Gb/s from each   largest change 0.39 % over        met
+device to five ports            25,000 cycles
+isolation, 200 Gb/s from each   others rise from 75.3 to 86.6     missed, because the device delivers
+device to five ports            Gb/s (15.0 %)                     about 377 of the 400 Gb/s offered
+reserved flow, 200 Gb/s,        up to 2,199 cycles against a      missed, and 658 of 783 packets arrive
+2:1 load                        zero-load mean of 439             in the 10,000-cycle window
+fairness, eight sources,        port total 385.7 Gb/s, class 3    missed, the other sources 1.9 to 2.7 %
+2:1 load                        4.9 % below its share of 100      below their shares
+                                Gb/s
+==============================  ================================  ==========================================
+
+In the throughput runs of seeds 51 to 53 the fabric model also saw a probe
+whose credit count was older than that of a credit the scheduler sent before it
+for the same VOQ, which the interface specification, section 6.1, rules out. The
+scheduler now sends such a probe after the credit (pk_egr_sched unit test
+``probe_order``); the full-profile runs have not been repeated.
+
+5.4 Reference-model peer devices
+--------------------------------
+
+Sixteen sources weighted 1:2:4:8 are four classes of four source devices, so
+the fairness target needs two further source devices beside the two RTL
+devices. They are not built yet. The plan is that the C model acts as these
+devices behind the fabric model, one model device per extra device id, and
+attaches to every plane as a device does. The following table gives what a
+model device must send and answer, from the interface specification and the
+control protocol document.
+
+===========  ==============================================================  =========================
+Layer        Behaviour of a model device                                     Source
+===========  ==============================================================  =========================
+link         a credit frame on each plane that carries its device id, at     interface specification,
+             least once per keepalive interval, returning data and control   sections 5.1 and 5.4
+             buffers for the cells it took, and cells sent only within the
+             credit the plane announces
+sync         after the hold-off, a Sync request to each RTL device with the  control protocol,
+             retry rule, the epochs of the ack stamped on its data cells     sections 3.1 to 3.4
+             and checked on the device's credits, and a request from a
+             device answered by the rules of the actions table
+flow status  ON while a VOQ holds a packet and its balance is below two      interface specification,
+             credits, OFF otherwise, OFF again on a credit that leaves it    section 6.2
+             OFF, and ON again every ``STATUS_INTERVAL``
+credits      each credit message taken by the count rule, a probe answered   interface specification,
+             at once by a settle, an idle balance above one credit returned  sections 6.1 and 6.3
+data cells   the packets of each VOQ packed into cells of its reorder        interface specification,
+             context with 8-byte packet headers, sequence numbers and        sections 5.2 and 5.3
+             packet indexes from zero after the sync, the first offset,
+             the burst-end flag and the CRC, sprayed round-robin over the
+             planes that reach the destination, and sent only against
+             end-to-end credit
+===========  ==============================================================  =========================
+
+A model device sends to the RTL devices only, so it need not reassemble cells.
+Its packets enter the scoreboard like those of an RTL source, and the cost of
+each packet enters the credit invariant of its pair. The ideal shares are
+already part of the model: ``pkm_maxmin`` computes the weighted max-min share
+of each source from the weights and the rates the sources offer, and
+``perf_fairness`` uses it for the eight sources that two devices give.
+
+6 Assumptions
 =============
 
 The specification is silent or open on the points below, and the testbench
@@ -295,16 +786,73 @@ No.   Assumption
 8     The skew bound between links is 600 cycles, as in the architecture
       plan.
 9     Table reads return only the documented bits of an entry.
-10    A cell on its way when the link of its destination goes down is lost
-      in the fabric.
+10    A cell on its way when the link of its destination goes down, or sent
+      before its source has applied the last reachability change of the
+      plane (within 2,000 cycles of it), is lost in the fabric. A fabric
+      element routes to a device only once the device has announced its id
+      on the link since the link came up.
+11    The credits of a pair count from the Sync ack that starts its session.
+      The specification says that a full sync returns the answerer's credit
+      toward the reset device, and that the reset device issues credit only
+      after the ack, but not how the returned credit is seen. It is taken as
+      returned without a message, so credits and returns before the ack do
+      not enter the invariant.
+12    The ``VOQ_STATE`` balance word is a signed byte count. A value with bit
+      23 set and bits 31 to 24 clear is read as a negative 24-bit count.
+13    A loss-timeout drop or egress overflow happens after the packet left
+      the source whole, so its cost is consumed. A packet that never reached
+      the fabric whole may have been flushed or refused, so it bounds the
+      consumed credit from above only.
+14    The interface specification states the credit identity exactly once
+      every source is idle, but a lost charge of a VOQ whose outstanding
+      credit is not above zero is only settled after its next credit
+      (pk_egr_sched document, section 3.3). The identity is therefore
+      checked exactly only in runs without losses.
+15    In the mesh build, one device's core reset takes the links down at the
+      peer too, because the link credit counts of both ends restart only
+      when a link comes up. The peer's link-down counters and interrupt are
+      therefore not compared after such a reset.
 ====  =========================================================================
 
-6 Not yet covered
+7 Mutants
+=========
+
+The mutant table, ``dv/mutants/mutants.tsv``, holds one-line RTL faults that are
+deliberate test bugs. ``dv/mutants/draw`` chose their lines with ``shuf`` from a
+fixed random source, half of them in control logic, and took each fault from a
+fixed list of operators. ``dv/mutants/run`` applies each row to a copy of the
+repository, never to the product, and runs the test the row names. A row whose line
+has moved is found by its text when that text occurs once in its file. A build
+error or a wall-clock time-out never counts as a kill, and the testbench's cycle
+watchdog does.
+
+The following table gives the make targets.
+
+======================  ==============================================================
+Target                  Rows
+======================  ==============================================================
+``make mutants``        every row, or those of the units in ``MUTANT_UNITS``
+``make mutants-ci``     the rows of the units whose share runs in CI, part of
+                        ``make ci``: the library, pk_buf, pk_ing_rx and pk_seg
+======================  ==============================================================
+
+A survivor needs a new test, or a proof of equivalence by eqy, or one of at most two
+waivers, each with its reason in the table. A survivor that still waits for its
+test is listed with its reason in ``dv/mutants/known.tsv`` and in the known-issues
+list, and it reports XFAIL until a test kills it.
+
+8 Not yet covered
 =================
 
-The whole set builds in about 2.5 minutes and runs in about 1.5 minutes on 8
-cores. Multicast, flush, guaranteed-flow setup, the mesh build, the throughput,
-fairness, latency and isolation targets, and the remaining design review rows
-come in later steps. The credit balance is bounded per VOQ, because the entry
-format of ``VOQ_STATE`` is not yet specified. Once it is, the balance of
-every VOQ will be read and the check made exact.
+With ``make test-top JOBS=3`` on a shared machine the set builds in about 5
+minutes. With ``make test-top JOBS=2`` on a heavily loaded machine its runs took
+about 30 minutes, each of the tests from ``mc_mix`` on taking 20 to 100 seconds
+(``seq_wrap`` the longest, about 140,000 cycles). The mesh build is run with one
+peer group only (the reduced profile), so the spray queues of separate peers,
+three-card traffic (design review row B7) and the flow-status cap with less link
+than port rate (row L4) are not run in it. Multicast is driven from the two RTL
+devices only, not from reference-model peers, and its groups reach at most the 32
+destination ports in use. The targets are measured with two devices only (section
+5): fairness with eight sources instead of sixteen, the reserved-flow latency at 2:1
+instead of 4:1, and isolation for one blocked port at a load that two devices can
+offer. The reference-model peer devices are not built.

@@ -33,84 +33,105 @@ ingress buffer, 4 links and 16 devices, and is the profile of the top-level test
 
 ## Features
 
-The following features are built. The known issues below say which of them a
-test does not yet cover.
+The following features are built and driven by the top-level tests, except where
+the known issues say otherwise.
 
-- Host AXI4-Stream ingress and egress at one packet start per cycle, per-port xoff.
+- Host AXI4-Stream ingress and egress at one packet start per cycle, per-port xoff
+  with at most six packets of a port starting after its xoff is sampled.
 - Mapping table, admission with dynamic per-class thresholds, reserved minimums with
   a set-aside pool, drops counted by cause.
 - Paged ingress buffer on four banks of one-port macros, VOQ lists as interleaved
-  sub-lists, reference-counted page chains, dequeue bursts and VOQ flush.
-- VOQ credit state split by writer, flow status with OFF repair and ON walker, idle
-  credit return.
+  sub-lists, reference-counted page chains for multicast replicas, dequeue bursts and
+  VOQ flush.
+- Multicast replicated at the ingress by group list, with a per-class descriptor
+  limit, and groups rewritten under traffic.
+- VOQ credit state split by writer, credits taken in the cycle they arrive by a
+  per-VOQ credit count, owed flow status and returns, OFF repair and ON walker, idle
+  credit return, peer resets without a stall through per-device generations.
 - Two-level ingress scheduler with parking of devices that are not ready.
 - Cell packing with packet headers across cell boundaries, per-context sequence
   numbers, epochs and packet indexes.
 - Spraying over links with reachability learning, side queues for partly reachable
   devices, link-level credits with lost-cell resync, CRC-32, internal loopback.
+  Cells are stored once in word-lane macros on both sides of the links.
 - Reorder per context with cut-through release, loss timeout with arrival stamps,
   realignment to byte 0.
-- Egress buffer with an open page chain per context and 32 x 8 port queues.
-- Credit scheduler with port shapers, pause, DWRR over classes, round-robin over a
-  source bitmap and credit accounting.
-- Control plane with coalesced control cells, Sync with epochs and the
-  guaranteed-flow setup handshake, both model-checked with rumur.
-- APB4 registers with a clock crossing, table window, 32-bit counters and interrupts.
+- Egress buffer with an open page chain per context, 32 x 8 port queues, occupancy
+  counted in allocated pages.
+- Credit scheduler with port shapers, pause, reserved token-bucket flows first, DWRR
+  over classes, round-robin over a source bitmap, and credit accounting split by
+  writer, with probes and settles that retire the charge of cells and credit messages
+  lost on the way, and a page factor that bounds the pages outstanding credit can
+  take.
+- Control plane with coalesced control cells, the credit epoch, Sync with epochs,
+  peer-loss declaration and resynchronization, and the guaranteed-flow setup, refuse
+  and release handshake, all model-checked with rumur.
+- Mesh build with four links per peer group and no fabric element.
+- APB4 registers with a clock crossing, table window, counters and interrupts.
   The C header is `sw/pk_fic_regs.h`.
 
 ## Running
 
-The test command is `make ci`, which runs `make lint`, `make elab` and `make test`.
-`.ci/run` installs the Debian packages it needs and calls it. The tools are
-Verilator 5.052, slang, Yosys with `read_slang`, and a C compiler with zlib.
+The test command is `make ci`, which runs `make lint`, `make elab`, `make test` and
+`make mutants-ci`. `.ci/run` installs the Debian packages it needs and calls it. The
+tools are Verilator 5.052, slang, Yosys with `read_slang`, and a C compiler with zlib.
 
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on all four builds, waivers in `rtl/lint/waivers.vlt` and the Makefile |
 | `make elab` | Yosys reads each build and fails on a latch, loop, undriven or multiply driven net |
-| `make test` | every unit testbench in `dv/unit/` and the two-device testbench in `dv/tb/` |
+| `make test` | every unit testbench in `dv/unit/` and the two-device testbench in `dv/tb/`, fabric and mesh |
+| `make mutants-ci` | the mutant rows of the units whose share runs in CI (`make mutants` runs every row) |
+| `make perf` | the target measurements at the full profile (not in CI, about half an hour to build) |
 | `make model` | the rumur models in `dv/model/` (not in CI, needs the Debian package rumur) |
 | `make synth UNIT=<unit>` | OpenROAD synthesis and timing of one unit at 600 MHz (not in CI), results in `doc/timing.rst` |
 
 ## Measured results
 
-The customer's targets (throughput, fairness, reserved-flow latency, isolation) are
-not yet measured at the top level. The following figures come from the unit
-testbenches and the last full run.
+The targets are measured with two RTL devices; the reference-model peer devices are
+not built. Each figure names the make target that measured it.
 
 | Figure | Result | Measured by |
 |---|---|---|
 | Lint, all four builds | clean (Verilator `-Wall`, slang `-Weverything -Werror`) | `make lint` |
 | Elaboration, all four builds | no latch, loop, undriven or multiply driven net | `make elab` |
-| Page memory, one write and one read per cycle | 20,000 writes and 20,000 reads in 20,000 cycles | `make -C dv/unit/pk_page_mem` |
-| Ingress buffer, one VOQ of 64-byte packets | 256 packets in 256 consecutive cycles | `make -C dv/unit/pk_buf` |
-| pk_seg, 101-byte packets | one cell per cycle, 1,000 cells for 1,000 packets | `make -C dv/unit/pk_link` |
-| Reorder, one context | 0.73 beats per cycle, about 450 Gb/s | `make -C dv/unit/pk_reo` |
-| Reorder, eight lost cells on one link | recovered in 1,621 cycles | `make -C dv/unit/pk_reo` |
-| Credit scheduler, 16 sources at 1:2:4:8 | every source within one credit of its share over 200,000 cycles | `make -C dv/unit/pk_egr_sched` |
-| Credit scheduler decision rate | one credit every 2 cycles | `make -C dv/unit/pk_egr_sched` |
+| Ingress buffer, one VOQ of 64-byte packets | one packet per cycle | `make -C dv/unit/pk_buf` |
+| Egress buffer, one queue of 64- and 128-byte packets | 2,000 packets in 2,000 cycles | `make -C dv/unit/pk_egr_tx` |
+| Egress xoff | at most 6 packets start after xoff, the last by the seventh cycle | `make -C dv/unit/pk_egr_tx` |
+| Credit scheduler, one port at reset values | 4,069 credits in 100,000 cycles against 4,068.9 at the port rate | `make -C dv/unit/pk_egr_sched` |
+| Credit scheduler, 16 sources at 1:2:4:8 | every source within 3 % of its share over 200,000 cycles | `make -C dv/unit/pk_egr_sched` |
+| Throughput, two devices through the loopback, reduced profile | 238.6 Gb/s at 64 B, 293.3 at 128 B, 357.3 at 256 B, 393.5 at 1,500 B, 398.0 at 9,216 B, 373.3 for a random mix (target 400, missed) | `make test-top` (`perf_tput`) |
+| 129 and 146 bytes | 219.0 and 237.4 Gb/s, against host-bus limits of 357.6 and 398.4 | `make test-top` (`perf_tput`) |
+| One reorder context | 399.9 Gb/s at 1,500 B, 196.1 Gb/s at 64 B | `make test-top` (`perf_context`) |
+| Isolation, one egress port blocked, 150 Gb/s per device | largest change of another port 0.27 % (target under 1 %, met) | `make test-top` (`perf_isolation`) |
+| Fairness, eight sources at 1:2:4:8 | port carries about 363 Gb/s; classes 0 and 1 get 71 to 80 % of their share (target 3 %, missed) | `make test-top` (`perf_fairness`) |
+| Reserved flow of 80 Gb/s under 1.4:1 load | within 540 cycles against 328 + 1,200, but the port is not overloaded | `make test-top` (`perf_reserved`) |
+| Throughput across the fabric, full profile | 239 to 386 Gb/s from 64 to 9,216 B, measured before the admission fix | `make perf` |
 | Protocol models | pk_setup 34,844 states, pk_sync 569,039 states, no error | `make model` |
-| Top-level tests | see the known issues for the tests that fail | `make test-top` |
-| CI run time | about 9 minutes on 8 cores | `.ci/run` |
+| Units at 600 MHz | every measured unit meets the clock with 200 ps after repair at both profiles; four units over 60,000 cells at the reduced profile | `make synth`, `doc/timing.rst` |
+| Mutants in CI | 14 rows of the library, pk_buf, pk_ing_rx and pk_seg: 11 killed, 1 waived, 2 listed survivors | `make mutants-ci` |
 
 ## Known issues
 
 `doc/known_issues.rst` lists every failing test with its reason, the targets and
-features not yet shown, and the weaknesses found in design and review. The main
-ones are these:
+features not yet shown, the surviving mutants, and the weaknesses found in design and
+review. The main ones are these:
 
-- Three top-level tests fail and run as known failures: credit of packets lost to
-  the loss timeout is never retired at the egress scheduler (`crc_recovery`), credit
-  held for an unreachable device blocks its own ports (`link_loss_all`), and a table
-  read-back rule the specification does not settle (`regs`).
-- No target is measured at the top level yet, and the mesh build and multicast are
-  not simulated at the top level.
-- Synthesis at 600 MHz (`make synth`, reduced profile, no wire delay): pk_reo misses
-  by 1.2 ns, and the whole pk_fic has not been timed.
+- The throughput target is missed below 9,216 bytes (238.6 Gb/s at 64 bytes):
+  pk_reo's parser releases about 0.6 packets per cycle at 64 bytes, and the credit
+  loop follows its rate. Fairness and reserved-flow latency are measured with two
+  devices only, which cannot load a port 4:1, and the reference-model peer devices
+  are not built.
+- `link_loss_all` and the mesh test `mesh_link_fail` fail (own-port traffic changes
+  when links are lost), and four mutant rows survive waiting for tests.
+- Synthesis (`make synth`): pk_ftx, pk_reo, pk_egr_tx and pk_egr_sched are over
+  60,000 cells at the reduced profile (pk_reo not yet measured after its rework),
+  pk_buf and pk_reo have no full-profile figure, the pk_ctl full run did not finish,
+  and the whole pk_fic has not been synthesized.
 
 ## Documents
 
 The specification is `doc/interface.rst` with `doc/registers.rst` and
 `doc/control_protocol.rst`. Each unit has its own document in `doc/`.
-`doc/design_review.rst` keeps the design review, and `doc/verification.rst` the test
-plan.
+`doc/design_review.rst` keeps the design review, `doc/verification.rst` the test plan
+and the target measurements, and `doc/timing.rst` the synthesis results.
