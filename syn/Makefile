@@ -17,10 +17,18 @@ FLOW = $(MAKE) --no-print-directory -C $(FLOW_HOME) \
   DESIGN_CONFIG=$(CURDIR)/config.mk WORK_HOME=$(WORK) FLOW_VARIANT=$(VARIANT) \
   UNIT=$(UNIT) PROFILE=$(PROFILE) TOPOLOGY=$(TOPOLOGY)
 
-.PHONY: synth timing check-setup clean
+.PHONY: synth synth-locked timing check-setup clean
+
+# One synthesis at a time on the machine, with its virtual memory capped, so
+# that a large unit fails alone instead of exhausting the machine
+SYNTH_MEMORY_KB ?= 16000000
+SYNTH_LOCK      := $(ROOT)/build/synth.lock
 
 synth: check-setup
-	$(FLOW) synth
+	flock $(SYNTH_LOCK) $(MAKE) --no-print-directory synth-locked
+
+synth-locked:
+	ulimit -v $(SYNTH_MEMORY_KB) && $(FLOW) synth
 	@$(MAKE) --no-print-directory timing
 
 # Timing of the netlist that synth left, without running synthesis again
