@@ -72,8 +72,10 @@ loopback traffic runs from the start.
 ----------------------
 
 Five sources feed the transmit side: pk_voq, pk_egr_sched, the Sync
-machine, the setup source and the setup destination. A round-robin arbiter
-takes one message per cycle into a two-entry queue. At the queue head a
+machine, the setup source and the setup destination. Messages of pk_voq and
+pk_egr_sched first enter a two-entry input queue each, so that
+``o_voq_msg_ready`` and ``o_sched_msg_ready`` come from flops. A round-robin
+arbiter takes one message per cycle into a two-entry queue. At the queue head a
 message for a device outside the build is dropped, and so is every message
 other than a Sync request or ack for a peer whose ``o_peer_synced`` bit is
 clear. The handshake machines retry what this drops.
@@ -307,18 +309,31 @@ source         one event per cycle on registered candidates, output
 destination    request lookup registered, decision, rate request and answer
 =============  =============================================================
 
-Every table is in flops, because none exceeds 4,096 bits. The following
-table gives their sizes.
+State that the timers, finders or matches read for every entry at once is
+kept in flops, and each entry is written through its own decoded enable. The
+request word of a source flow (port, rate and buffer minimum) is read one flow
+at a time, so it is placed in RAM behind ``pk_ram_1r1w`` on a register-file
+macro. It has two copies, written together when the flow is loaded: the send
+walker reads one for Setup and flow work reads the other, without the port,
+for the release of the minimum. A read returns its word two cycles later, and
+a load that meets a read of the same flow is forwarded to it. The peer table
+stays in flops, because its tag is advanced by the retry timers of many peers
+in one cycle. The following table gives the sizes.
 
 =====================================  ====================  ==================
 Table                                  Full                  Reduced
 =====================================  ====================  ==================
 peer table (state, ages, tag, epochs,  128 x 27 bits         16 x 27 bits
-link, pending)
-source tags (state, age, flow, peer)   128 x 21 bits         32 x 19 bits
-source flows (state, request, marks)   64 x 69 bits          16 x 67 bits
+link, pending), flops
+source tags (state, age, flow, peer),  128 x 21 bits         32 x 19 bits
+flops
+source flows (state, tag, marks, VOQ,  64 x 33 bits          16 x 31 bits
+peer), flops
+source request words, RAM              2 copies, 64 x 36     2 copies, 16 x 36
+                                       and 64 x 31 bits      and 16 x 31 bits
 destination entries (state, key, age)  64 x 21 bits          16 x 21 bits
-coalescing slots                       4 x 335 bits          4 x 335 bits
+flops
+coalescing slots, flops                4 x 335 bits          4 x 335 bits
 =====================================  ====================  ==================
 
 The transmit side takes one message per cycle and emits one cell per cycle.
@@ -328,7 +343,10 @@ event per cycle, except that a buffer or rate request holds its machine
 until the answer. Events of the source machine go in the order peer reset,
 answer, timeout, software request, flow work. The candidates for timeouts,
 free tags, flow work and peer resets come from registered priority encoders,
-and each is checked again on the current tables before it acts.
+and each is checked again on the current tables before it acts. Flow work
+acts on its candidate two cycles after the encoder found it, when the request
+word has arrived. A message found by the send walker is queued two cycles
+after the walker takes it, with room in the queue kept for it.
 
 8 Requests on one resource
 ==========================
@@ -383,25 +401,26 @@ lost here only. Its charges for this device's credit stay at the peer until it
 can reach this device again.
 
 11 Synthesis
-============
+===========
 
-The following table gives the figures of ``make synth UNIT=pk_ctl PROFILE=reduced``
-at 600 MHz, slow corner, without wire delay. The full profile has no figures.
+The following table gives the figures of ``make synth UNIT=pk_ctl PROFILE=full``
+and ``make synth UNIT=pk_ctl PROFILE=reduced`` at 600 MHz, slow corner, without
+wire delay, both on the current RTL.
 
-==========================  ==============  ==============================
+==========================  ==============  ==============
 Figure                      Reduced         Full
-==========================  ==============  ==============================
-Cells                       44,270          not finished
-Macros                      0               none expected
-Setup slack, netlist        +514.4 ps       not finished
-Setup slack, repaired       +447.9 ps       not finished
-==========================  ==============  ==============================
+==========================  ==============  ==============
+Cells, macros included      42,744          120,806
+Flops                       7,263           15,396
+Macros                      2               2
+Setup slack, netlist        +599.3 ps       +426.0 ps
+Setup slack, repaired       +463.9 ps       +264.6 ps
+Deepest path (levels)       12              15
+==========================  ==============  ==============
 
-``make synth UNIT=pk_ctl PROFILE=full`` was stopped after 55 minutes, 44 of them in
-technology mapping, which ran at about a fifth of one processor on a loaded
-machine. Synthesis had then reached 962 MB and technology mapping 208 MB. The
-source tags and flows and the peer table make up most of the full profile's logic,
-because every table of section 7 is in flops and is read and written through
-indexed selects over 64 flows, 128 tags and 128 peers.
-Placing the source tables and the peer table in register-file RAMs, with their
-ages kept in flops on the common tick, would remove most of that logic.
+The full profile takes about 18 minutes of synthesis, 12 of them in technology
+mapping. Its worst paths run from ``cfg.dev_id`` and ``cfg.peer_enable`` into the
+next state of the peer table, where every peer compares its number with the own
+device id. Most of its flops and logic are the peer table, the source tags and
+flows and the destination entries, which the timers, finders and matches read for
+every entry at once.

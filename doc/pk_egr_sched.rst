@@ -51,8 +51,10 @@ Port                        Dir  Type                       Use
 
 An arrival must be reported no earlier than the cycle in which ``i_port_occupancy``
 first includes the packet. pk_egr_tx meets this by reporting in exactly that cycle.
-Messages of other types are consumed and ignored, as are messages and arrivals that
-name a device at or above ``BUILD.devices``. While ``i_rst_n`` is low,
+Messages enter a two-entry queue, so ``o_ctl_msg_ready`` comes from a flop, and
+each takes the reset generation of its device as it enters (section 7). Messages
+of other types are consumed and ignored, as are messages and arrivals that name a
+device at or above ``BUILD.devices``. While ``i_rst_n`` is low,
 ``o_ctl_msg_ready`` and ``o_credit_valid`` are low.
 
 After reset the unit clears its VOQ tables, one entry per cycle, and issues no credit
@@ -243,10 +245,13 @@ The port is picked round-robin. The following table gives the stages.
 Stage    Work
 =======  ======================================================================
 D0       port choice, the port is marked busy and the charge is reserved
-D1       DWRR word of the port read
-D2       the port's active classes and ready reserved flows
-D3       DWRR word, next active class after the pointer, reserved flow search
-D4       quantum added, class picked, DWRR word written back
+D1       deficits of the port read
+D2       active classes, ready reserved flows, next active class after the
+         class pointer (flops)
+D3       deficits at the pointer and at the next class, refund, quantum less
+         a credit, reserved flow search
+D4       quantum added in two sums, class picked, deficits and pointer
+         written back
 D5       bitmap and round-robin pointer of (port, class) read
 D7       bitmap word with the updates of the two cycles before it
 D8       first active source at or after the pointer, operation issued
@@ -268,7 +273,10 @@ when the source is under a peer reset, when the holder queue is full or when its
 accounting operation is cancelled (section 6). A failed decision takes no shaper
 tokens. When its class was picked in D4, the port keeps a refund flag with the class,
 and the port's next decision adds the credit back to that deficit in D3 before it
-picks, so a failure costs the class nothing.
+picks, so a failure costs the class nothing. D4 forms the deficit of the next class
+plus its quantum, and the same plus its quantum less a credit, at once. The sign of
+the second picks the class and chooses the deficit written back, so no compare or
+subtraction follows the add.
 
 4.2 Accounting pipelines
 ------------------------
@@ -403,7 +411,12 @@ behind a loss.
 The following table gives the storage, for the full and the reduced profile, and the
 loop that sets each depth. Tables read one entry at a time are RAMs behind
 ``pk_ram_1r1w``. The small ones are placed on macros with ``FORCE_MACROS``, because
-the flops and their read multiplexers would cost more cells.
+the flops and their read multiplexers would cost more cells. The three VOQ tables
+are built of banks of 128 words, one register-file macro and one wrapper each (32
+banks in the reduced and 256 in the full profile). The bank of a read is registered
+one-hot and selects the bank outputs through an AND-OR into the output register, so a
+word is valid exactly two cycles after its read, as from the wrapper. The AND-OR maps
+to fewer cells than the wrapper's binary row select over the same macro outputs.
 
 =========================  ===============  ===============  ===========  ==========================================
 Storage                    Full             Reduced          Kind         Depth set by
@@ -413,11 +426,13 @@ arrival table and copy     32,768 x 46, 2   4,096 x 46, 2    RAM          one wo
 holder queue               256 x 16         64 x 13          RAM (FIFO)   2 x HOLDERS, section 4.3
 settle queue               256 x 76         64 x 73          RAM (FIFO)   two probe rounds of HOLDERS settles
 bitmaps, two copies        256 x 128        256 x 16         RAM          one word per (port, class)
-DWRR words                 32 x 139         32 x 139         RAM          one word per port
+DWRR deficits              32 x 136         32 x 136         RAM          one word per port
+class pointers             32 x 3           32 x 3           flops        read in D2 to find the next active class
 round-robin pointers       256 x 7          256 x 4          RAM          one per (port, class)
 credit queue               8 x 28           8 x 25           flops        decisions in flight, one per two cycles
                                                                           over the 16 cycles to the commit
 probe register             1 x 28           1 x 25           flops        no probe is sent while one waits
+message queue              2 x 72           2 x 72           flops        ready output from a flop
 return queue               4 x 47           4 x 44           flops        one return per cycle from pk_ctl
 port charges               32 x 24          32 x 24          flops        read all at once by the pause checks
 shapers                    32 x 18          32 x 18          flops        read all at once
@@ -472,7 +487,9 @@ per (port, class). Each step clears bit *d* of the bitmap word, writes off the
 outstanding of VOQ (port, class, *d*), sets its count to zero and, in the first
 ``BUILD.rsv_flows`` steps, releases flow *step* if its source is *d*. A step takes at
 least one cycle and more when the operation pipeline is busy. The block ends with the
-walk. Flow-status messages wait while the walker uses the bitmap port.
+walk. Flow-status messages wait while the walker uses the bitmap port. A settle
+takes the generation of its device when it enters the message queue, so one that
+arrived before the reset pulse is dropped even if it leaves the queue after it.
 
 8 Verification
 ==============
@@ -526,37 +543,39 @@ model's buffer is within its threshold and size.
 The unit was synthesized with ``make synth UNIT=pk_egr_sched PROFILE=full`` and
 ``make synth UNIT=pk_egr_sched PROFILE=reduced`` and timed at the slow corner with ideal
 clocks and no wire load. The full profile was run on the current RTL. The reduced
-profile was last run before the paths of this section were pipelined and was not run
-again. The following table gives the results. Layout was not run.
+profile was last run before the VOQ tables were split into banks (section 5), when
+they still sat behind one wrapper each. The following table gives the results.
+Layout was not run.
 
 =========================  ==========  ==========
 Figure                     Reduced     Full
 =========================  ==========  ==========
-cells, macros included     65,874      171,357
-flops                      7,618       11,268
-macros                     109         788
-area (um2)                 37,270      234,249
-setup slack, synthesized   -1,745.9    -18,902.7
-setup slack, repaired      +273.7      +247.0
+cells, macros included     68,618      117,611
+flops                      8,096       12,038
+macros                     108         787
+area (um2)                 37,562      230,964
+setup slack, synthesized   -1,728.3    -18,943.9
+setup slack, repaired      +285.5      +164.4
 failing endpoints          0           0
+deepest path (levels)      18          21
 =========================  ==========  ==========
 
-The reduced build misses the target of about 60,000 cells. Much of its logic is the
-row selects of the three VOQ tables, 32 macro rows of 46 to 58 bits each, and the
-synthesis inserts 6,966 buffers. Its flops hold the operation stages, the per-port
-charges and shapers, and the queues. Before repair, single gates drive the hundreds
-of loads of the stage registers, which the repaired figure removes.
+The reduced build misses the target of about 60,000 cells. Behind one wrapper each,
+the binary row select of the three VOQ tables took two cells (an inverter and a
+NAND) for each of the 4,800 macro output bits, before the tree that combines them,
+and the buffers of their selects. The banks with a one-hot select replace that logic.
+The full build fell from 171,357 to 117,611 cells with them, but its reduced figure
+has not been measured.
 
-The full build meets timing after repair. Its worst path, 20 levels at +247.0 ps,
-adds four ports' occupancies from ``i_port_occupancy`` into ``occ_quad_r``, and the
-next run from the operation entry to the read enables and addresses of the VOQ table
-macros, 17 to 19 levels at +258.5 to +292.0 ps. The paths that failed before are
-pipelined as follows. The reserved-flow fill selects the bucket and its rate a cycle
-ahead of the add and cap (section 4.5). A setup forms both of its rate sums before
-the forwarding select. A credit no longer kills a sweep in E8, which took the source
-search into the commit (section 4.2). The shaper fill turn and the ports of the
-charge updates are registered one-hot.
-
-In the reduced build of the earlier RTL the worst paths ran from a reserved-flow
-request (``u_rsv.r1_qid_r``) to the flow table and the port's reserved rate, 19 and
-20 levels at +273.7 and +274.7 ps.
+The full build misses the slack target of 200 ps after repair. Its worst paths, 21
+levels at +164.4 ps, run from the second stage of the source search
+(``u_src_find``) through the reset check of the source found and the credit's
+entry into the operation pipeline to the read enables of the 768 VOQ table macros.
+The next ones run from the same search to the one-hot bank select of the tables (21
+levels, +220.6 ps) and to the macro addresses (19 levels, +251.3 ps). A path of 21
+levels also runs from a bitmap update to a reserved flow's ready flag (+253.9 ps),
+from the last reserved rate to the port's reserved rate (+270.3 ps) and from the
+arrival forwarding to the port charges (+270.4 ps). In the reduced build the worst
+path adds four ports' occupancies from ``i_port_occupancy`` into ``occ_quad_r``, 17
+levels at +285.5 ps. The DWRR stages D3 and D4 do not appear among the ten worst
+register groups of either build.

@@ -1,3 +1,4 @@
+rtl/pk_ctl/pk_ctl_words.sv
 rtl/pk_ctl/pk_ctl_rx.sv
 rtl/pk_ctl/pk_ctl_tx.sv
 rtl/pk_ctl/pk_ctl_sync.sv

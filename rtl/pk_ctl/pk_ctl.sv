@@ -314,12 +314,51 @@ module pk_ctl
     return stamped;
   endfunction
 
-  assign tx_valid[SRC_VOQ]   = i_voq_msg_valid;
-  assign tx_msg[SRC_VOQ]     = stamp_epoch(i_voq_msg, tx_epoch);
-  assign o_voq_msg_ready     = tx_ready[SRC_VOQ];
-  assign tx_valid[SRC_SCHED] = i_sched_msg_valid;
-  assign tx_msg[SRC_SCHED]   = stamp_epoch(i_sched_msg, tx_epoch);
-  assign o_sched_msg_ready   = tx_ready[SRC_SCHED];
+  // Input queues of pk_voq and pk_egr_sched, so that their ready outputs
+  // come from flops. Two entries keep one message per cycle.
+  logic       voq_in_ready;
+  logic       sched_in_ready;
+  logic [1:0] voq_in_count;
+  logic [1:0] sched_in_count;
+
+  pk_fifo #(
+    .WIDTH ($bits(peer_msg_t)),
+    .DEPTH (2)
+  ) u_voq_in (
+    .i_clk   (i_clk),
+    .i_rst_n (i_rst_n),
+    .i_valid (i_voq_msg_valid && i_rst_n),
+    .o_ready (voq_in_ready),
+    .i_data  (stamp_epoch(i_voq_msg, tx_epoch)),
+    .o_valid (tx_valid[SRC_VOQ]),
+    .i_ready (tx_ready[SRC_VOQ]),
+    .o_data  (tx_msg[SRC_VOQ]),
+    .o_count (voq_in_count)
+  );
+
+  pk_fifo #(
+    .WIDTH ($bits(peer_msg_t)),
+    .DEPTH (2)
+  ) u_sched_in (
+    .i_clk   (i_clk),
+    .i_rst_n (i_rst_n),
+    .i_valid (i_sched_msg_valid && i_rst_n),
+    .o_ready (sched_in_ready),
+    .i_data  (stamp_epoch(i_sched_msg, tx_epoch)),
+    .o_valid (tx_valid[SRC_SCHED]),
+    .i_ready (tx_ready[SRC_SCHED]),
+    .o_data  (tx_msg[SRC_SCHED]),
+    .o_count (sched_in_count)
+  );
+
+  assign o_voq_msg_ready   = i_rst_n && voq_in_ready;
+  assign o_sched_msg_ready = i_rst_n && sched_in_ready;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // Queue room is taken from the ready outputs
+  logic unused_counts;
+  assign unused_counts = ^{voq_in_count, sched_in_count};
+  // verilator lint_on UNUSEDSIGNAL
 
   assign o_tx_epoch = tx_epoch;
   assign o_rx_epoch = rx_epoch;

@@ -117,11 +117,10 @@ module pk_ctl_src
     FLOW_OP_IDLE   = 3'd6
   } flow_op_e;
 
-  // What a flow asks of the destination and of pk_ing_rx
+  // What a flow asks of the destination and of pk_ing_rx, apart from the
+  // VOQ and the peer, which are compared over all flows at once
   typedef struct packed {
-    logic [VOQ_W-1:0]  voq;
     logic [PORT_W-1:0] port;
-    logic [DEV_W-1:0]  peer;
     logic [15:0]       rate;
     logic [PAGE_W:0]   min_pages;
   } flow_req_t;
@@ -190,7 +189,14 @@ module pk_ctl_src
   logic [FLOWS-1:0]             flow_marked_r;
   logic [FLOWS-1:0]             flow_report_r;
   logic [FLOWS-1:0]             flow_granted_r;
-  flow_req_t [FLOWS-1:0]        flow_req_r;
+  logic [FLOWS-1:0][VOQ_W-1:0]  flow_voq_r;
+  logic [FLOWS-1:0][DEV_W-1:0]  flow_peer_r;
+
+  // Width of the request word in RAM, and of its copy without the port
+  localparam int unsigned REQ_W     = $bits(flow_req_t);
+  localparam int unsigned RELEASE_W = REQ_W - PORT_W;
+
+  logic [RELEASE_W-1:0] release_word;
 
   logic [DEVICES-1:0] clean_pend_r;
 
@@ -209,6 +215,8 @@ module pk_ctl_src
   logic [TAG_AW-1:0]  timeout_pick_r;
   logic               work_any_r;
   logic [FLOW_AW-1:0] work_pick_r;
+  logic               work_any2_r;
+  logic [FLOW_AW-1:0] work_pick2_r;
   logic               clean_any_r;
   logic [DEV_W-1:0]   clean_pick_r;
   logic [TAG_AW-1:0]  free_first;
@@ -260,6 +268,7 @@ module pk_ctl_src
       free_any_r    <= |free_vec;
       timeout_any_r <= |timeout_vec;
       work_any_r    <= |work_vec;
+      work_any2_r   <= work_any_r;
       clean_any_r   <= |clean_pend_r;
     end
   end
@@ -268,6 +277,7 @@ module pk_ctl_src
     free_pick_r    <= free_first;
     timeout_pick_r <= timeout_first;
     work_pick_r    <= work_first;
+    work_pick2_r   <= work_pick_r;
     clean_pick_r   <= clean_first;
   end
 
@@ -279,6 +289,7 @@ module pk_ctl_src
   eng_state_e         eng_nxt;
   logic [FLOW_AW-1:0] eng_flow_r;
   logic [TAG_AW-1:0]  eng_tag_r;
+  logic [DEV_W-1:0]   eng_peer_r;
 
   tag_op_e            tag_op;
   logic [TAG_AW-1:0]  tag_op_idx;
@@ -321,7 +332,7 @@ module pk_ctl_src
   always_comb begin
     cmd_voq_busy = 1'b0;
     for (int unsigned f = 0; f < FLOWS; f++) begin
-      if ((flow_state_r[f] != FLOW_IDLE) && (flow_req_r[f].voq == cmd.voq)) begin
+      if ((flow_state_r[f] != FLOW_IDLE) && (flow_voq_r[f] == cmd.voq)) begin
         cmd_voq_busy = 1'b1;
       end
     end
@@ -339,7 +350,7 @@ module pk_ctl_src
   assign ev_timeout = timeout_any_r && (tag_state_r[timeout_pick_r] == TAG_WAIT)
                    && (tag_age_r[timeout_pick_r] >= TIMEOUT_AGE);
   assign ev_cmd     = cmd_valid;
-  assign ev_work    = work_any_r && work_vec[work_pick_r];
+  assign ev_work    = work_any2_r && work_vec[work_pick2_r];
 
   // One event per cycle in priority order: peer reset, answer, timeout,
   // software request, flow work. Only the buffer handshake waits.
@@ -469,26 +480,26 @@ module pk_ctl_src
 
         end else if (ev_work) begin
           flow_op     = FLOW_OP_SERVE;
-          flow_op_idx = work_pick_r;
-          if (flow_active_r[work_pick_r] != flow_marked_r[work_pick_r]) begin
+          flow_op_idx = work_pick2_r;
+          if (flow_active_r[work_pick2_r] != flow_marked_r[work_pick2_r]) begin
             voq_issue        = 1'b1;
-            voq_req.voq      = flow_req_r[work_pick_r].voq;
-            voq_req.reserved = flow_active_r[work_pick_r];
+            voq_req.voq      = flow_voq_r[work_pick2_r];
+            voq_req.reserved = flow_active_r[work_pick2_r];
           end
-          if (flow_report_r[work_pick_r]) begin
+          if (flow_report_r[work_pick2_r]) begin
             rsp_issue   = 1'b1;
-            rsp.flow[FLOW_AW-1:0] = work_pick_r;
-            rsp.granted = flow_granted_r[work_pick_r];
+            rsp.flow[FLOW_AW-1:0] = work_pick2_r;
+            rsp.granted = flow_granted_r[work_pick2_r];
           end
-          if (flow_state_r[work_pick_r] == FLOW_FREEING) begin
+          if (flow_state_r[work_pick2_r] == FLOW_FREEING) begin
             eng_nxt              = ENG_RELEASE;
             buf_issue            = 1'b1;
             buf_req.release_flow = 1'b1;
-            buf_req.flow[FLOW_AW-1:0] = work_pick_r;
-            buf_req.voq          = flow_req_r[work_pick_r].voq;
-            buf_req.peer         = flow_req_r[work_pick_r].peer;
-            buf_req.rate         = flow_req_r[work_pick_r].rate;
-            buf_req.min_pages    = flow_req_r[work_pick_r].min_pages;
+            buf_req.flow[FLOW_AW-1:0] = work_pick2_r;
+            buf_req.voq          = flow_voq_r[work_pick2_r];
+            buf_req.peer         = flow_peer_r[work_pick2_r];
+            buf_req.rate         = release_word[RELEASE_W-1-:16];
+            buf_req.min_pages    = release_word[PAGE_W:0];
           end
         end
       end
@@ -511,25 +522,98 @@ module pk_ctl_src
     if (flow_op == FLOW_OP_LOAD) begin
       eng_flow_r <= cmd_flow;
       eng_tag_r  <= free_pick_r;
+      eng_peer_r <= cmd.peer;
     end else if (eng_nxt == ENG_RELEASE && eng_state_r == ENG_IDLE) begin
-      eng_flow_r <= work_pick_r;
+      eng_flow_r <= work_pick2_r;
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Request words
+  // ---------------------------------------------------------------------------
+
+  // The request word of a flow is written when the flow is loaded and read
+  // one flow at a time, by the send walker for Setup and by flow work for
+  // the release of the minimum, so each reader has its own copy. A read
+  // returns its word two cycles later. A load that meets a read of the same
+  // flow in either cycle is forwarded to it.
+  // The load is written a cycle after the engine decides it, off the
+  // engine's decision path. No reader asks for the flow before its Setup.
+  logic               req_wr_en;
+  logic [FLOW_AW-1:0] req_wr_addr;
+  flow_req_t          req_wr_data;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      req_wr_en <= 1'b0;
+    end else begin
+      req_wr_en <= (flow_op == FLOW_OP_LOAD);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (flow_op == FLOW_OP_LOAD) begin
+      req_wr_addr <= cmd_flow;
+      req_wr_data <= '{port: cmd_port, rate: cmd.rate, min_pages: cmd.min_pages};
+    end
+  end
+
+  logic               send_rd_en;
+  logic [FLOW_AW-1:0] send_rd_addr;
+  flow_req_t          send_word;
+
+  pk_ctl_words #(
+    .WIDTH  (REQ_W),
+    .DEPTH  (FLOWS)
+  ) u_send_words (
+    .i_clk     (i_clk),
+    .i_rst_n   (i_rst_n),
+    .i_wr_en   (req_wr_en),
+    .i_wr_addr (req_wr_addr),
+    .i_wr_data (req_wr_data),
+    .i_rd_en   (send_rd_en),
+    .i_rd_addr (send_rd_addr),
+    .o_rd_data (send_word)
+  );
+
+  // Flow work reads the lowest candidate in every cycle. A release names
+  // no port, so this copy leaves it out.
+  pk_ctl_words #(
+    .WIDTH  (RELEASE_W),
+    .DEPTH  (FLOWS)
+  ) u_release_words (
+    .i_clk     (i_clk),
+    .i_rst_n   (i_rst_n),
+    .i_wr_en   (req_wr_en),
+    .i_wr_addr (req_wr_addr),
+    .i_wr_data (req_wr_data[RELEASE_W-1:0]),
+    .i_rd_en   (1'b1),
+    .i_rd_addr (work_first),
+    .o_rd_data (release_word)
+  );
 
   // ---------------------------------------------------------------------------
   // Send walker
   // ---------------------------------------------------------------------------
 
-  logic               tx_in_ready;
-  logic               walk_valid;
-  logic               walk_found;
-  logic [TAG_AW-1:0]  walk_index;
-  logic [TAG_AW-1:0]  walk_start_r;
-  logic               walk_fire;
-  logic               send_push;
-  peer_msg_t          send_msg;
-  logic [FLOW_AW-1:0] send_flow;
-  tag_state_e         send_state;
+  // A tag found by the walker is taken in S0, where its send flag clears,
+  // and its message is queued in S2 with the request word. Room in the queue
+  // is kept for the messages still in S1 and S2.
+  logic                   walk_valid;
+  logic                   walk_found;
+  logic [TAG_AW-1:0]      walk_index;
+  logic [TAG_AW-1:0]      walk_start_r;
+  logic                   walk_fire;
+  logic                   walk_room;
+  logic [FLOW_AW-1:0]     send_flow;
+  tag_state_e             send_state;
+  logic                   s1_push_r;
+  logic                   s2_push_r;
+  peer_msg_t              s1_msg_r;
+  peer_msg_t              s2_msg_r;
+  logic                   send_push;
+  peer_msg_t              send_msg;
+  logic [QUEUE_CNT_W-1:0] tx_count;
 
   pk_find_next #(
     .N        (TAGS),
@@ -545,25 +629,48 @@ module pk_ctl_src
     .o_index (walk_index)
   );
 
+  assign walk_room  = ((QUEUE_CNT_W + 1)'(tx_count) + (QUEUE_CNT_W + 1)'(s1_push_r) +
+                       (QUEUE_CNT_W + 1)'(s2_push_r)) < (QUEUE_CNT_W + 1)'(QUEUE_DEPTH);
   assign send_flow  = tag_flow_r[walk_index];
   assign send_state = tag_state_r[walk_index];
-  assign walk_fire  = walk_valid && walk_found && tag_send_r[walk_index] && tx_in_ready;
-  assign send_push  = walk_fire && ((send_state == TAG_WAIT) || (send_state == TAG_RELEASING));
+  assign walk_fire  = walk_valid && walk_found && tag_send_r[walk_index] && walk_room;
+
+  assign send_rd_en   = walk_fire;
+  assign send_rd_addr = send_flow;
 
   // Release matches on the tag alone, so it carries no port or class
-  always_comb begin
-    send_msg         = '0;
-    send_msg.peer    = tag_peer_r[walk_index];
-    send_msg.msg.tag = TAG_W'(walk_index);
-    if (send_state == TAG_WAIT) begin
-      send_msg.msg.msg_type = MSG_SETUP;
-      send_msg.msg.port     = flow_req_r[send_flow].port;
-      send_msg.msg.tc       = flow_req_r[send_flow].voq[TC_W-1:0];
-      send_msg.msg.arg      = {16'(flow_req_r[send_flow].min_pages), flow_req_r[send_flow].rate};
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_push_r <= 1'b0;
+      s2_push_r <= 1'b0;
     end else begin
-      send_msg.msg.msg_type = MSG_RELEASE;
+      s1_push_r <= walk_fire && ((send_state == TAG_WAIT) || (send_state == TAG_RELEASING));
+      s2_push_r <= s1_push_r;
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    s1_msg_r         <= '0;
+    s1_msg_r.peer    <= tag_peer_r[walk_index];
+    s1_msg_r.msg.tag <= TAG_W'(walk_index);
+    if (send_state == TAG_WAIT) begin
+      s1_msg_r.msg.msg_type <= MSG_SETUP;
+      s1_msg_r.msg.tc       <= flow_voq_r[send_flow][TC_W-1:0];
+    end else begin
+      s1_msg_r.msg.msg_type <= MSG_RELEASE;
+    end
+    s2_msg_r <= s1_msg_r;
+  end
+
+  always_comb begin
+    send_msg = s2_msg_r;
+    if (s2_msg_r.msg.msg_type == MSG_SETUP) begin
+      send_msg.msg.port = send_word.port;
+      send_msg.msg.arg  = {16'(send_word.min_pages), send_word.rate};
+    end
+  end
+
+  assign send_push = s2_push_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -573,8 +680,8 @@ module pk_ctl_src
     end
   end
 
-  logic                   tx_out_valid;
-  logic [QUEUE_CNT_W-1:0] tx_count;
+  logic tx_in_ready;
+  logic tx_out_valid;
 
   pk_fifo #(
     .WIDTH ($bits(peer_msg_t)),
@@ -644,38 +751,40 @@ module pk_ctl_src
           tag_send_r[t]  <= 1'b1;
           tag_age_r[t]   <= '0;
         end
-      end
 
-      if (walk_fire) begin
-        tag_send_r[walk_index] <= 1'b0;
-      end
+        if (walk_fire && (walk_index == TAG_AW'(t))) begin
+          tag_send_r[t] <= 1'b0;
+        end
 
-      case (tag_op)
-        TAG_OP_OPEN: begin
-          tag_state_r[tag_op_idx] <= TAG_WAIT;
-          tag_send_r[tag_op_idx]  <= 1'b1;
-          tag_age_r[tag_op_idx]   <= '0;
-          tag_flow_r[tag_op_idx]  <= eng_flow_r;
-          tag_peer_r[tag_op_idx]  <= flow_req_r[eng_flow_r].peer;
+        if (tag_op_idx == TAG_AW'(t)) begin
+          case (tag_op)
+            TAG_OP_OPEN: begin
+              tag_state_r[t] <= TAG_WAIT;
+              tag_send_r[t]  <= 1'b1;
+              tag_age_r[t]   <= '0;
+              tag_flow_r[t]  <= eng_flow_r;
+              tag_peer_r[t]  <= eng_peer_r;
+            end
+            TAG_OP_ACTIVATE: begin
+              tag_state_r[t] <= TAG_ACTIVE;
+            end
+            TAG_OP_CLOSE: begin
+              tag_state_r[t] <= TAG_RELEASING;
+              tag_send_r[t]  <= 1'b1;
+              tag_age_r[t]   <= '0;
+            end
+            TAG_OP_QUIET: begin
+              tag_state_r[t] <= TAG_QUIET;
+              tag_send_r[t]  <= 1'b0;
+              tag_age_r[t]   <= '0;
+            end
+            TAG_OP_NONE: begin
+            end
+            default: begin
+            end
+          endcase
         end
-        TAG_OP_ACTIVATE: begin
-          tag_state_r[tag_op_idx] <= TAG_ACTIVE;
-        end
-        TAG_OP_CLOSE: begin
-          tag_state_r[tag_op_idx] <= TAG_RELEASING;
-          tag_send_r[tag_op_idx]  <= 1'b1;
-          tag_age_r[tag_op_idx]   <= '0;
-        end
-        TAG_OP_QUIET: begin
-          tag_state_r[tag_op_idx] <= TAG_QUIET;
-          tag_send_r[tag_op_idx]  <= 1'b0;
-          tag_age_r[tag_op_idx]   <= '0;
-        end
-        TAG_OP_NONE: begin
-        end
-        default: begin
-        end
-      endcase
+      end
     end
   end
 
@@ -693,55 +802,55 @@ module pk_ctl_src
       flow_marked_r  <= '0;
       flow_report_r  <= '0;
       flow_granted_r <= '0;
-      flow_req_r     <= '0;
+      flow_voq_r     <= '0;
+      flow_peer_r    <= '0;
       clean_pend_r   <= '0;
     end else begin
       for (int unsigned f = 0; f < FLOWS; f++) begin
         if (clean_fire && (flow_state_r[f] == FLOW_LIVE)
-            && (flow_req_r[f].peer == clean_pick_r)) begin
+            && (flow_peer_r[f] == clean_pick_r)) begin
           flow_state_r[f]   <= FLOW_FREEING;
           flow_active_r[f]  <= 1'b0;
           flow_report_r[f]  <= 1'b1;
           flow_granted_r[f] <= 1'b0;
         end
-      end
 
-      case (flow_op)
-        FLOW_OP_LOAD: begin
-          flow_state_r[flow_op_idx]         <= FLOW_BUSY;
-          flow_tag_r[flow_op_idx]           <= free_pick_r;
-          flow_req_r[flow_op_idx].voq       <= cmd.voq;
-          flow_req_r[flow_op_idx].port      <= cmd_port;
-          flow_req_r[flow_op_idx].peer      <= cmd.peer;
-          flow_req_r[flow_op_idx].rate      <= cmd.rate;
-          flow_req_r[flow_op_idx].min_pages <= cmd.min_pages;
+        if (flow_op_idx == FLOW_AW'(f)) begin
+          case (flow_op)
+            FLOW_OP_LOAD: begin
+              flow_state_r[f] <= FLOW_BUSY;
+              flow_tag_r[f]   <= free_pick_r;
+              flow_voq_r[f]   <= cmd.voq;
+              flow_peer_r[f]  <= cmd.peer;
+            end
+            FLOW_OP_LIVE: begin
+              flow_state_r[f] <= FLOW_LIVE;
+            end
+            FLOW_OP_ACCEPT: begin
+              flow_active_r[f]  <= 1'b1;
+              flow_report_r[f]  <= 1'b1;
+              flow_granted_r[f] <= 1'b1;
+            end
+            FLOW_OP_CLOSE: begin
+              flow_state_r[f]   <= FLOW_FREEING;
+              flow_active_r[f]  <= 1'b0;
+              flow_report_r[f]  <= 1'b1;
+              flow_granted_r[f] <= 1'b0;
+            end
+            FLOW_OP_SERVE: begin
+              flow_marked_r[f] <= flow_active_r[f];
+              flow_report_r[f] <= 1'b0;
+            end
+            FLOW_OP_IDLE: begin
+              flow_state_r[f] <= FLOW_IDLE;
+            end
+            FLOW_OP_NONE: begin
+            end
+            default: begin
+            end
+          endcase
         end
-        FLOW_OP_LIVE: begin
-          flow_state_r[flow_op_idx] <= FLOW_LIVE;
-        end
-        FLOW_OP_ACCEPT: begin
-          flow_active_r[flow_op_idx]  <= 1'b1;
-          flow_report_r[flow_op_idx]  <= 1'b1;
-          flow_granted_r[flow_op_idx] <= 1'b1;
-        end
-        FLOW_OP_CLOSE: begin
-          flow_state_r[flow_op_idx]   <= FLOW_FREEING;
-          flow_active_r[flow_op_idx]  <= 1'b0;
-          flow_report_r[flow_op_idx]  <= 1'b1;
-          flow_granted_r[flow_op_idx] <= 1'b0;
-        end
-        FLOW_OP_SERVE: begin
-          flow_marked_r[flow_op_idx] <= flow_active_r[flow_op_idx];
-          flow_report_r[flow_op_idx] <= 1'b0;
-        end
-        FLOW_OP_IDLE: begin
-          flow_state_r[flow_op_idx] <= FLOW_IDLE;
-        end
-        FLOW_OP_NONE: begin
-        end
-        default: begin
-        end
-      endcase
+      end
 
       if (clean_fire) begin
         clean_pend_r[clean_pick_r[DEV_AW-1:0]] <= 1'b0;
@@ -790,7 +899,7 @@ module pk_ctl_src
   // The response names the flow that the engine already holds, and queue
   // room is taken from the ready outputs
   logic unused;
-  assign unused = ^{i_buf_rsv_rsp.flow, rx.msg, cmd_count, rx_count, tx_count};
+  assign unused = ^{i_buf_rsv_rsp.flow, rx.msg, cmd_count, rx_count, tx_in_ready};
   // verilator lint_on UNUSEDSIGNAL
 
   // ---------------------------------------------------------------------------

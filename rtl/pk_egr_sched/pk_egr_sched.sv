@@ -71,9 +71,8 @@ module pk_egr_sched
     logic              fail;
   } dec_t;
 
-  // DWRR state of one port
+  // DWRR deficits of one port
   typedef struct packed {
-    logic [TC_W-1:0]                ptr;
     logic [CLASSES-1:0][DEF_W-1:0] deficit;
   } dwrr_t;
 
@@ -242,6 +241,43 @@ module pk_egr_sched
   // Control messages
   // ---------------------------------------------------------------------------
 
+  // Messages wait in a two-entry queue, so that the ready output comes from
+  // a flop. Each takes its device's reset generation as it enters, so a
+  // settle that arrived before a peer reset is dropped as before.
+  typedef struct packed {
+    logic      generation;
+    peer_msg_t message;
+  } msg_entry_t;
+
+  logic            [DEVICES-1:0] generation_r;
+  logic                          in_ready;
+  logic                          head_valid;
+  msg_entry_t                    head;
+  logic                          head_pop;
+  logic                          head_ready;
+  logic            [        1:0] in_count;
+  msg_entry_t                    in_entry;
+
+  assign in_entry.generation = generation_r[i_ctl_msg.peer[SRC_W-1:0]];
+  assign in_entry.message    = i_ctl_msg;
+
+  pk_fifo #(
+    .WIDTH($bits(msg_entry_t)),
+    .DEPTH(2)
+  ) u_msg_fifo (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_valid(i_ctl_msg_valid && i_rst_n),
+    .o_ready(in_ready),
+    .i_data (in_entry),
+    .o_valid(head_valid),
+    .i_ready(head_pop),
+    .o_data (head),
+    .o_count(in_count)
+  );
+
+  assign o_ctl_msg_ready = i_rst_n && in_ready;
+
   ctrl_msg_t       msg;
   logic            msg_known;
   logic            msg_flow;
@@ -253,8 +289,8 @@ module pk_egr_sched
   logic            walk_b;
   logic      [2:0] ret_count;
 
-  assign msg = i_ctl_msg.msg;
-  assign msg_known = ({1'b0, i_ctl_msg.peer} < (DEV_W + 1)'(DEVICES));
+  assign msg = head.message.msg;
+  assign msg_known = ({1'b0, head.message.peer} < (DEV_W + 1)'(DEVICES));
   assign msg_flow = (msg.msg_type == MSG_FLOW_STATUS);
   assign msg_return = (msg.msg_type == MSG_CREDIT_RET);
   assign msg_settle = (msg.msg_type == MSG_CREDIT_SETTLE);
@@ -262,15 +298,16 @@ module pk_egr_sched
   // The reset walker and reserved-flow refreshes go first on the bitmap port.
   // Other message types are not for this unit and are dropped.
   assign refresh_take = refresh_valid && !walk_b;
-  assign o_ctl_msg_ready = i_rst_n && (msg_flow   ? (!walk_b && !refresh_valid) :
-                                       msg_return ? ret_push_ready : 1'b1);
-  assign msg_take = i_ctl_msg_valid && o_ctl_msg_ready && msg_known;
+  assign head_ready = msg_flow   ? (!walk_b && !refresh_valid) :
+                      msg_return ? ret_push_ready : 1'b1;
+  assign head_pop = head_valid && head_ready;
+  assign msg_take = head_pop && msg_known;
   assign ret_push = msg_take && msg_return;
 
   always_comb begin
     b_op_valid = 1'b0;
     b_op_qid   = {msg.port, msg.tc};
-    b_op_src   = i_ctl_msg.peer[SRC_W-1:0];
+    b_op_src   = head.message.peer[SRC_W-1:0];
     b_op_write = 1'b1;
     b_op_on    = msg.on;
     if (walk_b) begin
@@ -297,7 +334,7 @@ module pk_egr_sched
     .i_rst_n(i_rst_n),
     .i_valid(ret_push),
     .o_ready(ret_push_ready),
-    .i_data ({msg.port, msg.tc, i_ctl_msg.peer[SRC_W-1:0], msg.arg}),
+    .i_data ({msg.port, msg.tc, head.message.peer[SRC_W-1:0], msg.arg}),
     .o_valid(ret_valid),
     .i_ready(ret_ready),
     .o_data ({ret_key, ret_bytes}),
@@ -314,7 +351,6 @@ module pk_egr_sched
   // dropped too, because the next probe round asks again.
   logic [     STAMP_W-1:0] now_r;
   logic [     STAMP_W-1:0] settle_wait_r;
-  logic [     DEVICES-1:0] generation_r;
   logic                    settle_push;
   logic                    settle_push_ready;
   settle_t                 settle_in;
@@ -329,9 +365,9 @@ module pk_egr_sched
     settle_wait_r <= i_cfg.settle_wait;
   end
 
-  assign settle_in.generation = generation_r[i_ctl_msg.peer[SRC_W-1:0]];
+  assign settle_in.generation = head.generation;
   assign settle_in.stamp      = now_r;
-  assign settle_in.key        = {msg.port, msg.tc, i_ctl_msg.peer[SRC_W-1:0]};
+  assign settle_in.key        = {msg.port, msg.tc, head.message.peer[SRC_W-1:0]};
   assign settle_in.count      = {msg.reserved_tc, msg.tag};
   assign settle_in.balance    = msg.arg;
   assign settle_push          = msg_take && msg_settle && probes_on_r;
@@ -573,28 +609,42 @@ module pk_egr_sched
   localparam int unsigned LANE_PORTS = EGR_PORTS / LANES;
   localparam int unsigned LANE_W = $clog2(LANES);
 
-  // The turn is kept one-hot because it selects among all the shapers
+  // The turn is kept one-hot for the write enables of all the shapers and
+  // as a number for the reads
+  localparam int unsigned TURN_W = $clog2(LANE_PORTS);
+
   logic [LANE_PORTS-1:0]                      fill_turn_r;
   logic [LANE_PORTS-1:0]                      fill_next;
+  logic [    TURN_W-1:0]                      fill_index_r;
+  logic [    TURN_W-1:0]                      fill_index_next;
   logic [     LANES-1:0][            15:0]    fill_rate_r;
   logic [     LANES-1:0][            15:0]    fill_rate_next;
   logic                                       fill_hold;
   logic [     LANES-1:0][     TOKEN_W-1:0]    fill_value;
 
-  assign fill_next = {fill_turn_r[LANE_PORTS-2:0], fill_turn_r[LANE_PORTS-1]};
+  assign fill_next       = {fill_turn_r[LANE_PORTS-2:0], fill_turn_r[LANE_PORTS-1]};
+  assign fill_index_next = fill_index_r + 1'b1;
   assign fill_hold = done_ok && fill_turn_r[done_dec.port[PORT_W-1:LANE_W]];
+
+  // Shapers and rates of each lane, in turn order
+  logic [LANES-1:0][LANE_PORTS-1:0][TOKEN_W-1:0] lane_tokens;
+  logic [LANES-1:0][LANE_PORTS-1:0][       15:0] lane_rates;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      for (int unsigned turn = 0; turn < LANE_PORTS; turn++) begin
+        lane_tokens[lane][turn] = tokens_r[turn*LANES+lane];
+        lane_rates[lane][turn]  = i_cfg.port_rate[turn*LANES+lane];
+      end
+    end
+  end
 
   always_comb begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       logic [TOKEN_W-1:0] current;
       logic [TOKEN_W:0]   sum;
-      current              = '0;
-      fill_rate_next[lane] = '0;
-      for (int unsigned turn = 0; turn < LANE_PORTS; turn++) begin
-        current = current | (fill_turn_r[turn] ? tokens_r[turn*LANES+lane] : '0);
-        fill_rate_next[lane] = fill_rate_next[lane] |
-                               (fill_next[turn] ? i_cfg.port_rate[turn*LANES+lane] : '0);
-      end
+      current              = lane_tokens[lane][fill_index_r];
+      fill_rate_next[lane] = lane_rates[lane][fill_index_next];
       sum              = (TOKEN_W + 1)'(current) + (TOKEN_W + 1)'(fill_rate_r[lane]);
       fill_value[lane] = (sum > (TOKEN_W + 1)'(TOKENS_CAP)) ? TOKENS_CAP : TOKEN_W'(sum);
     end
@@ -602,12 +652,14 @@ module pk_egr_sched
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      tokens_r    <= '0;
-      fill_turn_r <= LANE_PORTS'(1);
-      fill_rate_r <= '0;
+      tokens_r     <= '0;
+      fill_turn_r  <= LANE_PORTS'(1);
+      fill_index_r <= '0;
+      fill_rate_r  <= '0;
     end else begin
       if (!fill_hold) begin
-        fill_turn_r <= fill_next;
+        fill_turn_r  <= fill_next;
+        fill_index_r <= fill_index_next;
         fill_rate_r <= fill_rate_next;
         for (int unsigned port = 0; port < EGR_PORTS; port++) begin
           if (fill_turn_r[port/LANES]) begin
@@ -786,18 +838,27 @@ module pk_egr_sched
   // Class choice
   // ---------------------------------------------------------------------------
 
-  // The port's DWRR word is read in D1 and arrives in D3. D3 finds the next
-  // active class after the pointer, and D4 adds its quantum, picks the class
-  // and writes the word back. Reserved flows of the port with a credit of
-  // tokens go first and leave the word as it was. A port has one decision in
-  // flight, so its next read sees the write.
+  // The port's deficits are read in D1 and arrive in D3. Its class pointer
+  // is kept in flops, so D2 finds the next active class after it. D3
+  // selects the two deficits, applies a refund and forms both outcomes of
+  // the quantum add. D4 picks the class and writes the deficits back.
+  // Reserved flows of the port with a credit of tokens go first and leave
+  // the state as it was. A port has one decision in flight, so its next
+  // decision sees the write.
   logic                                  d1_valid_r;
   logic [    PORT_W-1:0]                 d1_port_r;
   logic                                  d2_valid_r;
   logic [    PORT_W-1:0]                 d2_port_r;
+  logic [ EGR_PORTS-1:0][      TC_W-1:0] dwrr_ptr_r;
+  logic [   CLASSES-1:0]                 d2_act;
+  logic [      TC_W-1:0]                 d2_ptr;
+  logic [      TC_W-1:0]                 d2_next;
+
   logic                                  d3_valid_r;
   logic [    PORT_W-1:0]                 d3_port_r;
   logic [   CLASSES-1:0]                 d3_act_r;
+  logic [      TC_W-1:0]                 d3_ptr_r;
+  logic [      TC_W-1:0]                 d3_next_r;
   logic [     FLOWS-1:0]                 d3_rsv_mask_r;
   logic [    FLOW_W-1:0]                 rsv_ptr_r;
   dwrr_t                                 dwrr_rd_data;
@@ -806,18 +867,22 @@ module pk_egr_sched
   logic                                  d3_refund_r;
   logic [      TC_W-1:0]                 d3_refund_tc_r;
   dwrr_t                                 d3_word;
-  logic                                  d3_cur_ok;
-  logic                                  d3_moved;
-  logic [      TC_W-1:0]                 d3_next;
+  logic [     DEF_W-1:0]                 d3_cur_def;
+  logic [     DEF_W-1:0]                 d3_next_def;
+  logic                                  d3_cur_refund;
+  logic                                  d3_next_refund;
 
   logic                                  d4_valid_r;
   logic [    PORT_W-1:0]                 d4_port_r;
   dwrr_t                                 d4_word_r;
+  logic [      TC_W-1:0]                 d4_ptr_r;
   logic                                  d4_cur_ok_r;
+  logic [     DEF_W-1:0]                 d4_cur_less_r;
   logic                                  d4_moved_r;
   logic [      TC_W-1:0]                 d4_next_r;
   logic [     DEF_W-1:0]                 d4_next_def_r;
   logic [          15:0]                 d4_quantum_r;
+  logic [     DEF_W-1:0]                 d4_quantum_less_r;
   logic                                  d4_rsv_found_r;
   logic [    FLOW_W-1:0]                 d4_rsv_flow_r;
   logic                                  rsv_found;
@@ -845,11 +910,25 @@ module pk_egr_sched
     end
   end
 
+  // Next active class after the pointer, the pointer itself last
+  always_comb begin
+    d2_act  = active[d2_port_r*CLASSES+:CLASSES];
+    d2_ptr  = dwrr_ptr_r[d2_port_r];
+    d2_next = d2_ptr;
+    for (int unsigned step = CLASSES; step >= 1; step--) begin
+      if (d2_act[TC_W'(d2_ptr + TC_W'(step))]) begin
+        d2_next = TC_W'(d2_ptr + TC_W'(step));
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
-    d1_port_r <= arb_index;
-    d2_port_r <= d1_port_r;
-    d3_port_r <= d2_port_r;
-    d3_act_r  <= active[d2_port_r*CLASSES+:CLASSES];
+    d1_port_r      <= arb_index;
+    d2_port_r      <= d1_port_r;
+    d3_port_r      <= d2_port_r;
+    d3_act_r       <= d2_act;
+    d3_ptr_r       <= d2_ptr;
+    d3_next_r      <= d2_next;
     d3_refund_r    <= refund_r[d2_port_r];
     d3_refund_tc_r <= refund_tc_r[d2_port_r];
     for (int unsigned flow = 0; flow < FLOWS; flow++) begin
@@ -885,63 +964,73 @@ module pk_egr_sched
     .o_index(rsv_flow)
   );
 
-  // A refund from the port's last decision first, then classes without
-  // active sources lose their deficit
+  // A refund from the port's last decision goes back to its class first,
+  // and classes without active sources lose their deficit. A refund of the
+  // class at the pointer covers its credit at once, so that class is served
+  // with its deficit unchanged.
   always_comb begin
-    d3_word   = dwrr_rd_data;
-    if (d3_refund_r) begin
-      d3_word.deficit[d3_refund_tc_r] = dwrr_rd_data.deficit[d3_refund_tc_r] + DEF_CREDIT;
-    end
-    d3_moved  = |d3_act_r;
-    d3_next   = d3_word.ptr;
+    d3_word = dwrr_rd_data;
     for (int unsigned tc = 0; tc < CLASSES; tc++) begin
       if (!d3_act_r[tc]) begin
         d3_word.deficit[tc] = '0;
+      end else if (d3_refund_r && (d3_refund_tc_r == TC_W'(tc))) begin
+        d3_word.deficit[tc] = dwrr_rd_data.deficit[tc] + DEF_CREDIT;
       end
     end
-    d3_cur_ok = d3_act_r[d3_word.ptr] && (d3_word.deficit[d3_word.ptr] >= DEF_CREDIT);
-    // Next active class after the pointer, the pointer itself last
-    for (int unsigned step = CLASSES; step >= 1; step--) begin
-      if (d3_act_r[TC_W'(d3_word.ptr + TC_W'(step))]) begin
-        d3_next = TC_W'(d3_word.ptr + TC_W'(step));
-      end
-    end
+    d3_cur_refund  = d3_refund_r && (d3_refund_tc_r == d3_ptr_r);
+    d3_next_refund = d3_refund_r && (d3_refund_tc_r == d3_next_r);
+    d3_cur_def     = dwrr_rd_data.deficit[d3_ptr_r];
+    d3_next_def    = dwrr_rd_data.deficit[d3_next_r] + (d3_next_refund ? DEF_CREDIT : '0);
   end
 
   always_ff @(posedge i_clk) begin
-    d4_port_r      <= d3_port_r;
-    d4_word_r      <= d3_word;
-    d4_cur_ok_r    <= d3_cur_ok;
-    d4_moved_r     <= d3_moved;
-    d4_next_r      <= d3_next;
-    d4_next_def_r  <= d3_word.deficit[d3_next];
-    d4_quantum_r   <= i_cfg.quantum[d3_next];
-    d4_rsv_found_r <= rsv_found;
-    d4_rsv_flow_r  <= rsv_flow;
+    d4_port_r         <= d3_port_r;
+    d4_word_r         <= d3_word;
+    d4_ptr_r          <= d3_ptr_r;
+    d4_cur_ok_r       <= d3_act_r[d3_ptr_r] && (d3_cur_refund || (d3_cur_def >= DEF_CREDIT));
+    d4_cur_less_r     <= d3_cur_refund ? d3_cur_def : (d3_cur_def - DEF_CREDIT);
+    d4_moved_r        <= |d3_act_r;
+    d4_next_r         <= d3_next_r;
+    d4_next_def_r     <= d3_next_def;
+    d4_quantum_r      <= i_cfg.quantum[d3_next_r];
+    d4_quantum_less_r <= DEF_W'(i_cfg.quantum[d3_next_r]) - DEF_CREDIT;
+    d4_rsv_found_r    <= rsv_found;
+    d4_rsv_flow_r     <= rsv_flow;
   end
 
   // The class at the pointer is served while its deficit covers a credit.
   // Otherwise the next active class gains its quantum and is served if that
   // covers a credit. The credit is taken from the deficit here, also for a
-  // decision that fails later.
+  // decision that fails later. Both sums are formed at once, and the sign
+  // of the one less a credit picks.
   always_comb begin
     logic [DEF_W-1:0] sum;
+    logic [  DEF_W:0] sum_less;
     sum       = d4_next_def_r + DEF_W'(d4_quantum_r);
+    sum_less  = {1'b0, d4_next_def_r} + {d4_quantum_less_r[DEF_W-1], d4_quantum_less_r};
     dwrr_new  = d4_word_r;
     dwrr_pick = 1'b0;
-    dwrr_tc   = d4_word_r.ptr;
+    dwrr_tc   = d4_ptr_r;
     if (d4_cur_ok_r) begin
-      dwrr_pick                          = 1'b1;
-      dwrr_new.deficit[d4_word_r.ptr] = d4_word_r.deficit[d4_word_r.ptr] - DEF_CREDIT;
+      dwrr_pick                  = 1'b1;
+      dwrr_new.deficit[d4_ptr_r] = d4_cur_less_r;
     end else if (d4_moved_r) begin
       dwrr_tc                     = d4_next_r;
-      dwrr_pick                   = (sum >= DEF_CREDIT);
-      dwrr_new.ptr                = d4_next_r;
-      dwrr_new.deficit[d4_next_r] = (sum >= DEF_CREDIT) ? (sum - DEF_CREDIT) : sum;
+      dwrr_pick                   = !sum_less[DEF_W];
+      dwrr_new.deficit[d4_next_r] = sum_less[DEF_W] ? sum : sum_less[DEF_W-1:0];
     end
   end
 
   assign dwrr_wr_en   = table_init_r || (d4_valid_r && !d4_rsv_found_r);
+
+  // The pointer moves with the decision that took the class
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dwrr_ptr_r <= '0;
+    end else if (d4_valid_r && !d4_rsv_found_r && !d4_cur_ok_r && d4_moved_r) begin
+      dwrr_ptr_r[d4_port_r] <= d4_next_r;
+    end
+  end
 
   // A shared decision that fails after D4 gives its class the credit back.
   // The port's next decision adds it in D3, because the word may only be
@@ -960,6 +1049,7 @@ module pk_egr_sched
       end
     end
   end
+
   assign dwrr_wr_addr = table_init_r ? table_addr_r[PORT_W-1:0] : d4_port_r;
   assign dwrr_wr_data = table_init_r ? '0 : dwrr_new;
 
@@ -1214,7 +1304,7 @@ module pk_egr_sched
   // its own. The search valids repeat the stage valids.
   logic unused;
   assign unused = ^{i_cfg, msg, rsv_search_valid, src_valid, check_want_valid, arb_grant, ret_count,
-                    settle_count};
+                    settle_count, in_count};
   // verilator lint_on UNUSEDSIGNAL
 
   // ---------------------------------------------------------------------------

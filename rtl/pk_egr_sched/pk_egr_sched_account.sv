@@ -289,11 +289,14 @@ module pk_egr_sched_account
 
   // The arrival side's own table. The copy that the operations read is
   // written with it.
-  pk_ram_1r1w #(
+  // The words of the three VOQ tables are taken exactly two cycles after
+  // their reads
+  pk_egr_sched_table #(
     .WIDTH($bits(arr_word_t)),
     .DEPTH(VOQS)
   ) u_arrived_ram (
     .i_clk    (i_clk),
+    .i_rst_n  (i_rst_n),
     .i_wr_en  (arr_wr_en),
     .i_wr_addr(arr_wr_addr),
     .i_wr_data(arr_wr_data),
@@ -481,11 +484,12 @@ module pk_egr_sched_account
     end
   end
 
-  pk_ram_1r1w #(
+  pk_egr_sched_table #(
     .WIDTH($bits(arr_word_t)),
     .DEPTH(VOQS)
   ) u_arrived_copy_ram (
     .i_clk    (i_clk),
+    .i_rst_n  (i_rst_n),
     .i_wr_en  (arr_wr_en),
     .i_wr_addr(arr_wr_addr),
     .i_wr_data(arr_wr_data),
@@ -503,11 +507,12 @@ module pk_egr_sched_account
   logic [KEY_W-1:0] ops_wr_addr;
   ops_word_t        ops_wr_data;
 
-  pk_ram_1r1w #(
+  pk_egr_sched_table #(
     .WIDTH($bits(ops_word_t)),
     .DEPTH(VOQS)
   ) u_issued_ram (
     .i_clk    (i_clk),
+    .i_rst_n  (i_rst_n),
     .i_wr_en  (ops_wr_en),
     .i_wr_addr(ops_wr_addr),
     .i_wr_data(ops_wr_data),
@@ -699,9 +704,12 @@ module pk_egr_sched_account
 
   // Both changes are registered first, with their sum when they name the
   // same port, so the counters follow the tables one cycle later. The ports
-  // are registered decoded, because each drives the select of 32 counters.
+  // are registered decoded for the write enables of the 32 counters and as
+  // numbers for the reads.
   logic [EGR_PORTS-1:0][EXP_W-1:0] expo_r;
   logic [    EXP_W-1:0]            total_r;
+  logic [   PORT_W-1:0]            arr_port_r;
+  logic [   PORT_W-1:0]            op_port_r;
   logic [EGR_PORTS-1:0]            arr_delta_ports_r;
   logic [    EXP_W-1:0]            arr_delta_r;
   logic [EGR_PORTS-1:0]            op_delta_ports_r;
@@ -733,16 +741,12 @@ module pk_egr_sched_account
   always_ff @(posedge i_clk) begin
     arr_delta_r <= arr_take;
     op_delta_r  <= (a4_valid_r && same_port) ? (op_delta - arr_take) : op_delta;
+    arr_port_r  <= a4_key_r[KEY_W-1-:PORT_W];
+    op_port_r   <= commit.key[KEY_W-1-:PORT_W];
   end
 
-  always_comb begin
-    arr_expo = '0;
-    op_expo  = '0;
-    for (int unsigned port = 0; port < EGR_PORTS; port++) begin
-      arr_expo = arr_expo | (arr_delta_ports_r[port] ? expo_r[port] : '0);
-      op_expo  = op_expo | (op_delta_ports_r[port] ? expo_r[port] : '0);
-    end
-  end
+  assign arr_expo = expo_r[arr_port_r];
+  assign op_expo  = expo_r[op_port_r];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -21,37 +21,49 @@ VERILATOR_FLAGS := --binary --assert --timing --x-assign unique --x-initial uniq
 # finds unusable (seen under load) otherwise fails the build.
 VERILATOR_FLAGS += -MAKEFLAGS "VK_PCH_I_FAST= VK_PCH_I_SLOW="
 
+# The two models are built side by side, each in its own folder, so that
+# neither build can see the other's files.
+FLOPS_BIN  := $(BUILD)/flops/Vtb_pk_egr_sched
+MACROS_BIN := $(BUILD)/macros/Vtb_pk_egr_sched
+
+# Runs one model and prints its PASS and FAIL lines with a suffix. A model
+# that exits non-zero, also by a signal, or that prints no final PASS line
+# fails with its exit status and the end of its log.
+# Arguments: binary, log, suffix, then the plusargs.
+RUN = run() { bin=$$1; log=$$2; tag=$$3; shift 3; \
+  "$$bin" "$$@" > "$$log" 2>&1; status=$$?; \
+  grep -E '^(PASS|FAIL) ' "$$log" | sed "s/$$/ ($$tag)/"; \
+  if [ $$status -ne 0 ]; then \
+    if [ $$status -gt 128 ]; then why="killed by signal $$((status - 128))"; else why="exit status $$status"; fi; \
+    echo "FAIL pk_egr_sched: simulation $$why ($$tag, log $$log)"; tail -n 20 "$$log"; return 1; \
+  elif grep -q '^FAIL' "$$log" || ! grep -q '^PASS pk_egr_sched seed' "$$log"; then \
+    grep -q '^FAIL' "$$log" || echo "FAIL pk_egr_sched: no final PASS line ($$tag, log $$log)"; \
+    grep -E 'ERROR|Assertion|%Error' "$$log" | head -20; return 1; \
+  fi; }; run
+
 .PHONY: all clean run-macros
 all: $(foreach run,$(RUNS),run-$(run)) run-macros
 
-$(BUILD)/Vtb_pk_egr_sched: $(SOURCES) Makefile
+$(FLOPS_BIN): $(SOURCES) Makefile
 	@mkdir -p $(@D)
 	@verilator $(VERILATOR_FLAGS) --Mdir $(@D) -o Vtb_pk_egr_sched $(SOURCES) \
 	  > $(@D)/build.log 2>&1 || { echo "FAIL pk_egr_sched: build"; tail -20 $(@D)/build.log; exit 1; }
 
 run-%: seed = $(word 1,$(subst _, ,$*))
 run-%: init = $(word 2,$(subst _, ,$*))
-run-%: $(BUILD)/Vtb_pk_egr_sched
-	@$(BUILD)/Vtb_pk_egr_sched +seed=$(seed) +verilator+seed+$(seed) \
-	  +verilator+rand+reset+$(init) > $(BUILD)/run-$(seed).log 2>&1; \
-	  status=$$?; grep -E '^(PASS|FAIL) ' $(BUILD)/run-$(seed).log | sed 's/$$/ (seed $(seed), init $(init))/'; \
-	  if [ $$status -ne 0 ] || grep -q '^FAIL' $(BUILD)/run-$(seed).log || \
-	     ! grep -q '^PASS pk_egr_sched seed' $(BUILD)/run-$(seed).log; then \
-	    grep -E 'ERROR|Assertion|%Error' $(BUILD)/run-$(seed).log | head -20; exit 1; fi
+run-%: $(FLOPS_BIN)
+	@$(RUN) $(FLOPS_BIN) $(BUILD)/run-$(seed).log "seed $(seed), init $(init)" \
+	  +seed=$(seed) +verilator+seed+$(seed) +verilator+rand+reset+$(init)
 
-$(BUILD)/macros/Vtb_pk_egr_sched: $(SOURCES) $(MODELS) Makefile
+$(MACROS_BIN): $(SOURCES) $(MODELS) Makefile
 	@mkdir -p $(@D)
 	@verilator $(VERILATOR_FLAGS) +define+PK_MACRO_MODELS --Mdir $(@D) -o Vtb_pk_egr_sched \
 	  $(MODELS) $(SOURCES) > $(@D)/build.log 2>&1 || \
 	  { echo "FAIL pk_egr_sched: build with macro models"; tail -20 $(@D)/build.log; exit 1; }
 
-run-macros: $(BUILD)/macros/Vtb_pk_egr_sched
-	@$(BUILD)/macros/Vtb_pk_egr_sched +seed=3 +verilator+seed+3 +verilator+rand+reset+2 \
-	  > $(BUILD)/run-macros.log 2>&1; \
-	  status=$$?; grep -E '^(PASS|FAIL) ' $(BUILD)/run-macros.log | sed 's/$$/ (seed 3, macro models)/'; \
-	  if [ $$status -ne 0 ] || grep -q '^FAIL' $(BUILD)/run-macros.log || \
-	     ! grep -q '^PASS pk_egr_sched seed' $(BUILD)/run-macros.log; then \
-	    grep -E 'ERROR|Assertion|%Error' $(BUILD)/run-macros.log | head -20; exit 1; fi
+run-macros: $(MACROS_BIN)
+	@$(RUN) $(MACROS_BIN) $(BUILD)/run-macros.log "seed 3, macro models" \
+	  +seed=3 +verilator+seed+3 +verilator+rand+reset+2
 
 clean:
 	rm -rf $(BUILD)

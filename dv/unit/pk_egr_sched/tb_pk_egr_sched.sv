@@ -616,6 +616,8 @@ module tb_pk_egr_sched;
     end else begin
       $display("FAIL %s: %s", name, reason);
     end
+    // Flushed at once, so that a run killed later keeps the lines
+    $fflush();
   endfunction
 
   // The unit's counters and exposure against the model's totals. Everything
