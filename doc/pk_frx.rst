@@ -42,10 +42,12 @@ Port                       Dir  Type                        Use
 
 Loopback cells carry ``link`` = ``LOOPBACK_LINK`` on ``o_cell`` and ``o_ctrl``. In
 ``o_cell`` the words past the cell's length are zero. The cell length of a
-loopback cell is read from its header, so ``i_lb_cell.words`` is not used. While
-``i_rst_n`` is low, ``o_cell_valid``, ``o_ctrl_valid`` and ``o_reach_valid`` are
-low. ``i_cell_ready`` and ``i_ctrl_ready`` are used in the cycle they are
-presented.
+loopback cell is read from its header, so ``i_lb_cell.words`` is not used. A
+synchronous reset clears ``o_cell_valid``, ``o_ctrl_valid`` and ``o_reach_valid``
+at the first clock edge of the reset, so in its first cycle they can still hold
+their old values. pk_reo, pk_ctl and pk_ftx take the same core reset, so a
+transfer in that cycle has no effect on either side. ``i_cell_ready`` and
+``i_ctrl_ready`` are used in the cycle they are presented.
 
 3 Framing and CRC check
 =======================
@@ -166,7 +168,7 @@ loopback control lanes     4 x 4 x 128         12 ``fakeregfile_32x46``     ``FR
 delay line, per link       4 x 128             flops                        longest wait for a lane class
 RAM output registers       one cell per stage  flops                        macro outputs registered
 output register and skid   2 x 2,057 (data)    flops                        section 6
-output register            1 x 516 (control)   flops                        section 6
+output register and skid   2 x 516 (control)   flops                        section 6
 reachability bitmap        1 x 128 per link    flops                        one announcement waiting per link
 =========================  ==================  ===========================  ==========================================
 
@@ -214,15 +216,20 @@ registers. It is rotated by its base, words past its length are cleared, and the
 cell is loaded into the output register in that cycle.
 
 A read does not free its slot. The cell leaves staging, and its credit is
-returned, when it enters the output register (or the skid of the data readout).
-When a read returns and finds no room, that cell and the reads behind it,
-including one issued in the same cycle, are dropped and read again from their
-slots. Reads thus go out without regard to ``i_cell_ready``, which only decides
-which cells are kept. Several reads of one source can be in flight, at successive slots behind
-its head. The data readout has a skid of one cell, so a stall of one cycle costs
-no read again. A longer stall costs two cycles after it ends. The control readout
-has no skid. A link that comes up drops every read in flight in the same way,
-because its slots restart.
+returned, when it enters the output register or the skid behind it. Several
+reads of one source can be in flight, at successive slots behind its head. The
+round-robin choice goes out without regard to ``i_cell_ready``, which only
+decides which cells are kept.
+
+When a read returns and finds both the output register and the skid full, that
+cell and the read behind it are dropped. In the same cycle the dropped cell is
+read again from the head of its source, in place of the new read. While the
+receiver stalls, the reads thus keep bringing back the cells that come next, and
+when the stall ends the skid and the returning reads fill the output in every
+cycle. A stall of any length therefore costs no cycle once it ends. Only the
+read address select waits for the ready input. A link that comes up drops every
+read in flight, because its slots restart, and nothing is read again in that
+cycle.
 
 A data cell reaches ``o_cell_valid`` six cycles after its last word arrives when
 its words came back to back and no other cell waits: the input register, one
@@ -285,17 +292,19 @@ repair.
 Profile     Cells     Flops   Macros  Slack (ps)  Slack (ps)  Worst path after repair
                                       netlist     repaired
 ==========  ========  ======  ======  ==========  ==========  =========================================
-reduced     54,501    14,392  104     -1,043.3    +538.6      data stage base to ``o_cell``, 12 levels
+reduced     57,774    14,909  104     -527.3      +444.4      ``i_cell_ready`` to the data stage base
+                                                                  read, 13 levels
 full        119,134   28,422  192     -2,679.2    +310.3      data stage base to ``o_cell``, 16 levels
 ==========  ========  ======  ======  ==========  ==========  =========================================
 
 The report lists the worst paths of each register group, and none of them has
 more than 18 levels. Paths outside that list have not been counted. The netlist
 failures are the fanout of the read controls to the macros and of the format
-selects, which repair buffers. The full profile was synthesized before reads
-stopped waiting for the ready inputs, a change that only removes logic from paths
-that start at ``i_cell_ready`` and ``i_ctrl_ready``, and it has not been
-synthesized since.
+selects, which repair buffers. The worst reduced paths after repair run from the
+ready inputs through the read again of section 6 into the read address of the
+staging lanes and their base tables. The full row was measured before the control
+skid and the read again, and before reads stopped waiting for the ready inputs,
+and has not been synthesized since.
 
 11 Verification
 ===============
@@ -310,6 +319,10 @@ test drops links under traffic and reconciles every cell as delivered, lost on t
 wire, or counted as discarded. ``make -C dv/unit/pk_link mesh`` runs the mesh build,
 and ``make -C dv/unit/pk_link macros`` runs ``seg_rate``, ``traffic``, ``flap`` and
 ``side_queue`` with every tiled RAM on the macro models (``PK_MACRO_MODELS``). The
-assertions of each module check the delay line (one word per write cycle, every word
+``rx_stall`` test holds both receivers back in random runs of 1 to 8 cycles (1 to
+12 for control) while cells arrive faster than they are taken, and requires a
+data cell in every cycle in which the receiver is ready, and a control cell in
+every ready cycle that follows three cycles with a staged cell waiting for its
+read. The assertions of each module check the delay line (one word per write cycle, every word
 in its lane class, one cell end waiting), the staging counts, the readout's
 in-flight counts and a stable output under stall.

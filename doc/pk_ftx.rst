@@ -51,12 +51,15 @@ Port                       Dir  Type                        Use
 ``o_stats``                out  ``ftx_stats_t``             section 8, one cycle after the event
 =========================  ===  ==========================  =========================================
 
-Every output is driven by a flop. ``o_cell_ready``, ``o_ctrl_ready``, ``o_tx_valid``
-and ``o_lb_valid`` are also gated by ``i_rst_n``, so they are low while the reset is
-asserted. A synchronous reset clears their flops only at the first clock edge of the
-reset, so without the gate they could be high in its first cycle. ``i_link_up`` and ``i_cfg`` enter through one register each.
-``o_tx_valid`` can stay high for two cycles after ``i_link_up`` falls, and the PCS
-ignores those words.
+Every output is driven by a flop and by nothing else. A synchronous reset clears
+``o_cell_ready``, ``o_ctrl_ready``, ``o_tx_valid`` and ``o_lb_valid`` at the first
+clock edge of the reset, so in its first cycle they can still hold their old
+values. pk_seg, pk_ctl and pk_frx take the same core reset, so a transfer in that
+cycle has no effect on either side. ``o_tx_valid`` and ``o_tx_data`` are the
+device's link ports, and the top level gates ``o_tx_valid`` with the reset there.
+``i_link_up`` and ``i_cfg`` enter through one register each. ``o_tx_valid`` can
+stay high for two cycles after ``i_link_up`` falls, and the PCS ignores those
+words.
 
 3 Queues and spraying
 =====================
@@ -188,7 +191,9 @@ group queue            cells x ref    64 x 16     64 x 20    ``spray_threshold``
 side queue             cells x ref    32 x 16     32 x 20    ready threshold 8 plus 24 cells that arrive
 (``pk_fifo_ram``)                                            after the ready bit clears
 transmit FIFO          words x 128    32          32         two cells, one on the wire and one arriving
-(``pk_fifo_ram``)                                            behind it
+(``pk_ftx_txq``)                                             behind it
+transmit FIFO head,    words x 128    2           2          RAM read to head in two cycles, a popped slot
+flops                                                        is refilled in the same cycle
 control buffer, flops  cells x 512    1           1          the cell on the wire, a second one waits in the
                                                              control skid
 control skid, flops    cells x 523    1           1          registered ready, a cell for a free buffer
@@ -205,12 +210,18 @@ reachability table     devices x      16 x 4      128 x 12   one bit per device 
 
 A reference (``ref``) is the slot, the destination and the length. Every queue on a
 ``pk_ram_1r1w`` or ``pk_fifo_ram`` is mapped to ASAP7 macros in synthesis, also the
-ones below the flop limit, through the wrappers' ``FORCE_MACROS`` parameter. Each of
-them takes its read word exactly two cycles after the read, so its output register
-loads in every cycle without a hold enable (``HOLD_OUTPUT`` off). The
-cell store takes two ``fakeregfile_128x64`` per lane in the reduced build and four
-in the full build, each transmit FIFO three ``fakeregfile_32x46``, each group queue
-one ``fakeregfile_64x64`` and each side queue one ``fakeregfile_32x46``.
+ones below the flop limit, through the wrappers' ``FORCE_MACROS`` parameter. The
+store lanes and the spray and side queues take their read word exactly two cycles
+after the read, so the RAM output register loads in every cycle without a hold
+enable (``HOLD_OUTPUT`` off). The transmit FIFO (pk_ftx_txq) has no RAM output
+register (``OUTPUT_REG`` off). Its macro word goes straight into one of two head
+registers in the cycle after the read, and a word that finds the RAM empty and a
+head register free is written there directly. A head register that the
+serializer pops counts as free in the same cycle, so the two registers give one
+word per cycle, and the RAM holds words only while both are taken. The cell store
+takes two ``fakeregfile_128x64`` per lane in the reduced build and four in the
+full build, each transmit FIFO three ``fakeregfile_32x46``, each group queue one
+``fakeregfile_64x64`` and each side queue one ``fakeregfile_32x46``.
 
 The 32 cells above the reset threshold of a group queue hold 7.5 KiB, and the 24
 cells above the threshold of a side queue 5.6 KiB. Each covers a burst of two
@@ -370,37 +381,31 @@ Field                  Pulse per
 
 The following table gives the figures of ``make synth UNIT=pk_ftx PROFILE=reduced``
 and ``PROFILE=full``. Slack is the worst setup slack at the slow corner, as
-synthesized and after the repair step of the target. The full row is of the design
-as this document describes it. The reduced row was measured before the queue head
-registers of section 3.2, the control skid of section 3.4, the output registers
-without hold enable of section 3.6 and the registered control credit of each link,
-and has not been measured since.
+synthesized and after the repair step of the target. Levels count the logic cells
+of the worst repaired path, buffers and inverters left out. The full row was
+measured before the transmit FIFO with two head registers of section 3.6 and has
+not been measured since.
 
-=========  ==========  =======  ======  ===========  ==========  ==================
-Profile    Cells       Flops    Macros  Slack        Slack       Failing endpoints
-                                        (netlist)    (repaired)  (repaired)
-=========  ==========  =======  ======  ===========  ==========  ==================
-reduced    68,525      12,570   49      -232.7       +302.3      0
-full       201,732     29,154   113     +84.4        +312.9      0
-=========  ==========  =======  ======  ===========  ==========  ==================
+=========  ==========  =======  ======  ===========  ==========  ======
+Profile    Cells       Flops    Macros  Slack        Slack       Levels
+                                        (netlist)    (repaired)
+=========  ==========  =======  ======  ===========  ==========  ======
+reduced    54,210      10,570   49      +174.2       +377.3      19
+full       201,732     29,154   113     +84.4        +312.9      19
+=========  ==========  =======  ======  ===========  ==========  ======
 
-At the full profile the worst repaired paths run from a side queue head's valid
-flop through the transfer choice into a link's ``reserved_r`` (19 logic levels),
-``o_start_ok`` (15) and the queue counts (17 and 18), and from ``cfg_r`` through the
-CRC step into ``crc_r`` and ``o_tx_data`` (17 and 18). No path has more than 19
-levels. The worst path of the netlist before repair is the store's write enable
-from ``i_cell`` (5 levels, +84.4 ps), which repair buffers. Before the queue head
-registers the transfer start read the 128-device reachability lookup and failed by
-190.8 ps after repair, with 20 to 23 levels.
+At the reduced profile the worst repaired paths run from ``cfg_r`` through the
+credit frame word and the CRC step into ``o_tx_data`` and ``crc_r`` (19 levels),
+and from ``cfg_r`` through the frame choice and the serializer's pop into the
+transmit FIFO's head registers and pointers (15 to 17 levels). The worst path of
+the netlist before repair runs from ``i_cell`` into the free slot map (8 levels).
 
-The reduced row is above the 60,000 cells that one unit layout run can take. Most
-of it is per link and grows with the link count: the transmit FIFO's prefetch
-registers, the control buffer, the output word and a 128-bit CRC step per link,
-the select that routes the sixteen lanes of the store to the links, and the
-2,054-bit loopback register. The changes since that row remove the hold enables
-of the 2,048 lane output bits of the store and of 128 bits per transmit FIFO, one
-523-bit control entry, the control select on 1,536 loopback register bits and one
-128-bit word select per link.
+Most of the cells are per link and grow with the link count: the control buffer,
+the output word and a 128-bit CRC step per link, the select that routes the
+sixteen lanes of the store to the links, and the two head registers of each
+transmit FIFO. The 2,054-bit loopback register and the 2,048 lane output bits of
+the store come once. The transmit FIFO holds two head registers and no RAM output
+register (section 3.6), where a FIFO of the library would hold five words.
 
 10 Verification
 ===============

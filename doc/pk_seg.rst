@@ -64,9 +64,11 @@ Port                       Dir  Type                     Use
 =========================  ===  =======================  =========================================
 
 Every beat except a packet's last carries 128 bytes, and ``burst_end`` is set only
-with ``eop``. Every output is driven by a flop. ``o_beat_ready`` and ``o_cell_valid``
-are also gated by ``i_rst_n``, so they are low while the reset is asserted.
-``o_stats.cell_sent`` follows the handshake by one cycle.
+with ``eop``. Every output is driven by a flop and by nothing else. A synchronous
+reset clears ``o_beat_ready`` and ``o_cell_valid`` at the first clock edge of the
+reset, so in its first cycle they can still hold their old values. pk_buf and
+pk_ftx take the same core reset, so a transfer in that cycle has no effect on
+either side. ``o_stats.cell_sent`` follows the handshake by one cycle.
 
 3 Microarchitecture
 ===================
@@ -147,7 +149,9 @@ device with no traffic in flight, which pk_voq ensures by its flush.
 
 The following table gives the figures of ``make synth UNIT=pk_seg PROFILE=reduced``
 and ``PROFILE=full``. Slack is the worst setup slack at the slow corner after the
-repair step of the target.
+repair step of the target. Both rows were measured while ``o_beat_ready`` and
+``o_cell_valid`` still passed a gate with ``i_rst_n``, and have not been measured
+since.
 
 =========  ==========  =======  ======  ===========  ==========
 Profile    Cells       Flops    Macros  Slack        Slack

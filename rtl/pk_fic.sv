@@ -85,6 +85,21 @@ module pk_fic
   assign tbl_rsp = ing_rx_tbl_rsp | voq_tbl_rsp | ftx_tbl_rsp;
 
   // ---------------------------------------------------------------------------
+  // Host and link handshakes
+  // ---------------------------------------------------------------------------
+
+  logic             ing_tready;
+  logic             egr_tvalid;
+  logic [LINKS-1:0] tx_valid;
+
+  // The unit outputs come from flops, which a synchronous reset clears only
+  // at its first edge. The external handshakes are gated here so that they
+  // are low in every cycle of reset, that first edge included.
+  assign o_ing_tready = i_rst_n && ing_tready;
+  assign o_egr_tvalid = i_rst_n && egr_tvalid;
+  assign o_tx_valid   = i_rst_n ? tx_valid : '0;
+
+  // ---------------------------------------------------------------------------
   // Ingress channels
   // ---------------------------------------------------------------------------
 
@@ -245,7 +260,7 @@ module pk_fic
     .i_tbl_req           (tbl_req),
     .o_tbl_rsp           (ing_rx_tbl_rsp),
     .i_tvalid            (i_ing_tvalid),
-    .o_tready            (o_ing_tready),
+    .o_tready            (ing_tready),
     .i_tdata             (i_ing_tdata),
     .i_tkeep             (i_ing_tkeep),
     .i_tlast             (i_ing_tlast),
@@ -391,7 +406,7 @@ module pk_fic
     .o_ctrl_ready        (ctrl_tx_ready),
     .i_ctrl              (ctrl_tx),
     .o_tx_data           (o_tx_data),
-    .o_tx_valid          (o_tx_valid),
+    .o_tx_valid          (tx_valid),
     .i_tx_ready          (i_tx_ready),
     .i_link_up           (i_link_up),
     .i_link_credit       (link_credit),
@@ -464,7 +479,7 @@ module pk_fic
     .i_beat_valid        (egr_beat_valid),
     .o_beat_ready        (egr_beat_ready),
     .i_beat              (egr_beat),
-    .o_tvalid            (o_egr_tvalid),
+    .o_tvalid            (egr_tvalid),
     .i_tready            (i_egr_tready),
     .o_tdata             (o_egr_tdata),
     .o_tkeep             (o_egr_tkeep),

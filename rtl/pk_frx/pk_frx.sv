@@ -225,8 +225,7 @@ module pk_frx
     .LINKS(LINKS),
     .LANES(CELL_MAX_WORDS),
     .SLOTS(FRX_DATA_CELLS),
-    .TRIM (1'b1),
-    .SKID (1'b1)
+    .TRIM (1'b1)
   ) u_data_read (
     .i_clk        (i_clk),
     .i_rst_n      (i_rst_n),
@@ -256,8 +255,7 @@ module pk_frx
     .LINKS(LINKS),
     .LANES(CTRL_CELL_WORDS),
     .SLOTS(FRX_CTRL_CELLS),
-    .TRIM (1'b0),
-    .SKID (1'b0)
+    .TRIM (1'b0)
   ) u_ctrl_read (
     .i_clk        (i_clk),
     .i_rst_n      (i_rst_n),
@@ -346,7 +344,7 @@ module pk_frx
     end
   end
 
-  assign o_reach_valid = i_rst_n && reach_valid_r;
+  assign o_reach_valid = reach_valid_r;
   assign o_reach       = reach_r;
 
   // ---------------------------------------------------------------------------

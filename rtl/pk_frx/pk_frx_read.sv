@@ -9,7 +9,6 @@ module pk_frx_read
   parameter  int unsigned LANES    = CELL_MAX_WORDS,
   parameter  int unsigned SLOTS    = FRX_DATA_CELLS,
   parameter  bit          TRIM     = 1'b1,
-  parameter  bit          SKID     = 1'b1,
   localparam int unsigned SOURCES  = LINKS + 1,
   localparam int unsigned PHASES   = FRX_LANE_PHASES,
   localparam int unsigned GROUPS   = (LINKS + PHASES - 1) / PHASES,
@@ -94,6 +93,7 @@ module pk_frx_read
   logic [SOURCE_W-1:0]               pick;
   logic                              issue;
   logic                              land;
+  logic                              drop;
   logic                              squash;
 
   always_comb begin
@@ -122,27 +122,37 @@ module pk_frx_read
   );
 
   // The read goes out whatever happens at the output in this cycle, so the
-  // RAM controls do not wait for i_ready. A dropped read is marked only in the
-  // pipe.
-  assign issue = found;
+  // round-robin choice does not wait for i_ready. A dropped read is marked
+  // only in the pipe.
+  //
+  // A cell that lands without room is read again at once from the head of
+  // its source, in place of the new read. While the output stalls, the pipe
+  // thus keeps bringing back the cells that come next, and a stall of any
+  // length costs no cycle once it ends. Only this last select waits for
+  // i_ready.
+  logic                rewind;
+  logic [SOURCE_W-1:0] read_source;
+  logic                read_valid_r;
+  logic [SOURCE_W-1:0] read_source_r;
+  logic                ram_valid_r;
+  logic [SOURCE_W-1:0] ram_source_r;
+
+  assign issue       = found;
+  assign rewind      = drop && i_restart == '0;
+  assign read_source = rewind ? ram_source_r : pick;
 
   always_comb begin
     o_read        = '0;
-    o_read_input  = input_of(pick);
-    o_read_offset = in_flight_r[pick];
-    if (issue) begin
-      o_read[stage_of(pick)] = 1'b1;
+    o_read_input  = input_of(read_source);
+    o_read_offset = rewind ? '0 : in_flight_r[pick];
+    if (issue || rewind) begin
+      o_read[stage_of(read_source)] = 1'b1;
     end
   end
 
   // ---------------------------------------------------------------------------
   // Read pipe
   // ---------------------------------------------------------------------------
-
-  logic                read_valid_r;
-  logic [SOURCE_W-1:0] read_source_r;
-  logic                ram_valid_r;
-  logic [SOURCE_W-1:0] ram_source_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -151,14 +161,14 @@ module pk_frx_read
       ptr_r        <= '0;
       in_flight_r  <= '0;
     end else begin
-      read_valid_r <= issue && !squash;
+      read_valid_r <= rewind || (issue && !squash);
       ram_valid_r  <= read_valid_r && !squash;
       if (issue && !squash) begin
         ptr_r <= (pick == LAST_SOURCE) ? '0 : pick + 1'b1;
       end
       for (int unsigned s = 0; s < SOURCES; s++) begin
         if (squash) begin
-          in_flight_r[s] <= '0;
+          in_flight_r[s] <= OFFSET_W'(rewind && ram_source_r == SOURCE_W'(s));
         end else begin
           in_flight_r[s] <= in_flight_r[s] + OFFSET_W'(issue && pick == SOURCE_W'(s))
                           - OFFSET_W'(land && ram_source_r == SOURCE_W'(s));
@@ -168,7 +178,7 @@ module pk_frx_read
   end
 
   always_ff @(posedge i_clk) begin
-    read_source_r <= pick;
+    read_source_r <= read_source;
     ram_source_r  <= read_source_r;
   end
 
@@ -240,60 +250,42 @@ module pk_frx_read
 
   assign out_load = !out_valid_r || i_ready;
   assign land     = ram_valid_r && land_room;
+  assign drop     = ram_valid_r && !land_room;
 
   // A link that comes up empties its stage, so reads of it in flight are
   // dropped with the rest
-  assign squash   = (ram_valid_r && !land_room) || i_restart != '0;
+  assign squash   = drop || i_restart != '0;
 
-  if (SKID) begin : g_skid
-    // The skid takes the cell that finds the output register stalled, so a
-    // single-cycle stall costs no read again
-    logic  skid_valid_r;
-    cell_t skid_r;
-    logic  skid_load;
+  // The skid takes the cell that finds the output register stalled
+  logic  skid_valid_r;
+  cell_t skid_r;
+  logic  skid_load;
 
-    assign land_room = out_load || !skid_valid_r;
-    assign skid_load = land && (skid_valid_r ? out_load : !out_load);
+  assign land_room = out_load || !skid_valid_r;
+  assign skid_load = land && (skid_valid_r ? out_load : !out_load);
 
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        out_valid_r  <= 1'b0;
-        skid_valid_r <= 1'b0;
-      end else begin
-        if (out_load) begin
-          out_valid_r <= skid_valid_r || land;
-        end
-        skid_valid_r <= skid_load || (skid_valid_r && !out_load);
-      end
-    end
-
-    always_ff @(posedge i_clk) begin
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_valid_r  <= 1'b0;
+      skid_valid_r <= 1'b0;
+    end else begin
       if (out_load) begin
-        out_r <= skid_valid_r ? skid_r : formed;
+        out_valid_r <= skid_valid_r || land;
       end
-      if (skid_load) begin
-        skid_r <= formed;
-      end
-    end
-  end else begin : g_direct
-    assign land_room = out_load;
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        out_valid_r <= 1'b0;
-      end else if (out_load) begin
-        out_valid_r <= land;
-      end
-    end
-
-    always_ff @(posedge i_clk) begin
-      if (land) begin
-        out_r <= formed;
-      end
+      skid_valid_r <= skid_load || (skid_valid_r && !out_load);
     end
   end
 
-  assign o_valid = i_rst_n && out_valid_r;
+  always_ff @(posedge i_clk) begin
+    if (out_load) begin
+      out_r <= skid_valid_r ? skid_r : formed;
+    end
+    if (skid_load) begin
+      skid_r <= formed;
+    end
+  end
+
+  assign o_valid = out_valid_r;
   assign o_data  = out_r.data;
   assign o_words = out_r.words;
   assign o_link  = out_r.link;
@@ -310,6 +302,10 @@ module pk_frx_read
   a_in_flight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(in_flight_r[pick]) <= 2)
   else $error("pk_frx_read: more reads in flight than the pipe holds");
+
+  a_rewind_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rewind |-> i_count[ram_source_r] != '0)
+  else $error("pk_frx_read: read again of a source with no staged cell");
 
   a_land_source :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) land |-> in_flight_r[ram_source_r] != '0)

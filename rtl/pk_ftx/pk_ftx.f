@@ -1,3 +1,4 @@
+rtl/pk_ftx/pk_ftx_txq.sv
 rtl/pk_ftx/pk_ftx_link.sv
 rtl/pk_ftx/pk_ftx_reach.sv
 rtl/pk_ftx/pk_ftx_store.sv

@@ -332,7 +332,7 @@ module pk_ftx
   logic  lb_room_nxt;
   meta_t in_meta;
 
-  assign o_cell_ready = i_rst_n && in_ready_r;
+  assign o_cell_ready = in_ready_r;
 
   assign in_take      = i_cell_valid && in_ready_r;
   assign in_own       = i_cell.dst_dev == cfg_r.dev_id;

@@ -121,7 +121,7 @@ module pk_ftx_lb
     end
   end
 
-  assign o_ctrl_ready = i_rst_n && ctrl_ready_r;
+  assign o_ctrl_ready = ctrl_ready_r;
 
   // ---------------------------------------------------------------------------
   // Loopback
@@ -165,7 +165,7 @@ module pk_ftx_lb
     lb_cell_r.ctrl                       <= lb_claim_r;
   end
 
-  assign o_lb_valid = i_rst_n && lb_valid_r;
+  assign o_lb_valid = lb_valid_r;
   assign o_lb_cell  = lb_cell_r;
 
   // ---------------------------------------------------------------------------

@@ -100,25 +100,18 @@ module pk_ftx_link
   // Transmit FIFO
   // ---------------------------------------------------------------------------
 
-  // verilator lint_off UNUSEDSIGNAL
   // Room is reserved at the transfer start, so the FIFO never refuses a word
-  logic txq_ready;
-  // verilator lint_on UNUSEDSIGNAL
-
-  pk_fifo_ram #(
-    .WIDTH       (WORD_W),
-    .DEPTH       (TX_WORDS),
-    .FORCE_MACROS(1'b1),
-    .HOLD_OUTPUT (1'b0)
+  pk_ftx_txq #(
+    .WIDTH(WORD_W),
+    .DEPTH(TX_WORDS)
   ) u_txq (
     .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
     .i_valid(i_word_valid),
-    .o_ready(txq_ready),
     .i_data (i_word),
     .o_valid(txq_valid),
-    .i_ready(txq_pop),
     .o_data (txq_head),
+    .i_pop  (txq_pop),
     .o_count(txq_count)
   );
 
@@ -368,7 +361,7 @@ module pk_ftx_link
     end
   end
 
-  assign o_tx_valid = i_rst_n && out_valid_r;
+  assign o_tx_valid = out_valid_r;
   assign o_tx_data  = out_data_r;
 
   // Counters restart whenever the link is out of service
@@ -438,7 +431,7 @@ module pk_ftx_link
   else $error("pk_ftx_link: transfer started without credit, room or write port");
 
   a_word_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_word_valid |-> txq_ready && reserved_r != '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_word_valid |-> reserved_r != '0)
   else $error("pk_ftx_link: word without reserved room");
 
   a_word_idle :

@@ -168,7 +168,7 @@ module pk_seg
     end
   end
 
-  assign o_beat_ready = i_rst_n && in_ready_r;
+  assign o_beat_ready = in_ready_r;
 
   // ---------------------------------------------------------------------------
   // Context state table
@@ -530,7 +530,7 @@ module pk_seg
     end
   end
 
-  assign o_cell_valid = i_rst_n && out_valid_r;
+  assign o_cell_valid = out_valid_r;
   assign o_cell       = out_cell_r;
 
   // ---------------------------------------------------------------------------

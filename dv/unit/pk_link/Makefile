@@ -7,9 +7,9 @@ BUILD   ?= $(ROOT)/build/link/tb
 LIB     ?= $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl/lib.f))
 SEED    ?= 1
 JOBS    ?= 2
-TESTS   := seg_rate peer_reset traffic corrupt flap no_route side_queue reset
+TESTS   := seg_rate peer_reset traffic corrupt flap no_route side_queue reset rx_stall
 # The mesh build has no reachability, so its run leaves out those two tests
-MESH_TESTS := traffic corrupt flap reset
+MESH_TESTS := traffic corrupt flap reset rx_stall
 # Runs on the macro models of the RAM wrappers
 MACRO_TESTS := seg_rate traffic flap side_queue
 MODELS      := $(addprefix $(ROOT)/,$(shell cat $(ROOT)/syn/asap7/macro_models.f))

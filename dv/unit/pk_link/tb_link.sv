@@ -345,6 +345,7 @@ module tb_link;
   int                                start_hits        [          2];
   int                                next_ctrl_id;
   int                                reset_cycles = 0;
+  int                                reset_age = 0;
   longint                            pending = 0;
   bit                                ctrl_src_a        [int];
   int unsigned                       gen_seq           [          2] [MAX_DEVICES * CLASSES];
@@ -494,6 +495,20 @@ module tb_link;
   bit direct_honour_ready;
   int gap_pct;
   int rx_ready_pct;
+
+  // Receiver stalls in runs, for data (0) and control (1) at each device
+  bit              stall_runs;
+  bit              run_ready [2][2];
+  int              run_left  [2][2];
+  longint unsigned idle_ready[2][2];
+
+  // Control cells arrive more slowly than data, so a ready cycle without one
+  // counts only after three cycles in which a staged cell waited for its read
+  logic [1:0]      ctrl_unread;
+  bit   [2:0]      ctrl_backlog[2];
+
+  assign ctrl_unread[AT_A] = u_frx_a.u_ctrl_read.request != '0;
+  assign ctrl_unread[AT_B] = u_frx_b.u_ctrl_read.request != '0;
 
   // ---------------------------------------------------------------------------
   // Per-cycle model
@@ -686,13 +701,16 @@ module tb_link;
     string             reason;
     logic  [LINKS-1:0] up_next;
 
-    // Reset: nothing may be offered or accepted, and the first cycle after
-    // it already carries a beat and a control cell
+    // Reset: nothing may be offered or accepted once the reset has reached
+    // the flops, and the first cycle after it already carries a beat and a
+    // control cell. The units drive their handshakes from flops alone, so in
+    // the first cycle of a reset they may still show the old values.
     if (reset_cycles > 0) begin
       reset_cycles--;
       rst_n <= reset_cycles == 0;
     end
-    if (!rst_n) begin
+    reset_age = rst_n ? 0 : reset_age + 1;
+    if (reset_age > 1) begin
       if (beat_ready || a_cell_ready || b_cell_ready || a_ctrl_ready || b_ctrl_ready || x_beat_ready
           || tx_valid != '0 || rx_cell_valid != '0 || rx_ctrl_valid != '0 || lb_valid != '0
           || reach_valid != '0 || x_cell_valid || seg_cell_valid) begin
@@ -783,8 +801,23 @@ module tb_link;
       for (int side = 0; side < 2; side++) begin
         if (rx_cell_valid[side] && rx_cell_ready[side]) check_rx_cell(side, rx_cell[side]);
         if (rx_ctrl_valid[side] && rx_ctrl_ready[side]) check_rx_ctrl(side, rx_ctrl[side]);
-        rx_cell_ready[side] <= $urandom_range(99) < rx_ready_pct;
-        rx_ctrl_ready[side] <= $urandom_range(99) < rx_ready_pct;
+        if (stall_runs) begin
+          for (int kind = 0; kind < 2; kind++) begin
+            if (run_left[side][kind] == 0) begin
+              run_ready[side][kind] = !run_ready[side][kind];
+              run_left[side][kind]  = run_ready[side][kind] ? $urandom_range(3 - kind, 1) : $urandom_range(8 + 4 * kind, 1);
+            end
+            run_left[side][kind]--;
+          end
+          rx_cell_ready[side] <= run_ready[side][0];
+          rx_ctrl_ready[side] <= run_ready[side][1];
+        end else begin
+          rx_cell_ready[side] <= $urandom_range(99) < rx_ready_pct;
+          rx_ctrl_ready[side] <= $urandom_range(99) < rx_ready_pct;
+        end
+        if (rx_cell_ready[side] && !rx_cell_valid[side]) idle_ready[side][0]++;
+        if (rx_ctrl_ready[side] && !rx_ctrl_valid[side] && ctrl_backlog[side] == '1) idle_ready[side][1]++;
+        ctrl_backlog[side] = {ctrl_backlog[side][1:0], ctrl_unread[side]};
         discards[side] += $countones(ftx_stats[side].link_down_discard) + 32'(ftx_stats[side].no_route_discard);
         crc_errors[side] += $countones(frx_stats[side].crc_error);
         malformed[side] += $countones(frx_stats[side].malformed);
@@ -1306,6 +1339,47 @@ module tb_link;
     reconcile();
   endtask
 
+  // Receivers that stall in runs of 1 to 8 cycles (control 1 to 12). Data
+  // cells arrive faster than they are taken, so staging stays full and every
+  // cycle in which the receiver is ready must carry a cell.
+  task automatic test_rx_stall();
+    longint unsigned idle_before[2];
+    longint unsigned delivered_before;
+    longint unsigned ctrl_before;
+    announce_default();
+    stall_runs          = 1'b1;
+    direct_mode         = 1'b1;
+    direct_honour_ready = 1'b0;
+    direct_dev          = {int'(DEV_A)};
+    direct_left         = 1000000;
+    b_cell_pct          = 0;
+    ctrl_pct            = 100;
+    start_side_traffic(1000000, 1000000);
+    run_cycles(2000);
+
+    for (int kind = 0; kind < 2; kind++) idle_before[kind] = idle_ready[AT_A][kind];
+    delivered_before = delivered[AT_A];
+    ctrl_before      = ctrl_delivered[AT_A];
+    run_cycles(6000);
+    if (idle_ready[AT_A][0] != idle_before[0]) begin
+      fail($sformatf("%0d ready cycles without a data cell", idle_ready[AT_A][0] - idle_before[0]));
+    end
+    if (idle_ready[AT_A][1] != idle_before[1]) begin
+      fail($sformatf("%0d ready cycles without a control cell", idle_ready[AT_A][1] - idle_before[1]));
+    end
+    $display("INFO %s: %0d cells and %0d control cells delivered to A in 6000 cycles of stalls", test_name,
+             delivered[AT_A] - delivered_before, ctrl_delivered[AT_A] - ctrl_before);
+
+    direct_left  = 0;
+    b_cells_left = 0;
+    a_ctrl_left  = 0;
+    b_ctrl_left  = 0;
+    stall_runs   = 1'b0;
+    drain(400000);
+    reconcile();
+    check_credits_idle();
+  endtask
+
   // A core reset of both devices in mid-traffic forfeits everything in
   // flight, and traffic afterwards is checked from scratch
   function automatic void clear_scoreboard();
@@ -1424,6 +1498,7 @@ module tb_link;
     direct_left         = 0;
     direct_mode         = 1'b0;
     direct_honour_ready = 1'b1;
+    stall_runs          = 1'b0;
     next_ctrl_id        = 1;
     tbl_valid           = 1'b0;
     tbl_req             = '0;
@@ -1436,6 +1511,12 @@ module tb_link;
       malformed[side]      = 0;
       cut[side]            = 0;
       start_hits[side]     = 0;
+      for (int kind = 0; kind < 2; kind++) begin
+        run_ready[side][kind]  = 1'b0;
+        run_left[side][kind]   = 0;
+        idle_ready[side][kind] = 0;
+        ctrl_backlog[side]     = '0;
+      end
       for (int l = 0; l < LINKS; l++) begin
         link_delay[side][l]   = $urandom_range(20, 1);
         trk_left[side][l]     = 0;
@@ -1477,6 +1558,7 @@ module tb_link;
       "no_route":   test_no_route();
       "side_queue": test_side_queue();
       "reset":      test_reset();
+      "rx_stall":   test_rx_stall();
       "peer_reset": test_peer_reset();
       default:      fail({"unknown test ", test_name});
     endcase
