@@ -44,14 +44,22 @@ Port                       Dir  Type               Function
 ``o_stats``                out  ``buf_stats_t``    one pulse per popped or flushed descriptor
 =========================  ===  =================  ============================================
 
+Every output comes straight from a flop. The write input passes a one-entry skid
+(``pk_skid``), whose ready is a flop. A beat taken while the write side cannot take
+it waits in the skid, and the input is held until it leaves, so the skid changes
+no rate. ``o_desc_ready`` and ``o_burst_ready`` are flops loaded with the value
+their conditions take in the next cycle. Every ready and valid output is low from
+the first clock edge of reset.
+
 3 Write Side
 ============
 
 A packet takes a new page at its first beat and at every odd beat after it,
 and a page's two beats sit in one bank of ``pk_page_mem``. Each new page is
 linked behind the previous one in the page chain table. The beat after
-``eop`` starts a new packet. ``o_wr_ready`` follows the page memory's write
-ready and, at a page start, the allocator's offer.
+``eop`` starts a new packet. The write side takes a beat from the input skid while
+the page memory's write port is ready and, at a page start, the allocator offers a
+page.
 
 A beat with ``eop`` and ``abort`` ends the packet as usual, and
 ``o_wr_done.aborted`` is set. The pages of the packet, which the writer keeps
@@ -100,7 +108,8 @@ Stage    Action
 
 Descriptors are allocated from a counter of never-used descriptors until it
 reaches the descriptor count, then from the free list FIFO. ``o_desc_ready``
-is low while none is free.
+is low while none is free. The free list shows a descriptor whenever it holds one,
+so the ready is computed from its count.
 
 5 Dequeue Engine
 ================
@@ -204,8 +213,8 @@ The page memory is ``pk_page_mem`` with four banks of one-port macros
 (section 8). The VOQ tables, the dequeue counts, the sub-list heads and the
 readers-started table are cleared after reset by a walk of one entry per cycle,
 16,384 cycles in the full profile and 1,024 in the reduced one. ``o_desc_ready`` and
-``o_burst_ready`` stay low until the walk ends. The write port is ready at
-once.
+``o_burst_ready`` stay low until the cycle after the walk ends. The write port is
+ready from the second cycle after reset.
 
 8 Page Memory
 =============
@@ -296,6 +305,7 @@ Output queue RAM              6 x 1,070                    eight credits less th
                                                            the output stage
 Output stage                  2 x 1,070                    RAM read to pop (2 cycles)        flops
 Abort drain page list         36 x 10 / 36 x 14            pages of a maximum packet         flops, 360 bits
+Write input skid              1 x 1,027                    one beat taken after a stall      flops
 ============================  ===========================  ================================  ==============
 
 The burst slots stay in flops because every slot compares its VOQ with every
@@ -413,29 +423,29 @@ pass.
 The following table gives the figures of ``make synth UNIT=pk_buf PROFILE=reduced``
 and ``PROFILE=full``, timed at the slow corner. Cells count standard cells and
 macros. Slack is the worst setup slack in picoseconds, as synthesized and after
-``repair_design``. The reduced figures of the first row were measured before the
-page memory and output queue changes described in sections 6 and 8.
+``repair_design``. Levels is the deepest of the ten worst register groups after
+repair.
 
 ==============  ========  ======  ======  ================  ================  ======
 Profile         Cells     Flops   Macros  Slack (netlist)   Slack (repaired)  Levels
 ==============  ========  ======  ======  ================  ================  ======
-reduced, old    77,185    15,056  192     +223.6            +525.9            14
-reduced         not run
-full            not run
+reduced         64,709    8,650   268     -333.4            +530.3            12
+full            169,578   9,532   1,889   -10,249.4         +446.6            15
 ==============  ========  ======  ======  ================  ================  ======
 
-Neither profile of the present design has been synthesized, because no
-synthesis slot came free before this revision. The page memory now holds one
-1,024-bit register, its read output, where it held seven (the four bank output
-registers, the skid RAM output register, the write request register and the
-read output), and the output queue holds two registers of 1,070 bits where it
-held three. The remaining datapath cells are the write
-select of each bank (1,024 two-input selects per bank), the read select over the
-four banks and the skid, and the output register and spare of the output queue.
-Taking the bank macros to ``fakeram7_2048x39`` removes the 4,096 row selects of
-the reduced profile.
+The reduced profile misses the cell target of about 60,000. It had 56,719 cells
+before every output was taken from a flop, and the write input skid accounts for
+most of the difference, because each of its 1,027 bits needs a flop, a load select
+and an output select. At both profiles the worst paths after repair run from the
+reader's beat counter (``u_rd.beat_r``) through the bank select into the enables
+and addresses of a bank's macros, and from the pop stage into the burst slots and
+the active burst. The negative netlist slack is the unbuffered fanout of the beat
+counter into those macro pins, and no endpoint fails after repair. The full profile
+has 432 ``fakeram7_2048x39`` for the page memory, 1,408 ``fakeregfile_128x64`` for
+the tables and 49 ``fakeregfile_32x46``.
 
-At the full profile each bank is four rows of ``fakeram7_2048x39`` behind a row
-select of three two-input selects per bit. The tables of 8,192 and 16,384
-entries are stacks of 64 and 128 register-file macros, each behind a row select
-of 63 or 127 two-input selects per bit, about 33,000 in all.
+Each bank of the full profile is four rows of ``fakeram7_2048x39`` behind a row
+select of three two-input selects per bit. The tables of 8,192 and 16,384 entries
+are stacks of 64 and 128 register-file macros, each behind a row select of 63 or 127
+two-input selects per bit, about 33,000 in all. The write input skid adds 1,027
+flops and their selects at both profiles.

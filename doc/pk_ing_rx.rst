@@ -13,8 +13,9 @@ never reach the buffer. The unit owns the mapping table, the per-VOQ admitted pa
 counts, the reserved minimums and the multicast replica-count copy.
 
 The unit accepts one beat per cycle and one packet start per cycle. ``o_tready`` is
-low in reset, during the table clear that follows reset (section 8), and when the
-beat RAM or the packet record space is full.
+low from the first clock edge of reset, during the table clear that follows reset
+(section 8), and when the beat RAM or the packet record space is full. It is a flop,
+loaded with the value that these conditions take in the next cycle.
 
 2 Ports
 =======
@@ -39,6 +40,9 @@ Port                       Dir    Type                 Function
 ``i_rsv/o_rsv_rsp``        both   ``rsv_req_t``        reserved minimum requests from pk_ctl
 ``o_stats``                out    ``ing_rx_stats_t``   one-cycle event pulses
 =========================  =====  ===================  ===========================================
+
+Every output comes straight from a flop. The enqueue FIFO keeps a copy of its head
+in flops (``OUTPUT_FLOPS`` of ``pk_fifo_ram``) for ``o_enq``.
 
 3 Pipeline
 ==========
@@ -204,7 +208,8 @@ accepted plus every drop.
 ========
 
 The following table gives the tables of this unit and their words. Reads answer
-within four cycles, writes the cycle after they are performed.
+within five cycles, writes two cycles after they are performed. The answers of the
+tables are merged into one output register, which adds the last cycle.
 
 =============  ===========  ===================================  =================================
 Table          Address      Word                                 Storage
@@ -338,4 +343,7 @@ the admission decision (``u_adm.o_dec_valid``) into the multicast counts. At the
 full profile the set-aside sum over 64 slots (``u_pool.tree_r``) comes first.
 The negative netlist slack of the full profile is the unbuffered fanout of the
 table clear flag into the write ports of the count tables, and no endpoint fails
-after repair. The reduced profile meets the cell target of about 60,000.
+after repair. The reduced profile meets the cell target of about 60,000. Neither
+profile has been synthesized since the outputs were registered (section 2), which
+adds the output copy of the enqueue FIFO head (76 flops), the merged table answer
+(34 flops) and the ready.

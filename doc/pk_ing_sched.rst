@@ -42,6 +42,10 @@ Port                           Dir    Type                   Function
                                                              after the decision
 =============================  =====  =====================  ===========================================
 
+Every output comes straight from a flop. The request queue (``pk_fifo``) holds its
+oldest entry in its own register, so ``o_burst_req_valid`` and ``o_burst_req`` are
+flops, and ``o_burst_req_valid`` is low from the first clock edge of reset.
+
 An event sets class ``voq[2:0]`` of destination ``voq[12:3]`` eligible in
 the reserved lane when ``eligible`` and ``reserved`` are set, in the
 best-effort lane when only ``eligible`` is set, and in neither lane
@@ -185,7 +189,8 @@ the changes of section 3 was stopped in technology mapping after 29 minutes.
 The worst full-profile path runs from the stage 2 pick register through the
 device's tail pointer to the write address of the parked-lane links (9 levels and
 21 buffers after repair). No path reported after repair has more than 16 levels.
-Every output port comes from a flop or from the request FIFO's registers.
+The request FIFO now holds its oldest entry in a register, so every output port
+comes straight from a flop. Neither profile has been synthesized since that change.
 
 8 Verification
 ==============

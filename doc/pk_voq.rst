@@ -44,6 +44,11 @@ Port                            Dir     Type                Function
 ``o_stats``                     out     ``voq_stats_t``     one-cycle event pulses
 ==============================  ======  ==================  ==========================================
 
+Every output comes straight from a flop. The enqueue and burst request inputs each
+pass a one-entry skid (``pk_skid``), so their readies are flops too. A request taken
+while the stage behind the skid cannot take it waits in the skid, and the input is
+held until it leaves, so the skids change no rate.
+
 3 State
 =======
 
@@ -90,10 +95,11 @@ A sequencer takes one request per cycle. A unicast request becomes one enqueue
 operation. A multicast request reads its group's member base, then emits one
 replica per cycle for entries base to base + count - 1 of the member list, each to
 VOQ (member port, class). The replica count is the one pk_ing_rx admitted with,
-carried in ``enq.refs``. ``o_enq_ready`` is low while replicas are
+carried in ``enq.refs``. The sequencer takes no request while replicas are
 emitted, for two cycles per multicast request while the base is read, and whenever
 the descriptor or event FIFO could not take every operation already in the
-pipeline.
+pipeline. A request that arrives then waits in the input skid, and ``o_enq_ready``
+is low until the sequencer takes it.
 
 Each operation passes four stages. E0 reads the enqueued totals, the copy of the
 credit-side totals and the VOQ attributes. E2 adds the packet to the totals, using
@@ -122,8 +128,8 @@ take turns when both wait. An operation never follows one on the same VOQ in the
 next cycle, because the pipeline computes over two stages (C2 and C3) and forwards
 only finished results (C4 to C6).
 
-``o_ctl_msg_ready`` is high in every cycle outside reset and the table clear, so a
-credit is taken in the cycle it arrives, whatever the state of the outgoing message
+``o_ctl_msg_ready`` is high in every cycle from the one after the table clear ends
+until the next reset, so a credit is taken in the cycle it arrives, whatever the state of the outgoing message
 path. A credit message (type 2) from peer *d* for port *p* and class *c* is
 translated through the mapping copy in three cycles: system port (*d*, *p*) gives
 the VOQ port, and the VOQ is (VOQ port, *c*). The count field ({``reserved_tc``,
@@ -384,16 +390,19 @@ Word   Content
 7      credit count K
 =====  ======================================================================
 
-A state read is a credit-side operation and answers after five to eight cycles.
-Other reads answer within five cycles, writes the cycle after.
+A state read is a credit-side operation and answers after six to nine cycles.
+Other reads answer within six cycles, writes two cycles after. The answers of the
+three sides are merged into one output register, which adds the last cycle.
 
 11 Reset and table clear
 ========================
 
 After ``i_rst_n`` rises the unit writes zero into every table, one address per cycle,
 for as many cycles as its largest table or pk_ing_rx's (16,384 full, 1,024
-reduced). All ready outputs stay low meanwhile, and a table access is held and
-performed when the clear ends.
+reduced). ``o_ctl_msg_ready`` stays low meanwhile. Each input skid may take one
+enqueue or burst request during the clear, which waits there until the clear ends,
+and its ready stays low until then. A table access is held and performed when the
+clear ends.
 
 12 Statistics and assertions
 ============================
@@ -500,6 +509,6 @@ levels and +319.5 ps reduced, 22 levels and +194.9 ps full). C2 forwards the wor
 to C6 and adds three operands for the balance (21 levels, +391.4 ps reduced). C4
 selects the return and the owed bytes for the credit word's write data, which
 drives 64 macros per column in the full profile (20 levels and +349.8 ps reduced, 22
-levels and +202.7 ps full). Every output port comes from a flop or a FIFO register,
-except ``o_tbl_rsp``, the OR of three registered answers, ``o_enq_ready`` and
-``o_burst_req_ready``, which depend only on the unit's own state.
+levels and +202.7 ps full). The negation of a report's cost now follows C1, so the
+issue stage no longer leads into it. Every output port comes straight from a flop
+(section 2). Neither profile has been synthesized since these two changes.

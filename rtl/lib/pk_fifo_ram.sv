@@ -8,6 +8,7 @@ module pk_fifo_ram #(
   parameter  int PREFETCH     = 4,
   parameter  bit FORCE_MACROS = 1'b0,
   parameter  bit HOLD_OUTPUT  = 1'b1,
+  parameter  bit OUTPUT_FLOPS = 1'b0,
   localparam int COUNT_W      = $clog2(DEPTH + 1)
 ) (
   input  logic               i_clk,
@@ -68,13 +69,17 @@ module pk_fifo_ram #(
   // Handshakes
   // ---------------------------------------------------------------------------
 
-  assign o_ready   = (count_r != FULL);
-  assign push      = i_valid && o_ready;
-  assign o_count   = count_r;
+  logic                ready;
+  logic                head_valid;
+  logic [   WIDTH-1:0] head_data;
 
-  assign o_valid   = slot_full_r[head_r];
-  assign o_data    = slot_data_r[head_r];
-  assign pop       = o_valid && i_ready;
+  assign ready      = (count_r != FULL);
+  assign push       = i_valid && ready;
+  assign o_count    = count_r;
+
+  assign head_valid = slot_full_r[head_r];
+  assign head_data  = slot_data_r[head_r];
+  assign pop        = head_valid && i_ready;
 
   // A word goes to the RAM only while older words wait there or every slot
   // is taken
@@ -182,6 +187,46 @@ module pk_fifo_ram #(
     .o_rd_data(ram_rd_data)
   );
 
+  // ---------------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------------
+
+  // OUTPUT_FLOPS keeps a copy of the head slot and of the ready in flops,
+  // loaded from the next state, for a FIFO that drives a unit output
+  if (OUTPUT_FLOPS) begin : g_output_flops
+    logic             ready_r;
+    logic             out_valid_r;
+    logic [WIDTH-1:0] out_data_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        ready_r     <= 1'b1;
+        out_valid_r <= 1'b0;
+      end else begin
+        ready_r     <= (count_nxt != FULL);
+        out_valid_r <= slot_full_nxt[head_nxt];
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (push && bypass && (tail_r == head_nxt)) begin
+        out_data_r <= i_data;
+      end else if (read_d2_r && (read_slot_d2_r == head_nxt)) begin
+        out_data_r <= ram_rd_data;
+      end else begin
+        out_data_r <= slot_data_r[head_nxt];
+      end
+    end
+
+    assign o_ready = ready_r;
+    assign o_valid = out_valid_r;
+    assign o_data  = out_data_r;
+  end else begin : g_output_slots
+    assign o_ready = ready;
+    assign o_valid = head_valid;
+    assign o_data  = head_data;
+  end
+
   always_ff @(posedge i_clk) begin
     read_slot_d1_r <= tail_r;
     read_slot_d2_r <= read_slot_d1_r;
@@ -218,6 +263,13 @@ module pk_fifo_ram #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     read_d2_r |-> !slot_full_r[read_slot_d2_r])
   else $error("pk_fifo_ram: RAM data lands on a full slot");
+
+  if (OUTPUT_FLOPS) begin : g_output_check
+    a_output_copy :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_ready == ready) && (o_valid == head_valid) && (!o_valid || (o_data == head_data)))
+    else $error("pk_fifo_ram: output flops differ from the head slot");
+  end
 
   a_count_consistent :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

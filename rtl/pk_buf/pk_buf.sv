@@ -191,14 +191,33 @@ module pk_buf
   // Write side and page memory
   // ---------------------------------------------------------------------------
 
+  // The write side can take a beat only while the page memory and the
+  // allocator offer room, so a skid gives o_wr_ready from a flop
+  logic    wr_valid;
+  logic    wr_ready;
+  buf_wr_t wr;
+
+  pk_skid #(
+    .WIDTH($bits(buf_wr_t))
+  ) u_wr_skid (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_valid(i_wr_valid),
+    .o_ready(o_wr_ready),
+    .i_data (i_wr),
+    .o_valid(wr_valid),
+    .i_ready(wr_ready),
+    .o_data (wr)
+  );
+
   pk_buf_wr #(
     .BUILD(BUILD)
   ) u_wr (
     .i_clk           (i_clk),
     .i_rst_n         (i_rst_n),
-    .i_wr_valid      (i_wr_valid),
-    .o_wr_ready      (o_wr_ready),
-    .i_wr            (i_wr),
+    .i_wr_valid      (wr_valid),
+    .o_wr_ready      (wr_ready),
+    .i_wr            (wr),
     .o_wr_done_valid (o_wr_done_valid),
     .o_wr_done       (o_wr_done),
     .i_alloc_valid   (alloc_valid),
@@ -589,10 +608,20 @@ module pk_buf
     int'(o_free_descs) + descs_entering_r + descs_listed_r + descs_leaving_r == int'(DESCS))
   else $error("pk_buf: descriptors not conserved");
 
+  // The outputs are flops, which the reset clears at its first edge. The
+  // first edge of the simulation is skipped, because the flops still hold
+  // their start-up values there.
+  bit started;
+
+  initial started = 1'b0;
+
+  always @(posedge i_clk) started <= 1'b1;
+
   a_quiet_in_reset :
   assert property (@(posedge i_clk)
-    !i_rst_n |-> !(o_wr_ready || o_desc_ready || o_burst_ready || o_seg_valid ||
-                   o_rpt_valid || o_page_rel_valid || o_wr_done_valid))
+    (started && !i_rst_n && $past(!i_rst_n))
+    |-> !(o_wr_ready || o_desc_ready || o_burst_ready || o_seg_valid || o_rpt_valid ||
+          o_page_rel_valid || o_wr_done_valid))
   else $error("pk_buf: handshake active in reset");
 `endif
 

@@ -289,7 +289,7 @@ module pk_buf_deq
   view_t              stored_view;
   view_t              fetched_view;
 
-  assign o_burst_ready = i_rst_n && i_init_done && (pending_r < NEXT_W'(NEXT_DEPTH));
+  // o_burst_ready is a flop, loaded after the report with the next count
   assign accept        = i_burst_valid && o_burst_ready;
   assign o_view_rd_en  = accept;
   assign o_view_rd_voq = i_burst.voq[VOQ_ADDR_W-1:0];
@@ -650,8 +650,17 @@ module pk_buf_deq
     end
   end
 
-  assign o_rpt_valid = i_rst_n && rpt_valid_r;
+  assign o_rpt_valid = rpt_valid_r;
   assign o_rpt       = rpt_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_burst_ready <= 1'b0;
+    end else begin
+      o_burst_ready <= i_init_done &&
+                       ((pending_r + NEXT_W'(accept) - NEXT_W'(load)) < NEXT_W'(NEXT_DEPTH));
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -124,13 +124,26 @@ module pk_buf_enq
   logic [ DESC_ADDR_W-1:0] free_list_desc;
   logic [FIFO_COUNT_W-1:0] free_list_count;
   logic [        DESC_W:0] free_descs_r;
+  logic                    ready_r;
   logic                    accept;
+  logic                    take_fresh;
+  logic                    take_listed;
+  logic [   DESC_ADDR_W:0] fresh_nxt;
+  logic [FIFO_COUNT_W-1:0] free_list_count_nxt;
   logic [ DESC_ADDR_W-1:0] new_desc;
 
+  // The ready is loaded with the next cycle's value. The free list shows a
+  // word whenever it holds one, so its count tells whether it will.
   assign fresh_left   = (fresh_r != (DESC_ADDR_W + 1)'(DESCS));
-  assign o_desc_ready = i_rst_n && i_init_done && (fresh_left || free_list_valid);
-  assign accept       = i_desc_valid && o_desc_ready;
+  assign o_desc_ready = ready_r;
+  assign accept       = i_desc_valid && ready_r;
+  assign take_fresh   = accept && fresh_left;
+  assign take_listed  = accept && !fresh_left;
   assign new_desc     = fresh_left ? fresh_r[DESC_ADDR_W-1:0] : free_list_desc;
+
+  assign fresh_nxt           = fresh_r + (DESC_ADDR_W + 1)'(take_fresh);
+  assign free_list_count_nxt = free_list_count + FIFO_COUNT_W'(i_desc_free_valid)
+                             - FIFO_COUNT_W'(take_listed);
 
   pk_fifo_ram #(
     .WIDTH(DESC_ADDR_W),
@@ -142,7 +155,7 @@ module pk_buf_enq
     .o_ready(free_list_ready),
     .i_data (i_desc_free),
     .o_valid(free_list_valid),
-    .i_ready(accept && !fresh_left),
+    .i_ready(take_listed),
     .o_data (free_list_desc),
     .o_count(free_list_count)
   );
@@ -151,11 +164,12 @@ module pk_buf_enq
     if (!i_rst_n) begin
       fresh_r      <= '0;
       free_descs_r <= (DESC_W + 1)'(DESCS);
+      ready_r      <= 1'b0;
     end else begin
-      if (accept && fresh_left) begin
-        fresh_r <= fresh_r + 1'b1;
-      end
+      fresh_r      <= fresh_nxt;
       free_descs_r <= free_descs_r - (DESC_W + 1)'(accept) + (DESC_W + 1)'(i_desc_free_valid);
+      ready_r      <= i_init_done && ((fresh_nxt != (DESC_ADDR_W + 1)'(DESCS))
+                                   || (free_list_count_nxt != '0));
     end
   end
 
@@ -329,6 +343,11 @@ module pk_buf_enq
   a_desc_alloc_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> !desc_held_r[new_desc])
   else $error("pk_buf_enq: descriptor %0d allocated twice", new_desc);
+
+  a_desc_free_when_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    accept |-> (i_init_done && (fresh_left || free_list_valid)))
+  else $error("pk_buf_enq: descriptor taken while none is free");
 
   a_descs_conserved :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

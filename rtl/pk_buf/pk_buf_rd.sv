@@ -248,13 +248,17 @@ module pk_buf_rd
   assign o_taken_wr_page  = r3_r.entry.first_page;
   assign o_taken_wr_data  = r3_r.taken;
 
-  assign o_page_rel_valid = i_rst_n && r3_valid_r;
+  assign o_page_rel_valid = r3_valid_r;
   assign o_page_rel       = r3_r.page_rel;
 
-  always_comb begin
-    o_stats              = '0;
-    o_stats.pkt_dequeued = r3_valid_r && !r3_r.entry.flush;
-    o_stats.pkt_flushed  = r3_valid_r && r3_r.entry.flush;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_stats <= '0;
+    end else begin
+      o_stats              <= '0;
+      o_stats.pkt_dequeued <= r2_valid_r && !r2_r.flush;
+      o_stats.pkt_flushed  <= r2_valid_r && r2_r.flush;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -511,7 +515,7 @@ module pk_buf_rd
 
   assign out_pop     = out_valid && i_seg_ready;
   assign out_meta    = meta_t'(out_data[META_W-1:0]);
-  assign o_seg_valid = i_rst_n && out_valid;
+  assign o_seg_valid = out_valid;
 
   always_comb begin
     o_seg           = '0;

@@ -66,7 +66,7 @@ module pk_buf_wr
 
   // A packet does not start while an aborted chain is still being freed,
   // because the drain reads the page list that the packet would overwrite.
-  assign o_wr_ready = i_rst_n && i_mem_wr_ready && (!need_page_r || i_alloc_valid) &&
+  assign o_wr_ready = i_mem_wr_ready && (!need_page_r || i_alloc_valid) &&
                       !(draining_r && !in_packet_r);
   assign take = i_wr_valid && o_wr_ready;
 
@@ -115,7 +115,7 @@ module pk_buf_wr
     end
   end
 
-  assign o_wr_done_valid = i_rst_n && done_valid_r;
+  assign o_wr_done_valid = done_valid_r;
   assign o_wr_done       = done_r;
 
   // ---------------------------------------------------------------------------

@@ -102,7 +102,10 @@ module pk_ing_rx
   // ---------------------------------------------------------------------------
 
   logic               init_r;
+  logic               init_nxt;
   logic [INIT_AW-1:0] init_addr_r;
+
+  assign init_nxt = init_r && (init_addr_r != INIT_AW'(INIT_DEPTH - 1));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -110,9 +113,7 @@ module pk_ing_rx
       init_addr_r <= '0;
     end else if (init_r) begin
       init_addr_r <= init_addr_r + 1'b1;
-      if (init_addr_r == INIT_AW'(INIT_DEPTH - 1)) begin
-        init_r <= 1'b0;
-      end
+      init_r      <= init_nxt;
     end
   end
 
@@ -124,7 +125,11 @@ module pk_ing_rx
   // cycle with no beat entering the lookup, which the input makes by dropping
   // tready for one cycle.
   logic            hold_valid_r;
+  logic            hold_valid_nxt;
   tbl_req_t        hold_r;
+  tbl_req_t        hold_nxt;
+  logic            hold_take;
+  logic            hold_map_rd_nxt;
   logic            hold_map;
   logic            hold_min;
   logic            hold_group;
@@ -151,36 +156,38 @@ module pk_ing_rx
   assign group_wr    = issue && hold_group && hold_r.write;
   assign min_valid   = issue && hold_min;
 
+  // The next request is known here so that the input can drop its
+  // registered ready in the cycle the mapping read waits for
+  assign hold_take       = i_tbl_valid && (i_tbl_req.table_id inside {TBL_MAP, TBL_VOQ_MIN, TBL_MC_GROUP});
+  assign hold_valid_nxt  = hold_take || (hold_valid_r && !issue);
+  assign hold_nxt        = hold_take ? i_tbl_req : hold_r;
+  assign hold_map_rd_nxt = hold_valid_nxt && (hold_nxt.table_id == TBL_MAP) && !hold_nxt.write;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       hold_valid_r <= 1'b0;
       map_wr_rsp_r <= 1'b0;
     end else begin
-      if (issue) begin
-        hold_valid_r <= 1'b0;
-      end
-      if (i_tbl_valid && (i_tbl_req.table_id inside {TBL_MAP, TBL_VOQ_MIN, TBL_MC_GROUP})) begin
-        hold_valid_r <= 1'b1;
-      end
+      hold_valid_r <= hold_valid_nxt;
       map_wr_rsp_r <= map_wr;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_tbl_valid && (i_tbl_req.table_id inside {TBL_MAP, TBL_VOQ_MIN, TBL_MC_GROUP})) begin
-      hold_r <= i_tbl_req;
-    end
+    hold_r <= hold_nxt;
   end
 
-  // pk_voq answers the group table
-  always_comb begin
-    o_tbl_rsp       = min_rsp;
-    o_tbl_rsp.valid = min_rsp.valid || map_rd_valid || map_wr_rsp_r;
-    if (map_rd_valid) begin
-      o_tbl_rsp.rdata = map_rd_data;
-    end
+  // pk_voq answers the group table. The answers are merged into one
+  // register, a cycle after the table gives them.
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_tbl_rsp = '0;
+      o_tbl_rsp <= '0;
+    end else begin
+      o_tbl_rsp       <= min_rsp;
+      o_tbl_rsp.valid <= min_rsp.valid || map_rd_valid || map_wr_rsp_r;
+      if (map_rd_valid) begin
+        o_tbl_rsp.rdata <= map_rd_data;
+      end
     end
   end
 
@@ -189,27 +196,33 @@ module pk_ing_rx
   // ---------------------------------------------------------------------------
 
   logic                   in_packet_r;
+  logic                   in_packet_nxt;
   logic       [OUT_W-1:0] outstanding_r;
-  logic                   data_ready;
+  logic       [OUT_W-1:0] outstanding_nxt;
+  logic                   room_nxt;
+  logic                   tready_r;
   logic                   handshake;
   logic                   beat_sop;
   ing_tuser_t             tuser;
 
+  // The ready is computed from the next state of every condition, so that
+  // it leaves the unit from a flop
   assign tuser = ing_tuser_t'(i_tuser);
-  assign o_tready  = i_rst_n && !init_r && data_ready && !hold_map_rd
-                  && (in_packet_r || (outstanding_r < OUT_W'(REC_DEPTH)));
-  assign handshake = i_tvalid && o_tready;
+  assign o_tready = tready_r;
+  assign handshake = i_tvalid && tready_r;
   assign beat_sop = !in_packet_r;
+  assign in_packet_nxt = handshake ? !i_tlast : in_packet_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       in_packet_r  <= 1'b0;
       beat_taken_r <= 1'b0;
+      tready_r     <= 1'b0;
     end else begin
       beat_taken_r <= handshake;
-      if (handshake) begin
-        in_packet_r <= !i_tlast;
-      end
+      in_packet_r  <= in_packet_nxt;
+      tready_r     <= !init_nxt && room_nxt && !hold_map_rd_nxt
+                   && (in_packet_nxt || (outstanding_nxt < OUT_W'(REC_DEPTH)));
     end
   end
 
@@ -371,7 +384,7 @@ module pk_ing_rx
     .i_clk       (i_clk),
     .i_rst_n     (i_rst_n),
     .i_beat_valid(handshake),
-    .o_beat_ready(data_ready),
+    .o_room_nxt  (room_nxt),
     .i_beat_data (i_tdata),
     .i_dec_valid (dec_valid),
     .i_dec_send  (dec_in.send),
@@ -430,7 +443,8 @@ module pk_ing_rx
   pk_fifo_ram #(
     .WIDTH       ($bits(enq_entry_t)),
     .DEPTH       (REC_DEPTH),
-    .FORCE_MACROS(1'b1)
+    .FORCE_MACROS(1'b1),
+    .OUTPUT_FLOPS(1'b1)
   ) u_enq (
     .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
@@ -443,19 +457,21 @@ module pk_ing_rx
     .o_count(enq_count)
   );
 
-  assign o_enq_valid = i_rst_n && enq_head_valid;
+  assign o_enq_valid = enq_head_valid;
   assign o_enq       = enq_head.enq;
   assign enq_taken   = o_enq_valid && i_enq_ready;
 
   // Every packet started counts until it is refused, aborted or enqueued,
   // which bounds both FIFOs above
+  assign outstanding_nxt = outstanding_r + OUT_W'(handshake && beat_sop)
+                         - OUT_W'(refused) - OUT_W'(done_aborted) - OUT_W'(enq_taken);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       outstanding_r <= '0;
       owed_dec_r    <= '0;
     end else begin
-      outstanding_r <= outstanding_r + OUT_W'(handshake && beat_sop)
-                     - OUT_W'(refused) - OUT_W'(done_aborted) - OUT_W'(enq_taken);
+      outstanding_r <= outstanding_nxt;
       owed_dec_r    <= (enq_taken ? (MC_REFS_W + 1)'(enq_head.need) : '0)
                      + (done_aborted ? (MC_REFS_W + 1)'(rec_head.need) : '0);
     end

@@ -12,7 +12,7 @@ module pk_ing_rx_beats
 
   // Accepted beats
   input  logic              i_beat_valid,
-  output logic              o_beat_ready,
+  output logic              o_room_nxt,
   input  logic [BEAT_W-1:0] i_beat_data,
 
   // Decisions, one per accepted beat and in the same order
@@ -71,7 +71,11 @@ module pk_ing_rx_beats
   logic [ COUNT_W-1:0] dec_count;
   // verilator lint_on UNUSEDSIGNAL
 
-  assign o_beat_ready = (stored_r != COUNT_W'(DEPTH));
+  logic [ COUNT_W-1:0] stored_nxt;
+
+  // Room in the next cycle, so that the input can register its ready
+  assign stored_nxt = stored_r + COUNT_W'(i_beat_valid) - COUNT_W'(issue);
+  assign o_room_nxt = (stored_nxt != COUNT_W'(DEPTH));
 
   assign dec_in = '{
           send: i_dec_send,
@@ -118,7 +122,7 @@ module pk_ing_rx_beats
       if (issue) begin
         rd_addr_r <= (rd_addr_r == ADDR_W'(DEPTH - 1)) ? '0 : rd_addr_r + 1'b1;
       end
-      stored_r <= stored_r + COUNT_W'(i_beat_valid) - COUNT_W'(issue);
+      stored_r <= stored_nxt;
     end
   end
 
@@ -211,7 +215,7 @@ module pk_ing_rx_beats
     end
   end
 
-  assign o_wr_valid   = i_rst_n && out_valid_r;
+  assign o_wr_valid   = out_valid_r;
   assign o_wr.data    = out_data_r;
   assign o_wr.sop     = out_flags_r.sop;
   assign o_wr.eop     = out_flags_r.eop;
@@ -228,7 +232,7 @@ module pk_ing_rx_beats
   else $error("pk_ing_rx_beats: decision FIFO overflows");
 
   a_store_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_beat_valid |-> o_beat_ready)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_beat_valid |-> (stored_r != COUNT_W'(DEPTH)))
   else $error("pk_ing_rx_beats: beat RAM overflows");
 
   a_decision_after_beat :

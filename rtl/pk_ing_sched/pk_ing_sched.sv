@@ -528,7 +528,7 @@ module pk_ing_sched
   );
 
   assign out_pop           = out_valid && i_burst_req_ready;
-  assign o_burst_req_valid = i_rst_n && out_valid;
+  assign o_burst_req_valid = out_valid;
   assign o_burst_req.voq   = out_voq;
 
   // A pick holds an output slot from stage 0 until its request leaves, or
@@ -760,8 +760,18 @@ module pk_ing_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n) init_r |-> !i_elig_valid)
   else $error("pk_ing_sched: eligibility event while the tables are cleared");
 
+  // The request is a flop, which the reset clears at its first edge. The
+  // first edge of the simulation is skipped, because the flops still hold
+  // their start-up values there.
+  bit started;
+
+  initial started = 1'b0;
+
+  always @(posedge i_clk) started <= 1'b1;
+
   a_quiet_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |-> !o_burst_req_valid)
+  assert property (@(posedge i_clk)
+    (started && !i_rst_n && $past(!i_rst_n)) |-> !o_burst_req_valid)
   else $error("pk_ing_sched: request valid in reset");
 
   a_req_stable :

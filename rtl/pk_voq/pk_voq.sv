@@ -168,11 +168,16 @@ module pk_voq
     end
   end
 
-  always_comb begin
-    o_tbl_rsp       = enq_rsp | credit_rsp | burst_rsp;
-    o_tbl_rsp.valid = enq_rsp.valid || credit_rsp.valid || burst_rsp.valid || wr_rsp_r;
-    if (wr_rsp_r || !i_rst_n) begin
-      o_tbl_rsp = '{valid: wr_rsp_r && i_rst_n, default: '0};
+  // The answers are merged into one register, a cycle after the tables
+  // give them
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_tbl_rsp <= '0;
+    end else if (wr_rsp_r) begin
+      o_tbl_rsp <= '{valid: 1'b1, default: '0};
+    end else begin
+      o_tbl_rsp       <= enq_rsp | credit_rsp | burst_rsp;
+      o_tbl_rsp.valid <= enq_rsp.valid || credit_rsp.valid || burst_rsp.valid;
     end
   end
 
@@ -259,6 +264,42 @@ module pk_voq
   logic                                 enq_pend_valid;
   logic        [VOQ_AW-1:0]             enq_pend_voq;
 
+  // Skids give the input readies from flops. The enqueue stage takes a new
+  // request only when the last replica of the previous one issues, and the
+  // burst stage only when its report queue has room.
+  logic       enq_valid;
+  logic       enq_ready;
+  enq_req_t   enq;
+  logic       burst_req_valid;
+  logic       burst_req_ready;
+  burst_req_t burst_req;
+
+  pk_skid #(
+    .WIDTH($bits(enq_req_t))
+  ) u_enq_skid (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_valid(i_enq_valid),
+    .o_ready(o_enq_ready),
+    .i_data (i_enq),
+    .o_valid(enq_valid),
+    .i_ready(enq_ready),
+    .o_data (enq)
+  );
+
+  pk_skid #(
+    .WIDTH($bits(burst_req_t))
+  ) u_burst_req_skid (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_valid(i_burst_req_valid),
+    .o_ready(o_burst_req_ready),
+    .i_data (i_burst_req),
+    .o_valid(burst_req_valid),
+    .i_ready(burst_req_ready),
+    .o_data (burst_req)
+  );
+
   pk_voq_enq #(
     .BUILD  (BUILD),
     .INIT_AW(INIT_AW)
@@ -275,9 +316,9 @@ module pk_voq
     .i_tbl_addr    (hold_r.addr),
     .i_tbl_wdata   (hold_r.wdata),
     .o_tbl_rsp     (enq_rsp),
-    .i_enq_valid   (i_enq_valid),
-    .o_enq_ready   (o_enq_ready),
-    .i_enq         (i_enq),
+    .i_enq_valid   (enq_valid),
+    .o_enq_ready   (enq_ready),
+    .i_enq         (enq),
     .o_desc_valid  (o_desc_valid),
     .i_desc_ready  (i_desc_ready),
     .o_desc        (o_desc),
@@ -465,9 +506,9 @@ module pk_voq
     .i_tbl_addr        (hold_r.addr),
     .i_tbl_wdata       (hold_r.wdata),
     .o_tbl_rsp         (burst_rsp),
-    .i_burst_req_valid (i_burst_req_valid),
-    .o_burst_req_ready (o_burst_req_ready),
-    .i_burst_req       (i_burst_req),
+    .i_burst_req_valid (burst_req_valid),
+    .o_burst_req_ready (burst_req_ready),
+    .i_burst_req       (burst_req),
     .i_flush_valid     (i_cmd.flush_valid),
     .i_flush_voq       (i_cmd.flush_voq),
     .i_peer_flush_valid(peer_flush_valid),
@@ -607,7 +648,7 @@ module pk_voq
     end
   end
 
-  assign o_ctl_msg_valid = i_rst_n && out_valid_r;
+  assign o_ctl_msg_valid = out_valid_r;
   assign o_ctl_msg       = out_r;
 
   // ---------------------------------------------------------------------------

@@ -273,7 +273,7 @@ module pk_voq_burst
   assign take_read = !i_init_valid && read_pending_r;
   assign take_flush = !i_init_valid && !take_read && room && fq_valid;
   assign take_peer = !i_init_valid && !take_read && room && !fq_valid && pq_valid;
-  assign o_burst_req_ready = i_rst_n && !i_init_valid && !take_read && room && !fq_valid
+  assign o_burst_req_ready = !i_init_valid && !take_read && room && !fq_valid
                           && !pq_valid;
   assign take_burst = i_burst_req_valid && o_burst_req_ready;
   assign fq_pop = take_flush;

@@ -160,6 +160,7 @@ module pk_voq_cin
   logic                  cq_valid;
   logic                  cq_pop;
   credit_t               cq_head;
+  logic                  ready_r;
   logic                  msg_take;
   logic                  msg_is_credit;
 
@@ -188,9 +189,18 @@ module pk_voq_cin
   );
 
   // Every message is taken in the cycle it arrives. Other messages and
-  // credits from unknown devices are consumed and dropped.
-  assign o_ctl_msg_ready = i_rst_n && !i_init_valid;
-  assign msg_take = i_ctl_msg_valid && o_ctl_msg_ready;
+  // credits from unknown devices are consumed and dropped. The ready rises
+  // one cycle after the clear ends, so that it leaves from a flop.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ready_r <= 1'b0;
+    end else begin
+      ready_r <= !i_init_valid;
+    end
+  end
+
+  assign o_ctl_msg_ready = ready_r;
+  assign msg_take = i_ctl_msg_valid && ready_r;
   assign msg_is_credit   = (i_ctl_msg.msg.msg_type == MSG_CREDIT)
                         && ({1'b0, i_ctl_msg.peer} < (DEV_W + 1)'(DEVICES));
 

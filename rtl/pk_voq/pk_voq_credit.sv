@@ -373,7 +373,6 @@ module pk_voq_credit
 
   logic                     c1_valid;
   voq_op_t                  c1_op;
-  logic signed [ BAL_W-1:0] c1_delta;
   logic                     c2_valid;
   voq_op_t                  c2_op;
   logic signed [ BAL_W-1:0] c2_delta;
@@ -406,15 +405,17 @@ module pk_voq_credit
 
   always_ff @(posedge i_clk) begin
     c1_op <= i_op;
-    c1_delta <= (i_op.kind == VOQ_OP_CREDIT) ? $signed(
-      i_op.amount
-    ) : (i_op.kind == VOQ_OP_REPORT) ? -$signed(
-      i_op.amount
+    c2_op <= c1_op;
+
+    // The sign is applied a stage after the issue, whose choice among seven
+    // sources would otherwise lead into the negation
+    c2_delta <= (c1_op.kind == VOQ_OP_CREDIT) ? $signed(
+      c1_op.amount
+    ) : (c1_op.kind == VOQ_OP_REPORT) ? -$signed(
+      c1_op.amount
     ) : $signed(
       BAL_W'(0)
     );
-    c2_op <= c1_op;
-    c2_delta <= c1_delta;
     c2_fwd <= {
       c5_wr && (c5_voq == c1_op.voq[VOQ_AW-1:0]),
       c4_wr && (c4_voq == c1_op.voq[VOQ_AW-1:0]),

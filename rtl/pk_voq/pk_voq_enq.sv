@@ -297,7 +297,7 @@ module pk_voq_enq
   assign q_emit         = q_valid_r && (q_state_r == SEQ_EMIT) && gate && !tbl_rd_r;
   assign q_done         = q_emit && q_last;
 
-  assign o_enq_ready    = i_rst_n && !i_init_valid && !tbl_rd_r && (!q_valid_r || q_done);
+  assign o_enq_ready    = !i_init_valid && !tbl_rd_r && (!q_valid_r || q_done);
   assign take           = i_enq_valid && o_enq_ready;
 
   // Table reads borrow the group and member ports for one cycle

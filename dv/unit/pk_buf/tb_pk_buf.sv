@@ -729,13 +729,15 @@ module tb_pk_buf #(
     end
   endtask
 
-  // The reset changes at the falling edge, with the other inputs
+  // The reset changes at the falling edge, with the other inputs. The
+  // outputs are flops, which the reset clears at its first rising edge, so
+  // they are checked from the second cycle of reset on.
   task automatic reset_dut(int cycles);
     reset_request = 1'b1;
     for (int index = 0; index < cycles; index++) begin
       step();
-      if (wr_ready || desc_ready || burst_ready || seg_valid || rpt_valid || page_rel_valid ||
-          wr_done_valid) begin
+      if ((index > 0) && (wr_ready || desc_ready || burst_ready || seg_valid || rpt_valid ||
+                          page_rel_valid || wr_done_valid)) begin
         fail("handshake active in reset");
       end
       reset_model();

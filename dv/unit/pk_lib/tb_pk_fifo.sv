@@ -1,14 +1,15 @@
 // =============================================================================
-// tb_pk_fifo.sv : flop and RAM FIFOs checked against a queue model
+// tb_pk_fifo.sv : FIFOs and the skid checked against a queue model
 // =============================================================================
 
 `timescale 1ns / 1ps
 
 // One FIFO with its own random traffic and model
 module fifo_harness #(
-  parameter bit USE_RAM = 1'b0,
-  parameter int WIDTH   = 8,
-  parameter int DEPTH   = 4
+  parameter bit USE_RAM      = 1'b0,
+  parameter bit OUTPUT_FLOPS = 1'b0,
+  parameter int WIDTH        = 8,
+  parameter int DEPTH        = 4
 ) (
   input  logic clk,
   input  logic rst_n,
@@ -31,8 +32,9 @@ module fifo_harness #(
 
   if (USE_RAM) begin : g_ram
     pk_fifo_ram #(
-      .WIDTH(WIDTH),
-      .DEPTH(DEPTH)
+      .WIDTH       (WIDTH),
+      .DEPTH       (DEPTH),
+      .OUTPUT_FLOPS(OUTPUT_FLOPS)
     ) u_dut (
       .i_clk  (clk),
       .i_rst_n(rst_n),
@@ -72,8 +74,8 @@ module fifo_harness #(
   endfunction
 
   initial begin
-    name          = $sformatf("%s WIDTH=%0d DEPTH=%0d", USE_RAM ? "pk_fifo_ram" : "pk_fifo",
-                              WIDTH, DEPTH);
+    name          = $sformatf("%s WIDTH=%0d DEPTH=%0d OUTPUT_FLOPS=%0d",
+                              USE_RAM ? "pk_fifo_ram" : "pk_fifo", WIDTH, DEPTH, OUTPUT_FLOPS);
     failures      = 0;
     pops          = 0;
     in_valid      = 1'b0;
@@ -120,6 +122,99 @@ module fifo_harness #(
 
 endmodule
 
+// The skid with a source that holds its word until it is taken
+module skid_harness #(
+  parameter int WIDTH = 8
+) (
+  input  logic clk,
+  input  logic rst_n,
+  input  int   push_pct,
+  input  int   pop_pct,
+  output int   failures,
+  output int   pops
+);
+
+  logic             in_valid;
+  logic             in_ready;
+  logic [WIDTH-1:0] in_data;
+  logic             out_valid;
+  logic             out_ready;
+  logic [WIDTH-1:0] out_data;
+  logic [WIDTH-1:0] model     [$];
+  bit               first;
+
+  pk_skid #(
+    .WIDTH(WIDTH)
+  ) u_dut (
+    .i_clk  (clk),
+    .i_rst_n(rst_n),
+    .i_valid(in_valid),
+    .o_ready(in_ready),
+    .i_data (in_data),
+    .o_valid(out_valid),
+    .i_ready(out_ready),
+    .o_data (out_data)
+  );
+
+  function automatic void fail(string reason);
+    failures++;
+    if (failures <= 5) begin
+      $display("%0t pk_skid WIDTH=%0d: error: %s", $time, WIDTH, reason);
+    end
+  endfunction
+
+  initial begin
+    failures  = 0;
+    pops      = 0;
+    in_valid  = 1'b0;
+    in_data   = '0;
+    out_ready = 1'b0;
+  end
+
+  // The outputs are combinational from the inputs, so they are checked a
+  // little after the inputs change
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      model.delete();
+      in_valid  = 1'b0;
+      out_ready = 1'b0;
+      first     = 1'b1;
+    end else begin
+      if (in_ready && (model.size() != 0)) begin
+        fail("ready while a word waits");
+      end
+      if (!in_ready && (model.size() == 0) && !first) begin
+        fail("not ready while empty");
+      end
+      if (model.size() > 1) begin
+        fail("more than one word held");
+      end
+      first = 1'b0;
+
+      if (!(in_valid && !in_ready)) begin
+        in_valid = ($urandom_range(99) < push_pct);
+        in_data  = WIDTH'({$urandom, $urandom});
+      end
+      out_ready = ($urandom_range(99) < pop_pct);
+      #1;
+      if (in_valid && in_ready) begin
+        model.push_back(in_data);
+      end
+      if (out_valid != (model.size() > 0)) begin
+        fail("valid does not match the words taken");
+      end
+      if (out_valid && (out_data !== model[0])) begin
+        fail("wrong word at the output");
+      end
+      if (out_valid && out_ready) begin
+        void'(model.pop_front());
+        pops++;
+      end
+    end
+  end
+
+endmodule
+
 module tb_pk_fifo;
 
   localparam int PHASE_CYCLES = 20000;
@@ -129,8 +224,8 @@ module tb_pk_fifo;
   int   push_pct;
   int   pop_pct;
   bit   check_rate;
-  int   failures [4];
-  int   pops     [4];
+  int   failures [7];
+  int   pops     [7];
 
   initial begin
     clk = 1'b0;
@@ -193,6 +288,46 @@ module tb_pk_fifo;
     .pops      (pops[3])
   );
 
+  fifo_harness #(
+    .USE_RAM(1'b0),
+    .WIDTH  (24),
+    .DEPTH  (2)
+  ) u_flop_two (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .push_pct  (push_pct),
+    .pop_pct   (pop_pct),
+    .check_rate(1'b0),
+    .failures  (failures[4]),
+    .pops      (pops[4])
+  );
+
+  fifo_harness #(
+    .USE_RAM     (1'b1),
+    .OUTPUT_FLOPS(1'b1),
+    .WIDTH       (40),
+    .DEPTH       (48)
+  ) u_ram_48_flops (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .push_pct  (push_pct),
+    .pop_pct   (pop_pct),
+    .check_rate(check_rate),
+    .failures  (failures[5]),
+    .pops      (pops[5])
+  );
+
+  skid_harness #(
+    .WIDTH(20)
+  ) u_skid (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .push_pct(push_pct),
+    .pop_pct (pop_pct),
+    .failures(failures[6]),
+    .pops    (pops[6])
+  );
+
   int seed;
   int total;
 
@@ -248,9 +383,9 @@ module tb_pk_fifo;
       end
     end
     if (total == 0) begin
-      $display("PASS pk_fifo pk_fifo_ram");
+      $display("PASS pk_fifo pk_fifo_ram pk_skid");
     end else begin
-      $display("FAIL pk_fifo pk_fifo_ram: %0d errors", total);
+      $display("FAIL pk_fifo pk_fifo_ram pk_skid: %0d errors", total);
     end
     $finish;
   end
