@@ -35,7 +35,8 @@ ELAB_SCRIPT = read_slang -DSYNTHESIS -f syn/asap7/macro_models.f -f rtl/pk_fic_$
 
 all: ci
 
-ci: lint elab test mutants-ci
+# The longest jobs come first, so that a small machine starts them early
+ci: mutants-ci test lint elab
 
 lint: $(addprefix lint-,$(BUILDS))
 
@@ -48,15 +49,25 @@ elab: $(addprefix elab-,$(BUILDS))
 $(addprefix elab-,$(BUILDS)): elab-%:
 	@$(CHECK) elab-$* $(OUT)/elab/yosys_$*.log yosys -q -p '$(call ELAB_SCRIPT,$*)'
 
-test: test-units test-top
+# Runs one testbench make or script and keeps its output. When it fails
+# without a FAIL line, one FAIL line names it, the targets make reported and
+# the exit status, because a crashed simulator prints no result of its own.
+RUN = run() { name=$$1; log=$$2; shift 2; mkdir -p $$(dirname $$log); \
+  { "$$@" 2>&1; echo $$? > $$log.status; } | tee $$log; status=$$(cat $$log.status); \
+  if [ "$$status" -ne 0 ] && ! grep -q '^FAIL ' $$log; then \
+    targets=$$(sed -n 's/^make[^ ]*: \*\*\* \[[^]]*: \([^]]*\)\] \(.*\)/\1 (\2)/p' $$log | paste -sd, -); \
+    echo "FAIL $$name: exited with status $$status and no result line$${targets:+, failed $$targets} (log $$log)"; \
+  fi; return $$status; }; run
+
+test: test-top test-units
 
 test-units: $(addprefix unit-,$(UNIT_TBS))
 
 $(addprefix unit-,$(UNIT_TBS)): unit-%:
-	@$(MAKE) --no-print-directory -C dv/unit/$*
+	@$(RUN) $* $(OUT)/test/$*.log $(MAKE) --no-print-directory -C dv/unit/$*
 
 test-top:
-	@$(MAKE) --no-print-directory -C dv/tb
+	@$(RUN) top $(OUT)/test/top.log $(MAKE) --no-print-directory -C dv/tb
 
 # Target measurements on two full-profile devices, not in CI
 perf:
@@ -71,10 +82,10 @@ MUTANT_UNITS    ?=
 MUTANT_CI_UNITS := lib pk_buf pk_ing_rx pk_seg
 
 mutants:
-	@dv/mutants/run $(MUTANT_UNITS)
+	@$(RUN) mutants $(OUT)/test/mutants.log dv/mutants/run $(MUTANT_UNITS)
 
 mutants-ci:
-	@MUTANT_JOBS=4 dv/mutants/run $(MUTANT_CI_UNITS)
+	@$(RUN) mutants-ci $(OUT)/test/mutants-ci.log env MUTANT_JOBS=4 dv/mutants/run $(MUTANT_CI_UNITS)
 
 # Synthesis and timing of one unit or the whole block, not in CI
 UNIT    ?= pk_fic

@@ -141,24 +141,31 @@ entries.
 2 Running
 =========
 
-``make -C dv/tb`` builds one simulator in ``build/tb`` and runs every entry of
-``dv/tb/tests.list`` twice, once from the default state and once from random
-initial state (``+verilator+rand+reset+2 +verilator+seed+N``), on all cores.
-Each run prints one line, ``PASS <test> seed=<n>`` or ``FAIL <test> seed=<n>:
-<reason>``, and the random-state runs carry ``/rinit`` after the test name. An
-entry marked ``xfail:`` is a known issue. It is still run and reported as
-``XFAIL`` with its reason, and does not change the exit status. The command
-exits non-zero if any run fails, if the simulator does not build, or if the C
-model self-test fails. One run is started by hand as
+``make -C dv/tb`` runs the C model self-test and then builds three simulators
+at once, each with half of the compile jobs and the output grouping of a
+whole-machine build: the fabric configuration in ``build/tb/rtl``, the mesh
+configuration in ``build/tb/mesh`` (section 1.3) and the fabric configuration
+on the macro models in ``build/tb/macros`` (section 2.1). Each list starts as
+soon as its simulator is built. Every entry of ``dv/tb/tests.list`` runs twice,
+once from the default state and once from random initial state
+(``+verilator+rand+reset+2 +verilator+seed+N``), on all cores. The list holds
+the longest tests first, so that a long run does not start last. Each run
+prints one line, ``PASS <test> seed=<n>`` or ``FAIL <test> seed=<n>:
+<reason>``, and the random-state runs carry ``/rinit`` after the test name. A
+simulator that stops without either line is reported as ``FAIL`` with its exit
+status. An entry marked ``xfail:`` is a known issue. It is still run and
+reported as ``XFAIL`` with its reason, and does not change the exit status. The
+command exits non-zero if any run fails, if a simulator does not build, or if
+the C model self-test fails. The wall time of every run is kept in
+``times.txt`` in its log folder. One run is started by hand as
 ``build/tb/rtl/Vtb_top +test=<name> +seed=<n>``, with ``+verbose`` for a trace
 and ``+scale=<percent>`` to change the packet counts.
 
-``make -C dv/tb run-mesh`` builds the mesh configuration in ``build/tb/mesh``
-and runs ``dv/tb/mesh.list`` in the same way, with logs in
-``build/tb/mesh_logs``. ``make -C dv/tb`` (and so ``make test-top``) runs it
-after the fabric list, and either failing fails the command. A fabric list
-chosen with ``LIST=<file>`` runs alone, without the mesh list. One mesh run is
-started by hand as ``build/tb/mesh/Vtb_top +test=<name> +seed=<n>``.
+``make -C dv/tb run-mesh`` builds the mesh configuration alone and runs
+``dv/tb/mesh.list`` in the same way, with logs in ``build/tb/mesh_logs``. A
+fabric list chosen with ``LIST=<file>`` runs alone, without the mesh and
+macro-model lists. One mesh run is started by hand as ``build/tb/mesh/Vtb_top
++test=<name> +seed=<n>``.
 
 ``LINK_CREDITS`` is written only with values within the receive staging,
 which the interface specification requires.
@@ -190,6 +197,45 @@ bad frame CRC         fabric model
 link credit overrun   fabric model, against the returns it has announced
 no credits at all     credit invariant
 ====================  ==============================================================
+
+2.1 Macro models
+----------------
+
+Every RAM sits behind ``pk_ram_1r1w`` or ``pk_ram_sp``, which simulate as flop
+arrays unless ``PK_MACRO_MODELS`` is defined. With the define they tile the
+behavioural models of the ASAP7 macros listed in ``syn/asap7/macro_models.f``,
+whose read data is unknown after a write or an idle cycle, so a design that
+relies on a held read word fails there. ``make -C dv/tb run-macros`` builds the
+reduced fabric configuration that way and runs ``dv/tb/macros.list`` from random
+initial state only (``TB_INITS=rand``), with logs in ``build/tb/macros_logs``.
+Its lines carry ``/macros`` between the test name and ``/rinit``. The list
+holds one run of ``main_random`` on seed 1, the seed of the first flop-model
+entry, so that a difference between the two builds points at a RAM wrapper or
+at its use. The unit testbenches of the units that hold RAMs have a build on the
+same models as well.
+
+2.2 Continuous integration
+--------------------------
+
+``make ci`` runs ``mutants-ci``, ``test``, ``lint`` and ``elab``, in that order,
+so that under ``make -j`` the longest jobs start first. ``.ci/run`` calls it
+with ``-k -j`` on every core and ``--output-sync=target``, and counts the
+``PASS``, ``FAIL`` and ``XFAIL`` lines. The top Makefile runs each unit
+testbench, the top-level testbench and the mutant script through one wrapper,
+which keeps the output in ``build/test/<name>.log``. A simulator that crashes
+prints no result, so when one of them exits non-zero without a ``FAIL`` line,
+the wrapper prints one that names it, its exit status and the targets that make
+reported as failed, for example ``FAIL pk_egr_sched: exited with status 2 and
+no result line, failed run-macros (Error 1)``. ``.ci/run`` does the same for
+``make ci`` as a whole.
+
+Most of the time of ``make ci`` goes to Verilator builds: the three top-level
+simulators, the three builds of pk_buf, and in ``mutants-ci`` one build of the
+whole two-device testbench for each of its four rows on that testbench and two
+pk_buf builds for each pk_buf row. The elaboration of the full builds by Yosys
+is the longest single job outside them. A two-core machine runs the same jobs
+one after another, so its time is close to the sum of their processor time
+divided by two.
 
 3 Checks
 ========
@@ -836,6 +882,12 @@ Target                  Rows
                         ``make ci``: the library, pk_buf, pk_ing_rx and pk_seg
 ======================  ==============================================================
 
+``make mutants-ci`` runs four rows at once, those on the two-device testbench
+first, because each of them builds the whole testbench. A row may take an hour
+of wall clock (``MUTANT_TIMEOUT``) before it is stopped as a time-out. A row
+whose test exits non-zero with no ``FAIL`` line in its simulation logs is
+reported as ``FAIL`` with its exit status, never as a kill.
+
 A survivor needs a new test, or a proof of equivalence by eqy, or one of at most two
 waivers, each with its reason in the table. A survivor that still waits for its
 test is listed with its reason in ``dv/mutants/known.tsv`` and in the known-issues
@@ -844,15 +896,13 @@ list, and it reports XFAIL until a test kills it.
 8 Not yet covered
 =================
 
-With ``make test-top JOBS=3`` on a shared machine the set builds in about 5
-minutes. With ``make test-top JOBS=2`` on a heavily loaded machine its runs took
-about 30 minutes, each of the tests from ``mc_mix`` on taking 20 to 100 seconds
-(``seq_wrap`` the longest, about 140,000 cycles). The mesh build is run with one
-peer group only (the reduced profile), so the spray queues of separate peers,
-three-card traffic (design review row B7) and the flow-status cap with less link
-than port rate (row L4) are not run in it. Multicast is driven from the two RTL
-devices only, not from reference-model peers, and its groups reach at most the 32
-destination ports in use. The targets are measured with two devices only (section
-5): fairness with eight sources instead of sixteen, the reserved-flow latency at 2:1
-instead of 4:1, and isolation for one blocked port at a load that two devices can
-offer. The reference-model peer devices are not built.
+The mesh build is run with one peer group only (the reduced profile), so the
+spray queues of separate peers, three-card traffic (design review row B7) and
+the flow-status cap with less link than port rate (row L4) are not run in it.
+Multicast is driven from the two RTL devices only, not from reference-model
+peers, and its groups reach at most the 32 destination ports in use. The targets
+are measured with two devices only (section 5): fairness with eight sources
+instead of sixteen, the reserved-flow latency at 2:1 instead of 4:1, and
+isolation for one blocked port at a load that two devices can offer. The
+reference-model peer devices are not built. The macro-model build runs one test
+on one seed.

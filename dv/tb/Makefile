@@ -5,16 +5,25 @@
 ROOT  := $(abspath ../..)
 BUILD := $(ROOT)/build/tb
 JOBS  ?= $(shell nproc)
+# Compile jobs of one build, halved while the three builds of run go at once.
+# Verilator groups its output into as many files as it has compile jobs, so
+# those builds keep the grouping of a whole-machine build (OUTPUT_GROUPS)
+# rather than compile a few much larger files.
+BUILD_JOBS ?= $(JOBS)
+SHARED_JOBS := $(shell echo $$(( ($(JOBS) + 1) / 2 )))
+OUTPUT_GROUPS ?=
 LIST  ?= $(CURDIR)/tests.list
 MESH_LIST ?= $(CURDIR)/mesh.list
+MACRO_LIST ?= $(CURDIR)/macros.list
 
 # A list chosen on the command line runs alone; the default list brings the
-# mesh list with it
+# mesh and macro-model lists with it
 RUN_MESH := $(if $(filter $(CURDIR)/tests.list,$(LIST)),1)
 
 TB_SV   := dv/tb/tb_if.sv dv/tb/tb_pkg.sv dv/tb/tb_top.sv
 STUB_SV := rtl/pkg/pk_pkg.sv dv/tb/tb_if.sv dv/tb/tb_pkg.sv dv/tb/tb_stub_pkg.sv dv/tb/tb_stub_fic.sv dv/tb/tb_top.sv
 TB_C    := dv/tb/tb_dpi.c dv/cmodel/pk_model.c dv/cmodel/pk_model_dpi.c
+MODELS  := $(shell cat $(ROOT)/syn/asap7/macro_models.f)
 TB_DEPS := $(wildcard $(ROOT)/dv/tb/*.sv $(ROOT)/dv/tb/*.svh $(ROOT)/dv/tb/*.c $(ROOT)/dv/cmodel/*.[ch])
 RTL_DEPS = $(shell find $(ROOT)/rtl -name '*.sv' -o -name '*.svh' -o -name '*.f' 2>/dev/null)
 
@@ -23,28 +32,35 @@ RTL_DEPS = $(shell find $(ROOT)/rtl -name '*.sv' -o -name '*.svh' -o -name '*.f'
 # Small output files and functions at -O1 build the two devices about eight
 # times faster than the defaults and simulate about 15 % slower.
 VFLAGS := --binary --timing --assert --timescale 1ps/1ps --x-assign unique --x-initial unique \
-          -Wno-fatal -Wno-lint -Wno-style --top-module tb_top -j $(JOBS) \
-          --output-split 4000 --output-split-cfuncs 400 \
+          -Wno-fatal -Wno-lint -Wno-style --top-module tb_top -j $(BUILD_JOBS) \
+          --output-split 4000 --output-split-cfuncs 400 $(if $(OUTPUT_GROUPS),--output-groups $(OUTPUT_GROUPS)) \
           +incdir+dv/tb -CFLAGS "-O1 -I$(ROOT)/dv/cmodel" -LDFLAGS "-lz"
 # Compile without the precompiled header: a header that the compiler
 # finds unusable (seen under load) otherwise fails the build.
 VFLAGS += -MAKEFLAGS "VK_PCH_I_FAST= VK_PCH_I_SLOW="
 
-.PHONY: all run run-mesh build build-mesh cmodel selftest selftest-build perf perf-build clean
+.PHONY: all run run-fabric run-mesh run-macros build build-mesh build-macros cmodel selftest \
+        selftest-build perf perf-build clean
 
 all: run
 
-# C model self-test, then the simulator, then every listed run
+# C model self-test, then each simulator and its listed runs. The mesh and
+# macro-model builds go alongside the fabric one, so that their runs do not
+# wait for the whole fabric list.
 run:
 	@mkdir -p $(BUILD)
 	@rc=0; \
 	$(MAKE) --no-print-directory cmodel || rc=1; \
-	if ! $(MAKE) --no-print-directory build > $(BUILD)/build.log 2>&1; then \
+	$(MAKE) --no-print-directory $(if $(RUN_MESH),-j 3 BUILD_JOBS=$(SHARED_JOBS) OUTPUT_GROUPS=$(JOBS)) run-fabric \
+	  $(if $(RUN_MESH),run-mesh run-macros) || rc=1; \
+	exit $$rc
+
+run-fabric:
+	@mkdir -p $(BUILD)
+	@if ! $(MAKE) --no-print-directory build > $(BUILD)/build.log 2>&1; then \
 	  echo "FAIL build: top-level testbench did not build (log $(BUILD)/build.log)"; \
 	  grep -m5 -E '%Error' $(BUILD)/build.log; rm -f $(BUILD)/rtl/Vtb_top; fi; \
-	bash run_tests.sh $(BUILD)/rtl/Vtb_top $(LIST) $(BUILD)/logs $(JOBS) $(BUILD)/build.log || rc=1; \
-	$(if $(RUN_MESH),$(MAKE) --no-print-directory run-mesh || rc=1;) \
-	exit $$rc
+	bash run_tests.sh $(BUILD)/rtl/Vtb_top $(LIST) $(BUILD)/logs $(JOBS) $(BUILD)/build.log
 
 # The reduced mesh build, its two devices wired link to link
 run-mesh:
@@ -53,6 +69,16 @@ run-mesh:
 	  echo "FAIL build: mesh testbench did not build (log $(BUILD)/mesh_build.log)"; \
 	  grep -m5 -E '%Error' $(BUILD)/mesh_build.log; rm -f $(BUILD)/mesh/Vtb_top; fi; \
 	bash run_tests.sh $(BUILD)/mesh/Vtb_top $(MESH_LIST) $(BUILD)/mesh_logs $(JOBS) $(BUILD)/mesh_build.log
+
+# The reduced fabric build with every RAM wrapper on the ASAP7 macro models,
+# run only from random initial state
+run-macros:
+	@mkdir -p $(BUILD)
+	@if ! $(MAKE) --no-print-directory build-macros > $(BUILD)/macros_build.log 2>&1; then \
+	  echo "FAIL build: macro-model testbench did not build (log $(BUILD)/macros_build.log)"; \
+	  grep -m5 -E '%Error' $(BUILD)/macros_build.log; rm -f $(BUILD)/macros/Vtb_top; fi; \
+	TB_INITS=rand TB_TAG=macros bash run_tests.sh $(BUILD)/macros/Vtb_top $(MACRO_LIST) $(BUILD)/macros_logs \
+	  $(JOBS) $(BUILD)/macros_build.log
 
 cmodel: $(BUILD)/test_pk_model
 	@$(BUILD)/test_pk_model
@@ -65,7 +91,7 @@ build: $(BUILD)/rtl/Vtb_top
 
 $(BUILD)/rtl/Vtb_top: $(TB_DEPS) $(RTL_DEPS)
 	@mkdir -p $(BUILD)
-	cd $(ROOT) && { git log -1 --format='%h %s' 2>/dev/null; git status --short rtl 2>/dev/null; } > $(BUILD)/rtl_version.txt
+	cd $(ROOT) && { git log -1 --format='%h %s' 2>/dev/null; git status --short rtl 2>/dev/null; } > $(BUILD)/rtl_version.txt || true
 	cd $(ROOT) && verilator $(VFLAGS) -Mdir $(BUILD)/rtl -f rtl/pk_fic.f $(TB_SV) $(TB_C)
 
 # Target measurements on two devices of the full profile
@@ -90,6 +116,13 @@ build-mesh: $(BUILD)/mesh/Vtb_top
 $(BUILD)/mesh/Vtb_top: $(TB_DEPS) $(RTL_DEPS)
 	@mkdir -p $(BUILD)
 	cd $(ROOT) && verilator $(VFLAGS) +define+TB_MESH -Mdir $(BUILD)/mesh -f rtl/pk_fic.f $(TB_SV) $(TB_C)
+
+build-macros: $(BUILD)/macros/Vtb_top
+
+$(BUILD)/macros/Vtb_top: $(TB_DEPS) $(RTL_DEPS) $(addprefix $(ROOT)/,$(MODELS))
+	@mkdir -p $(BUILD)
+	cd $(ROOT) && verilator $(VFLAGS) +define+PK_MACRO_MODELS -Mdir $(BUILD)/macros $(MODELS) -f rtl/pk_fic.f \
+	  $(TB_SV) $(TB_C)
 
 # The testbench against a behavioural device, to check the environment
 # apart from the RTL

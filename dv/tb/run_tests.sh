@@ -15,8 +15,11 @@ limit=${TB_RUN_LIMIT:-900}
 mkdir -p "$logs"
 runs=$logs/runs.txt
 : > "$runs"
+: > "$logs/times.txt"
 
-# Each listed test runs once from the default state and once from random state
+# Each listed test runs once from the default state and once from random
+# state, or only from the states named in TB_INITS
+inits=${TB_INITS:-zero rand}
 while read -r name seeds; do
   case "$name" in ''|'#'*) continue ;; esac
   reason=""
@@ -34,17 +37,18 @@ while read -r name seeds; do
     esac
   done
   for seed in $list_seeds; do
-    printf '%s|%s|%s|%s|%s\n' "$name" "$seed" "zero" "$reason" "$extra" >> "$runs"
-    printf '%s|%s|%s|%s|%s\n' "$name" "$seed" "rand" "$reason" "$extra" >> "$runs"
+    for init in $inits; do
+      printf '%s|%s|%s|%s|%s\n' "$name" "$seed" "$init" "$reason" "$extra" >> "$runs"
+    done
   done
 done < "$list"
 
 run_one() {
   local name=$1 seed=$2 init=$3 reason=$4 extra=$5
-  local label=$name
+  local label=$name${tag:+/$tag}
   local args="+test=$name +seed=$seed $extra"
   if [ "$init" = rand ]; then
-    label=$name/rinit
+    label=$label/rinit
     args="$args +verilator+rand+reset+2 +verilator+seed+$seed"
   else
     args="$args +verilator+rand+reset+0"
@@ -54,14 +58,19 @@ run_one() {
   if [ ! -x "$bin" ]; then
     line="FAIL $label seed=$seed: testbench did not build (log $build_log)"
   else
+    local start=$SECONDS
     timeout "$limit" "$bin" $args > "$log" 2>&1
     local rc=$?
+    printf '%s\t%s\t%s\n' "$((SECONDS - start))" "$label" "$seed" >> "$logs/times.txt"
     line=$(grep -E '^(PASS|FAIL) ' "$log" | tail -n 1)
     if [ -z "$line" ]; then
       local why
       why=$(grep -m1 -E '%Error|Assertion|ERROR' "$log" | cut -c1-200)
-      [ $rc -eq 124 ] && why="no result within ${limit} s"
-      [ -z "$why" ] && why="simulator exited with status $rc and no result"
+      if [ $rc -eq 124 ]; then
+        why="no result within ${limit} s (exit status $rc)"
+      else
+        why="simulator exited with status $rc and no result line${why:+, $why}"
+      fi
       line="FAIL $name seed=$seed: $why"
     elif [ $rc -ne 0 ] && [[ "$line" == PASS* ]]; then
       line="FAIL $name seed=$seed: simulator exited with status $rc after PASS"
@@ -81,7 +90,8 @@ run_one() {
   echo "$line"
 }
 export -f run_one
-export bin logs build_log limit
+tag=${TB_TAG:-}
+export bin logs build_log limit tag
 
 results=$logs/results.txt
 tr '\n' '\0' < "$runs" | xargs -0 -P "$jobs" -I{} bash -c 'IFS="|" read -r n s i r e <<< "{}"; run_one "$n" "$s" "$i" "$r" "$e"' \

@@ -29,6 +29,7 @@ localparam int TB_CELL_PAYLOAD = 236;
 localparam int TB_FE_ID        = 127;   // device id a fabric element announces
 localparam int TB_XOFF_STARTS  = 6;     // packets of a port that may start after its xoff is sampled
 localparam int TB_COUNT_MOD    = 4096;  // credit count of a VOQ
+localparam int TB_OVERTAKE_COUNTS = 64; // credit counts an older message may trail by
 localparam int TB_SETTLE_BOUND = 19000;  // lost charge retired at reset SETTLE_WAIT
 localparam int TB_FRAME_W      = 2048;
 

@@ -122,6 +122,7 @@ class fabric_model extends pkt_sink;
   // Credit counts per VOQ in the pair's session: last sent by the scheduler,
   // and last taken by the source from the cells passed on
   int           sent_count[int];
+  int           credit_counts[int][$];    // counts of the latest credits
   int           taken_count[int];
   longint       taken_units[TB_DEVS][TB_DEVS];
 
@@ -131,6 +132,10 @@ class fabric_model extends pkt_sink;
   int           tx_epoch[TB_DEVS][TB_DEVS];    // stamped on credit messages from a to b
   longint       session_start[TB_DEVS][TB_DEVS];
   int           sessions[TB_DEVS][TB_DEVS];
+  // Last cycle in which a device had no link up. A peer-loss declaration
+  // puts the pair's epochs back to their reset value, so the next full
+  // sync can repeat the epochs of the session before it.
+  longint       isolated_at[TB_DEVS];
 
   // Setup messages seen: source, destination, port, class, tag, argument
   bit [63:0]    setup_msgs[$];
@@ -211,6 +216,7 @@ class fabric_model extends pkt_sink;
         sessions[a][b] = 0;
         session_start[a][b] = 0;
       end
+    for (int a = 0; a < TB_DEVS; a++) isolated_at[a] = -1;
   endfunction
 
   function void clear_pair(int a, int b);
@@ -231,6 +237,7 @@ class fabric_model extends pkt_sink;
     foreach (sent_count[k]) if ((k >> 12) == a && ((k >> 8) & 'hF) == b) keys.push_back(k);
     foreach (keys[i]) begin
       sent_count.delete(keys[i]);
+      credit_counts.delete(keys[i]);
       taken_count.delete(keys[i]);
     end
   endfunction
@@ -254,11 +261,33 @@ class fabric_model extends pkt_sink;
     end
   endfunction
 
+  function void note_isolation(longint now);
+    for (int d = 0; d < TB_DEVS; d++) begin
+      bit any_up;
+      any_up = 0;
+      for (int l = 0; l < TB_LINKS; l++) any_up |= up[d][l];
+      if (!any_up) isolated_at[d] = now;
+    end
+  endfunction
+
   // A Sync ack with epochs other than the last ones of the pair starts a
   // new session, in which credits are counted afresh. A late retry is
-  // answered with the same epochs and changes nothing.
+  // answered with the same epochs and changes nothing. A pair that lost
+  // every link since its last sync starts a new session even with the same
+  // epochs, and its context streams start from zero.
   function void sync_ack(longint now, int a, int b, int epochs);
-    if (ack_seen[a][b] && ack_epochs[a][b] == epochs) return;
+    bit lost;
+    lost = ack_seen[a][b] && (isolated_at[a] > session_start[a][b] || isolated_at[b] > session_start[a][b]);
+    if (ack_seen[a][b] && ack_epochs[a][b] == epochs && !lost) return;
+    if (lost && ack_epochs[a][b] == epochs)
+      foreach (streams[k]) begin
+        int src;
+        int dst;
+        src = k >> 10;
+        dst = (k >> 3) & 'h7F;
+        if (src == sb.dev_id[a] && dst == sb.dev_id[b]) streams[k].restart((epochs >> 2) & 3);
+        if (src == sb.dev_id[b] && dst == sb.dev_id[a]) streams[k].restart(epochs & 3);
+      end
     ack_seen[a][b] = 1;
     ack_seen[b][a] = 1;
     ack_epochs[a][b] = epochs;
@@ -315,6 +344,7 @@ class fabric_model extends pkt_sink;
   // ---------------------------------------------------------------------------
 
   virtual function void tick(longint now);
+    note_isolation(now);
     for (int d = 0; d < TB_DEVS; d++) begin
       for (int l = 0; l < TB_LINKS; l++) begin
         while (ep[d][l].ctrl_passed.size() != 0) control_passed(ep[d][l].ctrl_passed.pop_front());
@@ -631,11 +661,21 @@ class fabric_model extends pkt_sink;
         int ahead;
         key = voq_key(d, to, m);
         ahead = count_ahead(count_of(m), sent_count.exists(key) ? sent_count[key] : 0);
-        if (ahead > TB_COUNT_MOD / 2 - 1 || (m[32] && ahead == 0))
+        // Messages of one VOQ may pass each other when the link set changes
+        // (control protocol, link choice), so an older message may follow a
+        // newer one. Two credits must never carry the same count.
+        if (m[32] && credit_counts[key].size() != 0 && count_of(m) inside {credit_counts[key]})
+          tb_log::error($sformatf("credit from device %0d to %0d for port %0d tc %0d repeats count %0d", d, to,
+                                  m[12:8], m[18:16], count_of(m)));
+        else if (ahead > TB_COUNT_MOD / 2 - 1 && TB_COUNT_MOD - ahead > TB_OVERTAKE_COUNTS)
           tb_log::error($sformatf("%s from device %0d to %0d for port %0d tc %0d has count %0d after count %0d",
                                   m[32] ? "credit" : "probe", d, to, m[12:8], m[18:16], count_of(m),
                                   sent_count.exists(key) ? sent_count[key] : 0));
-        else sent_count[key] = count_of(m);
+        else if (ahead != 0 && ahead <= TB_COUNT_MOD / 2 - 1) sent_count[key] = count_of(m);
+        if (m[32]) begin
+          credit_counts[key].push_back(count_of(m));
+          if (credit_counts[key].size() > TB_OVERTAKE_COUNTS) void'(credit_counts[key].pop_front());
+        end
         units = ahead > TB_COUNT_MOD / 2 - 1 ? 0 : longint'(ahead);
       end
       if (to >= 0 && kind == MSG_SETTLE) begin

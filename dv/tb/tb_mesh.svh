@@ -293,6 +293,7 @@ class mesh_model extends fabric_model;
   // ---------------------------------------------------------------------------
 
   virtual function void tick(longint now);
+    note_isolation(now);
     for (int l = 0; l < TB_LINKS; l++) mesh_link_state(now, l);
     for (int d = 0; d < TB_DEVS; d++) rst_prev[d] = in_rst_n[d];
 
