@@ -54,8 +54,11 @@ Port                      Dir  Type                       Use
 ``i_rx_epoch``, ``i_peer_synced`` and the reset pulse are registered on entry.
 Every output comes from a register. ``o_cell_ready`` is registered and is high
 while the spare entry of the two-entry header skid is free and the slot banks have
-room (section 3.2), ``o_beat`` and ``o_beat_valid`` are the head entry of a
-two-entry output skid, and ``o_stats`` is registered one cycle after its events.
+room (section 3.2), ``o_beat`` and ``o_beat_valid`` are the head register of the
+output queue (section 3.4), and ``o_stats`` is registered one cycle after its
+events. ``o_cell_ready`` and ``o_beat_valid`` also pass an AND with ``i_rst_n``,
+because a synchronous reset clears their registers only at the first clock edge
+of the reset.
 ``i_rx_epoch`` of a source must carry its new value no later than the cycle of that
 source's reset pulse. While ``i_rst_n`` is low, and for one cycle per context after
 it (the tables are written with their reset contents), ``o_cell_ready`` and
@@ -67,12 +70,15 @@ it (the tables are written with their reset contents), ``o_cell_ready`` and
 3.1 Storage
 -----------
 
-Every table that is read one entry at a time sits behind ``pk_ram_1r1w`` or
-``pk_ram_sp`` on ASAP7 macros. The following table gives the tables, their shapes
+Every table that is read one entry at a time and every queue of cells, beats,
+items, turns and tokens sits behind ``pk_ram_1r1w`` or ``pk_ram_sp`` on ASAP7
+macros. Flops hold pipeline stages, two-entry skids, the state that is read for
+all contexts at once, and the turn entries with their write history, which several
+ports update in one cycle. The following table gives the RAMs, their shapes
 (entries x bits, full build first) and the loop or count that sets each depth.
 
 =====================  ==================  =============================  =============================================
-Table                  Wrapper             Shape                          Depth set by
+RAM                    Wrapper             Shape                          Depth set by
 =====================  ==================  =============================  =============================================
 Slot banks             ``pk_ram_sp``       4 x (512 / 256) x 1,024        buffer budget of section 8, in four banks
 Free lists             ``pk_fifo_ram``     4 x (512 / 256) x (9 / 8)      every row of a bank can be free
@@ -82,14 +88,35 @@ Context table          ``pk_ram_1r1w``     (1,024 / 128) x (729 / 289)    one re
 Link table             ``pk_ram_1r1w``     (2,048 / 1,024) x 43           one successor word per slot
 Cell information       ``pk_ram_1r1w``     (2,048 / 1,024) x 32           one word per slot: payload bytes, first
                                                                           offset, packet index
-Stream table           ``pk_ram_1r1w``     (1,024 / 128) x 134            one byte stream position per context
+Stream table           ``pk_ram_1r1w``     (1,024 / 128) x 133            one byte stream position per context
 Ready queue            ``pk_fifo_ram``     (1,024 / 128) x (10 / 7)       a context is queued at most once
+Token queue            ``pk_reo_queue``    8 x 40                         push to head takes three cycles and the
+                                                                          count a fourth, so four carry one token
+                                                                          per cycle, and four more cover a token
+                                                                          that becomes several items
+Turn queue             ``pk_reo_queue``    8 x 173                        two cycles of stream lookup, three from
+                                                                          push to head and one for the count, so six
+                                                                          carry one turn per cycle
+Item queue, issued     ``pk_ram_1r1w``     16 x 183                       an item returns its entry six cycles after
+                                                                          its issue at the earliest (landing after two,
+                                                                          readable after three, head register after
+                                                                          five), so six carry one item per cycle, and
+                                                                          the rest covers parser steps that hold the
+                                                                          head
+Item queue, landed     ``pk_ram_1r1w``     16 x 1,089                     same entries, slot data, cell information
+                                                                          and slot view
+Output queue           ``pk_reo_queue``    16 x 1,079                     a run sent in cycle t can leave the head
+                                                                          register in t + 4 and its room returns to
+                                                                          the parser in t + 6, so seven carry one
+                                                                          beat per cycle, and the rest covers
+                                                                          pk_egr_tx stalls
 =====================  ==================  =============================  =============================================
 
-The free lists and the reduced build's ready queue are below the flop limit of the
-wrappers and are placed on macros with ``FORCE_MACRO``, because their read
-multiplexers in flops cost more than the macros. The following table gives the
-state kept in flops.
+``pk_reo_queue`` is a ``pk_ram_1r1w`` with a registered head entry. The free lists,
+the reduced build's ready queue and every queue of the table are below the flop
+limit of the wrappers and are placed on macros with ``FORCE_MACROS``, because
+their storage and read multiplexers in flops cost more cells than the macros.
+The following table gives the state kept in flops.
 
 =====================  ==============================  ================================================
 State                  Shape                           Depth set by
@@ -97,7 +124,6 @@ State                  Shape                           Depth set by
 Header skid            2 x 85                          registered ready, a two-entry skid
                                                        of header fields, link, slots and drop
                                                        flags
-Slot read register     1 x 1,024                       the one read per cycle of all banks
 Turn entries           4 x record                      an entry is held from its load through the three
                                                        cycles of table latency, the walk, the three
                                                        cycles of the age scan and its write-back, so
@@ -106,17 +132,13 @@ Turn entries           4 x record                      an entry is held from its
 Write history          3 x record                      table write to read latency of three cycles
 Context in flight      1 x record, and one 14-bit      the one context the walker serves
                        distance per list
-Token queue            8 x 40                          walker to read side, where one token takes up
-                                                       to four slot reads
-Turn queue             4 x 174                         stream lookup latency of two cycles and the
-                                                       registered credit
 Turns in flight        8 x context                     turns between their stream lookup and their
                                                        stream write-back
-Item and data queues   4 x 250 and 4 x 1,024           slot read latency of three cycles and the
-                                                       registered credit, for one item per cycle
+Queue heads            173, 40, 183 + 1,089, 1,079     one registered head entry per RAM queue
+Run register           1 x (68 + 1,024)                one pipeline stage between parser and aligner
+Residue                1 x 1,024                       the beat in progress
 Parser free and end    2 x 24 and 2 x 11               two-entry skids, so the parser's room test
 queues                                                 reads registers only
-Output skid            2 x 1,079                       registered ready towards pk_egr_tx
 Context flags          10 bits per context             read by all contexts at once on every expiry
                                                        tick: queued, waiting, resume, expired and the
                                                        6-bit oldest stamp
@@ -134,14 +156,17 @@ The input stage checks the source of each cell as it is taken. A cell from a
 source that is not synchronized or whose epoch differs from ``i_rx_epoch`` gets no
 slots and is dropped when it reaches the head of the header skid. A stored cell
 gets its slots in the cycle it is taken, and its payload is written at once. The
-allocator takes the two banks with the most free rows among those that the read
-port does not hold in that cycle, so the one write per bank and the one read never
-meet. Only the header, the receive link and the slot numbers wait in the two-entry
-header skid, and the cell enters the context pipeline from its head entry, where
-its cell information is written. Because the ready is a register, it is raised
-only while three banks have at least three free rows each. That covers the take of
-the current cycle, the read bank of the next and the latency of the free lists, so
-a taken cell always finds its slots. A cell that arrives while the head entry waits
+first 128 payload bytes of a two-slot cell go to an even bank (0 or 2) and the rest
+to an odd bank (1 or 3), so only the odd banks choose between two write words. A
+one-slot cell may take any bank. Among the banks that the read port does not hold in
+that cycle, the allocator takes the one with the most free rows of each kind it
+needs, so the one write per bank and the one read never meet. Only the header, the
+receive link and the slot numbers wait in the two-entry header skid, and the cell
+enters the context pipeline from its head entry, where its cell information is
+written. Because the ready is a register, it is raised only while every bank has
+at least three free rows. That covers the take of the current cycle, the read bank
+of the next and the latency of the free lists, and leaves a bank of each parity
+beside the read bank, so a taken cell always finds its slots. A cell that arrives while the head entry waits
 is kept in the spare entry, and the ready is low until the spare is empty again.
 
 The context pipeline is a read-modify-write over the context table in five stages.
@@ -180,14 +205,20 @@ register stages find the oldest stamp among the list heads for the loss timer.
 3.4 Read side
 -------------
 
-The walker sends one token per popped cell and one at the end of a turn. The fetch
-stage reads the stream position of a context at the first token of its turn. A
-turn that starts while an earlier turn of the same context is still on the read
-side waits until that turn has written its position back. Each token becomes one
-read per slot, with the cell information read beside it. When the read lands three
-cycles later, the slot's limit, the bytes from the start position and the position
-of the cell's first header inside the slot are worked out, and the item and the
-data enter their queues.
+The walker sends one token per popped cell and one at the end of a turn, through
+the token queue. The fetch stage reads the stream position of a context at the
+first token of its turn and places the turn in the turn queue. A turn that starts
+while an earlier turn of the same context is still on the read side waits until
+that turn has written its position back. Each token becomes one item per slot, and
+each item takes an entry of the item queue when it is issued. The issue writes the
+item and the turn's stream position into the first RAM of the queue and starts the
+slot read and the cell information read. Both land two cycles later, when the slot
+word goes from the bank straight into the second RAM together with the cell
+information and the view of the slot: its limit, the bytes from the start position
+and the position of the cell's first header inside the slot. The item queue's head
+register feeds the parser. Every cycle reads the entry behind the head, so a pop
+only chooses between two addresses and the next item is in the head register in the
+following cycle.
 
 The parser keeps the open packet's remaining length, a partly received header, the
 next packet index and the number of bytes of the beat in progress. Per cycle it
@@ -195,14 +226,18 @@ completes one header and passes the following packet bytes, or passes one run of
 packet bytes. A run that ends a packet after a full beat is cut at the beat, so
 each run yields at most one beat. The step uses the registered cursor, the bytes
 left in the slot and the held count, and picks the header bytes at the cursor with
-a shift that keeps only the eight bytes it needs. Beside the step it rotates the
-slot data by the low four bits of the packing offset and registers the run. The
-end of a turn takes a cycle of its own after the last item. Frees, turn ends and
-loss counts leave through small queues and registers, and the parser steps only
-while all of them and the aligner have room, which it reads from registers. The
-aligner finishes the rotation, merges the run with the residue of the beat in
-progress and places full beats in the output skid. The parser supplies the residue
-length with every run, so the aligner keeps no context state.
+a shift that keeps only the eight bytes it needs. The run register takes the slot
+word, the run and the rotation that packs the run behind the held bytes. The end of
+a turn takes a cycle of its own after the last item. Frees, turn ends and loss
+counts leave through small queues and registers, and the parser steps only while
+all of them and the output queue have room, which it reads from registers.
+
+The aligner never stalls. In the cycle after the step it rotates the slot word by
+the run's rotation in three four-way stages and one two-way stage, merges it with
+the residue of the beat in progress and writes full beats into the output queue.
+The parser supplies the residue length with every run, so the aligner keeps no
+context state. The output queue grants room to the parser while it can take every
+run that may still arrive, and its head register drives ``o_beat``.
 
 3.5 Rates
 ---------
@@ -218,12 +253,12 @@ Pops of the walker, several lists                  1 per cycle
 Pops of the walker, one list (loopback)            1 per 2 cycles
 Parser steps                                       1 per cycle, and 1 cycle per turn end
 Beats out, all contexts                            1 per cycle
-One context at 9 KiB packets (measured)            0.734 beats per cycle, 451 Gb/s
+One context at 8 to 9 KiB packets (measured)       0.911 beats per cycle, 560 Gb/s
 =================================================  =================================
 
 The single-context figure is the ``throughput`` test of section 10
-(``make -C dv/unit/pk_reo``). In that test the parser waits for items in about a
-fifth of the cycles, so the read side, not the parser, sets the rate.
+(``make -C dv/unit/pk_reo``). The parser takes one step per header and one per
+slot that a packet continues into, which is about 1.6 steps per packet of 64 bytes.
 
 4 Output to pk_egr_tx
 =====================
@@ -340,7 +375,7 @@ two-slot cells, which pk_seg sends only at the end of a burst, could need more.
 Cells of an unfinished beat take at most two slots per context and are freed by
 the next cell or by the loss timer.
 
-When fewer than three banks have three free rows, ``o_cell_ready`` is low, which
+When any bank has fewer than three free rows, ``o_cell_ready`` is low, which
 stops pk_frx and with it the link credits. The allocator takes the banks with the
 most free rows, which keeps them close to each other, so few slots of a nearly full
 buffer go unused. The frees of released cells lift the stop, because release goes
@@ -398,10 +433,10 @@ Test            Case                                                       Resul
 ``basic``       12 contexts on 3 sources with loopback, 30 % backpressure  300 packets, pass
 ``loss``        one lost cell holding ends and starts of several packets   492 delivered, 8 lost, pass
 ``loss_first``  the same with the first cell of the context lost           395 delivered, 5 lost, pass
-``link_fail``   eight lost cells on one link, about every fourth sequence  recovered in 1,634 cycles, pass
+``link_fail``   eight lost cells on one link, about every fourth sequence  recovered in 1,635 cycles, pass
 ``wrap``        over 2^14 cells on one context with 600-cycle skew         3,000 packets, pass
 ``drops``       stale epoch, unsynchronized and out-of-window cells        counted exactly, pass
-``throughput``  one context, 8 to 9 KiB packets, no backpressure           0.734 beats per cycle, pass
+``throughput``  one context, 8 to 9 KiB packets, no backpressure           0.911 beats per cycle, pass
 ``reset``       peer reset under traffic, new epoch traffic after it       flushed, new traffic exact, pass
 ==============  =========================================================  ==================================
 
@@ -413,40 +448,25 @@ of section 5 removed (``store_late`` tied low), the reduced build recovers only 
 ============
 
 ``make synth UNIT=pk_reo PROFILE=reduced`` synthesizes the unit and times the
-netlist at the slow corner. The current RTL has not been synthesized at either
-profile. The last run of the reduced profile, before the payload of the input skid
-went to the slot banks at once and the bank output registers were merged into the
-slot read register, gave the following figures. The full profile has not been run.
+netlist at the slow corner. The following table gives the figures of the current
+RTL and of the RTL before the queues moved to RAMs. The full profile has not been
+run.
 
-=========================  ===============================
-Figure                     Reduced profile, previous RTL
-=========================  ===============================
-Cells                      173,539
-Macros                     49
-Flops                      27,393
-Slack, netlist             +257.9 ps
-Slack after repair         +236.2 ps
-Failing endpoints          0
-=========================  ===============================
+=========================  ===============  ===============
+Figure                     Current RTL      Previous RTL
+=========================  ===============  ===============
+Cells                      93,398           141,119
+Macros                     106              49
+Flops                      12,109           20,508
+Slack, netlist             -78.4 ps         +352.3 ps
+Slack after repair         +240.1 ps        +240.1 ps
+Failing after repair       0                0
+Deepest path after repair  20 levels        21 levels
+=========================  ===============  ===============
 
-The two changes remove 6,868 flops (3,794 of the input skid and 3,074 of the bank
-output registers) and their enable multiplexers. The unit stays well over the cell
-target of the reduced build. The rest of the beat datapath is kept in flops: the
-data queue (4 x 1,024), the parser's run register, the aligner's rotation stage,
-residue and output skid, and the 1,024-bit rotation itself. The worst path after
-repair of that run goes from the walked entry number through the record multiplexer
-into the walker's copy (20 levels). The following table lists the paths of more
-than 20 levels with their reason.
-
-====================  =====================  ======  ==========  =================================
-Start                 End                    Levels  Slack (ps)  Reason
-====================  =====================  ======  ==========  =================================
-``u_ctx.c4_owner_r``  ``u_slots`` free list  21      +272.8      window check of an arrival, then
-                                                                 the free of a dropped cell
-``u_ctx.state_r``     age arrival flag       21      +326.2      ownership test over the entries,
-                                                                 then the in-order test
-``u_ctx.c4_owner_r``  ``u_walk.delta_r``     21      +329.1      window check, then the new head's
-                                                                 distance
-====================  =====================  ======  ==========  =================================
-
-Each of them passes with more than 200 ps, so they are left as they are.
+The two endpoints that fail as synthesized are buffered by repair. No path after
+repair has more than 20 levels. The worst runs from the walked entry number through
+the window check of an arrival into the walker's list distances. The unit remains
+over the cell target of the reduced build. The largest remaining parts are the
+rotation and merge of the aligner, the slot bank select, the context flags (about
+14,500 cells) and the context table pipeline with its turn entries (about 16,000).

@@ -1,4 +1,5 @@
 rtl/pk_reo/pk_reo_pkg.sv
+rtl/pk_reo/pk_reo_queue.sv
 rtl/pk_reo/pk_reo_slots.sv
 rtl/pk_reo/pk_reo_age.sv
 rtl/pk_reo/pk_reo_ctx.sv

@@ -232,7 +232,6 @@ module pk_reo_age
         hold_r[index]    <= 1'b0;
         resume_r[index]  <= 1'b0;
         expired_r[index] <= 1'b0;
-        oldest_r[index]  <= '0;
       end else begin
         if (expiry_tick && hold_r[index] && (oldest_r[index] == expiry_now_r)) begin
           expired_r[index] <= 1'b1;
@@ -249,7 +248,6 @@ module pk_reo_age
             expired_r[index] <= 1'b0;
           end else if (!queued_r[index] && (!hold_r[index] || resume_r[index])) begin
             hold_r[index]    <= 1'b1;
-            oldest_r[index]  <= i_arrive_stamp;
             expired_r[index] <= 1'b0;
           end
         end
@@ -271,7 +269,6 @@ module pk_reo_age
             expired_r[index] <= 1'b0;
           end else begin
             hold_r[index]    <= i_store_held;
-            oldest_r[index]  <= i_store_oldest;
             expired_r[index] <= store_late;
           end
         end
@@ -279,7 +276,6 @@ module pk_reo_age
         if (resume_take && end_hit) begin
           hold_r[index]    <= 1'b1;
           resume_r[index]  <= 1'b1;
-          oldest_r[index]  <= now_r;
           expired_r[index] <= 1'b0;
         end
 
@@ -289,6 +285,27 @@ module pk_reo_age
           expired_r[index] <= 1'b0;
         end
       end
+    end
+
+    // Oldest stamp, read only while the context holds a cell. An arrival,
+    // a write-back and a turn end never meet on one context, so the three
+    // writes are an AND-OR instead of a priority chain.
+    logic oldest_arrive;
+    logic oldest_store;
+    logic oldest_resume;
+    logic oldest_keep;
+
+    assign oldest_arrive = arrive_hit && !i_arrive_in_order && !queued_r[index] &&
+                           (!hold_r[index] || resume_r[index]);
+    assign oldest_store  = store_hit && !i_store_requeue;
+    assign oldest_resume = resume_take && end_hit;
+    assign oldest_keep   = !(oldest_arrive || oldest_store || oldest_resume);
+
+    always_ff @(posedge i_clk) begin
+      oldest_r[index] <= ({STAMP_W{oldest_arrive}} & i_arrive_stamp) |
+                         ({STAMP_W{oldest_store}} & i_store_oldest) |
+                         ({STAMP_W{oldest_resume}} & now_r) |
+                         ({STAMP_W{oldest_keep}} & oldest_r[index]);
     end
   end
 

@@ -9,7 +9,8 @@ module pk_reo_align
   input  logic              i_clk,
   input  logic              i_rst_n,
 
-  // Runs after the low rotation, taken on every cycle with o_advance
+  // Runs with their slot data. A run may be sent in a cycle with o_advance
+  // high and is taken in the next.
   output logic              o_advance,
   input  logic              i_run_valid,
   input  run_t              i_run,
@@ -22,141 +23,122 @@ module pk_reo_align
   output logic              o_pkt_released
 );
 
-  // Rotation left by 16 bytes per count step, one stage per count bit
-  function automatic logic [BEAT_W-1:0] rotate_high(logic [BEAT_W-1:0] data,
-                                                    logic [ROTATE_HIGH_W-1:0] count);
+  // Rotation left by count bytes in three four-way stages and one two-way
+  // stage. Each four-way stage is an AND-OR of one-hot selects.
+  function automatic logic [BEAT_W-1:0] rotate_left(logic [BEAT_W-1:0] data,
+                                                    logic [SLOT_OFFSET_W-1:0] count);
     logic [BEAT_W-1:0] stage;
+    logic [BEAT_W-1:0] sum;
+    logic [3:0]        pick;
+    int unsigned       step;
     stage = data;
-    for (int unsigned bit_index = 0; bit_index < ROTATE_HIGH_W; bit_index++) begin
-      if (count[bit_index]) begin
-        stage = (stage << (128 << bit_index)) | (stage >> (BEAT_W - (128 << bit_index)));
+    for (int unsigned level = 0; level < 3; level++) begin
+      step = 8 << (2 * level);
+      pick = 4'b0001 << count[2*level+:2];
+      sum  = {BEAT_W{pick[0]}} & stage;
+      for (int unsigned way = 1; way < 4; way++) begin
+        sum = sum | ({BEAT_W{pick[way]}} &
+                     ((stage << (way * step)) | (stage >> (BEAT_W - way * step))));
       end
+      stage = sum;
+    end
+    if (count[SLOT_OFFSET_W-1]) begin
+      stage = (stage << (BEAT_W / 2)) | (stage >> (BEAT_W / 2));
     end
     return stage;
   endfunction
 
-  // Every stage moves while the output skid has its spare entry free
-  logic advance;
-  logic spare_valid_r;
-
-  assign advance   = !spare_valid_r;
-  assign o_advance = advance;
-
   // ---------------------------------------------------------------------------
-  // Stage B: high rotation and masks
+  // Rotation and merge with the residue
   // ---------------------------------------------------------------------------
 
-  logic                  b_valid_r;
-  logic [BEAT_W-1:0]     b_data_r;
-  logic [BEAT_BYTES-1:0] b_keep_r;
-  logic [BEAT_BYTES-1:0] b_used_r;
-  // verilator lint_off UNUSEDSIGNAL
-  // Rotation and held count are spent in this stage
-  run_t                  b_run_r;
-  // verilator lint_on UNUSEDSIGNAL
+  // The stage never stalls. The parser sends a run only while the output
+  // queue has room for every run on its way. A full beat leaves its overflow
+  // at the bottom of the rotated data, which becomes the residue. A short
+  // run only adds to the residue, and a cycle without a run keeps it.
+  logic [BEAT_W-1:0]     rotated;
+  logic [BEAT_BYTES-1:0] keep;
+  logic [BEAT_BYTES-1:0] used;
+  logic [BEAT_W-1:0]     residue_r;
+  logic [BEAT_W-1:0]     merged;
+  logic [BEAT_W-1:0]     masked;
+  logic                  push;
+  egr_beat_t             beat;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      b_valid_r <= 1'b0;
-    end else if (advance) begin
-      b_valid_r <= i_run_valid;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (advance && i_run_valid) begin
-      b_data_r <= rotate_high(i_run_data, i_run.rotate);
-      for (int unsigned index = 0; index < BEAT_BYTES; index++) begin
-        b_keep_r[index] <= (HELD_W'(index) < i_run.held) && (index < REO_SLOT_BYTES);
-        b_used_r[index] <= (BEAT_CNT_W'(index) < i_run.bytes);
-      end
-      b_run_r <= i_run;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Stage C: merge with the residue
-  // ---------------------------------------------------------------------------
-
-  // A full beat leaves its overflow at the bottom of the rotated data, which
-  // becomes the residue. A short run only adds to the residue.
-  logic [BEAT_W-1:0] residue_r;
-  logic [BEAT_W-1:0] merged;
-  logic [BEAT_W-1:0] masked;
-  logic              push;
-  egr_beat_t         beat;
+  assign rotated = rotate_left(i_run_data, i_run.rotate);
 
   always_comb begin
     for (int unsigned index = 0; index < BEAT_BYTES; index++) begin
-      merged[8*index+:8] = b_keep_r[index] ? residue_r[8*index+:8] : b_data_r[8*index+:8];
-      masked[8*index+:8] = b_used_r[index] ? merged[8*index+:8] : 8'h00;
+      keep[index]        = !i_run_valid || (HELD_W'(index) < i_run.held);
+      used[index]        = (BEAT_CNT_W'(index) < i_run.bytes);
+      merged[8*index+:8] = keep[index] ? residue_r[8*index+:8] : rotated[8*index+:8];
+      masked[8*index+:8] = used[index] ? merged[8*index+:8] : 8'h00;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (advance && b_valid_r) begin
-      residue_r <= b_run_r.wrap ? b_data_r : merged;
-    end
+    residue_r <= (i_run_valid && i_run.wrap) ? rotated : merged;
   end
 
-  assign push = advance && b_valid_r && b_run_r.out;
+  assign push = i_run_valid && i_run.out;
 
   always_comb begin
     beat.data        = masked;
-    beat.bytes       = b_run_r.drop ? '0 : b_run_r.bytes;
-    beat.sop         = b_run_r.sop && !b_run_r.drop;
-    beat.eop         = b_run_r.eop;
-    beat.drop        = b_run_r.drop;
-    beat.ctx         = b_run_r.ctx;
-    beat.egr_port    = b_run_r.egr_port;
-    beat.tc          = b_run_r.ctx[TC_W-1:0];
-    beat.src_sysport = b_run_r.src_sysport;
-    beat.length      = b_run_r.length;
+    beat.bytes       = i_run.drop ? '0 : i_run.bytes;
+    beat.sop         = i_run.sop && !i_run.drop;
+    beat.eop         = i_run.eop;
+    beat.drop        = i_run.drop;
+    beat.ctx         = i_run.ctx;
+    beat.egr_port    = i_run.egr_port;
+    beat.tc          = i_run.ctx[TC_W-1:0];
+    beat.src_sysport = i_run.src_sysport;
+    beat.length      = i_run.length;
   end
 
   // ---------------------------------------------------------------------------
-  // Output skid
+  // Output queue
   // ---------------------------------------------------------------------------
 
-  // The head entry drives the port, the spare catches the beat that arrives
-  // while the head is stalled.
-  logic      head_valid_r;
-  egr_beat_t head_r;
-  egr_beat_t spare_r;
-  logic      pop;
+  // Beats wait in a RAM queue whose head register drives the port
+  localparam int unsigned QUEUE   = 16;
+  localparam int unsigned LEVEL_W = $clog2(QUEUE) + 1;
 
-  assign pop = head_valid_r && i_beat_ready;
+  logic [LEVEL_W-1:0] occupancy;
+  logic [LEVEL_W-1:0] held_nxt;
+  logic               pop;
+  logic               advance_r;
+
+  pk_reo_queue #(
+    .WIDTH ($bits(egr_beat_t)),
+    .DEPTH (QUEUE)
+  ) u_queue (
+    .i_clk   (i_clk),
+    .i_rst_n (i_rst_n),
+    .i_push  (push),
+    .i_data  (beat),
+    .o_valid (o_beat_valid),
+    .i_pop   (i_beat_ready),
+    .o_data  (o_beat),
+    .o_count (occupancy)
+  );
+
+  assign pop = o_beat_valid && i_beat_ready;
+
+  // Entries held next cycle. The run in the parser's register next cycle
+  // and the one the parser may send then are not yet seen, so room is kept
+  // for two.
+  assign held_nxt = occupancy + LEVEL_W'(push) - LEVEL_W'(pop);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      head_valid_r  <= 1'b0;
-      spare_valid_r <= 1'b0;
+      advance_r <= 1'b0;
     end else begin
-      if (!head_valid_r || pop) begin
-        head_valid_r  <= spare_valid_r || push;
-        spare_valid_r <= spare_valid_r && push;
-      end else if (push) begin
-        spare_valid_r <= 1'b1;
-      end
+      advance_r <= (held_nxt + LEVEL_W'(2'd2) <= LEVEL_W'(QUEUE));
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!head_valid_r || pop) begin
-      if (spare_valid_r) begin
-        head_r <= spare_r;
-      end else if (push) begin
-        head_r <= beat;
-      end
-    end
-    if (push && (spare_valid_r || (head_valid_r && !pop))) begin
-      spare_r <= beat;
-    end
-  end
-
-  assign o_beat_valid   = head_valid_r;
-  assign o_beat         = head_r;
-  assign o_pkt_released = pop && head_r.eop && !head_r.drop;
+  assign o_advance      = advance_r;
+  assign o_pkt_released = pop && o_beat.eop && !o_beat.drop;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -173,10 +155,9 @@ module pk_reo_align
     (o_beat_valid && !i_beat_ready) |=> (o_beat_valid && $stable(o_beat)))
   else $error("pk_reo_align: output changed while stalled");
 
-  a_skid_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    push |-> !(spare_valid_r && head_valid_r && !pop))
-  else $error("pk_reo_align: output skid overflow");
+  a_run_with_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_run_valid |-> $past(advance_r))
+  else $error("pk_reo_align: run sent without room");
 
   a_run_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

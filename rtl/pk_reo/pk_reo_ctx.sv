@@ -390,17 +390,30 @@ module pk_reo_ctx
     end
   end
 
-  record_t c3_rec;
+  // The newest matching write wins. The choice is made on the match bits
+  // first, so the record passes one AND-OR instead of a chain.
+  record_t            c3_rec;
+  logic [HISTORY:0]   c3_hit;
+  logic [HISTORY:0]   c3_pick;
+  logic               c3_stored;
 
   always_comb begin
-    c3_rec = c3_data_r;
-    for (int unsigned age = HISTORY; age > 0; age--) begin
-      if (hist_valid_r[age-1] && (hist_index_r[age-1] == index_of(c3_op_r.ctx))) begin
-        c3_rec = hist_data_r[age-1];
+    c3_hit[0] = wr_valid && (wr_index == index_of(c3_op_r.ctx));
+    for (int unsigned age = 0; age < HISTORY; age++) begin
+      c3_hit[age+1] = hist_valid_r[age] && (hist_index_r[age] == index_of(c3_op_r.ctx));
+    end
+    for (int unsigned age = 0; age <= HISTORY; age++) begin
+      c3_pick[age] = c3_hit[age];
+      for (int unsigned newer = 0; newer < age; newer++) begin
+        c3_pick[age] = c3_pick[age] && !c3_hit[newer];
       end
     end
-    if (wr_valid && (wr_index == index_of(c3_op_r.ctx))) begin
-      c3_rec = wr_data;
+    c3_stored = (c3_hit == '0);
+
+    c3_rec = record_t'({RECORD_W{c3_stored}} & RECORD_W'(c3_data_r)) |
+             record_t'({RECORD_W{c3_pick[0]}} & RECORD_W'(wr_data));
+    for (int unsigned age = 0; age < HISTORY; age++) begin
+      c3_rec = c3_rec | record_t'({RECORD_W{c3_pick[age+1]}} & RECORD_W'(hist_data_r[age]));
     end
   end
 

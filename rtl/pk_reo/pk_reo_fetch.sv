@@ -24,7 +24,7 @@ module pk_reo_fetch
   // verilator lint_on UNUSEDSIGNAL
   input  cell_info_t        i_info_wr_data,
 
-  // Slot reads, whose data is valid exactly three cycles later
+  // Slot reads, whose data is valid exactly two cycles later
   output logic              o_rd_valid,
   output logic [SLOT_W-1:0] o_rd_slot,
   input  logic [BEAT_W-1:0] i_rd_data,
@@ -48,10 +48,11 @@ module pk_reo_fetch
   localparam int unsigned CTX_INDEX_W = $clog2(CONTEXTS);
   localparam int unsigned SLOTS       = BUILD.reo_slots;
   localparam int unsigned SLOT_INDEX_W = $clog2(SLOTS);
-  localparam int unsigned TURN_DEPTH  = 4;
+  localparam int unsigned TURN_DEPTH  = 8;
+  localparam int unsigned TURN_CNT_W  = $clog2(TURN_DEPTH) + 1;
   localparam int unsigned INFLIGHT    = 8;
-  localparam int unsigned ITEM_DEPTH  = 4;
-  localparam int unsigned ITEM_CNT_W  = $clog2(ITEM_DEPTH + 1);
+  localparam int unsigned QUEUE       = 16;
+  localparam int unsigned QUEUE_W     = $clog2(QUEUE);
   localparam int unsigned FLIGHT_W    = $clog2(INFLIGHT);
 
   typedef struct packed {
@@ -59,11 +60,21 @@ module pk_reo_fetch
     stream_t stream;
   } turn_t;
 
+  // An item as it waits in the queue, without the landing fields
   typedef struct packed {
-    item_t                 item;
-    cell_info_t            info;
-    logic                  read;
-  } entry_t;
+    item_e                    kind;
+    turn_e                    turn;
+    logic                     first;
+    logic                     last;
+    logic                     stale;
+    logic [CTX_W-1:0]         ctx;
+    cell_ref_t                location;
+    logic                     cell_first;
+    logic                     second;
+    logic                     resume;
+    logic [SLOT_OFFSET_W-1:0] start;
+    stream_t                  stream;
+  } meta_t;
 
   // ---------------------------------------------------------------------------
   // Stream table and initialization
@@ -134,15 +145,15 @@ module pk_reo_fetch
   logic [1:0]         lookup_valid_r;
   token_t             lookup_token_r [2];
   logic               turn_push;
-  logic               turn_room;
-  logic [2:0]         turn_count;
+  logic [TURN_CNT_W-1:0] turn_count;
   logic               turn_valid;
   logic               turn_pop;
   turn_t              turn_in;
   turn_t              turn_head;
 
   assign lookup_go = init_done_r && i_token_valid &&
-                     (turn_count + 3'(lookup_valid_r[0]) + 3'(lookup_valid_r[1]) < 3'(TURN_DEPTH)) &&
+                     (turn_count + TURN_CNT_W'(lookup_valid_r[0]) + TURN_CNT_W'(lookup_valid_r[1]) <
+                      TURN_CNT_W'(TURN_DEPTH)) &&
                      !(i_token.first && (hazard || flight_full));
   assign str_rd_en     = lookup_go && i_token.first;
   assign o_token_ready = lookup_go;
@@ -178,17 +189,16 @@ module pk_reo_fetch
   assign turn_in.token   = lookup_token_r[1];
   assign turn_in.stream  = str_rd_data;
 
-  pk_fifo #(
+  pk_reo_queue #(
     .WIDTH ($bits(turn_t)),
     .DEPTH (TURN_DEPTH)
   ) u_turns (
     .i_clk   (i_clk),
     .i_rst_n (i_rst_n),
-    .i_valid (turn_push),
-    .o_ready (turn_room),
+    .i_push  (turn_push),
     .i_data  (turn_in),
     .o_valid (turn_valid),
-    .i_ready (turn_pop),
+    .i_pop   (turn_pop),
     .o_data  (turn_head),
     .o_count (turn_count)
   );
@@ -217,10 +227,8 @@ module pk_reo_fetch
   logic [3:0]               present;
   logic [1:0]               step;
   logic                     more;
-  logic [ITEM_CNT_W-1:0]    item_count;
-  logic [ITEM_CNT_W-1:0]    flight_items;
   logic                     issue;
-  item_t                    item;
+  meta_t                    item;
 
   assign token         = turn_head.token;
   assign resume_due    = token.first && !token_started_r ?
@@ -254,12 +262,7 @@ module pk_reo_fetch
     end
   end
 
-  logic [2:0] issue_valid_r;
-
-  assign flight_items = ITEM_CNT_W'(issue_valid_r[0]) + ITEM_CNT_W'(issue_valid_r[1]) +
-                        ITEM_CNT_W'(issue_valid_r[2]);
-  assign issue        = turn_valid && (item_count + flight_items < ITEM_CNT_W'(ITEM_DEPTH));
-  assign turn_pop     = issue && !more;
+  assign turn_pop = issue && !more;
 
   always_comb begin
     item            = '0;
@@ -331,42 +334,67 @@ module pk_reo_fetch
   end
 
   // ---------------------------------------------------------------------------
-  // Read pipeline
+  // Item queue
   // ---------------------------------------------------------------------------
 
-  logic                    info_rd_en_r;
-  logic [SLOT_INDEX_W-1:0] info_rd_addr_r;
-  cell_info_t              info_rd_data;
-  item_t                   issue_item_r [3];
+  // Items wait in two RAMs of QUEUE entries. The issue writes the item and
+  // its stream position, and two cycles later the landing writes the slot
+  // data, the cell information and the view. The parser takes the head
+  // from one register, which the RAMs refill from behind.
+  typedef struct packed {
+    cell_info_t               info;
+    slot_view_t               view;
+    logic [BEAT_W-1:0]        data;
+  } landed_t;
+
+  typedef struct packed {
+    logic                     second;
+    logic [SLOT_OFFSET_W-1:0] start;
+    logic [QUEUE_W-1:0]       index;
+  } landing_t;
+
+  logic [QUEUE_W:0] tail_r;
+  logic [QUEUE_W:0] land_r;
+  logic [QUEUE_W:0] head_r;
+  logic [QUEUE_W:0] queued;
+
+  assign queued = tail_r - head_r;
+  assign issue  = turn_valid && (queued < (QUEUE_W + 1)'(QUEUE));
+
+  // Read request and cell information, both valid two cycles after issue
+  logic       landing_valid_r [2];
+  landing_t   landing_r       [2];
+  cell_info_t info_rd_data;
 
   pk_ram_1r1w #(
-    .WIDTH ($bits(cell_info_t)),
-    .DEPTH (SLOTS)
+    .WIDTH       ($bits(cell_info_t)),
+    .DEPTH       (SLOTS),
+    .HOLD_OUTPUT (1'b0)
   ) u_info (
     .i_clk     (i_clk),
     .i_wr_en   (i_info_wr_en),
     .i_wr_addr (i_info_wr_slot[SLOT_INDEX_W-1:0]),
     .i_wr_data (i_info_wr_data),
-    .i_rd_en   (info_rd_en_r),
-    .i_rd_addr (info_rd_addr_r),
+    .i_rd_en   (o_rd_valid),
+    .i_rd_addr (item.location.slot[SLOT_INDEX_W-1:0]),
     .o_rd_data (info_rd_data)
   );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      issue_valid_r <= '0;
-      info_rd_en_r  <= 1'b0;
+      landing_valid_r[0] <= 1'b0;
+      landing_valid_r[1] <= 1'b0;
     end else begin
-      issue_valid_r <= {issue_valid_r[1:0], issue};
-      info_rd_en_r  <= o_rd_valid;
+      landing_valid_r[0] <= issue;
+      landing_valid_r[1] <= landing_valid_r[0];
     end
   end
 
   always_ff @(posedge i_clk) begin
-    info_rd_addr_r  <= item.location.slot[SLOT_INDEX_W-1:0];
-    issue_item_r[0] <= item;
-    issue_item_r[1] <= issue_item_r[0];
-    issue_item_r[2] <= issue_item_r[1];
+    landing_r[0].second <= item.second;
+    landing_r[0].start  <= item.start;
+    landing_r[0].index  <= tail_r[QUEUE_W-1:0];
+    landing_r[1]        <= landing_r[0];
   end
 
   // Where the slot's bytes lie is worked out here, so the parser starts
@@ -375,13 +403,12 @@ module pk_reo_fetch
   logic [CELL_OFFSET_W-1:0] land_limit;
   logic [CELL_OFFSET_W-1:0] land_start;
   logic [CELL_OFFSET_W-1:0] land_first;
-  item_t                    land_item;
+  landed_t                  landed;
 
   always_comb begin
-    land_item  = issue_item_r[2];
-    land_base  = land_item.second ? CELL_OFFSET_W'(REO_SLOT_BYTES) : '0;
-    land_start = CELL_OFFSET_W'(land_item.start);
-    if (land_item.second) begin
+    land_base  = landing_r[1].second ? CELL_OFFSET_W'(REO_SLOT_BYTES) : '0;
+    land_start = CELL_OFFSET_W'(landing_r[1].start);
+    if (landing_r[1].second) begin
       land_limit = (info_rd_data.payload_bytes > CELL_OFFSET_W'(REO_SLOT_BYTES)) ?
                    info_rd_data.payload_bytes - CELL_OFFSET_W'(REO_SLOT_BYTES) : '0;
     end else begin
@@ -390,99 +417,150 @@ module pk_reo_fetch
     end
     land_first = info_rd_data.first_offset - land_base;
 
-    land_item.view.base  = land_base;
-    land_item.view.limit = land_limit;
-    land_item.view.avail = (land_limit > land_start) ? land_limit - land_start : '0;
-    land_item.view.hit   = (info_rd_data.first_offset != NO_FIRST_HEADER) &&
-                           (info_rd_data.first_offset >= land_base) &&
-                           (land_first < land_limit);
-    land_item.view.first = land_first;
+    landed.info       = info_rd_data;
+    landed.data       = i_rd_data;
+    landed.view.base  = land_base;
+    landed.view.limit = land_limit;
+    landed.view.avail = (land_limit > land_start) ? land_limit - land_start : '0;
+    landed.view.hit   = (info_rd_data.first_offset != NO_FIRST_HEADER) &&
+                        (info_rd_data.first_offset >= land_base) &&
+                        (land_first < land_limit);
+    landed.view.first = land_first;
   end
 
-  // Slot data waits in a queue of its own, one beat wide. The read takes
-  // three cycles and its credit returns a cycle after the pop, so four
-  // entries keep one item per cycle going.
-  entry_t            entry_in;
-  entry_t            entry_out;
-  logic              entry_room;
-  logic              data_push;
-  logic              data_room;
-  logic              data_valid;
-  logic              data_take;
-  logic [BEAT_W-1:0] data_out;
+  // ---------------------------------------------------------------------------
+  // Head register
+  // ---------------------------------------------------------------------------
 
-  // verilator lint_off UNUSEDSIGNAL
-  // Room is taken from the item credit
-  logic [ITEM_CNT_W-1:0] data_count;
-  // verilator lint_on UNUSEDSIGNAL
+  // Every cycle reads the entry that the head register takes next, assuming
+  // a pop, and the pop of this cycle only picks between two precomputed
+  // addresses. The read is used the next cycle if the parser popped or the
+  // register was empty. An entry is read only from the cycle after its
+  // landing, because a RAM returns old data on a read of the word it writes.
+  logic             head_valid_r;
+  logic             read_ok_r;
+  logic             pop;
+  logic             arrive;
+  logic             head_valid_nxt;
+  logic [QUEUE_W:0] head_nxt;
+  logic [QUEUE_W-1:0] read_index;
+  logic [QUEUE_W:0] landed_count;
+  logic             read_ok;
+  meta_t            meta_rd_data;
+  landed_t          landed_rd_data;
+  meta_t            head_meta_r;
+  landed_t          head_landed_r;
 
-  assign data_push     = issue_valid_r[2] && (land_item.kind == ITEM_SLOT);
-  assign entry_in.item = land_item;
-  assign entry_in.info = info_rd_data;
-  assign entry_in.read = (land_item.kind == ITEM_SLOT);
+  assign pop            = head_valid_r && i_item_ready;
+  assign arrive         = read_ok_r && (!head_valid_r || pop);
+  assign head_valid_nxt = (head_valid_r && !pop) || arrive;
+  assign head_nxt       = head_r + (QUEUE_W + 1)'(pop);
+  assign read_index     = head_nxt[QUEUE_W-1:0] + QUEUE_W'(head_valid_nxt);
+  assign landed_count   = land_r - head_nxt;
+  assign read_ok        = head_valid_nxt ? (landed_count >= (QUEUE_W + 1)'(2'd2)) :
+                                           (landed_count != '0);
 
-  pk_fifo #(
-    .WIDTH ($bits(entry_t)),
-    .DEPTH (ITEM_DEPTH)
-  ) u_items (
-    .i_clk   (i_clk),
-    .i_rst_n (i_rst_n),
-    .i_valid (issue_valid_r[2]),
-    .o_ready (entry_room),
-    .i_data  (entry_in),
-    .o_valid (o_item_valid),
-    .i_ready (i_item_ready),
-    .o_data  (entry_out),
-    .o_count (item_count)
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tail_r       <= '0;
+      land_r       <= '0;
+      head_r       <= '0;
+      head_valid_r <= 1'b0;
+      read_ok_r    <= 1'b0;
+    end else begin
+      if (issue) begin
+        tail_r <= tail_r + 1'b1;
+      end
+      if (landing_valid_r[1]) begin
+        land_r <= land_r + 1'b1;
+      end
+      head_r       <= head_nxt;
+      head_valid_r <= head_valid_nxt;
+      read_ok_r    <= read_ok;
+    end
+  end
+
+  pk_ram_1r1w #(
+    .WIDTH        ($bits(meta_t)),
+    .DEPTH        (QUEUE),
+    .FORCE_MACROS (1'b1),
+    .OUTPUT_REG   (1'b0)
+  ) u_meta (
+    .i_clk     (i_clk),
+    .i_wr_en   (issue),
+    .i_wr_addr (tail_r[QUEUE_W-1:0]),
+    .i_wr_data (item),
+    .i_rd_en   (read_ok),
+    .i_rd_addr (read_index),
+    .o_rd_data (meta_rd_data)
   );
 
-  pk_fifo #(
-    .WIDTH (BEAT_W),
-    .DEPTH (ITEM_DEPTH)
-  ) u_data (
-    .i_clk   (i_clk),
-    .i_rst_n (i_rst_n),
-    .i_valid (data_push),
-    .o_ready (data_room),
-    .i_data  (i_rd_data),
-    .o_valid (data_valid),
-    .i_ready (data_take),
-    .o_data  (data_out),
-    .o_count (data_count)
+  pk_ram_1r1w #(
+    .WIDTH        ($bits(landed_t)),
+    .DEPTH        (QUEUE),
+    .FORCE_MACROS (1'b1),
+    .OUTPUT_REG   (1'b0)
+  ) u_landed (
+    .i_clk     (i_clk),
+    .i_wr_en   (landing_valid_r[1]),
+    .i_wr_addr (landing_r[1].index),
+    .i_wr_data (landed),
+    .i_rd_en   (read_ok),
+    .i_rd_addr (read_index),
+    .o_rd_data (landed_rd_data)
   );
 
-  assign data_take   = o_item_valid && i_item_ready && entry_out.read;
-  assign o_item      = entry_out.item;
-  assign o_item_info = entry_out.info;
-  assign o_item_data = data_out;
+  always_ff @(posedge i_clk) begin
+    if (arrive) begin
+      head_meta_r   <= meta_rd_data;
+      head_landed_r <= landed_rd_data;
+    end
+  end
+
+  always_comb begin
+    o_item            = '0;
+    o_item.kind       = head_meta_r.kind;
+    o_item.turn       = head_meta_r.turn;
+    o_item.first      = head_meta_r.first;
+    o_item.last       = head_meta_r.last;
+    o_item.stale      = head_meta_r.stale;
+    o_item.ctx        = head_meta_r.ctx;
+    o_item.location   = head_meta_r.location;
+    o_item.cell_first = head_meta_r.cell_first;
+    o_item.second     = head_meta_r.second;
+    o_item.resume     = head_meta_r.resume;
+    o_item.start      = head_meta_r.start;
+    o_item.stream     = head_meta_r.stream;
+    o_item.view       = head_landed_r.view;
+  end
+
+  assign o_item_valid = head_valid_r;
+  assign o_item_info  = head_landed_r.info;
+  assign o_item_data  = head_landed_r.data;
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  a_turn_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) turn_push |-> turn_room)
-  else $error("pk_reo_fetch: turn queue overflow");
-
-  a_data_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) data_push |-> data_room)
-  else $error("pk_reo_fetch: data queue overflow");
-
-  a_data_with_item :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) data_take |-> data_valid)
-  else $error("pk_reo_fetch: slot item without its data");
-
-  a_item_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue_valid_r[2] |-> entry_room)
+  a_queue_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) queued <= (QUEUE_W + 1)'(QUEUE))
   else $error("pk_reo_fetch: item queue overflow");
+
+  a_landed_in_queue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((land_r - head_r) <= queued) && ((tail_r - land_r) <= (QUEUE_W + 1)'(2'd2)))
+  else $error("pk_reo_fetch: landing pointer out of range");
+
+  a_head_landed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    head_valid_r |-> (land_r != head_r))
+  else $error("pk_reo_fetch: head register holds an entry not landed");
 
   a_write_in_flight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_str_wr_valid |-> (flight_valid_r[flight_head_r] && (flight_ctx_r[flight_head_r] == i_str_wr_ctx)))
   else $error("pk_reo_fetch: stream write for a turn not in flight");
 `endif
-
-
 
 endmodule

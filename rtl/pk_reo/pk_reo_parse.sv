@@ -22,7 +22,7 @@ module pk_reo_parse
   // verilator lint_on UNUSEDSIGNAL
   input  logic [BEAT_W-1:0]  i_item_data,
 
-  // Runs to the aligner, which moves every stage on i_run_advance
+  // Runs to the aligner, sent only while it grants room
   input  logic               i_run_advance,
   output logic               o_run_valid,
   output run_t               o_run,
@@ -74,19 +74,6 @@ module pk_reo_parse
       end
     end
     return stage[WINDOW_W-1:0];
-  endfunction
-
-  // Rotation left by count bytes, one stage of fixed rotation per count bit
-  function automatic logic [BEAT_W-1:0] rotate_low(logic [BEAT_W-1:0] data,
-                                                   logic [ROTATE_LOW_W-1:0] count);
-    logic [BEAT_W-1:0] stage;
-    stage = data;
-    for (int unsigned bit_index = 0; bit_index < ROTATE_LOW_W; bit_index++) begin
-      if (count[bit_index]) begin
-        stage = (stage << (8 << bit_index)) | (stage >> (BEAT_W - (8 << bit_index)));
-      end
-    end
-    return stage;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -532,8 +519,8 @@ module pk_reo_parse
   // Run register
   // ---------------------------------------------------------------------------
 
-  // The low part of the rotation that packs the run behind the held bytes
-  // is done here, from registers alone, beside the step.
+  // The run carries the slot data and the rotation that packs it behind the
+  // held bytes. The aligner rotates it from these registers.
   logic [SLOT_OFFSET_W-1:0] rotate;
   run_t                     end_run;
   logic                     run_valid_r;
@@ -553,17 +540,17 @@ module pk_reo_parse
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       run_valid_r <= 1'b0;
-    end else if (i_run_advance) begin
+    end else begin
       run_valid_r <= (step_fire && step_run) || (end_fire && end_drop);
     end
   end
 
+  // The aligner takes the run in the next cycle, so the run register loads
+  // in every cycle
   always_ff @(posedge i_clk) begin
-    if (i_run_advance) begin
-      run_r        <= end_pending_r ? end_run : run;
-      run_r.rotate <= end_pending_r ? '0 : rotate[SLOT_OFFSET_W-1:ROTATE_LOW_W];
-      run_data_r   <= rotate_low(i_item_data, rotate[ROTATE_LOW_W-1:0]);
-    end
+    run_r        <= end_pending_r ? end_run : run;
+    run_r.rotate <= end_pending_r ? '0 : rotate;
+    run_data_r   <= i_item_data;
   end
 
   assign o_run_valid = run_valid_r;

@@ -130,12 +130,9 @@ package pk_reo_pkg;
     stream_t                  stream;
   } item_t;
 
-  // Parser to aligner, a byte run of one packet after the low rotation
-  localparam int unsigned ROTATE_LOW_W  = 4;
-  localparam int unsigned ROTATE_HIGH_W = SLOT_OFFSET_W - ROTATE_LOW_W;
-
+  // Parser to aligner, a byte run of one packet and its slot data
   typedef struct packed {
-    logic [ROTATE_HIGH_W-1:0] rotate;
+    logic [SLOT_OFFSET_W-1:0] rotate;
     logic [HELD_W-1:0]        held;
     logic [BEAT_CNT_W-1:0]    bytes;
     logic                     out;

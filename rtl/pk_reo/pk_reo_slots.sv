@@ -20,7 +20,8 @@ module pk_reo_slots
   input  logic [BEAT_W-1:0] i_wr_first,
   input  logic [BEAT_W-1:0] i_wr_second,
 
-  // Slot read. The data is valid exactly three cycles after the request.
+  // Slot read. The data is valid exactly two cycles after the request, for
+  // that cycle only.
   input  logic              i_rd_valid,
   input  logic [SLOT_W-1:0] i_rd_slot,
   output logic [BEAT_W-1:0] o_rd_data,
@@ -136,15 +137,18 @@ module pk_reo_slots
   // ---------------------------------------------------------------------------
 
   // Candidates are the banks with a free row that the read does not hold.
-  // The two with the most free rows are taken, which keeps banks balanced.
-  logic [REO_BANKS-1:0] candidate;
-  logic [REO_BANKS-1:0] ahead      [REO_BANKS];
-  logic [REO_BANKS-1:0] rank_first;
-  logic [REO_BANKS-1:0] rank_second;
+  // The payload's first half always goes to an even bank and its second half
+  // to an odd bank, so only the odd banks choose their write data. A
+  // one-slot cell may take any bank. Within that, the bank with the most
+  // free rows is taken, which keeps the banks balanced.
+  logic [REO_BANKS-1:0]  candidate;
+  logic                  have_even;
+  logic                  have_odd;
+  logic [REO_BANK_W-1:0] even_bank;
+  logic [REO_BANK_W-1:0] odd_bank;
+  logic [REO_BANK_W-1:0] any_bank;
   logic [REO_BANK_W-1:0] first_bank;
   logic [REO_BANK_W-1:0] second_bank;
-  logic                  have_first;
-  logic                  have_second;
 
   always_comb begin
     for (int unsigned bank = 0; bank < REO_BANKS; bank++) begin
@@ -152,39 +156,23 @@ module pk_reo_slots
                         !(rd_valid_r && (bank_of(rd_slot_r) == REO_BANK_W'(bank)));
     end
 
-    for (int unsigned bank = 0; bank < REO_BANKS; bank++) begin
-      for (int unsigned other = 0; other < REO_BANKS; other++) begin
-        ahead[bank][other] = (bank != other) && candidate[other] &&
-                             (!candidate[bank] ||
-                              (free_count_r[other] > free_count_r[bank]) ||
-                              ((free_count_r[other] == free_count_r[bank]) && (other < bank)));
-      end
-    end
+    have_even = candidate[0] || candidate[2];
+    have_odd  = candidate[1] || candidate[3];
+    even_bank = (!candidate[0] || (candidate[2] && (free_count_r[2] > free_count_r[0]))) ?
+                2'd2 : 2'd0;
+    odd_bank  = (!candidate[1] || (candidate[3] && (free_count_r[3] > free_count_r[1]))) ?
+                2'd3 : 2'd1;
+    any_bank  = (!have_even || (have_odd && (free_count_r[odd_bank] > free_count_r[even_bank]))) ?
+                odd_bank : even_bank;
 
-    for (int unsigned bank = 0; bank < REO_BANKS; bank++) begin
-      rank_first[bank]  = candidate[bank] && (ahead[bank] == '0);
-      rank_second[bank] = candidate[bank] && ($countones(ahead[bank]) == 1);
-    end
-
-    first_bank  = '0;
-    second_bank = '0;
-    have_first  = 1'b0;
-    have_second = 1'b0;
-    for (int unsigned bank = REO_BANKS; bank > 0; bank--) begin
-      if (rank_first[bank-1]) begin
-        first_bank = REO_BANK_W'(bank - 1);
-        have_first = 1'b1;
-      end
-      if (rank_second[bank-1]) begin
-        second_bank = REO_BANK_W'(bank - 1);
-        have_second = 1'b1;
-      end
-    end
+    first_bank  = i_alloc_two ? even_bank : any_bank;
+    second_bank = odd_bank;
   end
 
-  // Room for a cell in the next cycle: three banks that keep a free row
-  // after this cycle's take, one of which the read may hold. A freed row
-  // reaches the head of its list within a cycle once two are counted.
+  // Room for a cell in the next cycle: every bank keeps a free row after
+  // this cycle's take, so a bank of each parity is left whichever bank the
+  // read holds. A freed row reaches the head of its list within a cycle
+  // once two are counted.
   logic [REO_BANKS-1:0] roomy;
 
   always_comb begin
@@ -193,8 +181,8 @@ module pk_reo_slots
     end
   end
 
-  assign o_alloc_room             = ($countones(roomy) >= 3);
-  assign o_alloc_ok               = i_alloc_two ? have_second : have_first;
+  assign o_alloc_room             = (roomy == '1);
+  assign o_alloc_ok               = i_alloc_two ? (have_even && have_odd) : (have_even || have_odd);
   assign o_alloc_cell.slot        = slot_of(first_bank, bank_row[first_bank]);
   assign o_alloc_cell.second      = i_alloc_two ? slot_of(second_bank, bank_row[second_bank]) : '0;
   assign o_alloc_cell.two         = i_alloc_two;
@@ -267,19 +255,27 @@ module pk_reo_slots
   // Banks
   // ---------------------------------------------------------------------------
 
-  // One read per cycle reaches the banks, so the bank words share one
-  // output register. It loads in every cycle and the word is taken in the
-  // cycle it is valid.
+  // One read per cycle reaches the banks. The selected bank word goes
+  // straight into the item queue RAM of the read side, which registers it.
+  // The bank is kept one-hot, so the select is one AND-OR per bit.
   logic [REO_BANKS-1:0][BEAT_W-1:0] bank_word;
-  logic [REO_BANK_W-1:0]            read_bank_r;
-  logic [BEAT_W-1:0]                rd_data_r;
+  logic [REO_BANKS-1:0]             read_bank_r;
+  logic [BEAT_W-1:0]                read_word;
 
   always_ff @(posedge i_clk) begin
-    read_bank_r <= bank_of(rd_slot_r);
-    rd_data_r   <= bank_word[read_bank_r];
+    for (int unsigned bank = 0; bank < REO_BANKS; bank++) begin
+      read_bank_r[bank] <= (bank_of(rd_slot_r) == REO_BANK_W'(bank));
+    end
   end
 
-  assign o_rd_data = rd_data_r;
+  always_comb begin
+    read_word = '0;
+    for (int unsigned bank = 0; bank < REO_BANKS; bank++) begin
+      read_word = read_word | ({BEAT_W{read_bank_r[bank]}} & bank_word[bank]);
+    end
+  end
+
+  assign o_rd_data = read_word;
 
   for (genvar bank = 0; bank < REO_BANKS; bank++) begin : g_bank
     localparam logic [REO_BANK_W-1:0] ID = REO_BANK_W'($unsigned(bank));
@@ -292,7 +288,11 @@ module pk_reo_slots
     assign write = take_bank[bank];
     assign read  = rd_valid_r && (bank_of(rd_slot_r) == ID);
     assign addr  = write ? bank_row[bank] : row_of(rd_slot_r);
-    assign wdata = (ID == first_bank) ? i_wr_first : i_wr_second;
+    if (bank % 2 == 0) begin : g_even
+      assign wdata = i_wr_first;
+    end else begin : g_odd
+      assign wdata = i_alloc_two ? i_wr_second : i_wr_first;
+    end
 
     pk_ram_sp #(
       .WIDTH      (BEAT_W),

@@ -82,26 +82,23 @@ module pk_reo_walk
   logic   token_push;
   logic   token_room;
   token_t token;
+  logic [$clog2(TOKEN_DEPTH):0] token_count;
 
-  // verilator lint_off UNUSEDSIGNAL
-  // Room is taken from o_ready
-  logic [$clog2(TOKEN_DEPTH + 1)-1:0] token_count;
-  // verilator lint_on UNUSEDSIGNAL
-
-  pk_fifo #(
+  pk_reo_queue #(
     .WIDTH ($bits(token_t)),
     .DEPTH (TOKEN_DEPTH)
   ) u_tokens (
     .i_clk   (i_clk),
     .i_rst_n (i_rst_n),
-    .i_valid (token_push),
-    .o_ready (token_room),
+    .i_push  (token_push),
     .i_data  (token),
     .o_valid (o_token_valid),
-    .i_ready (i_token_ready),
+    .i_pop   (i_token_ready),
     .o_data  (o_token),
     .o_count (token_count)
   );
+
+  assign token_room = (token_count < ($clog2(TOKEN_DEPTH) + 1)'(TOKEN_DEPTH));
 
   // ---------------------------------------------------------------------------
   // Context in flight

@@ -21,7 +21,7 @@ SIM_REDUCED := $(BUILD_DIR)/reduced/Vtb_pk_reo
 SIM_FULL    := $(BUILD_DIR)/full/Vtb_pk_reo
 SIM_MACRO   := $(BUILD_DIR)/macro/Vtb_pk_reo
 
-VERILATOR := verilator --binary --timing --assert -j 4 -O2 --top-module tb_pk_reo \
+VERILATOR := verilator --binary --timing --assert -j 2 -O2 --top-module tb_pk_reo \
              -Wno-fatal -Wno-lint -Wno-style
 # Compile without the precompiled header: a header that the compiler
 # finds unusable (seen under load) otherwise fails the build.
