@@ -30,9 +30,9 @@ a single queue as well as from many, and one beat per cycle for longer packets.
 2 Ports
 =======
 
-The following table lists the ports. Every output comes from a flop, and
-``o_tvalid`` is also gated by ``i_rst_n``, so that the host stream is idle from the
-first cycle of a reset.
+The following table lists the ports. Every output comes from a flop. The top
+level gates ``o_tvalid`` with ``i_rst_n``, so that the host stream is idle from
+the first cycle of a reset.
 
 ==========================  ===  =========================  =========================================
 Port                        Dir  Type                       Use
@@ -67,21 +67,21 @@ derived in section 3.4.
 ---------
 
 Each context's open packet is kept in a context table, one one-read one-write RAM
-entry per reorder context, holding the admitted and overrun marks, the first, last
-and second page, the next beat within the page, pages taken and pages still
-reserved, and the packet's port, class, source and length. An open flag per
-context sits in flops, so the table needs no clearing after reset. The following
-table gives the stages.
+entry per reorder context, holding the open flag, the admitted and overrun marks,
+the first, last and second page, the next beat within the page, pages taken and
+pages still reserved, and the packet's port, class, source and length. A beat reads
+its entry at X0 and writes it back at X2, and the writes of the two cycles before
+are forwarded. The table is cleared by a walk over the contexts after reset.
+The following table gives the stages.
 
 =======  ======================================================================
 Stage    Work
 =======  ======================================================================
 X0       beat taken, payload written to its write slot, context table read
-X1       pages needed from the length, open flag read
-X2       context state (RAM, or the writes of the two cycles before it) and
-         open flag (or the write of the cycle before), admission, page taken
-         from the pool, page linked, state written back, write command
-         written to the beat's slot
+X1       pages needed from the length
+X2       context state (RAM, or the writes of the two cycles before it),
+         admission, page taken from the pool, page linked, state written
+         back, write command written to the beat's slot
 I        oldest slot not yet issued: payload and command read, at X1 at the
          earliest
 W1       wait for the RAMs
@@ -108,8 +108,9 @@ A pool of up to six pages is taken from the allocator ahead of need. Its pages c
 from banks away from the reader at the time they are taken. ``o_beat_ready`` is a
 flop. It is set when a write slot and a pool page are free for the beat of the next
 cycle, counting the beat taken in the current cycle and the two beats ahead of it
-for the pool, and none of the current cycle's commits or frees. It stays low for
-the 256 cycles after reset in which the queue totals are cleared (section 3.3).
+for the pool, and none of the current cycle's commits or frees. It stays low after
+reset while the queue totals (256 cycles, section 3.3) and the context table (one
+cycle per context, 128 in the reduced and 1,024 in the full profile) are cleared.
 
 3.2 Admission
 -------------
@@ -133,22 +134,26 @@ except at the top level, where a pop leaves it and asks for the exact count. Exa
 counts are wrapping totals of enqueues and of pops per queue, each total updated by
 its own read-modify-write pipeline in a one-read one-write RAM, with the two writes
 before it forwarded. The enqueue totals are kept twice, so that the pop pipeline
-has its own read port. A pop reads both totals at S1. At S3 the difference is
-taken with the enqueues and pops of the cycles before that the reads missed, all
-from registers. At S4 the operations of the S3 cycle are added and the level is
-set, and the level logic applies the operations of the S4 cycle on top, so no late
-select enters the arithmetic. The level therefore comes back five
-cycles after the pop, so at most four pops of a queue are unresolved at a time,
-and a queue at the top level holds at least three packets. The flags are exact at
-every level. The totals RAMs are cleared by a walk
-over the 256 queues after reset, and no beat is taken during the walk.
+has its own read port. An enqueue is taken by the queues two cycles after its
+command commits, when its total has been read, so that its level step and its
+total write fall in one cycle. A pop reads both totals at S1. At S3 the difference
+is taken with the enqueues and pops of the cycles before that the reads missed,
+all from registers. At S4 the operations of the S3 cycle are added and the level
+is set, and the level logic applies the operations of the S4 cycle on top, so no
+late select enters the arithmetic. The level therefore comes back five cycles
+after the pop, so at most four pops of a queue are unresolved at a time, and a
+queue at the top level holds at least three packets. The flags are exact at every
+level. The totals RAMs are cleared by a walk over the 256 queues after reset, and
+no beat is taken during the walk.
 
-A pop leaves its sub-list empty when the queue held at most two packets, and an
-enqueue finds its sub-list empty when the queue held at most one, counting the other
-operation of the same cycle. Heads and tails are one-read one-write RAMs addressed
-by (queue, sub-list). Packets are linked through a packet-next RAM, and a
-descriptor RAM indexed by the first page holds length, source and second page,
-written at the packet's last beat.
+The sub-list of an enqueue is the low bit of the queue's enqueue total before it,
+and the sub-list of a pop is the low bit of its pop total, known at S3. No
+per-queue parity is kept in flops. A pop leaves its sub-list empty when the queue
+held at most two packets, and an enqueue finds its sub-list empty when the queue
+held at most one, counting the other operation of the same cycle. Tails are a
+one-read one-write RAM addressed by (queue, sub-list). Packets are linked through
+a packet-next RAM, and a descriptor RAM indexed by the first page holds length,
+source and second page, written at the packet's last beat.
 
 An enqueue reads the old tail and writes the new one in the same cycle, which
 returns the old word, and writes the link into the old tail two cycles later. A
@@ -156,28 +161,39 @@ pop reads that link no earlier than three cycles after the enqueue, so it always
 finds it. When the enqueue finds its sub-list empty, the new page is the head.
 
 A head is written at an enqueue into an empty sub-list and when a pop advances
-the sub-list, which would be two writes in one cycle. The heads are therefore two
-RAMs, one for each writer, and a flag per sub-list in flops tells which holds the
-current head. The flag is read with the RAMs. The following table gives the pop
-stages.
+the sub-list, which would be two writes in one cycle. The heads therefore have a
+RAM for each writer, one per sub-list and addressed by queue, so that S1 reads the
+heads of both sub-lists before the pop's sub-list is known. Every head word
+carries a tag bit, and the enqueue RAM holds the current head while its tag
+differs from the pop RAM's. An enqueue into an empty sub-list writes the inverse
+of the pop tag. A pop that writes a head copies the enqueue tag it read at S1,
+which no enqueue can have changed in between, because the sub-list stays
+non-empty. The enqueue reads the pop tag from a copy of its own, together with
+its total, and takes the pop head writes of the two cycles before its head write
+from registers. The pop RAMs and the copy are cleared with the totals after reset.
+The following table gives the pop stages.
 
 =======  ======================================================================
 Stage    Work
 =======  ======================================================================
 S0       port round-robin over ports with packets and xoff low, highest class,
-         levels and parities updated for the pop and the enqueue
-S1       head RAMs, head flag and, for a held packet, the held list read;
-         sub-list emptied or not, from the level; totals read
+         levels updated for the pop and the enqueue
+S1       head RAMs of both sub-lists and, for a held packet, the held list
+         read; sub-list emptied or not, from the level; totals read
 S2       wait for the RAMs
-S3       head chosen, next-pointer and descriptor reads, pop total written,
-         difference of the totals taken
+S3       sub-list from the pop total, head chosen by the tags, next-pointer
+         and descriptor reads, pop total written, difference of the totals
+         taken
 S4       wait for the RAMs, level set from the exact count after a pop at
          the top level
 S5       next pointer written as the new head, packet into the packet FIFO
 =======  ======================================================================
 
 A pop that returns its next pointer at S5 hands it to the next pop of the same
-sub-list if that pop is in S1 to S3, and then does not write it. Only the last pop
+sub-list if that pop is in S1 to S3, and then does not write it. Pops of a queue
+take its sub-lists in turn, so a younger pop of the same queue is on the same
+sub-list when an odd number of pops of that queue lie between the two in the
+pipeline, which is known before the younger pop's own sub-list is. Only the last pop
 of a burst writes the head RAM, so no stale head can land after an enqueue has
 set a new one, and a pop that follows two cycles behind another of its sub-list
 takes the pointer in the cycle it returns.
@@ -192,7 +208,8 @@ which returns before page *k* + 1 ends. The first and second pages come with the
 descriptor, so a packet starts without a bubble. The bank of the next page to be
 read, or of the next packet's first page, is published to the allocator. A page is
 freed when its last beat's data returns. Read metadata (byte count, last,
-sideband, page to free) waits in a FIFO beside the fixed read latency.
+sideband, page to free) moves in a three-stage pipeline beside the page memory,
+which returns every read exactly three cycles after it.
 
 ``i_xoff`` is registered once, and the register serves both the selection at S0 and
 the reader. Before the reader issues a packet's first beat it checks the register
@@ -212,21 +229,43 @@ from the pop pipeline and the packet FIFO, which hold seven between them, and fr
 the reader, which holds one, and no new packet of the port is popped from its
 queues while its list is not empty.
 
-Read data passes an output FIFO to the output register that drives the host
-stream. The beats are kept in a RAM FIFO and their sideband in flops. A beat holds
-an output credit from the cycle after its read until it moves to the output
-register, which is five cycles (four in the page memory, one in the FIFO). A read
-needs a free credit in its own cycle, so six credits keep one beat per cycle, and
-the output FIFO is six beats deep.
+Read data goes to the output register that drives the host stream. A returning
+beat is loaded at once when nothing older waits and the register is empty or
+being taken. Otherwise it waits, with its sideband, in a skid register or in a
+store of six words. The store is a one-read one-write RAM used without its output
+register. Its head word is read in the cycle before it is loaded, and the read
+address already follows the current cycle's load, so the store gives one word per
+cycle. A word written in a cycle can only be read in the next one, so a beat that
+would be the only word in the store goes to the skid register instead, which is
+loaded ahead of the store. Beats therefore leave in read order with no gap on the
+stream while any of them waits.
 
-The xoff bound follows from the credits. Let xoff be sampled high at edge E. No first
-beat of the port is read from the cycle that begins at E on. Beats read before E and not yet
-presented are at most six: the credited beats and a beat loaded into the output
-register at E. A beat already presented before E is either a continuation or a
-start before E. So at most six packets start after E, their first beats are among
-the first six new beats on the stream, and with ``i_tready`` high from E on the last
-of them appears no later than the seventh cycle, behind the beat that was on the
-stream at E and five others.
+A read takes an output credit and holds it until its beat is loaded into the
+output register. The following table gives the cycle of that load, counted from
+the read, on each path, which is also the number of cycles the credit is held.
+
+===============================  ============  =================================
+Path                             Load cycle    Steps after the page memory
+===============================  ============  =================================
+direct                           3             loaded as the data returns
+skid register                    4             one cycle in the register
+store                            5             written, read, loaded
+===============================  ============  =================================
+
+A read needs a free credit in its own cycle, so six credits keep one beat per
+cycle on every path. The store never holds more words than there are credits, so
+it is six words deep.
+
+The xoff bound follows from the credits. Let xoff be sampled high at edge E. No
+first beat of the port is read from the cycle that begins at E on. Beats read
+before E that are presented at E or later are at most six: the credited beats at
+E, and a beat loaded into the output register in the cycle before E, whose credit
+was free by then. A beat already presented before E is either a continuation or a
+start before E. So at most six packets start after E, and their first beats are
+among the first six new beats on the stream. The last read before E returns by
+the third cycle, and no waiting beat is held back, so with ``i_tready`` high from
+E on the last of them appears no later than the seventh cycle, behind the beat
+that was on the stream at E and five others.
 
 3.5 Dropped chains
 ------------------
@@ -246,8 +285,10 @@ Pages it never took are released when it closes (a packet shorter than its lengt
 field) or is dropped, and every page it took is released when the reader or the
 chain walker frees it. Each page is released exactly once, so the occupancy of a
 port with nothing buffered is zero. A first beat that is not admitted charges
-nothing. Events pass two register stages to the per-port counters, one event of
-each kind per cycle. The arrival report of a first beat, admitted or not, leaves in
+nothing. An admission, a returned reservation and a page free can occur in one
+cycle. They are registered, merged into at most three signed changes for distinct
+ports (events of one port add up in one change), and registered again, and each
+port's counter then adds the change for its port.
 the cycle the occupancy first includes the packet, which pk_egr_sched relies on.
 
 Held packets stay in the buffer, so they stay in the occupancy.
@@ -261,17 +302,15 @@ The following table gives the storage and the loop that sets each depth.
 Storage                 Full             Reduced          Kind         Depth from
 ======================  ===============  ===============  ===========  =================================
 page memory             4,096 pages      1,024 pages      page memory  buffer size
-context table           1,024 x 87       128 x 81         RAM 1r1w     one entry per reorder context
-open flags              1,024            128              flops        one per context
+context table           1,024 x 88       128 x 82         RAM 1r1w     one entry per reorder context
 page-next pointers      4,096 x 12       1,024 x 10       RAM 1r1w     one per page
 packet-next pointers    4,096 x 12       1,024 x 10       RAM 1r1w     one per page
 descriptors             4,096 x 38       1,024 x 36       RAM 1r1w     one per first page
 queue tails             512 x 12         512 x 10         RAM 1r1w     one per sub-list
-queue heads, enqueue    512 x 12         512 x 10         RAM 1r1w     one per sub-list
-queue heads, pop        512 x 12         512 x 10         RAM 1r1w     one per sub-list
-head flags              512              512              flops        one per sub-list
+queue heads, enqueue    2 x 256 x 13     2 x 256 x 11     RAM 1r1w     one per sub-list, with tag
+queue heads, pop        2 x 256 x 13     2 x 256 x 11     RAM 1r1w     one per sub-list, with tag
+pop tag copies          2 x 256 x 1      2 x 256 x 1      RAM 1r1w     one per sub-list
 queue levels            256 x 3          256 x 3          flops        read by every selection
-sub-list parities       256 x 2          256 x 2          flops        read by every selection
 enqueue totals, twice   2 x 256 x 13     2 x 256 x 11     RAM 1r1w     one per queue
 pop totals              256 x 13         256 x 11         RAM 1r1w     one per queue
 held lists              256 x 15         256 x 13         RAM 1r1w     8 per port, section 3.4
@@ -279,18 +318,19 @@ write slot payloads     16 x 1,024       as full          RAM 1r1w     section 4
 write slot commands     16 x 43          16 x 39          RAM 1r1w     as the payloads
 page pool               6                as full          flops        three beats, each may take a
                                                                        page, plus the refill delay
-packet FIFO             7                as full          flops        six cycles from pop to FIFO
+packet FIFO             7 x 59           7 x 55           RAM FIFO     six cycles from pop to FIFO
                                                                        exit, plus one
-read metadata FIFO      6                as full          flops        output credits
-output FIFO             6 x 1,024        as full          RAM FIFO     output credits, section 3.4
+read metadata           3 stages         as full          flops        page memory read latency
+output store            6 x 1,053        as full          RAM 1r1w     output credits, section 3.4
+skid register           1 beat           as full          flops        store write-to-read cycle
 output register         1 beat           as full          flops        host stream from a flop
 ======================  ===============  ===============  ===========  =================================
 
-The output FIFO is ``pk_fifo_ram``: a one-read one-write RAM behind four prefetch
-registers, which take the two-cycle read latency, so a word pushed into an empty
-FIFO bypasses the RAM. The held lists, the totals and the write slot commands are
-below the 4,096-bit limit and are put on macros with the wrapper's ``FORCE_MACROS``
-option, because the macros cost less than the flops and their read multiplexer.
+The packet FIFO is ``pk_fifo_ram``, a one-read one-write RAM behind four prefetch
+registers. The heads, the pop tag copies, the held lists, the totals, the write
+slot commands and the packet FIFO are below the 4,096-bit limit and are put on macros with the wrapper's
+``FORCE_MACROS`` option, because the macros cost less than the flops and their
+read multiplexer. The output store holds a beat and its sideband in each word.
 
 4.1 Write slot depth
 --------------------
@@ -334,8 +374,10 @@ enqueue and pop of one queue in one cycle           both done; a pop that emptie
                                                     as its head
 pops of one sub-list two to four cycles apart       the later pop takes the earlier one's
                                                     next pointer, the earlier writes no head
-head written by enqueue and by pop in one cycle     different RAMs; the flag takes the
-                                                    enqueue, assertion ``a_one_head_write``
+head written by enqueue and by pop in one cycle     different RAMs and sub-lists, assertion
+                                                    ``a_one_head_write``
+pop head write in the two cycles before an          its tag is forwarded to the enqueue
+enqueue fills the same sub-list
 packet of a port in xoff at the reader              held, appended to the port's held list
 packet of a port with held packets at the reader    held, appended behind them
 held packet at the reader with xoff high again      stays at the head of the held list
@@ -346,6 +388,10 @@ write refused by the page memory                    issued again from its slot, 
 enqueues and pops of a queue while its exact count  counted into the count at S3 and S4,
 is on its way                                       which sets the level, assertion
                                                     ``a_exact_count``
+beat returning while older beats wait for the       behind them, in the skid register or the
+host                                                store, assertion ``a_return_placed``
+admission, returned reservation and page free of    merged into one occupancy change,
+one port in one cycle                               assertion ``a_occ_changes_distinct``
 reader and chain walker on the next-pointer RAM     the reader goes first
 reader and chain walker on the free port            the reader goes first
 first beat on a context with a packet open          protocol error: the old chain is freed,
@@ -399,18 +445,16 @@ xoff backpressure       eight contexts, 40 % ready, random xoff, drop beats
 Three runs are made: two with the RAM wrappers in flops (one from zero, one from
 random initial state) and one with the ASAP7 macro models (``PK_MACRO_MODELS``). The
 following table gives the measured results, the same in every run except where
-noted. The 64-byte and 128-byte phases fall short of one packet per cycle, because
-the page memory does not read a beat in a cycle in which it takes a write, and
-they end the run in XFAIL, which the testbench reports as a known issue.
+noted.
 
 ===========================================  ===========================================
 Measurement                                  Result
 ===========================================  ===========================================
-64-byte packets, one queue                   2,000 packets in 2,219 cycles
-128-byte packets, one queue                  2,000 packets in 2,474 cycles
-9,216-byte packets, one queue                2,000 packets in 144,877 cycles (72.4 each)
+64-byte packets, one queue                   2,000 packets in 2,000 cycles
+128-byte packets, one queue                  2,000 packets in 2,000 cycles
+9,216-byte packets, one queue                2,000 packets in 143,929 cycles (72.0 each)
 most packets started after xoff              6
-latest start after xoff, ready high          seventh cycle
+latest start after xoff, ready high          seventh cycle (sixth in the macro-model run)
 ===========================================  ===========================================
 
 The top-level tests cover pk_egr_tx in the system, ``xoff_hold`` among them.
@@ -420,27 +464,33 @@ The top-level tests cover pk_egr_tx in the system, ``xoff_hold`` among them.
 
 The unit is synthesized and timed with ``make synth UNIT=pk_egr_tx PROFILE=reduced``
 and ``PROFILE=full`` at the slow corner with ideal clocks, with the flow's default
-memory limit of 4,096 bits. The following table gives the results. The column
-marked a122242 was measured before the write slots of section 3.1 and the queue
-levels of section 3.3, with a payload FIFO and exact queue counts in flops (its
-full-profile column before that, with a count adder per queue). The full profile
-of the present queue and write path was measured on d8e8fdf, before slots issued
-at X1, which adds two command registers. The reduced profile of the present design
-was not measured. Layout was not run.
+memory limit of 4,096 bits. The following table gives the results, with the
+earlier design described below for comparison (its reduced column measured on
+0a0c457, its full column on d8e8fdf). Layout was not run.
 
-===============================  ==============  ==============  ==============
-Figure                           Reduced         Full            Full
-                                 (a122242)       (a122242)       (d8e8fdf)
-===============================  ==============  ==============  ==============
-cells, macros included           269,330         286,549         186,160
-macros                           118             332             362
-flops                            38,656          not recorded    21,524
-worst slack as synthesized       +463.4 ps       -1,296.2 ps     -1,362.2 ps
-worst slack after repair         +417.2 ps       +290.0 ps       +203.9 ps
-logic levels of the worst path   14              15              18
-===============================  ==============  ==============  ==============
+===============================  ==============  ==============  ==============  ==============
+Figure                           Reduced         Full            Reduced         Full
+                                                                 (earlier)       (earlier)
+===============================  ==============  ==============  ==============  ==============
+cells, macros included           62,378          70,304          99,081          186,160
+macros                           237             347             232             362
+flops                            8,212           8,533           14,217          21,524
+worst slack as synthesized       -111.6 ps       -1,746.3 ps     -103.1 ps       -1,362.2 ps
+worst slack after repair         +171.1 ps       +128.8 ps       +308.7 ps       +203.9 ps
+logic levels of the worst path   17              19              17              18
+===============================  ==============  ==============  ==============  ==============
 
-The unit misses the target of about 60,000 cells. Its largest parts are now the
-page memory (per-bank write select, row select and bank output registers), the
-output FIFO with four 1,024-bit prefetch registers, and the per-queue levels with
-their update logic.
+The earlier design kept the output FIFO with four 1,024-bit prefetch registers and
+a RAM output register, a read metadata FIFO, exact per-port occupancy adders with
+their own registers, an open flag per context, per-queue sub-list parities and
+head flags in flops, and a packet FIFO in flops. The two new columns were measured
+with a level update that took the exact count after the step of the current
+cycle, which put the pop selection ahead of a fan-out to all 256 levels. Every
+path below +200 ps after repair started at a level and ended at a level, the S1
+registers or the held-list flags. The present RTL takes the exact count ahead of
+the step, as the earlier design did, and has not been through ``make synth``.
+
+The largest parts left are the page memory (per-bank write select and the output
+select into its read register, about 19,000 cells at the reduced profile), the
+per-queue levels with their update logic (about 9,000), and the output register
+with the skid register and their selects (about 8,000).

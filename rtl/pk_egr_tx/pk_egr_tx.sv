@@ -44,6 +44,7 @@ module pk_egr_tx
 
   // Open packet of one reorder context
   typedef struct packed {
+    logic                 open;
     logic                 admitted;
     logic                 bad;
     logic                 odd;
@@ -181,8 +182,6 @@ module pk_egr_tx
   logic                      x2_valid_r;
   beat_info_t                x2_r;
   logic       [  NEED_W-1:0] x2_need_r;
-  logic                      x2_open_r;
-  logic       [CONTEXTS-1:0] open_r;
   ctx_state_t                ctx_rd_data;
 
   // Slot pointers of the write path, one bit wider than a slot index
@@ -203,8 +202,9 @@ module pk_egr_tx
   logic ready_r;
   logic ready_nxt;
   logic queue_init_done;
+  logic ctx_clear_busy_r;
 
-  assign ready_nxt = queue_init_done &&
+  assign ready_nxt = queue_init_done && !ctx_clear_busy_r &&
                      ((slots_used + (WRITE_SLOT_W + 1)'(accept)) < (WRITE_SLOT_W + 1)'(WRITE_SLOTS)) &&
                      (pool_count > ($clog2(POOL_DEPTH + 1))'(in_flight + 2'(accept)));
 
@@ -247,7 +247,6 @@ module pk_egr_tx
     end
     if (x1_valid_r) begin
       x2_r <= x1_r;
-      x2_open_r <= open_r[x1_r.ctx];
       x2_need_r <= NEED_W'(({1'b0, x1_r.length} + (LEN_W + 1)'(PAGE_BYTES - 1)) >> PAGE_SHIFT) +
                    NEED_W'(x1_r.length == '0);
     end
@@ -297,7 +296,6 @@ module pk_egr_tx
   logic                        hist1_valid_r;
   logic       [    CTXI_W-1:0] hist1_addr_r;
   ctx_state_t                  hist1_data_r;
-  logic                        hist1_open_r;
   logic                        hist2_valid_r;
   logic       [    CTXI_W-1:0] hist2_addr_r;
   ctx_state_t                  hist2_data_r;
@@ -309,8 +307,6 @@ module pk_egr_tx
 
   ctx_state_t                  cur;
   ctx_state_t                  nxt;
-  logic                        cur_open;
-  logic                        nxt_open;
   logic                        admit;
   logic                        take_page;
   logic                        link_valid;
@@ -337,13 +333,10 @@ module pk_egr_tx
     if (hist1_valid_r && (hist1_addr_r == x2_r.ctx)) begin
       cur = hist1_data_r;
     end
-    // Open flag, forwarded from the beat ahead
-    cur_open = (hist1_valid_r && (hist1_addr_r == x2_r.ctx)) ? hist1_open_r : x2_open_r;
   end
 
   always_comb begin
     nxt           = cur;
-    nxt_open      = cur_open;
     admit         = 1'b0;
     take_page     = 1'b0;
     link_valid    = 1'b0;
@@ -362,7 +355,7 @@ module pk_egr_tx
 
     if (x2_valid_r) begin
       // A start on a context that still has a packet open discards the old one
-      if (x2_r.sop && cur_open) begin
+      if (x2_r.sop && cur.open) begin
         stat_protocol = 1'b1;
         if (cur.admitted) begin
           nxt.admitted     = 1'b0;
@@ -377,7 +370,7 @@ module pk_egr_tx
       // First beat and admission
       if (x2_r.sop) begin
         arrival_valid   = 1'b1;
-        nxt_open        = 1'b1;
+        nxt.open        = 1'b1;
         nxt.admitted    = 1'b0;
         nxt.bad         = 1'b0;
         nxt.port        = x2_r.port;
@@ -386,7 +379,7 @@ module pk_egr_tx
         nxt.length      = x2_r.length;
         nxt.pages       = '0;
         nxt.pages_left  = '0;
-        if (x2_r.drop || (cur_open && cur.admitted)) begin
+        if (x2_r.drop || (cur.open && cur.admitted)) begin
           // The new packet is discarded when its context broke the protocol
           nxt.admitted = 1'b0;
         end else if ((PG_W + 1)'(x2_need_r) <= avail_r) begin
@@ -408,7 +401,7 @@ module pk_egr_tx
         end else begin
           stat_overflow = 1'b1;
         end
-      end else if (!cur_open) begin
+      end else if (!cur.open) begin
         stat_protocol = 1'b1;
       end else if (cur.admitted && !cur.bad && !x2_r.drop) begin
         // Second beat of the page, or a new page
@@ -436,8 +429,8 @@ module pk_egr_tx
       end
 
       // Close the packet at its last beat
-      if (x2_r.eop && nxt_open) begin
-        nxt_open = 1'b0;
+      if (x2_r.eop && nxt.open) begin
+        nxt.open = 1'b0;
         if (nxt.admitted && (x2_r.drop || nxt.bad)) begin
           stat_aborted     = 1'b1;
           cmd.drop_chain   = 1'b1;
@@ -469,27 +462,38 @@ module pk_egr_tx
   assign desc_wr_page  = nxt.head;
   assign desc_wr_data  = {nxt.length, nxt.src_sysport, nxt.second};
 
-  assign ctx_wr_en     = x2_valid_r;
-  assign ctx_wr_addr   = x2_r.ctx;
-  assign ctx_wr_data   = nxt;
+  // The context table is cleared by a walk after reset, and no beat is
+  // taken before the walk ends
+  logic [CTXI_W-1:0] ctx_clear_addr_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ctx_clear_busy_r <= 1'b1;
+      ctx_clear_addr_r <= '0;
+    end else if (ctx_clear_busy_r) begin
+      ctx_clear_addr_r <= ctx_clear_addr_r + 1'b1;
+      if (ctx_clear_addr_r == CTXI_W'(CONTEXTS - 1)) begin
+        ctx_clear_busy_r <= 1'b0;
+      end
+    end
+  end
+
+  assign ctx_wr_en     = x2_valid_r || ctx_clear_busy_r;
+  assign ctx_wr_addr   = ctx_clear_busy_r ? ctx_clear_addr_r : x2_r.ctx;
+  assign ctx_wr_data   = ctx_clear_busy_r ? '0 : nxt;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       hist1_valid_r <= 1'b0;
       hist2_valid_r <= 1'b0;
-      open_r        <= '0;
     end else begin
       hist1_valid_r <= ctx_wr_en;
       hist2_valid_r <= hist1_valid_r;
-      if (x2_valid_r) begin
-        open_r[x2_r.ctx] <= nxt_open;
-      end
     end
   end
 
   always_ff @(posedge i_clk) begin
     hist1_addr_r <= ctx_wr_addr;
-    hist1_open_r <= nxt_open;
     hist1_data_r <= ctx_wr_data;
     hist2_addr_r <= hist1_addr_r;
     hist2_data_r <= hist1_data_r;
@@ -804,40 +808,75 @@ module pk_egr_tx
 
   // A packet is charged its whole page count at admission. Pages it never
   // took come back when it closes or is dropped, and every page it took comes
-  // back when the reader or the chain walker frees it. Events pass two
-  // register stages to the counters, and the arrival report is delayed to
-  // leave in the cycle the occupancy first includes the packet.
+  // back when the reader or the chain walker frees it. The three events of a
+  // cycle are merged into at most three changes for distinct ports, so each
+  // counter adds one signed change. Events pass two register stages to the
+  // counters, and the arrival report is delayed to leave in the cycle the
+  // occupancy first includes the packet.
   localparam int unsigned OCC_PG_W = PG_W + 1;
+  localparam int unsigned DELTA_W = NEED_W + 2;
+  localparam int unsigned CHANGES = 3;
 
-  occ_event_t                                 add_r;
-  occ_event_t                                 ret_r;
-  logic                                       free_r;
-  logic         [   PORT_W-1:0]               free_port_r;
-  logic         [EGR_PORTS-1:0][  NEED_W-1:0] plus_r;
-  logic         [EGR_PORTS-1:0][    NEED_W:0] minus_r;
-  logic         [EGR_PORTS-1:0][OCC_PG_W-1:0] occ_r;
-  logic         [          2:0]               arrival_valid_r;
-  egr_arrival_t [          2:0]               arrival_r;
+  typedef struct packed {
+    logic               valid;
+    logic [PORT_W-1:0]  port;
+    logic [DELTA_W-1:0] delta;
+  } occ_change_t;
+
+  occ_event_t                                   add_r;
+  occ_event_t                                   ret_r;
+  logic                                         free_r;
+  logic         [     PORT_W-1:0]               free_port_r;
+  occ_change_t  [    CHANGES-1:0]               change;
+  occ_change_t  [    CHANGES-1:0]               change_r;
+  logic         [  EGR_PORTS-1:0][OCC_PG_W-1:0] occ_r;
+  logic         [            2:0]               arrival_valid_r;
+  egr_arrival_t [            2:0]               arrival_r;
+
+  // Merge by port: the admission takes a return and a free of its own port,
+  // and the return takes a free of its port
+  always_comb begin
+    logic ret_on_add;
+    logic free_on_add;
+    logic free_on_ret;
+    ret_on_add  = ret_r.valid && add_r.valid && (ret_r.port == add_r.port);
+    free_on_add = free_r && add_r.valid && (free_port_r == add_r.port);
+    free_on_ret = free_r && ret_r.valid && (free_port_r == ret_r.port) && !free_on_add;
+
+    change[0].valid = add_r.valid;
+    change[0].port  = add_r.port;
+    change[0].delta = DELTA_W'(add_r.pages) - (ret_on_add ? DELTA_W'(ret_r.pages) : '0) -
+                      DELTA_W'(free_on_add);
+    change[1].valid = ret_r.valid && !ret_on_add;
+    change[1].port  = ret_r.port;
+    change[1].delta = '0 - DELTA_W'(ret_r.pages) - DELTA_W'(free_on_ret);
+    change[2].valid = free_r && !free_on_add && !free_on_ret;
+    change[2].port  = free_port_r;
+    change[2].delta = '1;
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       add_r           <= '0;
       ret_r           <= '0;
       free_r          <= 1'b0;
-      plus_r          <= '0;
-      minus_r         <= '0;
+      change_r        <= '0;
       occ_r           <= '0;
       arrival_valid_r <= '0;
     end else begin
-      add_r  <= add_event;
-      ret_r  <= ret_event;
-      free_r <= mem_free_valid;
+      add_r    <= add_event;
+      ret_r    <= ret_event;
+      free_r   <= mem_free_valid;
+      change_r <= change;
       for (int unsigned port = 0; port < EGR_PORTS; port++) begin
-        plus_r[port] <= (add_r.valid && (add_r.port == PORT_W'(port))) ? add_r.pages : '0;
-        minus_r[port] <=
-          ((ret_r.valid && (ret_r.port == PORT_W'(port))) ? (NEED_W + 1)'(ret_r.pages) : '0) +
-          (NEED_W + 1)'(free_r && (free_port_r == PORT_W'(port)));
-        occ_r[port] <= occ_r[port] + OCC_PG_W'(plus_r[port]) - OCC_PG_W'(minus_r[port]);
+        logic [DELTA_W-1:0] delta;
+        delta = '0;
+        for (int unsigned index = 0; index < CHANGES; index++) begin
+          if (change_r[index].valid && (change_r[index].port == PORT_W'(port))) begin
+            delta = delta | change_r[index].delta;
+          end
+        end
+        occ_r[port] <= occ_r[port] + {{(OCC_PG_W - DELTA_W) {delta[DELTA_W-1]}}, delta};
       end
       arrival_valid_r <= {arrival_valid_r[1:0], arrival_valid};
     end
@@ -910,6 +949,10 @@ module pk_egr_tx
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !stat_protocol)
   else $error("pk_egr_tx: beat breaks the one-open-packet rule of its context");
 
+  a_no_beat_while_clearing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ctx_clear_busy_r |-> !x2_valid_r)
+  else $error("pk_egr_tx: beat in the context pipeline during the table clear");
+
   a_no_overrun :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) x2_valid_r |-> !(nxt.bad && !cur.bad))
   else $error("pk_egr_tx: packet longer than its length field");
@@ -922,6 +965,13 @@ module pk_egr_tx
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     avail_r <= mem_free_pages + (PG_W + 1)'(pool_count))
   else $error("pk_egr_tx: more pages promised than the memory holds");
+
+  a_occ_changes_distinct :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(change_r[0].valid && change_r[1].valid && (change_r[0].port == change_r[1].port)) &&
+    !(change_r[0].valid && change_r[2].valid && (change_r[0].port == change_r[2].port)) &&
+    !(change_r[1].valid && change_r[2].valid && (change_r[1].port == change_r[2].port)))
+  else $error("pk_egr_tx: two occupancy changes for one port in a cycle");
 
   a_input_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

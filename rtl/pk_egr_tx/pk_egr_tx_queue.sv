@@ -77,8 +77,12 @@ module pk_egr_tx_queue
   logic [QUEUES-1:0]              nonempty;
   logic [QUEUES-1:0]              le1;
   logic [QUEUES-1:0]              le2;
-  logic [QUEUES-1:0]            enq_par_r;
-  logic [QUEUES-1:0]            deq_par_r;
+
+  // Enqueue as the queues take it, two cycles after it arrives
+  logic             enq_valid;
+  logic [QID_W-1:0] enq_qid;
+  logic [ PG_W-1:0] enq_page;
+  logic             enq_par;
 
   // Per-port held list: packets that reached the reader while the port was
   // in xoff, oldest first, sent before anything else of the port
@@ -99,7 +103,7 @@ module pk_egr_tx_queue
     logic [SUB_W-1:0] sub;
     logic             same;
     logic             last;
-    logic             from_enq;
+    logic             tag;
     logic             fwd_valid;
     logic [ PG_W-1:0] fwd;
     logic [ PG_W-1:0] head;
@@ -167,14 +171,14 @@ module pk_egr_tx_queue
   assign deq_qid   = {arb_index, top_tc[arb_index]};
 
   always_comb begin
-    enq_hit = i_enq_valid ? queue_onehot(i_enq_qid) : '0;
+    enq_hit = enq_valid ? queue_onehot(enq_qid) : '0;
     for (int unsigned q = 0; q < QUEUES; q++) begin
       deq_hit[q] = queue_pop && arb_grant[q/CLASSES] && top_onehot[q/CLASSES][q%CLASSES];
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Levels and sub-list parities
+  // Levels
   // ---------------------------------------------------------------------------
 
   // The level of a queue is its packet count up to six. The top level means
@@ -194,7 +198,8 @@ module pk_egr_tx_queue
   logic [QUEUES-1:0][LEVEL_W-1:0] level_cur;
   logic [QUEUES-1:0]              at_top_cur;
 
-  // The level of the cycle's fix, before this cycle's operations
+  // The level of the cycle's fix, before this cycle's operations. The fix is
+  // selected from registers, so the late pop select only steps the level.
   always_comb begin
     for (int unsigned q = 0; q < QUEUES; q++) begin
       nonempty[q]   = (level_r[q] != '0);
@@ -209,8 +214,6 @@ module pk_egr_tx_queue
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       level_r   <= '0;
-      enq_par_r <= '0;
-      deq_par_r <= '0;
     end else begin
       for (int unsigned q = 0; q < QUEUES; q++) begin
         if (enq_hit[q] && !deq_hit[q] && !at_top_cur[q]) begin
@@ -221,8 +224,6 @@ module pk_egr_tx_queue
           level_r[q] <= level_cur[q];
         end
       end
-      enq_par_r <= enq_par_r ^ enq_hit;
-      deq_par_r <= deq_par_r ^ deq_hit;
     end
   end
 
@@ -243,8 +244,10 @@ module pk_egr_tx_queue
   logic             tot_enq_w2_valid_r;
   logic [QID_W-1:0] tot_enq_w2_qid_r;
   logic [CNT_W-1:0] tot_enq_w2_r;
-  logic [  4:1]     enq_hist_valid_r;
-  logic [QID_W-1:0] enq_hist_qid_r [4:1];
+  logic [  2:1]     enq_hist_valid_r;
+  logic [QID_W-1:0] enq_hist_qid_r [2:1];
+  logic [ PG_W-1:0] enq_page_c_r;
+  logic [ PG_W-1:0] enq_page_d_r;
 
   always_comb begin
     tot_enq_old = tot_enq_ram_rd;
@@ -256,6 +259,14 @@ module pk_egr_tx_queue
     end
     tot_enq_new = tot_enq_old + 1'b1;
   end
+
+  // An enqueue is taken by the queues when its total is known, because the
+  // low bit of the total selects its sub-list. Its level step and its total
+  // write then fall in the same cycle.
+  assign enq_valid = tot_enq_d_valid_r;
+  assign enq_qid   = tot_enq_d_qid_r;
+  assign enq_page  = enq_page_d_r;
+  assign enq_par   = tot_enq_old[0];
 
   // The totals RAMs are cleared after reset, and no packet arrives before
   // the walk ends, because a queue's count is the difference of its totals.
@@ -296,7 +307,7 @@ module pk_egr_tx_queue
       tot_enq_d_valid_r  <= tot_enq_c_valid_r;
       tot_enq_w1_valid_r <= tot_enq_d_valid_r;
       tot_enq_w2_valid_r <= tot_enq_w1_valid_r;
-      enq_hist_valid_r   <= {enq_hist_valid_r[3:1], i_enq_valid};
+      enq_hist_valid_r   <= {enq_hist_valid_r[1], enq_valid};
     end
   end
 
@@ -307,10 +318,10 @@ module pk_egr_tx_queue
     tot_enq_w1_r      <= tot_enq_new;
     tot_enq_w2_qid_r  <= tot_enq_w1_qid_r;
     tot_enq_w2_r      <= tot_enq_w1_r;
-    enq_hist_qid_r[1] <= i_enq_qid;
-    for (int unsigned age = 2; age <= 4; age++) begin
-      enq_hist_qid_r[age] <= enq_hist_qid_r[age-1];
-    end
+    enq_hist_qid_r[1] <= enq_qid;
+    enq_hist_qid_r[2] <= enq_hist_qid_r[1];
+    enq_page_c_r      <= i_enq_page;
+    enq_page_d_r      <= enq_page_c_r;
   end
 
   pk_ram_1r1w #(
@@ -378,7 +389,7 @@ module pk_egr_tx_queue
     .o_rd_data(tot_enq_copy)
   );
 
-  // The copy read at S1 misses the enqueues from four cycles before S3 on,
+  // The copy read at S1 misses the enqueues taken from two cycles before S3 on,
   // and the new pop total misses the pops behind this one. S3 takes the
   // difference up to the cycle before, from registers only. S4 adds the
   // operations of the S3 cycle, and the level logic applies those of the S4
@@ -400,7 +411,7 @@ module pk_egr_tx_queue
     tot_deq_new = tot_deq_old + 1'b1;
 
     enq_later = '0;
-    for (int unsigned age = 1; age <= 4; age++) begin
+    for (int unsigned age = 1; age <= 2; age++) begin
       enq_later = enq_later + CNT_W'(enq_hist_valid_r[age] && (enq_hist_qid_r[age] == pop_s3_qid));
     end
     deq_later = CNT_W'(1'b1) + CNT_W'(pop_s1 && (pop_s1_qid == pop_s3_qid)) +
@@ -476,17 +487,17 @@ module pk_egr_tx_queue
   logic [ PG_W-1:0] e2_page_r;
   logic             enq_to_empty;
 
-  assign enq_sub_addr = {i_enq_qid, enq_par_r[i_enq_qid]};
+  assign enq_sub_addr = {enq_qid, enq_par};
 
   pk_ram_1r1w #(
     .WIDTH(PG_W),
     .DEPTH(2 * QUEUES)
   ) u_tail_ram (
     .i_clk    (i_clk),
-    .i_wr_en  (i_enq_valid),
+    .i_wr_en  (enq_valid),
     .i_wr_addr(enq_sub_addr),
-    .i_wr_data(i_enq_page),
-    .i_rd_en  (i_enq_valid),
+    .i_wr_data(enq_page),
+    .i_rd_en  (enq_valid),
     .i_rd_addr(enq_sub_addr),
     .o_rd_data(old_tail)
   );
@@ -496,7 +507,7 @@ module pk_egr_tx_queue
       e1_valid_r <= 1'b0;
       e2_valid_r <= 1'b0;
     end else begin
-      e1_valid_r <= i_enq_valid;
+      e1_valid_r <= enq_valid;
       e2_valid_r <= e1_valid_r;
     end
   end
@@ -507,55 +518,76 @@ module pk_egr_tx_queue
 
   always_ff @(posedge i_clk) begin
     e1_sub_r  <= enq_sub_addr;
-    e1_page_r <= i_enq_page;
+    e1_page_r <= enq_page;
     e2_link_r <= e1_valid_r && !enq_to_empty;
     e2_page_r <= e1_page_r;
   end
 
-  // Head of a sub-list that an enqueue filled, and which RAM holds each head
-  logic              head_enq_wr;
-  logic              head_pop_wr;
-  logic [ SUB_W-1:0] head_pop_addr;
-  logic [  PG_W-1:0] head_pop_data;
-  logic [2*QUEUES-1:0] from_enq_r;
+  // Head of a sub-list that an enqueue filled, and which RAM holds each head.
+  // Every head word carries a tag, and the enqueue RAM holds the current head
+  // while its tag differs from the pop RAM's. An enqueue into an empty
+  // sub-list writes the inverse of the pop tag, and a pop that writes a head
+  // copies the enqueue tag it read at S1, which no enqueue can have changed
+  // since. A copy of the pop tags gives the enqueue a read port of its own,
+  // read with the enqueue total. It misses the pop writes of the two cycles
+  // before the enqueue takes its head, which are forwarded.
+  logic                   head_enq_wr;
+  logic                   head_pop_wr;
+  logic [      SUB_W-1:0] head_pop_addr;
+  logic [       PG_W-1:0] head_pop_data;
+  logic                   head_pop_tag;
+  logic [            1:0] pop_tag_copy;
+  logic                   enq_pop_tag;
+  logic                   pop_wr1_valid_r;
+  logic [      SUB_W-1:0] pop_wr1_sub_r;
+  logic                   pop_wr1_tag_r;
+  logic                   pop_wr2_valid_r;
+  logic [      SUB_W-1:0] pop_wr2_sub_r;
+  logic                   pop_wr2_tag_r;
 
   assign head_enq_wr = e1_valid_r && enq_to_empty;
 
-  // Sub-list one-hots of the two head writers
-  logic [2*QUEUES-1:0] head_pop_hit;
-  logic [2*QUEUES-1:0] head_enq_hit;
-
   always_comb begin
-    logic [QUEUES-1:0] pop_queue;
-    logic [QUEUES-1:0] enq_queue;
-    pop_queue = queue_onehot(head_pop_addr[SUB_W-1:1]);
-    enq_queue = queue_onehot(e1_sub_r[SUB_W-1:1]);
-    for (int unsigned sub = 0; sub < 2 * QUEUES; sub++) begin
-      head_pop_hit[sub] = head_pop_wr && pop_queue[sub/2] && (head_pop_addr[0] == sub[0]);
-      head_enq_hit[sub] = head_enq_wr && enq_queue[sub/2] && (e1_sub_r[0] == sub[0]);
+    enq_pop_tag = pop_tag_copy[e1_sub_r[0]];
+    if (pop_wr2_valid_r && (pop_wr2_sub_r == e1_sub_r)) begin
+      enq_pop_tag = pop_wr2_tag_r;
+    end
+    if (pop_wr1_valid_r && (pop_wr1_sub_r == e1_sub_r)) begin
+      enq_pop_tag = pop_wr1_tag_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      from_enq_r <= '0;
+      pop_wr1_valid_r <= 1'b0;
+      pop_wr2_valid_r <= 1'b0;
     end else begin
-      from_enq_r <= (from_enq_r & ~head_pop_hit) | head_enq_hit;
+      pop_wr1_valid_r <= head_pop_wr;
+      pop_wr2_valid_r <= pop_wr1_valid_r;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    pop_wr1_sub_r <= head_pop_addr;
+    pop_wr1_tag_r <= head_pop_tag;
+    pop_wr2_sub_r <= pop_wr1_sub_r;
+    pop_wr2_tag_r <= pop_wr1_tag_r;
   end
 
   // ---------------------------------------------------------------------------
   // Pop pipeline
   // ---------------------------------------------------------------------------
 
-  // S1 reads the heads, S3 picks the head and reads its next pointer and
-  // descriptor, S5 has both. A pop hands its next pointer to the following
-  // pop of its sub-list still in S1 to S3, and writes it to the head RAM only
-  // when there is none.
+  // S1 reads the heads of both sub-lists, S3 picks the head and reads its
+  // next pointer and descriptor, S5 has both. The sub-list of a pop is the
+  // low bit of its queue's pop total, known at S3. A pop hands its next
+  // pointer to the following pop of its sub-list still in S1 to S3, and
+  // writes it to the head RAM only when there is none.
 
   stage_t       s1_in;
-  logic   [PG_W-1:0] head_enq_rd;
-  logic   [PG_W-1:0] head_pop_rd;
+  logic   [1:0][PG_W:0]   head_enq_rd;
+  logic   [1:0][PG_W:0]   head_pop_rd;
+  logic                    s3_par;
   logic   [PG_W-1:0] next_rd_data;
   logic   [PKT_DESC_W-1:0] desc_rd_data;
   logic   [TC_W+PG_W-1:0]  held_rd_data;
@@ -564,13 +596,14 @@ module pk_egr_tx_queue
   logic   [TC_W-1:0]       s3_tc;
   logic                    s5_advance;
   logic   [3:1]            fwd_hit;
+  logic   [4:1]            same_queue;
 
   always_comb begin
     s1_in           = '0;
     s1_in.held      = held_pop;
     s1_in.fix       = queue_pop && |(deq_hit & at_top_cur);
-    s1_in.sub       = {deq_qid, |(deq_hit & deq_par_r)};
-    s1_in.same      = i_enq_valid && queue_pop && (i_enq_qid == deq_qid);
+    s1_in.sub       = {deq_qid, 1'b0};
+    s1_in.same      = enq_valid && queue_pop && (enq_qid == deq_qid);
     s1_in.tc        = top_tc[arb_index];
   end
 
@@ -582,19 +615,25 @@ module pk_egr_tx_queue
     end
   end
 
-  // Forward to the oldest younger pop of the same sub-list
+  // Forward to the oldest younger pop of the same sub-list. Pops of a queue
+  // take its sub-lists in turn, so a younger pop of the S5 queue is on the
+  // same sub-list when an odd number of pops of that queue lie between.
   assign s5_advance = stage_valid_r[5] && !stage_r[5].held && !stage_r[5].last;
 
   always_comb begin
-    for (int unsigned stage = 1; stage <= 3; stage++) begin
-      fwd_hit[stage] = s5_advance && stage_valid_r[stage] && !stage_r[stage].held &&
-                       (stage_r[stage].sub == stage_r[5].sub);
+    for (int unsigned stage = 1; stage <= 4; stage++) begin
+      same_queue[stage] = stage_valid_r[stage] && !stage_r[stage].held &&
+                          (stage_r[stage].sub[SUB_W-1:1] == stage_r[5].sub[SUB_W-1:1]);
     end
+    fwd_hit[3] = s5_advance && same_queue[3] && same_queue[4];
+    fwd_hit[2] = s5_advance && same_queue[2] && (same_queue[3] ^ same_queue[4]);
+    fwd_hit[1] = s5_advance && same_queue[1] && (same_queue[2] ^ same_queue[3] ^ same_queue[4]);
   end
 
   assign head_pop_wr   = s5_advance && (fwd_hit == '0);
   assign head_pop_addr = stage_r[5].sub;
   assign head_pop_data = next_rd_data;
+  assign head_pop_tag  = stage_r[5].tag;
 
   always_ff @(posedge i_clk) begin
     stage_r[1] <= s1_in;
@@ -602,7 +641,6 @@ module pk_egr_tx_queue
     stage_r[2]          <= stage_r[1];
     stage_r[2].last     <= stage_r[1].same ? le2[stage_r[1].sub[SUB_W-1:1]] :
                                              le1[stage_r[1].sub[SUB_W-1:1]];
-    stage_r[2].from_enq <= from_enq_r[stage_r[1].sub];
     if (fwd_hit[1] && !fwd_hit[2] && !fwd_hit[3]) begin
       stage_r[2].fwd_valid <= 1'b1;
       stage_r[2].fwd       <= next_rd_data;
@@ -614,38 +652,68 @@ module pk_egr_tx_queue
       stage_r[3].fwd       <= next_rd_data;
     end
 
-    stage_r[4]      <= stage_r[3];
-    stage_r[4].head <= s3_head;
+    stage_r[4]        <= stage_r[3];
+    stage_r[4].sub[0] <= s3_par;
+    stage_r[4].tag    <= head_enq_rd[s3_par][PG_W];
+    stage_r[4].head   <= s3_head;
     stage_r[4].tc   <= s3_tc;
 
     stage_r[5] <= stage_r[4];
   end
 
-  pk_ram_1r1w #(
-    .WIDTH(PG_W),
-    .DEPTH(2 * QUEUES)
-  ) u_head_enq_ram (
-    .i_clk    (i_clk),
-    .i_wr_en  (head_enq_wr),
-    .i_wr_addr(e1_sub_r),
-    .i_wr_data(e1_page_r),
-    .i_rd_en  (stage_valid_r[1]),
-    .i_rd_addr(stage_r[1].sub),
-    .o_rd_data(head_enq_rd)
-  );
+  // Heads by sub-list, so that S1 can read both before the sub-list is known.
+  // The pop RAMs and the tag copies are cleared with the totals.
+  for (genvar par = 0; par < 2; par++) begin : g_head
+    localparam logic PARITY = (par != 0);
 
-  pk_ram_1r1w #(
-    .WIDTH(PG_W),
-    .DEPTH(2 * QUEUES)
-  ) u_head_pop_ram (
-    .i_clk    (i_clk),
-    .i_wr_en  (head_pop_wr),
-    .i_wr_addr(head_pop_addr),
-    .i_wr_data(head_pop_data),
-    .i_rd_en  (stage_valid_r[1]),
-    .i_rd_addr(stage_r[1].sub),
-    .o_rd_data(head_pop_rd)
-  );
+    logic             pop_wr;
+    logic [QID_W-1:0] pop_wr_qid;
+
+    assign pop_wr     = clear_busy_r || (head_pop_wr && (head_pop_addr[0] == PARITY));
+    assign pop_wr_qid = clear_busy_r ? clear_qid_r : head_pop_addr[SUB_W-1:1];
+
+    pk_ram_1r1w #(
+      .WIDTH       (PG_W + 1),
+      .DEPTH       (QUEUES),
+      .FORCE_MACROS(1'b1)
+    ) u_head_enq_ram (
+      .i_clk    (i_clk),
+      .i_wr_en  (head_enq_wr && (e1_sub_r[0] == PARITY)),
+      .i_wr_addr(e1_sub_r[SUB_W-1:1]),
+      .i_wr_data({!enq_pop_tag, e1_page_r}),
+      .i_rd_en  (stage_valid_r[1]),
+      .i_rd_addr(stage_r[1].sub[SUB_W-1:1]),
+      .o_rd_data(head_enq_rd[par])
+    );
+
+    pk_ram_1r1w #(
+      .WIDTH       (PG_W + 1),
+      .DEPTH       (QUEUES),
+      .FORCE_MACROS(1'b1)
+    ) u_head_pop_ram (
+      .i_clk    (i_clk),
+      .i_wr_en  (pop_wr),
+      .i_wr_addr(pop_wr_qid),
+      .i_wr_data(clear_busy_r ? '0 : {head_pop_tag, head_pop_data}),
+      .i_rd_en  (stage_valid_r[1]),
+      .i_rd_addr(stage_r[1].sub[SUB_W-1:1]),
+      .o_rd_data(head_pop_rd[par])
+    );
+
+    pk_ram_1r1w #(
+      .WIDTH       (1),
+      .DEPTH       (QUEUES),
+      .FORCE_MACROS(1'b1)
+    ) u_pop_tag_ram (
+      .i_clk    (i_clk),
+      .i_wr_en  (pop_wr),
+      .i_wr_addr(pop_wr_qid),
+      .i_wr_data(!clear_busy_r && head_pop_tag),
+      .i_rd_en  (tot_enq_c_valid_r),
+      .i_rd_addr(tot_enq_c_qid_r),
+      .o_rd_data(pop_tag_copy[par])
+    );
+  end
 
   // Head at S3: the next pointer returning now, one handed on earlier, or a
   // RAM word. Held packets come from the held list.
@@ -659,14 +727,16 @@ module pk_egr_tx_queue
         s3_head = next_rd_data;
       end else if (stage_r[3].fwd_valid) begin
         s3_head = stage_r[3].fwd;
-      end else if (stage_r[3].from_enq) begin
-        s3_head = head_enq_rd;
+      end else if (head_enq_rd[s3_par][PG_W] != head_pop_rd[s3_par][PG_W]) begin
+        s3_head = head_enq_rd[s3_par][PG_W-1:0];
       end else begin
-        s3_head = head_pop_rd;
+        s3_head = head_pop_rd[s3_par][PG_W-1:0];
       end
     end
   end
 
+  // The pops of a queue before this one, counted in its total, give its sub-list
+  assign s3_par     = tot_deq_old[0];
   assign s3_next_rd = stage_valid_r[3] && !stage_r[3].held && !stage_r[3].last;
 
   pk_ram_1r1w #(
@@ -768,9 +838,10 @@ module pk_egr_tx_queue
   logic             pkt_push_ready;
   logic [PKT_W-1:0] pkt_out;
 
-  pk_fifo #(
-    .WIDTH(PKT_W),
-    .DEPTH(PKT_DEPTH)
+  pk_fifo_ram #(
+    .WIDTH       (PKT_W),
+    .DEPTH       (PKT_DEPTH),
+    .FORCE_MACROS(1'b1)
   ) u_pkt_fifo (
     .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
@@ -820,7 +891,7 @@ module pk_egr_tx_queue
 
   a_count_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_enq_valid |-> (true_count(i_enq_qid) < CNT_W'(PAGES)))
+    enq_valid |-> (true_count(enq_qid) < CNT_W'(PAGES)))
   else $error("pk_egr_tx_queue: more packets queued than pages");
 
   a_pkt_room :
@@ -829,8 +900,8 @@ module pk_egr_tx_queue
 
   a_sub_list_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (stage_valid_r[1] && stage_valid_r[2] && !stage_r[1].held && !stage_r[2].held) |->
-    (stage_r[1].sub != stage_r[2].sub))
+    (stage_valid_r[3] && stage_valid_r[4] && !stage_r[3].held && !stage_r[4].held &&
+     (stage_r[3].sub[SUB_W-1:1] == stage_r[4].sub[SUB_W-1:1])) |-> (s3_par != stage_r[4].sub[0]))
   else $error("pk_egr_tx_queue: sub-list popped in two successive cycles");
 
   a_one_head_write :
@@ -883,9 +954,9 @@ module pk_egr_tx_queue
 
   a_flags_match_enq :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (nonempty[i_enq_qid] == (true_count(i_enq_qid) != '0)) &&
-    (le1[i_enq_qid] == (true_count(i_enq_qid) <= CNT_W'(1'b1))) &&
-    (le2[i_enq_qid] == (true_count(i_enq_qid) <= CNT_W'(2'd2))))
+    (nonempty[enq_qid] == (true_count(enq_qid) != '0)) &&
+    (le1[enq_qid] == (true_count(enq_qid) <= CNT_W'(1'b1))) &&
+    (le2[enq_qid] == (true_count(enq_qid) <= CNT_W'(2'd2))))
   else $error("pk_egr_tx_queue: queue flags out of step with the count");
 `endif
 

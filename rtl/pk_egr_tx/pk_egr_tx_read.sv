@@ -59,9 +59,10 @@ module pk_egr_tx_read
   output logic                   o_sent
 );
 
-  // A beat holds a credit for the five cycles from its read to the output
-  // register, and a read needs a free credit in its own cycle, so one beat
-  // per cycle takes six.
+  // A beat holds an output credit from its read until it is loaded into the
+  // host register, which takes five cycles when it passes the store RAM.
+  // Six credits keep one beat per cycle on that path as well.
+  localparam int unsigned RD_LATENCY = 3;
   localparam int unsigned OUT_DEPTH = 6;
   localparam int unsigned OUT_CNT_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned KEEP_CNT_W = $clog2(BEAT_BYTES) + 1;
@@ -103,8 +104,6 @@ module pk_egr_tx_read
   logic                 listed_r;
   logic [          1:0] due_r;
 
-  logic [OUT_CNT_W-1:0] meta_count;
-  logic [OUT_CNT_W-1:0] out_count;
   logic                 credit_ok;
   logic                 hold;
   logic                 issue;
@@ -119,7 +118,6 @@ module pk_egr_tx_read
   // xoff is checked again at the first beat. A packet of a port in xoff, or
   // one that would overtake a held packet of its port, goes back to the queue
   // unit unread.
-  assign credit_ok   = (meta_count + out_count) < OUT_CNT_W'(OUT_DEPTH);
   assign hold        = busy_r && first_r && (i_xoff[port_r] || (!listed_r && i_held[port_r]));
   assign issue       = busy_r && credit_ok && !hold;
   assign last        = (remaining_r <= LEN_W'(BEAT_BYTES));
@@ -229,19 +227,20 @@ module pk_egr_tx_read
   // Read returns and transmit
   // ---------------------------------------------------------------------------
 
-  meta_t             meta_in;
-  meta_t             meta_out;
-  logic              meta_valid;
-  logic              meta_push_ready;
-  side_t             side_in;
-  side_t             side_head;
-  logic              side_valid;
-  logic              side_push_ready;
-  logic              data_valid;
-  logic              data_push_ready;
-  logic [OUT_CNT_W-1:0] data_count;
-  logic [BEAT_W-1:0] data_head;
-  logic              out_load;
+  // Beat on its way to the host register, sideband with it
+  typedef struct packed {
+    side_t             side;
+    logic [BEAT_W-1:0] data;
+  } out_word_t;
+
+  localparam int unsigned STORE_PTR_W = $clog2(OUT_DEPTH);
+  localparam logic [STORE_PTR_W-1:0] STORE_LAST = STORE_PTR_W'(OUT_DEPTH - 1);
+
+  logic      [RD_LATENCY:1] meta_valid_r;
+  meta_t                    meta_r         [RD_LATENCY:1];
+  meta_t                    meta_in;
+  meta_t                    meta_out;
+  out_word_t                ret_word;
 
   // Read metadata
   always_comb begin
@@ -255,62 +254,139 @@ module pk_egr_tx_read
     meta_in.page              = cur_r;
   end
 
-  pk_fifo #(
-    .WIDTH($bits(meta_t)),
-    .DEPTH(OUT_DEPTH)
-  ) u_meta_fifo (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_valid(issue),
-    .o_ready(meta_push_ready),
-    .i_data (meta_in),
-    .o_valid(meta_valid),
-    .i_ready(i_mem_rd_valid),
-    .o_data (meta_out),
-    .o_count(meta_count)
+  // The page memory returns every read after a fixed latency, so the
+  // metadata moves beside it in a plain pipeline
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      meta_valid_r <= '0;
+    end else begin
+      meta_valid_r <= {meta_valid_r[RD_LATENCY-1:1], issue};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    meta_r[1] <= meta_in;
+    for (int unsigned stage = 2; stage <= RD_LATENCY; stage++) begin
+      meta_r[stage] <= meta_r[stage-1];
+    end
+  end
+
+  assign meta_out            = meta_r[RD_LATENCY];
+  assign ret_word.side.bytes = meta_out.bytes;
+  assign ret_word.side.last  = meta_out.last;
+  assign ret_word.side.tuser = meta_out.tuser;
+  assign ret_word.data       = i_mem_rd_data;
+
+  // Output credits: beats read and not yet in the host register
+  logic [OUT_CNT_W-1:0] used_r;
+  logic                 out_load;
+
+  assign credit_ok = (used_r < OUT_CNT_W'(OUT_DEPTH));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      used_r <= '0;
+    end else begin
+      used_r <= used_r + OUT_CNT_W'(issue) - OUT_CNT_W'(out_load);
+    end
+  end
+
+  // A returning beat goes straight to the host register when nothing is
+  // ahead of it. Otherwise it waits in the skid register, or in the store
+  // RAM behind older words. The store head is read in the cycle before it
+  // is loaded, and the read address follows this cycle's load, so the
+  // store gives one word per cycle. A word written in this cycle cannot be
+  // read until the next, so a beat that would be the only word of the store
+  // goes to the skid register instead and no bubble reaches the stream.
+  logic                   tvalid_r;
+  logic                   can_load;
+  logic                   skid_valid_r;
+  out_word_t              skid_r;
+  logic [  OUT_CNT_W-1:0] store_count_r;
+  logic [  OUT_CNT_W-1:0] store_left;
+  logic [STORE_PTR_W-1:0] store_wr_r;
+  logic [STORE_PTR_W-1:0] store_rd_r;
+  logic [STORE_PTR_W-1:0] store_rd_nxt;
+  logic                   store_ready_r;
+  out_word_t              store_word;
+  logic                   load_skid;
+  logic                   load_store;
+  logic                   load_return;
+  logic                   return_to_skid;
+  logic                   return_to_store;
+  out_word_t              out_word;
+
+  assign can_load        = !tvalid_r || i_tready;
+  assign load_skid       = can_load && skid_valid_r;
+  assign load_store      = can_load && !skid_valid_r && store_ready_r;
+  assign load_return     = can_load && !skid_valid_r && (store_count_r == '0) && i_mem_rd_valid;
+  assign out_load        = load_skid || load_store || load_return;
+  assign store_left      = store_count_r - OUT_CNT_W'(load_store);
+  assign return_to_skid  = i_mem_rd_valid && !load_return && (store_left == '0) &&
+                           (!skid_valid_r || load_skid);
+  assign return_to_store = i_mem_rd_valid && !load_return && !return_to_skid;
+
+  always_comb begin
+    store_rd_nxt = store_rd_r;
+    if (load_store) begin
+      store_rd_nxt = (store_rd_r == STORE_LAST) ? '0 : store_rd_r + 1'b1;
+    end
+  end
+
+  pk_ram_1r1w #(
+    .WIDTH     ($bits(out_word_t)),
+    .DEPTH     (OUT_DEPTH),
+    .OUTPUT_REG(1'b0)
+  ) u_store (
+    .i_clk    (i_clk),
+    .i_wr_en  (return_to_store),
+    .i_wr_addr(store_wr_r),
+    .i_wr_data(ret_word),
+    .i_rd_en  (store_left != '0),
+    .i_rd_addr(store_rd_nxt),
+    .o_rd_data(store_word)
   );
 
-  // Output FIFO: sideband in flops, beats in a RAM
-  assign side_in.bytes = meta_out.bytes;
-  assign side_in.last  = meta_out.last;
-  assign side_in.tuser = meta_out.tuser;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      store_count_r <= '0;
+      store_wr_r    <= '0;
+      store_rd_r    <= '0;
+      store_ready_r <= 1'b0;
+      skid_valid_r  <= 1'b0;
+    end else begin
+      store_count_r <= store_left + OUT_CNT_W'(return_to_store);
+      store_rd_r    <= store_rd_nxt;
+      store_ready_r <= (store_left != '0);
+      if (return_to_store) begin
+        store_wr_r <= (store_wr_r == STORE_LAST) ? '0 : store_wr_r + 1'b1;
+      end
+      if (return_to_skid) begin
+        skid_valid_r <= 1'b1;
+      end else if (load_skid) begin
+        skid_valid_r <= 1'b0;
+      end
+    end
+  end
 
-  pk_fifo #(
-    .WIDTH($bits(side_t)),
-    .DEPTH(OUT_DEPTH)
-  ) u_side_fifo (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_valid(i_mem_rd_valid),
-    .o_ready(side_push_ready),
-    .i_data (side_in),
-    .o_valid(side_valid),
-    .i_ready(out_load),
-    .o_data (side_head),
-    .o_count(out_count)
-  );
+  always_ff @(posedge i_clk) begin
+    if (return_to_skid) begin
+      skid_r <= ret_word;
+    end
+  end
 
-  pk_fifo_ram #(
-    .WIDTH(BEAT_W),
-    .DEPTH(OUT_DEPTH)
-  ) u_data_fifo (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_valid(i_mem_rd_valid),
-    .o_ready(data_push_ready),
-    .i_data (i_mem_rd_data),
-    .o_valid(data_valid),
-    .i_ready(out_load),
-    .o_data (data_head),
-    .o_count(data_count)
-  );
+  always_comb begin
+    if (skid_valid_r) begin
+      out_word = skid_r;
+    end else if (store_ready_r) begin
+      out_word = store_word;
+    end else begin
+      out_word = ret_word;
+    end
+  end
 
-  // Host stream register. The valid is also gated by the reset input, because
-  // the stream must be idle from the first cycle of a reset.
-  logic tvalid_r;
-
-  assign out_load = side_valid && (!tvalid_r || i_tready);
-  assign o_tvalid = tvalid_r && i_rst_n;
+  // Host stream register
+  assign o_tvalid = tvalid_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -328,11 +404,11 @@ module pk_egr_tx_read
 
   always_ff @(posedge i_clk) begin
     if (out_load) begin
-      o_tdata <= data_head;
-      o_tlast <= side_head.last;
-      o_tuser <= side_head.tuser;
+      o_tdata <= out_word.data;
+      o_tlast <= out_word.side.last;
+      o_tuser <= out_word.side.tuser;
       for (int unsigned index = 0; index < BEAT_BYTES; index++) begin
-        o_tkeep[index] <= (KEEP_CNT_W'(index) < side_head.bytes);
+        o_tkeep[index] <= (KEEP_CNT_W'(index) < out_word.side.bytes);
       end
     end
   end
@@ -423,23 +499,25 @@ module pk_egr_tx_read
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  a_meta_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> meta_push_ready)
-  else $error("pk_egr_tx_read: read metadata FIFO overflow");
-
   a_return_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_mem_rd_valid |-> meta_valid)
-  else $error("pk_egr_tx_read: read data without a request");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_mem_rd_valid == meta_valid_r[RD_LATENCY])
+  else $error("pk_egr_tx_read: read data out of step with its request");
 
-  a_out_room :
+  a_credits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_mem_rd_valid |-> (side_push_ready && data_push_ready))
-  else $error("pk_egr_tx_read: output FIFO overflow");
+    (used_r <= OUT_CNT_W'(OUT_DEPTH)) &&
+    (used_r == OUT_CNT_W'(unsigned'($countones(meta_valid_r))) + store_count_r + OUT_CNT_W'(skid_valid_r)))
+  else $error("pk_egr_tx_read: output credits out of step with the beats held");
 
-  a_out_in_step :
+  a_store_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (side_valid == data_valid) && (out_count == data_count))
-  else $error("pk_egr_tx_read: output beat and sideband out of step");
+    ((store_count_r != '0) && !skid_valid_r) |-> store_ready_r)
+  else $error("pk_egr_tx_read: store head not read ahead of its load");
+
+  a_return_placed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    return_to_skid |-> (!skid_valid_r || load_skid))
+  else $error("pk_egr_tx_read: skid register overwritten");
 
   a_no_start_in_xoff :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_start_valid |-> !i_xoff[port_r])
