@@ -19,11 +19,16 @@ Test                       Reason
                            holds about twelve source VOQs with credit at the reset page factor,
                            17,408 bytes each, and an idle VOQ keeps one credit for
                            ``RTT_INTERVAL``, so both devices' VOQs share that room until the lost
-                           device's charges are written off.
+                           device's charges are written off. The test also finds about 13
+                           admitted packets neither delivered nor counted (section 5, peer loss).
 ``mesh_link_fail``         In the reduced mesh build a device's own-port traffic stalls while one
                            link of the group is down, and in one seed one admitted packet is
-                           neither delivered nor counted. The last CI run passed it from both
-                           initial states, so the failure depends on timing.
+                           neither delivered nor counted. The stall comes from the egress device
+                           check, which stays full (850 to 990 of 852 pages charged while the
+                           egress buffer is nearly empty), while the source round robin of each
+                           port and class starts at device 1 and so favours it. The lost packet
+                           was not seen again in 65 runs of other seeds, and the test passes from
+                           both initial states on its own seed, so the failure depends on timing.
 ``perf_tput`` seed 41      Egress through the loopback reaches 238.6 Gb/s of 400 at 64 bytes (65:
                            241.0, 101: 292.6, 128: 293.3, 256: 357.3, 257: 290.2, 1,500: 393.5,
                            9,216: 398.0, mix: 373.3) with the ingress at 400 (section 2).
@@ -71,18 +76,20 @@ Isolation (under 1 %)                       met at 150 Gb/s per device with one 
                                             change 0.27 %, ``perf_isolation``). At 200 Gb/s per device the
                                             other ports rise by 15 % at the full profile, because the device
                                             delivers about 377 Gb/s of the 400 offered.
-Single reorder context at 400 Gb/s          451 Gb/s at 1,500 bytes in the pk_reo unit test; at the top level
+Single reorder context at 400 Gb/s          560 Gb/s (0.91 beats per cycle) in the pk_reo unit test
+                                            (``make -C dv/unit/pk_reo``); at the top level
                                             399.9 Gb/s at 1,500 bytes and 196.1 Gb/s at 64 bytes
                                             (``perf_context``)
 Three-card mesh bandwidth (design review    not measured. Four links per peer carry 199.7 Gb/s against the
 B7)                                         216.7 Gb/s needed at 9,216 bytes.
-Unit cells, about 60,000 at the reduced     missed by pk_ftx (63,486), pk_reo (173,539, before its rework),
-                                            pk_egr_tx (99,081) and pk_egr_sched (63,956) (``make synth``,
+Unit cells, about 60,000 at the reduced     missed by pk_reo (93,398), pk_buf (64,709), pk_egr_sched (68,618,
+profile                                     before its tables were banked) and pk_egr_tx (62,378, on an
+                                            intermediate version) (``make synth``, timing document section 4)
+200 ps slack after repair at both           missed by pk_egr_tx (+171.1 reduced and +128.8 full, on an
+profiles                                    intermediate version) and by pk_egr_sched at the full profile
+                                            (+164.4, paths of 21 levels). pk_reo has no full-profile figure,
+                                            and six units' figures predate their last change (``make synth``,
                                             timing document section 4)
-profile
-200 ps slack at the full profile            every unit measured meets it; pk_buf and pk_reo have no
-                                            full-profile figure, and the pk_ctl run was stopped after
-                                            55 minutes
 ``pk_fic`` synthesized as a whole           not run
 Layout (``make pnr``)                       not run
 Coverage and formal in CI                   not in CI. ``make model`` runs the protocol models outside CI.
@@ -157,23 +164,45 @@ their own benches and that no test yet shows.
   cap at once; a control cell waiting for a busy link holds the shared control input.
   The queue heads' link masks trail the reachability table by one cycle, so a cell can
   go to a link one cycle after that link stopped reaching its device.
-- pk_frx: after a pk_reo stall longer than one cycle, up to two cycles are lost, and
-  any pk_ctl stall costs a few cycles because the control output has no skid.
-- Outputs not taken straight from a flop: the readies of pk_buf and pk_ing_rx and
-  ``o_tready``, and the readies and valids of pk_seg and pk_ftx, are gated with the
-  unit's reset, because a synchronous reset clears a flop only at the first edge of
-  reset. pk_voq's ``o_tbl_rsp`` is an OR of three registered answers.
+- Outputs not taken straight from a flop: pk_reo's ``o_cell_ready`` and
+  ``o_beat_valid``, pk_egr_tx's abort ready and pk_regs' command, table and interrupt
+  valids are still gated with the core reset inside the unit. The external
+  handshakes are gated once in ``pk_fic``.
+- Peer loss and packet accounting: a peer is declared lost after 896 to 1,024 cycles,
+  before the loss timeout (1,200 cycles and a tick) can count the gaps, and the
+  reorder flush of the resulting peer reset counts cells (``REO_DROP_RESET``), not
+  packets. Packets in flight to a lost peer are therefore neither delivered nor
+  counted, which breaks the exactly-once-or-counted invariant (``link_loss_all``
+  shows about 13). Counting packets on a peer-reset flush as a loss-timeout expiry
+  does, or a declaration time above the loss timeout, tick and skew, would close
+  most of it. Packets whose cells were all lost cannot be counted at the receiver.
+- After both devices declare each other lost, the next full sync starts from the
+  reset epochs and can repeat the epochs of the session before it, which the control
+  protocol (section 3.4) rules out. It is safe only because the outage outlasts every
+  control-cell delay.
+- Mesh control traffic: when the link that carries a peer's control cells fails, the
+  control moves to another link with 4 control credits against a credit round trip
+  of about 1,200 cycles at the mesh skew bound, and the shared pk_ctl cell queue and
+  pk_ftx control skid hold control for every destination, the loopback included,
+  behind it.
+- Isolation at the reset values: the egress device check charges 17,408 bytes per
+  credit held, and an idle VOQ keeps one credit for ``RTT_INTERVAL``, so in the reduced
+  build about twelve idle holders fill it and every source's credit rate depends on
+  how fast other sources' charges retire. With ``RTT_INTERVAL`` at 1, ``link_loss_all``
+  changes own-port traffic by 1.6 to 5.7 % instead of 136 %. A design change (no
+  retained credit at an empty VOQ, or a smaller charge per credit) needs a design
+  review before it is made.
 - The page memory now takes a write into its bank or skid in the cycle it is
   accepted, so the write key reaches the bank enables and addresses in that cycle,
   and a macro output passes the row and bank select before the output register.
-  Both pk_buf and pk_egr_tx meet the clock with it at the reduced profile
-  (``make synth``), but neither has been synthesized at the full profile since.
-- pk_reo: the input stops while any of three slot banks has fewer than three free
+  pk_buf meets the clock with it at both profiles (``make synth``). pk_egr_tx was
+  measured at both profiles only on an intermediate version, which missed 200 ps.
+- pk_reo: the input stops while any of the four slot banks has fewer than three free
   rows, so banks that drift apart stop it early (frees lift the stop).
 - pk_voq: a VOQ set again while it is the owed candidate, or set in both owed banks,
   sends its flow status twice, the second carrying nothing owed.
-- pk_egr_tx takes no input for 256 cycles after a core reset while its queue totals
-  are cleared.
+- pk_egr_tx takes no input for 256 cycles (reduced profile) or 1,024 cycles (full
+  profile) after a core reset while its queue totals and context table are cleared.
 - ``pk_cdc_req`` loses a word when a source reset starts while the crossing is coming
   up. The interface specification requires 16 ``i_pclk`` cycles between the end of
   one reset and the start of the next, and an assertion checks it approximately,

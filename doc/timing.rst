@@ -91,6 +91,10 @@ the missing buffer trees from the figure. A path that still fails after repair i
 and is handed to the unit's designer. Neither figure includes wire delay, so a
 unit with less than about 200 ps of slack after repair is at risk in layout.
 
+The target takes a lock in the build folder, so one synthesis runs at a time on a
+machine, and caps its virtual memory at 16 GB (``SYNTH_MEMORY_KB``), so that a large
+unit fails alone instead of exhausting the machine.
+
 The flow stops any inferred memory over 4,096 bits. Every array of that size sits
 behind the RAM wrappers, so every figure below comes from the plain target at the
 flow's limit, which each summary states.
@@ -104,38 +108,47 @@ cells and macros of the synthesized netlist. Slack is the worst setup slack in
 picoseconds at the slow corner, as synthesized and after repair. The cell target
 applies to the reduced profile (about 60,000, so that ``make pnr`` can take each unit
 alone on one machine), and the slack target is 200 ps after repair at both profiles.
-A figure marked with a commit was measured on that commit, before the unit's last
-change.
+The remark says where a figure predates the unit's present RTL.
 
-==============  =========  ======  ==========  ==========  =======  ======  ==========  ====================
+==============  =========  ======  ==========  ==========  =======  ======  ==========  ========================
 Unit            Reduced    Macros  Slack       Slack       Full     Macros  Slack       Remark
                 cells              (netlist)   (repaired)  cells    (full)  (full,
                                                                             repaired)
-==============  =========  ======  ==========  ==========  =======  ======  ==========  ====================
-pk_ing_rx       42,521     57      +61.5       +404.7      86,199   283     +335.5      both on fa99001
-pk_buf          56,719     268     -530.1      +473.1      not run
-pk_voq          53,809     83      -52.7       +352.3      111,977  746     +330.5      one full path of 21
-                                                                                        levels
-pk_ing_sched    52,112     0       +466.3      +342.0      46,359   56      +335.0      reduced on fa99001
-pk_seg          57,734     1       +741.5      +616.7      63,462   8       +492.9
-pk_ftx          63,486     49      -326.0      +333.7      201,732  113     +312.9      over the cell target
-pk_frx          54,501     104     -1,043.3    +538.6      119,030  192     +375.1
-pk_reo          173,539    49      +257.9      +236.2      not run                      reduced on fa99001,
-                                                                                        over the cell target
-pk_egr_tx       99,081     232     -103.1      +308.7      186,160  362     +203.9      full on d8e8fdf; over
-                                                                                        the cell target
-pk_egr_sched    63,956     109     -1,767.5    +300.7      171,357  788     +247.0      over the cell target
-pk_ctl          44,270     0       +514.4      +447.9      stopped                      full stopped after
-                                                                                        55 minutes
+==============  =========  ======  ==========  ==========  =======  ======  ==========  ========================
+pk_ing_rx       42,521     57      +61.5       +404.7      86,199   283     +335.5      both before the outputs
+                                                                                        were taken from flops
+pk_buf          64,709     268     -333.4      +530.3      169,578  1,889   +446.6      over the cell target;
+                                                                                        full run on an
+                                                                                        intermediate version
+pk_voq          53,809     83      -52.7       +352.3      111,977  746     +330.5      both before the outputs
+                                                                                        were taken from flops
+pk_ing_sched    52,112     0       +466.3      +342.0      46,359   56      +335.0      both before the reset
+                                                                                        gate was removed
+pk_seg          57,734     1       +741.5      +616.7      63,462   8       +492.9      both before the reset
+                                                                                        gates were removed
+pk_ftx          54,210     49      +174.2      +377.3      201,732  113     +312.9      full before the transmit
+                                                                                        FIFO change
+pk_frx          57,774     104     -527.3      +444.4      119,030  192     +375.1      full before the readout
+                                                                                        change
+pk_reo          93,398     106     -78.4       +240.1      not run                      over the cell target
+pk_egr_tx       62,378     237     -111.6      +171.1      70,304   347     +128.8      both on an intermediate
+                                                                                        version, slack missed
+                                                                                        at both profiles
+pk_egr_sched    68,618     108     -1,728.3    +285.5      117,611  787     +164.4      reduced before the VOQ
+                                                                                        tables were banked;
+                                                                                        full misses the slack
+pk_ctl          42,744     2       +599.3      +463.9      120,806  2       +264.6
 pk_regs         30,395     0       +835.7      +792.6      41,008   0       +792.6
-==============  =========  ======  ==========  ==========  =======  ======  ==========  ====================
+==============  =========  ======  ==========  ==========  =======  ======  ==========  ========================
 
-The earlier design added up to about 2.9 million cells at the reduced profile, with
-pk_frx at 1,073,803 and pk_ftx at 534,432 cells, and pk_reo failed by 1,201.8 ps. The
-units now add up to about 1.0 million cells, and every measured unit meets 600 MHz
-with at least 200 ps after repair at both profiles. pk_voq has one path of 21
-levels at the full profile (the credit word's issue stage into its balance sum,
-+368.1 ps), where the stage picks one of seven sources.
+Moving storage into macros took the reduced units from about 2.9 million cells to
+about 0.68 million. pk_frx fell from 1,073,803 cells and pk_ftx from 534,432. pk_reo
+went from 173,539 cells before its rework to 141,119 and now 93,398, with no path
+over 20 logic levels after repair. pk_egr_sched's full profile has paths of 21
+levels from the second stage of the source search, through the reset check of the
+source found, to the read enables of its 768 table macros (+164.4 ps). pk_voq has
+one full-profile path of 21 levels into its balance sum (+368.1 ps before the
+outputs change), where the stage picks one of seven sources.
 
 Large negative slack as synthesized comes from unbuffered fanout of one register
 to many macro pins or flops (for example the table-clear flags), which repair
@@ -150,27 +163,25 @@ designers give. Each is also in the known-issues list.
 ==============  ====================================================================
 Unit            Reason
 ==============  ====================================================================
-pk_buf          meets the cell target with the page memory on fakeram7_2048x39, whose
-                area is larger than the 256x256 macros it replaced. The full profile
-                has not been run.
-pk_ftx          per-link transmit prefetch, control buffer and CRC step, and the
-                store's lane output registers and 16-to-1 lane select. The full
-                profile meets the clock with each queue head registered with its
-                device's link mask.
-pk_reo          beat-wide registers and their selects: data queue, parser run
-                register, aligner rotation, residue and output skid. The input skid
-                now holds a record instead of the cell and the four bank output
-                registers became one, which removes 6,868 flops. The new RTL has not
-                been through ``make synth``.
-pk_egr_tx       the page memory, the output FIFO of 1,024-bit words, and the 3-bit
-                level per queue that the port selection reads all at once. The
-                reduced profile fell from 269,330 to 99,081 cells and the full
-                profile from 286,549 to 186,160.
-pk_egr_sched    three VOQ tables split by writer, with the row select of each
-                4,096-entry table over 32 macro rows.
-pk_ctl          at the full profile the setup-source tables and the peer table are
-                flops behind indexed selects (about 100,000 generic gates), and
-                technology mapping did not finish in 55 minutes.
+pk_buf          a 1,027-bit skid on the write input, added so that the write ready
+                comes from a flop, costs about 8,000 cells (64,709 against 56,719
+                before). Its allocator offer depends on the read port, so the ready
+                has no exact next-cycle form without it.
+pk_reo          the 1,024-bit rotation and merge, the slot bank select, the
+                per-context flags (about 14,500 cells, eight times more at the full
+                profile), the context table pipeline with its turn entries (about
+                16,000) and the walker (about 8,000). The turn entries (4 records)
+                and the write history (3 records) stay in flops, because several
+                ports update them in one cycle. The full profile has not been run.
+pk_egr_tx       the measured version missed 200 ps at both profiles, because the pop
+                selection fed all 256 queue levels. That change was reverted, and the
+                final RTL has not been measured. The shared page memory takes about
+                19,000 of the reduced cells, the queue levels about 9,000.
+pk_egr_sched    the reduced figure predates the banked VOQ tables, which remove the
+                row select over the macro outputs. At the full profile the source
+                search reaches the table read enables through the reset check in 21
+                levels (+164.4 ps). Reading the tables whenever a decision arrives,
+                or a pipelined bank decode, is the likely fix.
 ==============  ====================================================================
 
 5 Not run
@@ -181,10 +192,10 @@ The following items have not been measured.
 ==================================  ==============================================================
 Item                                Reason
 ==================================  ==============================================================
-``pk_fic``, reduced and full        not run. The units of the reduced build add up to about
-                                    1.0 million cells, most of them in pk_egr_tx and pk_reo.
-Full profile of pk_buf, pk_reo      see the table in section 4
-and pk_ctl
+``pk_fic``, reduced and full        not run, because pk_reo, pk_egr_sched, pk_buf and pk_egr_tx
+                                    are not yet within the unit targets
+Full profile of pk_reo              not run, the reduced unit is over the cell target
+Units after their last change       see the remarks in section 4
 Mesh build                          reached only through ``pk_fic``
 Hold and the fast corner            need clock trees, so they belong to layout
 Layout (``make pnr``)               not run
