@@ -82,14 +82,14 @@ Single reorder context at 400 Gb/s          560 Gb/s (0.91 beats per cycle) in t
                                             (``perf_context``)
 Three-card mesh bandwidth (design review    not measured. Four links per peer carry 199.7 Gb/s against the
 B7)                                         216.7 Gb/s needed at 9,216 bytes.
-Unit cells, about 60,000 at the reduced     missed by pk_reo (93,398), pk_buf (64,709), pk_egr_sched (68,618,
-profile                                     before its tables were banked) and pk_egr_tx (62,378, on an
-                                            intermediate version) (``make synth``, timing document section 4)
-200 ps slack after repair at both           missed by pk_egr_tx (+171.1 reduced and +128.8 full, on an
-profiles                                    intermediate version) and by pk_egr_sched at the full profile
-                                            (+164.4, paths of 21 levels). pk_reo has no full-profile figure,
-                                            and six units' figures predate their last change (``make synth``,
-                                            timing document section 4)
+Unit cells, about 60,000 at the reduced     missed by pk_reo (93,398) and pk_buf (64,709); pk_egr_tx (62,330)
+profile                                     and pk_egr_sched (61,291) are just over (``make synth``, timing
+                                            document section 4)
+200 ps slack after repair at both           missed by pk_egr_sched at the full profile (+164.4, paths of 21
+profiles                                    levels) and by an intermediate pk_egr_tx at the full profile
+                                            (+128.8). pk_reo and the final pk_egr_tx have no full-profile
+                                            figure, and several units' figures predate their last change
+                                            (``make synth``, timing document section 4)
 ``pk_fic`` synthesized as a whole           not run
 Layout (``make pnr``)                       not run
 Coverage and formal in CI                   not in CI. ``make model`` runs the protocol models outside CI.

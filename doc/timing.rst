@@ -131,18 +131,18 @@ pk_ftx          54,210     49      +174.2      +377.3      201,732  113     +312
 pk_frx          57,774     104     -527.3      +444.4      119,030  192     +375.1      full before the readout
                                                                                         change
 pk_reo          93,398     106     -78.4       +240.1      not run                      over the cell target
-pk_egr_tx       62,378     237     -111.6      +171.1      70,304   347     +128.8      both on an intermediate
-                                                                                        version, slack missed
-                                                                                        at both profiles
-pk_egr_sched    68,618     108     -1,728.3    +285.5      117,611  787     +164.4      reduced before the VOQ
-                                                                                        tables were banked;
-                                                                                        full misses the slack
+pk_egr_tx       62,330     237     -568.4      +310.9      70,304   347     +128.8      just over the cell
+                                                                                        target; full on an
+                                                                                        intermediate version
+pk_egr_sched    61,291     108     -1,658.1    +338.0      117,611  787     +164.4      just over the cell
+                                                                                        target; full misses
+                                                                                        the slack
 pk_ctl          42,744     2       +599.3      +463.9      120,806  2       +264.6
 pk_regs         30,395     0       +835.7      +792.6      41,008   0       +792.6
 ==============  =========  ======  ==========  ==========  =======  ======  ==========  ========================
 
 Moving storage into macros took the reduced units from about 2.9 million cells to
-about 0.68 million. pk_frx fell from 1,073,803 cells and pk_ftx from 534,432. pk_reo
+about 0.67 million. pk_frx fell from 1,073,803 cells and pk_ftx from 534,432. pk_reo
 went from 173,539 cells before its rework to 141,119 and now 93,398, with no path
 over 20 logic levels after repair. pk_egr_sched's full profile has paths of 21
 levels from the second stage of the source search, through the reset check of the
@@ -173,15 +173,18 @@ pk_reo          the 1,024-bit rotation and merge, the slot bank select, the
                 16,000) and the walker (about 8,000). The turn entries (4 records)
                 and the write history (3 records) stay in flops, because several
                 ports update them in one cycle. The full profile has not been run.
-pk_egr_tx       the measured version missed 200 ps at both profiles, because the pop
-                selection fed all 256 queue levels. That change was reverted, and the
-                final RTL has not been measured. The shared page memory takes about
-                19,000 of the reduced cells, the queue levels about 9,000.
-pk_egr_sched    the reduced figure predates the banked VOQ tables, which remove the
-                row select over the macro outputs. At the full profile the source
-                search reaches the table read enables through the reset check in 21
-                levels (+164.4 ps). Reading the tables whenever a decision arrives,
-                or a pipelined bank decode, is the likely fix.
+pk_egr_tx       62,330 cells at the reduced profile. The shared page memory takes about
+                19,000 of them, the 256 queue levels about 9,000 and the output and
+                skid registers with their selects about 8,000. An intermediate
+                version, in which the pop selection fed all 256 queue levels, missed
+                200 ps at both profiles (+171.1 reduced, +128.8 full). That change
+                was reverted, and the final RTL meets 200 ps at the reduced profile;
+                its full profile has not been measured.
+pk_egr_sched    61,291 cells at the reduced profile with banked VOQ tables. At the
+                full profile the source search reaches the table read enables
+                through the reset check in 21 levels (+164.4 ps). Reading the tables
+                whenever a decision arrives, or a pipelined bank decode, is the
+                likely fix.
 ==============  ====================================================================
 
 5 Not run
