@@ -56,11 +56,9 @@ Every output comes from a register. ``o_cell_ready`` is registered and is high
 while the spare entry of the two-entry header skid is free and the slot banks have
 room (section 3.2), ``o_beat`` and ``o_beat_valid`` are the head register of the
 output queue (section 3.4), and ``o_stats`` is registered one cycle after its
-events. ``o_cell_ready`` and ``o_beat_valid`` also pass an AND with ``i_rst_n``,
-because a synchronous reset clears their registers only at the first clock edge
-of the reset.
+events. A synchronous reset clears these registers at its first clock edge.
 ``i_rx_epoch`` of a source must carry its new value no later than the cycle of that
-source's reset pulse. While ``i_rst_n`` is low, and for one cycle per context after
+source's reset pulse. From the second cycle of a reset, and for one cycle per context after
 it (the tables are written with their reset contents), ``o_cell_ready`` and
 ``o_beat_valid`` are low.
 

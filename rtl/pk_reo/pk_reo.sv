@@ -207,7 +207,7 @@ module pk_reo
 
   assign init_done       = ctx_init_done && fetch_init_done;
   assign spare_valid_nxt = !a0_free && (spare_valid_r || in_take);
-  assign o_cell_ready    = i_rst_n && cell_ready_r;
+  assign o_cell_ready    = cell_ready_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -580,7 +580,7 @@ module pk_reo
     .o_pkt_released (pkt_released)
   );
 
-  assign o_beat_valid = beat_valid && i_rst_n;
+  assign o_beat_valid = beat_valid;
   assign o_beat       = beat;
 
   // ---------------------------------------------------------------------------
@@ -631,8 +631,18 @@ module pk_reo
   assert property (@(posedge i_clk) disable iff (!i_rst_n) in_store |-> alloc_ok)
   else $error("pk_reo: cell taken without free slots");
 
+  // The outputs are flops, which the reset clears at its first edge. The
+  // first edge of the simulation is skipped, because the flops still hold
+  // their start-up values there.
+  bit started;
+
+  initial started = 1'b0;
+
+  always @(posedge i_clk) started <= 1'b1;
+
   a_no_ready_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |-> (!o_cell_ready && !o_beat_valid))
+  assert property (@(posedge i_clk)
+    (started && !i_rst_n && $past(!i_rst_n)) |-> (!o_cell_ready && !o_beat_valid))
   else $error("pk_reo: handshake active during reset");
 
   a_beat_held :
