@@ -27,8 +27,10 @@ Test                       Reason
                            check, which stays full (850 to 990 of 852 pages charged while the
                            egress buffer is nearly empty), while the source round robin of each
                            port and class starts at device 1 and so favours it. The lost packet
-                           was not seen again in 65 runs of other seeds, and the test passes from
-                           both initial states on its own seed, so the failure depends on timing.
+                           was not seen again in 65 runs of other seeds, and since the
+                           fabric-element model accepts overtaken credits the test passes from both
+                           initial states on its own seed. It stays listed until the cause of the
+                           lost packet is found.
 ``perf_tput`` seed 41      Egress through the loopback reaches 238.6 Gb/s of 400 at 64 bytes (65:
                            241.0, 101: 292.6, 128: 293.3, 256: 357.3, 257: 290.2, 1,500: 393.5,
                            9,216: 398.0, mix: 373.3) with the ingress at 400 (section 2).

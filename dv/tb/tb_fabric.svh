@@ -83,8 +83,11 @@ class fabric_model extends pkt_sink;
   longint       msg_held[TB_DEVS][16];
 
   // A control cell from drop_off_dev holding flow status OFF for
-  // (drop_off_port, drop_off_tc) is dropped while drop_off_left is above zero
+  // (drop_off_port, drop_off_tc) is dropped while drop_off_left is above zero.
+  // With drop_off_to_credit set, the dropping ends when a credit for the
+  // watched VOQ passes, so that the OFF the credit provokes gets through.
   int           drop_off_dev;
+  bit           drop_off_to_credit;
   int           drop_off_port;
   int           drop_off_tc;
   int           drop_off_left;
@@ -149,6 +152,7 @@ class fabric_model extends pkt_sink;
     rng = new(RS_FE);
     allow_unroutable = 0;
     drop_off_left = 0;
+    drop_off_to_credit = 0;
     drop_off_at = -1;
     watch_src = -1;
     watch_dst = -1;
@@ -700,7 +704,10 @@ class fabric_model extends pkt_sink;
           int'(m[18:16]) == drop_off_tc)
         off_hit = 1;
       if (int'(m[12:8]) == watch_port && int'(m[18:16]) == watch_tc) begin
-        if (d == watch_dst && to == watch_src && kind == MSG_CREDIT) watch_credits += units;
+        if (d == watch_dst && to == watch_src && kind == MSG_CREDIT) begin
+          watch_credits += units;
+          if (drop_off_to_credit && units != 0) drop_off_left = 0;
+        end
         if (d == watch_src && to == watch_dst && kind == MSG_FLOW_STATUS && m[19]) watch_on++;
         if (d == watch_src && to == watch_dst && kind == MSG_FLOW_STATUS && !m[19]) watch_off++;
       end

@@ -905,7 +905,13 @@ class tb_test extends tb_env;
     wait_drivers_idle();
     wait_delivered(20000);
     dropped = 1000 - fe.drop_off_left;
+
+    // Later OFFs of the VOQ, sent with its idle credit return, are lost too,
+    // until a credit reaches the VOQ while it is OFF
+    fe.drop_off_to_credit = 1;
+    for (int w = 0; w < 6000 && fe.drop_off_left > 0; w++) wait_cycles(1);
     fe.drop_off_left = 0;
+    fe.drop_off_to_credit = 0;
     if (dropped == 0) begin
       tb_log::error($sformatf("VOQ to port %0d class %0d emptied and sent no flow status OFF", port, tc));
       return;
