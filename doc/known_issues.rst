@@ -166,9 +166,9 @@ their own benches and that no test yet shows.
   cap at once; a control cell waiting for a busy link holds the shared control input.
   The queue heads' link masks trail the reachability table by one cycle, so a cell can
   go to a link one cycle after that link stopped reaching its device.
-- Outputs not taken straight from a flop: pk_reo's ``o_cell_ready`` and
-  ``o_beat_valid``, pk_egr_tx's abort ready and pk_regs' command, table and interrupt
-  valids are still gated with the core reset inside the unit. The external
+- Outputs not taken straight from a flop: pk_egr_tx's abort ready and pk_regs'
+  command, table and interrupt valids are still gated with the core reset inside the
+  unit. The external
   handshakes are gated once in ``pk_fic``.
 - Peer loss and packet accounting: a peer is declared lost after 896 to 1,024 cycles,
   before the loss timeout (1,200 cycles and a tick) can count the gaps, and the
@@ -210,6 +210,6 @@ their own benches and that no test yet shows.
   one reset and the start of the next, and an assertion checks it approximately,
   because the destination reset is sampled on the source clock. pk_regs' own
   request and echo handshake has the same structure and was not analysed.
-- ``status_off_lost`` depends on a credit arriving after the last lost OFF, so a
-  change of a few cycles in the path can leave the repair unexercised; its runs then
-  fail on that check, not on data.
+- ``status_off_lost`` keeps dropping the VOQ's OFF messages until the first credit
+  for it passes, for at most 6,000 cycles. A scheduler that sends no credit in that
+  time fails the test on that check, not on data.
