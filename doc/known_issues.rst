@@ -88,10 +88,9 @@ Unit cells, about 60,000 at the reduced     missed by pk_reo (93,398) and pk_buf
 profile                                     and pk_egr_sched (61,291) are just over (``make synth``, timing
                                             document section 4)
 200 ps slack after repair at both           missed by pk_egr_sched at the full profile (+164.4, paths of 21
-profiles                                    levels) and by an intermediate pk_egr_tx at the full profile
-                                            (+128.8). pk_reo and the final pk_egr_tx have no full-profile
-                                            figure, and several units' figures predate their last change
-                                            (``make synth``, timing document section 4)
+profiles                                    levels). pk_reo has no full-profile figure, and several units'
+                                            figures predate their last change (``make synth``, timing
+                                            document section 4)
 ``pk_fic`` synthesized as a whole           not run
 Layout (``make pnr``)                       not run
 Coverage and formal in CI                   not in CI. ``make model`` runs the protocol models outside CI.
@@ -197,8 +196,7 @@ their own benches and that no test yet shows.
 - The page memory now takes a write into its bank or skid in the cycle it is
   accepted, so the write key reaches the bank enables and addresses in that cycle,
   and a macro output passes the row and bank select before the output register.
-  pk_buf meets the clock with it at both profiles (``make synth``). pk_egr_tx was
-  measured at both profiles only on an intermediate version, which missed 200 ps.
+  pk_buf and pk_egr_tx meet the clock with it at both profiles (``make synth``).
 - pk_reo: the input stops while any of the four slot banks has fewer than three free
   rows, so banks that drift apart stop it early (frees lift the stop).
 - pk_voq: a VOQ set again while it is the owed candidate, or set in both owed banks,

@@ -126,14 +126,12 @@ pk_ing_sched    52,112     0       +466.3      +342.0      46,359   56      +335
                                                                                         gate was removed
 pk_seg          57,734     1       +741.5      +616.7      63,462   8       +492.9      both before the reset
                                                                                         gates were removed
-pk_ftx          54,210     49      +174.2      +377.3      201,732  113     +312.9      full before the transmit
-                                                                                        FIFO change
+pk_ftx          54,210     49      +174.2      +377.3      178,649  113     +337.8
 pk_frx          57,774     104     -527.3      +444.4      119,030  192     +375.1      full before the readout
                                                                                         change
 pk_reo          93,398     106     -78.4       +240.1      not run                      over the cell target
-pk_egr_tx       62,330     237     -568.4      +310.9      70,304   347     +128.8      just over the cell
-                                                                                        target; full on an
-                                                                                        intermediate version
+pk_egr_tx       62,330     237     -568.4      +310.9      70,086   347     +313.3      just over the cell
+                                                                                        target
 pk_egr_sched    61,291     108     -1,658.1    +338.0      117,611  787     +164.4      just over the cell
                                                                                         target; full misses
                                                                                         the slack
@@ -178,8 +176,7 @@ pk_egr_tx       62,330 cells at the reduced profile. The shared page memory take
                 skid registers with their selects about 8,000. An intermediate
                 version, in which the pop selection fed all 256 queue levels, missed
                 200 ps at both profiles (+171.1 reduced, +128.8 full). That change
-                was reverted, and the final RTL meets 200 ps at the reduced profile;
-                its full profile has not been measured.
+                was reverted, and the final RTL meets 200 ps at both profiles.
 pk_egr_sched    61,291 cells at the reduced profile with banked VOQ tables. At the
                 full profile the source search reaches the table read enables
                 through the reset check in 21 levels (+164.4 ps). Reading the tables
