@@ -115,20 +115,19 @@ Unit            Reduced    Macros  Slack       Slack       Full     Macros  Slac
                 cells              (netlist)   (repaired)  cells    (full)  (full,
                                                                             repaired)
 ==============  =========  ======  ==========  ==========  =======  ======  ==========  ========================
-pk_ing_rx       42,521     57      +61.5       +404.7      86,199   283     +335.5      both before the outputs
+pk_ing_rx       42,772     57      +400.7      +273.6      86,199   283     +335.5      full before the outputs
                                                                                         were taken from flops
 pk_buf          64,709     268     -333.4      +530.3      169,578  1,889   +446.6      over the cell target;
                                                                                         full run on an
                                                                                         intermediate version
-pk_voq          53,809     83      -52.7       +352.3      111,977  746     +330.5      both before the outputs
+pk_voq          53,624     83      -41.7       +225.0      111,977  746     +330.5      full before the outputs
                                                                                         were taken from flops
-pk_ing_sched    52,112     0       +466.3      +342.0      46,359   56      +335.0      both before the reset
+pk_ing_sched    51,319     0       +669.0      +563.5      46,359   56      +335.0      full before the reset
                                                                                         gate was removed
-pk_seg          57,734     1       +741.5      +616.7      63,462   8       +492.9      both before the reset
+pk_seg          57,784     1       +739.2      +656.4      63,462   8       +492.9      full before the reset
                                                                                         gates were removed
 pk_ftx          54,210     49      +174.2      +377.3      178,649  113     +337.8
-pk_frx          57,774     104     -527.3      +444.4      119,030  192     +375.1      full before the readout
-                                                                                        change
+pk_frx          57,774     104     -527.3      +444.4      121,901  192     +321.2
 pk_reo          93,398     106     -78.4       +240.1      not run                      over the cell target
 pk_egr_tx       62,330     237     -568.4      +310.9      70,086   347     +313.3      just over the cell
                                                                                         target

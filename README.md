@@ -108,7 +108,7 @@ not built. Each figure names the make target that measured it.
 | Reserved flow of 80 Gb/s under 1.4:1 load | within 540 cycles against 328 + 1,200, but the port is not overloaded | `make test-top` (`perf_reserved`) |
 | Throughput across the fabric, full profile | 239 to 386 Gb/s from 64 to 9,216 B, measured before the admission fix | `make perf` |
 | Protocol models | pk_setup 34,844 states, pk_sync 569,039 states, no error | `make model` |
-| Units at 600 MHz, reduced profile | 673,027 cells in all; every unit has at least 200 ps of slack after repair (four on versions before their output change); eight units within about 60,000 cells, pk_egr_tx (62,330) and pk_egr_sched (61,291) just over, pk_buf (64,709) and pk_reo (93,398) over | `make synth`, `doc/timing.rst` |
+| Units at 600 MHz, reduced profile | 672,350 cells in all; every unit has at least 200 ps of slack after repair; eight units within about 60,000 cells, pk_egr_tx (62,330) and pk_egr_sched (61,291) just over, pk_buf (64,709) and pk_reo (93,398) over | `make synth`, `doc/timing.rst` |
 | Units at 600 MHz, full profile | pk_egr_sched +164.4 ps after repair (target 200); pk_reo not run; the other units meet 200 ps, some on earlier versions | `make synth`, `doc/timing.rst` |
 | Two devices on the ASAP7 macro models | `main_random` passes with every RAM wrapper on the macro models | `make test-top` (`macros.list`) |
 | Mutants in CI | 14 rows of the library, pk_buf, pk_ing_rx and pk_seg: 11 killed, 1 waived, 2 listed survivors | `make mutants-ci` |
