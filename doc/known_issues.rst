@@ -31,12 +31,12 @@ Test                       Reason
                            fabric-element model accepts overtaken credits the test passes from both
                            initial states on its own seed. It stays listed until the cause of the
                            lost packet is found.
-``perf_tput`` seed 41      Egress through the loopback reaches 238.6 Gb/s of 400 at 64 bytes (65:
-                           241.0, 101: 292.6, 128: 293.3, 256: 357.3, 257: 290.2, 1,500: 393.5,
-                           9,216: 398.0, mix: 373.3) with the ingress at 400 (section 2).
-``perf_tput`` seed 42      129 and 146 bytes reach 219.0 and 237.4 Gb/s, below the host-bus limits
+``perf_tput`` seed 41      Egress through the loopback reaches 237.9 Gb/s of 400 at 64 bytes (65:
+                           241.0, 101: 288.8, 128: 299.2, 256: 372.1, 257: 289.4, 1,500: 397.7,
+                           9,216: 400.1, mix: 401.0) with the ingress at 400 (section 2).
+``perf_tput`` seed 42      129 and 146 bytes reach 217.8 and 236.6 Gb/s, below the host-bus limits
                            of 357.6 and 398.4 Gb/s.
-``perf_context``           One context carries 399.9 Gb/s at 1,500 bytes and 196.1 Gb/s at 64
+``perf_context``           One context carries 399.9 Gb/s at 1,500 bytes and 198.8 Gb/s at 64
                            bytes.
 ``perf_reserved``          Two devices load the port to about 300 Gb/s through the loopback, so it
                            is not overloaded. The reserved flow of 80 Gb/s stays within 540 cycles
@@ -58,13 +58,13 @@ through each device's loopback, because four links carry only 199.7 Gb/s) and fr
 ==========================================  ==================================================================
 Target                                      State
 ==========================================  ==================================================================
-Throughput, 400 Gb/s, 64 to 9,216 bytes     missed: 238.6 Gb/s at 64 bytes up to 398.0 at 9,216 bytes
+Throughput, 400 Gb/s, 64 to 9,216 bytes     missed: 237.9 Gb/s at 64 bytes up to 397.7 at 1,500 bytes
                                             (``perf_tput``, ``make test-top``, section 1). pk_reo's parser
                                             takes about 1.6 steps per 64-byte packet (one per header and
                                             one per slot a packet continues into), so it releases about 0.6
                                             packets per cycle, and the credit loop follows that rate.
 129- to 146-byte packets at 400 Gb/s        cannot be met on a 1,024-bit bus, which takes each packet in two
-                                            beats (357.6 and 398.4 Gb/s at most). Measured: 219.0 and 237.4
+                                            beats (357.6 and 398.4 Gb/s at most). Measured: 217.8 and 236.6
                                             Gb/s.
 Fairness (1:2:4:8 within 3 %)               the scheduler unit test meets it with sixteen sources over
                                             200,000 cycles (``make -C dv/unit/pk_egr_sched``). At the top
@@ -75,12 +75,12 @@ Reserved-flow latency                       two devices load a port 2:1 (full) o
                                             At the full profile a 200 Gb/s reserved flow reached 2,199 cycles
                                             against 439 + 1,200 (``make perf``).
 Isolation (under 1 %)                       met at 150 Gb/s per device with one egress port blocked (largest
-                                            change 0.27 %, ``perf_isolation``). At 200 Gb/s per device the
+                                            change 0.80 %, ``perf_isolation``). At 200 Gb/s per device the
                                             other ports rise by 15 % at the full profile, because the device
                                             delivers about 377 Gb/s of the 400 offered.
 Single reorder context at 400 Gb/s          560 Gb/s (0.91 beats per cycle) in the pk_reo unit test
                                             (``make -C dv/unit/pk_reo``); at the top level
-                                            399.9 Gb/s at 1,500 bytes and 196.1 Gb/s at 64 bytes
+                                            399.9 Gb/s at 1,500 bytes and 198.8 Gb/s at 64 bytes
                                             (``perf_context``)
 Three-card mesh bandwidth (design review    not measured. Four links per peer carry 199.7 Gb/s against the
 B7)                                         216.7 Gb/s needed at 9,216 bytes.

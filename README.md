@@ -100,10 +100,10 @@ not built. Each figure names the make target that measured it.
 | Egress xoff | at most 6 packets start after xoff, the last by the seventh cycle | `make -C dv/unit/pk_egr_tx` |
 | Credit scheduler, one port at reset values | 4,069 credits in 100,000 cycles against 4,068.9 at the port rate | `make -C dv/unit/pk_egr_sched` |
 | Credit scheduler, 16 sources at 1:2:4:8 | every source within 3 % of its share over 200,000 cycles | `make -C dv/unit/pk_egr_sched` |
-| Throughput, two devices through the loopback, reduced profile | 238.6 Gb/s at 64 B, 293.3 at 128 B, 357.3 at 256 B, 393.5 at 1,500 B, 398.0 at 9,216 B, 373.3 for a random mix (target 400, missed) | `make test-top` (`perf_tput`) |
-| 129 and 146 bytes | 219.0 and 237.4 Gb/s, against host-bus limits of 357.6 and 398.4 | `make test-top` (`perf_tput`) |
-| One reorder context | 399.9 Gb/s at 1,500 B, 196.1 Gb/s at 64 B | `make test-top` (`perf_context`) |
-| Isolation, one egress port blocked, 150 Gb/s per device | largest change of another port 0.27 % (target under 1 %, met) | `make test-top` (`perf_isolation`) |
+| Throughput, two devices through the loopback, reduced profile | 237.9 Gb/s at 64 B, 299.2 at 128 B, 372.1 at 256 B, 397.7 at 1,500 B, 400.1 at 9,216 B, 401.0 for a random mix (target 400, missed below 9,216 B) | `make test-top` (`perf_tput`) |
+| 129 and 146 bytes | 217.8 and 236.6 Gb/s, against host-bus limits of 357.6 and 398.4 | `make test-top` (`perf_tput`) |
+| One reorder context | 399.9 Gb/s at 1,500 B, 198.8 Gb/s at 64 B | `make test-top` (`perf_context`) |
+| Isolation, one egress port blocked, 150 Gb/s per device | largest change of another port 0.80 % from zero state, 0.23 % from random state (target under 1 %, met) | `make test-top` (`perf_isolation`) |
 | Fairness, eight sources at 1:2:4:8 | port carries about 363 Gb/s; classes 0 and 1 get 71 to 80 % of their share (target 3 %, missed) | `make test-top` (`perf_fairness`) |
 | Reserved flow of 80 Gb/s under 1.4:1 load | within 540 cycles against 328 + 1,200, but the port is not overloaded | `make test-top` (`perf_reserved`) |
 | Throughput across the fabric, full profile | 239 to 386 Gb/s from 64 to 9,216 B, measured before the admission fix | `make perf` |
@@ -119,7 +119,7 @@ not built. Each figure names the make target that measured it.
 features not yet shown, the surviving mutants, and the weaknesses found in design and
 review. The main ones are these:
 
-- The throughput target is missed below 9,216 bytes (238.6 Gb/s at 64 bytes):
+- The throughput target is missed below 9,216 bytes (237.9 Gb/s at 64 bytes):
   pk_reo's parser releases about 0.6 packets per cycle at 64 bytes, and the credit
   loop follows its rate. Fairness and reserved-flow latency are measured with two
   devices only, which cannot load a port 4:1, and the reference-model peer devices
