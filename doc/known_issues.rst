@@ -87,10 +87,11 @@ B7)                                         216.7 Gb/s needed at 9,216 bytes.
 Unit cells, about 60,000 at the reduced     missed by pk_reo (93,398) and pk_buf (64,709); pk_egr_tx (62,330)
 profile                                     and pk_egr_sched (61,291) are just over (``make synth``, timing
                                             document section 4)
-200 ps slack after repair at both           missed by pk_egr_sched at the full profile (+164.4, paths of 21
-profiles                                    levels). pk_reo has no full-profile figure, and several units'
-                                            figures predate their last change (``make synth``, timing
-                                            document section 4)
+200 ps slack after repair at both           missed at the full profile by pk_egr_sched (+164.4, paths of 21
+profiles                                    levels) and pk_ing_rx (+198.8, paths of 23 levels). pk_reo has no
+                                            full-profile figure, and the full figures of pk_ing_sched and pk_seg
+                                            predate their last change (``make synth``, timing document
+                                            section 4)
 ``pk_fic`` synthesized as a whole           not run
 Layout (``make pnr``)                       not run
 Coverage and formal in CI                   not in CI. ``make model`` runs the protocol models outside CI.

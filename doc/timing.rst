@@ -115,13 +115,12 @@ Unit            Reduced    Macros  Slack       Slack       Full     Macros  Slac
                 cells              (netlist)   (repaired)  cells    (full)  (full,
                                                                             repaired)
 ==============  =========  ======  ==========  ==========  =======  ======  ==========  ========================
-pk_ing_rx       42,772     57      +400.7      +273.6      86,199   283     +335.5      full before the outputs
-                                                                                        were taken from flops
+pk_ing_rx       42,772     57      +400.7      +273.6      85,988   283     +198.8      full misses the slack
+                                                                                        by 1.2 ps
 pk_buf          64,709     268     -333.4      +530.3      169,578  1,889   +446.6      over the cell target;
                                                                                         full run on an
                                                                                         intermediate version
-pk_voq          53,624     83      -41.7       +225.0      111,977  746     +330.5      full before the outputs
-                                                                                        were taken from flops
+pk_voq          53,624     83      -41.7       +225.0      111,853  746     +218.5
 pk_ing_sched    51,319     0       +669.0      +563.5      46,359   56      +335.0      full before the reset
                                                                                         gate was removed
 pk_seg          57,784     1       +739.2      +656.4      63,462   8       +492.9      full before the reset
@@ -141,11 +140,25 @@ pk_regs         30,395     0       +835.7      +792.6      41,008   0       +792
 Moving storage into macros took the reduced units from about 2.9 million cells to
 about 0.67 million. pk_frx fell from 1,073,803 cells and pk_ftx from 534,432. pk_reo
 went from 173,539 cells before its rework to 141,119 and now 93,398, with no path
-over 20 logic levels after repair. pk_egr_sched's full profile has paths of 21
-levels from the second stage of the source search, through the reset check of the
-source found, to the read enables of its 768 table macros (+164.4 ps). pk_voq has
-one full-profile path of 21 levels into its balance sum (+368.1 ps before the
-outputs change), where the stage picks one of seven sources.
+over 20 logic levels after repair. The following table lists the
+register groups whose worst path after repair has more than 20 logic levels.
+
+==============  =======  ======  =======  ====================================================
+Unit            Profile  Levels  Slack    Path and reason
+==============  =======  ======  =======  ====================================================
+pk_egr_sched    full     21      +164.4   second stage of the source search, through the
+                                          reset check of the source found, to the read
+                                          enables of the 768 table macros
+pk_ing_rx       full     23, 24  +198.8   admission stage C5 (VOQ and user fields) into the
+                                          multicast descriptor and page counts, and the pool
+                                          tree (24 levels, +250.7); not yet analysed
+pk_ing_rx       reduced  21      +273.6   pool leaf into the pool tree
+pk_voq          full     22      +218.5   credit stage C4 into the credit table write data,
+                                          and the forwarded word into the three-operand
+                                          balance sum (+244.8), where the stage picks one
+                                          of seven sources
+pk_voq          reduced  21      +225.0   the forwarded word into the balance sum
+==============  =======  ======  =======  ====================================================
 
 Large negative slack as synthesized comes from unbuffered fanout of one register
 to many macro pins or flops (for example the table-clear flags), which repair
@@ -176,6 +189,9 @@ pk_egr_tx       62,330 cells at the reduced profile. The shared page memory take
                 version, in which the pop selection fed all 256 queue levels, missed
                 200 ps at both profiles (+171.1 reduced, +128.8 full). That change
                 was reverted, and the final RTL meets 200 ps at both profiles.
+pk_ing_rx       at the full profile the admission stage C5 reaches the multicast
+                descriptor and page counts in 23 and 24 levels (+198.8 ps), measured
+                after the ready was computed from the next state of its conditions.
 pk_egr_sched    61,291 cells at the reduced profile with banked VOQ tables. At the
                 full profile the source search reaches the table read enables
                 through the reset check in 21 levels (+164.4 ps). Reading the tables

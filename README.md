@@ -109,7 +109,7 @@ not built. Each figure names the make target that measured it.
 | Throughput across the fabric, full profile | 239 to 386 Gb/s from 64 to 9,216 B, measured before the admission fix | `make perf` |
 | Protocol models | pk_setup 34,844 states, pk_sync 569,039 states, no error | `make model` |
 | Units at 600 MHz, reduced profile | 672,350 cells in all; every unit has at least 200 ps of slack after repair; eight units within about 60,000 cells, pk_egr_tx (62,330) and pk_egr_sched (61,291) just over, pk_buf (64,709) and pk_reo (93,398) over | `make synth`, `doc/timing.rst` |
-| Units at 600 MHz, full profile | pk_egr_sched +164.4 ps after repair (target 200); pk_reo not run; the other units meet 200 ps, some on earlier versions | `make synth`, `doc/timing.rst` |
+| Units at 600 MHz, full profile | pk_egr_sched +164.4 ps and pk_ing_rx +198.8 ps after repair (target 200); pk_reo not run; the other units meet 200 ps, pk_ing_sched and pk_seg on earlier versions | `make synth`, `doc/timing.rst` |
 | Two devices on the ASAP7 macro models | `main_random` passes with every RAM wrapper on the macro models | `make test-top` (`macros.list`) |
 | Mutants in CI | 14 rows of the library, pk_buf, pk_ing_rx and pk_seg: 11 killed, 1 waived, 2 listed survivors | `make mutants-ci` |
 
@@ -128,8 +128,8 @@ review. The main ones are these:
   when links are lost), and four mutant rows survive waiting for tests. When a peer
   is declared lost, packets in flight to it are neither delivered nor counted.
 - Synthesis (`make synth`): pk_reo and pk_buf are over 60,000 cells at the reduced
-  profile and pk_egr_tx and pk_egr_sched just over, pk_egr_sched misses 200 ps of
-  slack at the full profile, pk_reo has no full-profile figure, and the whole pk_fic
+  profile and pk_egr_tx and pk_egr_sched just over, pk_egr_sched and pk_ing_rx miss
+  200 ps of slack at the full profile, pk_reo has no full-profile figure, and the whole pk_fic
   has not been synthesized.
 
 ## Documents
