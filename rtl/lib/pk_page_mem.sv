@@ -14,11 +14,13 @@ module pk_page_mem #(
   input  logic              i_rst_n,
   // Allocation
   output logic              o_alloc_valid,
+  output logic              o_alloc_valid_nxt,
   output logic [PAGE_W-1:0] o_alloc_page,
   input  logic              i_alloc_take,
   // Write
   input  logic              i_wr_valid,
   output logic              o_wr_ready,
+  output logic              o_wr_ready_nxt,
   input  logic [PAGE_W-1:0] i_wr_page,
   input  logic              i_wr_beat,
   input  logic [BEAT_W-1:0] i_wr_data,
@@ -254,7 +256,8 @@ module pk_page_mem #(
 
   // A write is taken only while a slot is free, whether or not it needs one,
   // so the ready depends on no input
-  assign o_wr_ready = slot_free;
+  assign o_wr_ready     = slot_free;
+  assign o_wr_ready_nxt = (skid_valid_nxt != '1);
 
   // ---------------------------------------------------------------------------
   // Banks
@@ -295,10 +298,13 @@ module pk_page_mem #(
   // Read pipeline
   // ---------------------------------------------------------------------------
 
+  // The source of the output register is kept one-hot, so the select is an
+  // AND-OR of five words with no decode per bit
   logic              read_s2_r;
-  logic [BANK_W-1:0] bank_s2_r;
+  logic [ BANKS-1:0] bank_sel_s2_r;
   logic              forward_s2_r;
   logic              out_valid_r;
+  logic [BEAT_W-1:0] out_data_nxt;
   logic [BEAT_W-1:0] out_data_r;
 
   always_ff @(posedge i_clk) begin
@@ -311,10 +317,17 @@ module pk_page_mem #(
     end
   end
 
+  always_comb begin
+    out_data_nxt = {BEAT_W{forward_s2_r}} & skid_rdata;
+    for (int bank = 0; bank < BANKS; bank++) begin
+      out_data_nxt = out_data_nxt | ({BEAT_W{bank_sel_s2_r[bank]}} & bank_rdata[bank]);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
-    bank_s2_r    <= rd_key_r.bank;
-    forward_s2_r <= forward_read;
-    out_data_r   <= forward_s2_r ? skid_rdata : bank_rdata[bank_s2_r];
+    bank_sel_s2_r <= forward_read ? '0 : bank_read;
+    forward_s2_r  <= forward_read;
+    out_data_r    <= out_data_nxt;
   end
 
   assign o_rd_valid = out_valid_r;
@@ -326,12 +339,31 @@ module pk_page_mem #(
 
   // Each bank hands out its never-used rows in order before its free list,
   // so no initialization walk is needed after reset.
+  //
+  // The offered bank is chosen one cycle ahead and registered, so the offer
+  // is a flop and a user can register its own ready from o_alloc_valid_nxt.
+  // The choice avoids the bank of this cycle's read request, which reaches
+  // its bank in the next cycle with the offered page's first beat, and the
+  // published next bank. An offer stays on its bank until it is taken, and
+  // the search then starts at the bank after it, so the pages taken in a
+  // row go round the banks in order. A bank that gives a page in this cycle
+  // is chosen again only when its next row is a fresh one, because its free
+  // list may take cycles to show the next word after a pop.
   logic [  BANKS-1:0] candidate;
   logic [  ROW_W-1:0] candidate_row   [BANKS];
   logic [  BANKS-1:0] read_near;
+  logic [  BANKS-1:0] bank_taken;
+  logic [  BANKS-1:0] keeps_page;
   logic [  BANKS-1:0] eligible;
-  logic [ BANK_W-1:0] alloc_bank;
-  logic [  BANKS-1:0] alloc_grant;
+  logic [ BANK_W-1:0] search_start;
+  logic [ BANK_W-1:0] next_bank;
+  logic               next_valid;
+  // verilator lint_off UNUSEDSIGNAL
+  // The search is combinational and always valid
+  logic               search_valid;
+  // verilator lint_on UNUSEDSIGNAL
+  logic               offer_valid_r;
+  logic [ BANK_W-1:0] offer_bank_r;
   logic [  BANKS-1:0] fresh_left;
   logic [  BANKS-1:0] free_list_valid;
   logic [  ROW_W-1:0] free_list_row   [BANKS];
@@ -349,28 +381,50 @@ module pk_page_mem #(
       read_near[i_rd_next_bank] = 1'b1;
     end
 
+    bank_taken = '0;
+    bank_taken[offer_bank_r] = i_alloc_take;
+
     for (int bank = 0; bank < BANKS; bank++) begin
       fresh_left[bank]    = (fresh_r[bank] != ALL_ROWS);
       candidate[bank]     = fresh_left[bank] || free_list_valid[bank];
       candidate_row[bank] = fresh_left[bank] ? fresh_r[bank][ROW_W-1:0] : free_list_row[bank];
+      keeps_page[bank]    = fresh_left[bank] &&
+                            ((fresh_r[bank] != ALL_ROWS - 1'b1) || free_list_valid[bank]);
     end
   end
 
-  assign eligible = candidate & ~read_near;
+  assign eligible     = candidate & ~read_near & ~(bank_taken & ~keeps_page);
+  assign search_start = i_alloc_take ? offer_bank_r + 1'b1 : offer_bank_r;
 
-  pk_rr_arb #(
-    .N(BANKS)
-  ) u_bank_arb (
-    .i_clk    (i_clk),
-    .i_rst_n  (i_rst_n),
-    .i_req    (eligible),
-    .i_advance(i_alloc_take),
-    .o_valid  (o_alloc_valid),
-    .o_grant  (alloc_grant),
-    .o_index  (alloc_bank)
+  pk_find_next #(
+    .N       (BANKS),
+    .PIPELINE(0)
+  ) u_bank_search (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_valid(1'b1),
+    .i_vec  (eligible),
+    .i_start(search_start),
+    .o_valid(search_valid),
+    .o_found(next_valid),
+    .o_index(next_bank)
   );
 
-  assign o_alloc_page = {candidate_row[alloc_bank], alloc_bank};
+  // Every bank has fresh rows after reset, so bank 0 is offered from the
+  // first cycle after it
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      offer_valid_r <= 1'b1;
+      offer_bank_r  <= '0;
+    end else begin
+      offer_valid_r <= next_valid;
+      offer_bank_r  <= next_bank;
+    end
+  end
+
+  assign o_alloc_valid     = offer_valid_r;
+  assign o_alloc_valid_nxt = next_valid;
+  assign o_alloc_page      = {candidate_row[offer_bank_r], offer_bank_r};
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_free_list
     logic take_fresh;
@@ -378,8 +432,8 @@ module pk_page_mem #(
     logic push;
     logic push_ready;
 
-    assign take_fresh  = i_alloc_take && alloc_grant[bank] && fresh_left[bank];
-    assign take_listed = i_alloc_take && alloc_grant[bank] && !fresh_left[bank];
+    assign take_fresh  = bank_taken[bank] && fresh_left[bank];
+    assign take_listed = bank_taken[bank] && !fresh_left[bank];
     assign push        = i_free_valid && (int'(i_free_page[BANK_W-1:0]) == bank);
 
     always_ff @(posedge i_clk) begin
@@ -496,9 +550,20 @@ module pk_page_mem #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_take |-> o_alloc_valid)
   else $error("pk_page_mem: page taken with none offered");
 
+  logic [BANKS-1:0] read_near_r;
+
+  always_ff @(posedge i_clk) begin
+    read_near_r <= read_near;
+  end
+
   a_offer_away_from_reads :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_alloc_valid |-> !read_near[alloc_bank])
-  else $error("pk_page_mem: page offered in a bank the read port is using");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_alloc_valid |-> !read_near_r[offer_bank_r])
+  else $error("pk_page_mem: page offered in a bank the read port was using");
+
+  a_offer_has_page :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_alloc_valid |-> candidate[offer_bank_r])
+  else $error("pk_page_mem: bank offered with no page left");
 
   a_offer_is_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

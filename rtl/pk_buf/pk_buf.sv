@@ -98,10 +98,12 @@ module pk_buf
 
   // Page memory
   logic                               alloc_valid;
+  logic                               alloc_valid_nxt;
   logic [PAGE_ADDR_W-1:0]             alloc_page;
   logic                               alloc_take;
   logic                               mem_wr_valid;
   logic                               mem_wr_ready;
+  logic                               mem_wr_ready_nxt;
   logic [PAGE_ADDR_W-1:0]             mem_wr_page;
   logic                               mem_wr_beat;
   logic [     BEAT_W-1:0]             mem_wr_data;
@@ -191,51 +193,34 @@ module pk_buf
   // Write side and page memory
   // ---------------------------------------------------------------------------
 
-  // The write side can take a beat only while the page memory and the
-  // allocator offer room, so a skid gives o_wr_ready from a flop
-  logic    wr_valid;
-  logic    wr_ready;
-  buf_wr_t wr;
-
-  pk_skid #(
-    .WIDTH($bits(buf_wr_t))
-  ) u_wr_skid (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_valid(i_wr_valid),
-    .o_ready(o_wr_ready),
-    .i_data (i_wr),
-    .o_valid(wr_valid),
-    .i_ready(wr_ready),
-    .o_data (wr)
-  );
-
   pk_buf_wr #(
     .BUILD(BUILD)
   ) u_wr (
-    .i_clk           (i_clk),
-    .i_rst_n         (i_rst_n),
-    .i_wr_valid      (wr_valid),
-    .o_wr_ready      (wr_ready),
-    .i_wr            (wr),
-    .o_wr_done_valid (o_wr_done_valid),
-    .o_wr_done       (o_wr_done),
-    .i_alloc_valid   (alloc_valid),
-    .i_alloc_page    (alloc_page),
-    .o_alloc_take    (alloc_take),
-    .o_mem_wr_valid  (mem_wr_valid),
-    .i_mem_wr_ready  (mem_wr_ready),
-    .o_mem_wr_page   (mem_wr_page),
-    .o_mem_wr_beat   (mem_wr_beat),
-    .o_mem_wr_data   (mem_wr_data),
-    .o_chain_wr_valid(chain_wr_valid),
-    .o_chain_wr_page (chain_wr_page),
-    .o_chain_wr_next (chain_wr_next),
-    .i_rd_free_valid (rd_free_valid),
-    .i_rd_free_page  (rd_free_page),
-    .o_free_valid    (free_valid),
-    .o_free_page     (free_page),
-    .o_free_hold     (free_hold)
+    .i_clk             (i_clk),
+    .i_rst_n           (i_rst_n),
+    .i_wr_valid        (i_wr_valid),
+    .o_wr_ready        (o_wr_ready),
+    .i_wr              (i_wr),
+    .o_wr_done_valid   (o_wr_done_valid),
+    .o_wr_done         (o_wr_done),
+    .i_alloc_valid     (alloc_valid),
+    .i_alloc_valid_nxt (alloc_valid_nxt),
+    .i_alloc_page      (alloc_page),
+    .o_alloc_take      (alloc_take),
+    .o_mem_wr_valid    (mem_wr_valid),
+    .i_mem_wr_ready    (mem_wr_ready),
+    .i_mem_wr_ready_nxt(mem_wr_ready_nxt),
+    .o_mem_wr_page     (mem_wr_page),
+    .o_mem_wr_beat     (mem_wr_beat),
+    .o_mem_wr_data     (mem_wr_data),
+    .o_chain_wr_valid  (chain_wr_valid),
+    .o_chain_wr_page   (chain_wr_page),
+    .o_chain_wr_next   (chain_wr_next),
+    .i_rd_free_valid   (rd_free_valid),
+    .i_rd_free_page    (rd_free_page),
+    .o_free_valid      (free_valid),
+    .o_free_page       (free_page),
+    .o_free_hold       (free_hold)
   );
 
   pk_page_mem #(
@@ -246,10 +231,12 @@ module pk_buf
     .i_clk               (i_clk),
     .i_rst_n             (i_rst_n),
     .o_alloc_valid       (alloc_valid),
+    .o_alloc_valid_nxt   (alloc_valid_nxt),
     .o_alloc_page        (alloc_page),
     .i_alloc_take        (alloc_take),
     .i_wr_valid          (mem_wr_valid),
     .o_wr_ready          (mem_wr_ready),
+    .o_wr_ready_nxt      (mem_wr_ready_nxt),
     .i_wr_page           (mem_wr_page),
     .i_wr_beat           (mem_wr_beat),
     .i_wr_data           (mem_wr_data),

@@ -21,10 +21,12 @@ module pk_buf_wr
 
   // Page memory allocation and write
   input  logic                   i_alloc_valid,
+  input  logic                   i_alloc_valid_nxt,
   input  logic [PAGE_ADDR_W-1:0] i_alloc_page,
   output logic                   o_alloc_take,
   output logic                   o_mem_wr_valid,
   input  logic                   i_mem_wr_ready,
+  input  logic                   i_mem_wr_ready_nxt,
   output logic [PAGE_ADDR_W-1:0] o_mem_wr_page,
   output logic                   o_mem_wr_beat,
   output logic [     BEAT_W-1:0] o_mem_wr_data,
@@ -58,17 +60,28 @@ module pk_buf_wr
   logic                           done_valid_r;
   buf_wr_done_t                   done_r;
 
+  logic                           ready_r;
+  logic                           ready_nxt;
+  logic                           need_page_nxt;
+  logic                           in_packet_nxt;
+  logic                           draining_nxt;
   logic                           take;
   logic         [PAGE_ADDR_W-1:0] page;
   logic         [PAGE_ADDR_W-1:0] first_page;
   logic         [PKT_PAGES_W-1:0] pages;
   logic                           drain_step;
 
-  // A packet does not start while an aborted chain is still being freed,
-  // because the drain reads the page list that the packet would overwrite.
-  assign o_wr_ready = i_mem_wr_ready && (!need_page_r || i_alloc_valid) &&
-                      !(draining_r && !in_packet_r);
-  assign take = i_wr_valid && o_wr_ready;
+  // The ready flop is loaded with the value its conditions take in the next
+  // cycle: room in the page memory, an offered page where the beat starts a
+  // page, and no abort drain ahead of a packet start. A packet does not start
+  // while an aborted chain is still being freed, because the drain reads the
+  // page list that the packet would overwrite.
+  assign take          = i_wr_valid && ready_r;
+  assign need_page_nxt = take ? (i_wr.eop || !need_page_r) : need_page_r;
+  assign in_packet_nxt = take ? !i_wr.eop : in_packet_r;
+  assign ready_nxt     = i_mem_wr_ready_nxt && (!need_page_nxt || i_alloc_valid_nxt) &&
+                         !(draining_nxt && !in_packet_nxt);
+  assign o_wr_ready    = ready_r;
 
   assign page = need_page_r ? i_alloc_page : page_r;
   assign first_page = in_packet_r ? first_page_r : page;
@@ -86,15 +99,15 @@ module pk_buf_wr
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      ready_r      <= 1'b0;
       need_page_r  <= 1'b1;
       in_packet_r  <= 1'b0;
       done_valid_r <= 1'b0;
     end else begin
+      ready_r      <= ready_nxt;
+      need_page_r  <= need_page_nxt;
+      in_packet_r  <= in_packet_nxt;
       done_valid_r <= take && i_wr.eop;
-      if (take) begin
-        need_page_r <= i_wr.eop || !need_page_r;
-        in_packet_r <= !i_wr.eop;
-      end
     end
   end
 
@@ -129,19 +142,27 @@ module pk_buf_wr
   assign o_free_page     = i_rd_free_valid ? i_rd_free_page : held_r[drain_index_r];
   assign o_free_hold     = draining_r;
 
+  always_comb begin
+    draining_nxt = draining_r;
+    if (take && i_wr.eop && i_wr.discard) begin
+      draining_nxt = 1'b1;
+    end else if (drain_step && (drain_index_r + 1'b1 == drain_count_r)) begin
+      draining_nxt = 1'b0;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       draining_r    <= 1'b0;
       drain_index_r <= '0;
       drain_count_r <= '0;
-    end else if (take && i_wr.eop && i_wr.discard) begin
-      draining_r    <= 1'b1;
-      drain_index_r <= '0;
-      drain_count_r <= pages;
-    end else if (drain_step) begin
-      drain_index_r <= drain_index_r + 1'b1;
-      if (drain_index_r + 1'b1 == drain_count_r) begin
-        draining_r <= 1'b0;
+    end else begin
+      draining_r <= draining_nxt;
+      if (take && i_wr.eop && i_wr.discard) begin
+        drain_index_r <= '0;
+        drain_count_r <= pages;
+      end else if (drain_step) begin
+        drain_index_r <= drain_index_r + 1'b1;
       end
     end
   end
@@ -168,6 +189,11 @@ module pk_buf_wr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (take && i_wr.eop && i_wr.discard) |-> !draining_r)
   else $error("pk_buf_wr: abort while the previous chain drains");
+
+  a_take_has_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    take |-> (i_mem_wr_ready && (!need_page_r || i_alloc_valid) && !(draining_r && !in_packet_r)))
+  else $error("pk_buf_wr: beat taken without room, page or drain clear");
 
   a_wr_valid_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

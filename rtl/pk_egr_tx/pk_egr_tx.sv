@@ -96,10 +96,12 @@ module pk_egr_tx
   // ---------------------------------------------------------------------------
 
   logic              alloc_valid;
+  logic              alloc_valid_nxt;
   logic [  PG_W-1:0] alloc_page;
   logic              alloc_take;
   logic              mem_wr_valid;
   logic              mem_wr_ready;
+  logic              mem_wr_ready_nxt;
   logic [  PG_W-1:0] mem_wr_page;
   logic              mem_wr_beat;
   logic [BEAT_W-1:0] mem_wr_data;
@@ -122,10 +124,12 @@ module pk_egr_tx
     .i_clk               (i_clk),
     .i_rst_n             (i_rst_n),
     .o_alloc_valid       (alloc_valid),
+    .o_alloc_valid_nxt   (alloc_valid_nxt),
     .o_alloc_page        (alloc_page),
     .i_alloc_take        (alloc_take),
     .i_wr_valid          (mem_wr_valid),
     .o_wr_ready          (mem_wr_ready),
+    .o_wr_ready_nxt      (mem_wr_ready_nxt),
     .i_wr_page           (mem_wr_page),
     .i_wr_beat           (mem_wr_beat),
     .i_wr_data           (mem_wr_data),
@@ -919,10 +923,11 @@ module pk_egr_tx
   end
 
   // verilator lint_off UNUSEDSIGNAL
-  // The configuration serves other units, and the page memory's free count
-  // is read by the checks only
+  // The configuration serves other units, the page memory's free count is
+  // read by the checks only, and the pool and the write commands take the
+  // page memory's offer and ready as they stand
   logic unused;
-  assign unused = ^{i_cfg, mem_free_pages, abort_count};
+  assign unused = ^{i_cfg, mem_free_pages, abort_count, alloc_valid_nxt, mem_wr_ready_nxt};
   // verilator lint_on UNUSEDSIGNAL
 
   // ---------------------------------------------------------------------------

@@ -375,15 +375,25 @@ module pk_egr_tx_read
     end
   end
 
-  always_comb begin
-    if (skid_valid_r) begin
-      out_word = skid_r;
-    end else if (store_ready_r) begin
-      out_word = store_word;
-    end else begin
-      out_word = ret_word;
-    end
-  end
+  // The three loads exclude each other, so the host register takes an AND-OR
+  // of its sources and its own word, with no priority select per bit
+  localparam int unsigned OUT_WORD_W = $bits(out_word_t);
+
+  typedef logic [OUT_WORD_W-1:0] out_bits_t;
+
+  out_word_t out_held;
+  out_word_t out_word_nxt;
+
+  assign out_held.data       = o_tdata;
+  assign out_held.side.last  = o_tlast;
+  assign out_held.side.tuser = o_tuser;
+  assign out_held.side.bytes = '0;
+
+  assign out_word = out_word_t'(({OUT_WORD_W{load_skid}} & out_bits_t'(skid_r)) |
+                                ({OUT_WORD_W{load_store}} & out_bits_t'(store_word)) |
+                                ({OUT_WORD_W{load_return}} & out_bits_t'(ret_word)));
+  assign out_word_nxt = out_word_t'(out_bits_t'(out_word) |
+                                    ({OUT_WORD_W{!out_load}} & out_bits_t'(out_held)));
 
   // Host stream register
   assign o_tvalid = tvalid_r;
@@ -403,10 +413,10 @@ module pk_egr_tx_read
   end
 
   always_ff @(posedge i_clk) begin
+    o_tdata <= out_word_nxt.data;
+    o_tlast <= out_word_nxt.side.last;
+    o_tuser <= out_word_nxt.side.tuser;
     if (out_load) begin
-      o_tdata <= out_word.data;
-      o_tlast <= out_word.side.last;
-      o_tuser <= out_word.side.tuser;
       for (int unsigned index = 0; index < BEAT_BYTES; index++) begin
         o_tkeep[index] <= (KEEP_CNT_W'(index) < out_word.side.bytes);
       end
@@ -420,6 +430,8 @@ module pk_egr_tx_read
   // Pages of a dropped packet are followed with the read slots and free
   // cycles that the reader leaves unused.
   logic              walk_busy_r;
+  logic              walk_busy_nxt;
+  logic              abort_ready_r;
   logic [  PG_W-1:0] walk_page_r;
   logic [NEED_W-1:0] walk_left_r;
   logic [PORT_W-1:0] walk_port_r;
@@ -438,18 +450,31 @@ module pk_egr_tx_read
   assign walk_free = walk_busy_r && !walk_freed_r && !reader_free;
   assign walk_step     = walk_busy_r && walk_freed_r &&
                          ((walk_left_r == NEED_W'(1'b1)) || walk_have_next_r);
-  assign o_abort_ready = !walk_busy_r && i_rst_n;
+  // The ready is a flop holding the next value of the idle walker, and it is
+  // low from the first edge of reset
+  assign o_abort_ready = abort_ready_r;
+
+  always_comb begin
+    walk_busy_nxt = walk_busy_r;
+    if (i_abort_valid && o_abort_ready) begin
+      walk_busy_nxt = 1'b1;
+    end else if (walk_step && (walk_left_r == NEED_W'(1'b1))) begin
+      walk_busy_nxt = 1'b0;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       walk_busy_r      <= 1'b0;
+      abort_ready_r    <= 1'b0;
       walk_have_next_r <= 1'b0;
       walk_freed_r     <= 1'b0;
       walk_due_r       <= '0;
     end else begin
-      walk_due_r <= {walk_due_r[0], walk_read};
+      walk_busy_r   <= walk_busy_nxt;
+      abort_ready_r <= !walk_busy_nxt;
+      walk_due_r    <= {walk_due_r[0], walk_read};
       if (i_abort_valid && o_abort_ready) begin
-        walk_busy_r      <= 1'b1;
         walk_have_next_r <= 1'b0;
         walk_freed_r     <= 1'b0;
       end else begin
@@ -462,9 +487,6 @@ module pk_egr_tx_read
         if (walk_step) begin
           walk_have_next_r <= 1'b0;
           walk_freed_r     <= 1'b0;
-          if (walk_left_r == NEED_W'(1'b1)) begin
-            walk_busy_r <= 1'b0;
-          end
         end
       end
     end
@@ -530,6 +552,10 @@ module pk_egr_tx_read
   a_one_chain_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) chain_read |-> !due_r[0])
   else $error("pk_egr_tx_read: two chain reads in flight");
+
+  a_abort_ready_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_abort_ready |-> !walk_busy_r)
+  else $error("pk_egr_tx_read: abort taken while the walker is busy");
 
   a_tvalid_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -48,10 +48,12 @@ module tb_pk_page_mem #(
   logic              clk;
   logic              rst_n;
   logic              alloc_valid;
+  logic              alloc_valid_nxt;
   logic [PAGE_W-1:0] alloc_page;
   logic              alloc_take;
   logic              wr_valid;
   logic              wr_ready;
+  logic              wr_ready_nxt;
   logic [PAGE_W-1:0] wr_page;
   logic              wr_beat;
   beat_t             wr_data;
@@ -74,10 +76,12 @@ module tb_pk_page_mem #(
     .i_clk               (clk),
     .i_rst_n             (rst_n),
     .o_alloc_valid       (alloc_valid),
+    .o_alloc_valid_nxt   (alloc_valid_nxt),
     .o_alloc_page        (alloc_page),
     .i_alloc_take        (alloc_take),
     .i_wr_valid          (wr_valid),
     .o_wr_ready          (wr_ready),
+    .o_wr_ready_nxt      (wr_ready_nxt),
     .i_wr_page           (wr_page),
     .i_wr_beat           (wr_beat),
     .i_wr_data           (wr_data),
@@ -150,9 +154,15 @@ module tb_pk_page_mem #(
   int      skid_writes;
   int      ready_low_cycles;
 
-  // Offer check: bank offered in the last cycle
-  bit      offered_last;
-  int      offered_bank_last;
+  // Offer check: the read and announced banks of the last cycle, and the
+  // offer and write ready that the DUT gave for this cycle
+  bit      last_known;
+  bit      last_read_valid;
+  int      last_read_bank;
+  bit      last_next_valid;
+  int      last_next_bank;
+  bit      expected_alloc_valid;
+  bit      expected_wr_ready;
 
   function automatic void fail(string reason);
     if (failures == 0) begin
@@ -196,7 +206,7 @@ module tb_pk_page_mem #(
     free_due.delete();
     last_read_page = -1;
     announced_page = -1;
-    offered_last   = 1'b0;
+    last_known     = 1'b0;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -231,6 +241,16 @@ module tb_pk_page_mem #(
     if (int'(free_pages) != PAGES - allocated_count) begin
       fail($sformatf("free count %0d, model has %0d", free_pages, PAGES - allocated_count));
     end
+
+    // The offer and the write ready are flops loaded with their next values
+    if (last_known) begin
+      if (alloc_valid != expected_alloc_valid) begin
+        fail($sformatf("offer valid %0d, announced %0d", alloc_valid, expected_alloc_valid));
+      end
+      if (wr_ready != expected_wr_ready) begin
+        fail($sformatf("write ready %0d, announced %0d", wr_ready, expected_wr_ready));
+      end
+    end
   endtask
 
   // Drives the chosen write, read and announcement with any due free, takes
@@ -257,20 +277,23 @@ module tb_pk_page_mem #(
       free_page  = PAGE_W'(free_queue[0]);
     end
 
-    // The offer settles after the read inputs change
+    // The offered bank was chosen in the last cycle, away from the bank of
+    // that cycle's read request and from the bank announced as next
     #1;
-    if (offered_last && read_now && bank_of(read_entry.page) == offered_bank_last) begin
-      fail($sformatf("bank %0d offered one cycle before a read of it", offered_bank_last));
+    if (last_known && alloc_valid && last_read_valid &&
+        bank_of(int'(alloc_page)) == last_read_bank) begin
+      fail($sformatf("bank %0d offered after a read request to it", last_read_bank));
     end
-    if (alloc_valid && read_now && bank_of(int'(alloc_page)) == bank_of(read_entry.page)) begin
-      fail($sformatf("bank %0d offered while it is read", bank_of(read_entry.page)));
+    if (last_known && alloc_valid && last_next_valid &&
+        bank_of(int'(alloc_page)) == last_next_bank) begin
+      fail($sformatf("bank %0d offered after it was announced as next", last_next_bank));
     end
-    if (alloc_valid && next_page >= 0 && bank_of(int'(alloc_page)) == bank_of(next_page)) begin
-      fail($sformatf("bank %0d offered while announced as next", bank_of(next_page)));
-    end
-    offered_last      = alloc_valid;
-    offered_bank_last = bank_of(int'(alloc_page));
-    alloc_take        = alloc_valid && want_page;
+    last_known      = 1'b1;
+    last_read_valid = read_now;
+    last_read_bank  = read_now ? bank_of(read_entry.page) : 0;
+    last_next_valid = (next_page >= 0);
+    last_next_bank  = bank_of(next_page >= 0 ? next_page : 0);
+    alloc_take      = alloc_valid && want_page;
 
     // Coverage of the skid paths, taken from inside the DUT. A forward from
     // the slot filled in the cycle before reads the skid RAM right behind
@@ -353,6 +376,11 @@ module tb_pk_page_mem #(
     if (measuring) begin
       measured_cycles++;
     end
+
+    // Next values of the offer and the write ready, with every input applied
+    #1;
+    expected_alloc_valid = alloc_valid_nxt;
+    expected_wr_ready    = wr_ready_nxt;
 
     if (cycle - progress_cycle > WATCHDOG_CYCLES) begin
       fail("no progress");
