@@ -168,6 +168,7 @@ module pk_egr_sched
     .i_consume_flow (consume_flow)
   );
 
+  logic                                 issue_slot;
   logic                                 issue_valid;
   logic [         KEY_W-1:0]            issue_key;
   logic                                 issue_done;
@@ -205,6 +206,7 @@ module pk_egr_sched
     .i_cfg           (i_cfg),
     .i_arrival_valid (i_arrival_valid),
     .i_arrival       (i_arrival),
+    .i_issue_slot    (issue_slot),
     .i_issue_valid   (issue_valid),
     .i_issue_key     (issue_key),
     .o_issue_done    (issue_done),
@@ -570,8 +572,8 @@ module pk_egr_sched
   logic [     PAGES_W-1:0]              charge_pages_r;
   logic [     PAGES_W-1:0]              margin_pages_r;
   logic [   EGR_PORTS-1:0][OCC_W-9:0]   occ_in;
-  logic [             7:0][OCC_W-7:0]   occ_quad_r;
-  logic [             1:0][OCC_W-5:0]   occ_half_r;
+  logic [            15:0][OCC_W-8:0]   occ_pair_r;
+  logic [             3:0][OCC_W-6:0]   occ_octet_r;
   logic [     PAGES_W-1:0]              occ_sum_r;
   logic [     PAGES_W-1:0]              claimed_r;
   logic [       EXP_W-1:0]              pend_r;
@@ -603,48 +605,41 @@ module pk_egr_sched
   // Port shapers. Four fill lanes each serve eight ports in turn, adding
   // eight times the port's rate, so four adders serve all ports and the
   // rates are registered first. Tokens count 1/32 bytes, so a fill adds the
-  // 8.8 rate as it is and a credit only lowers the top two bits. A fill that
-  // meets the port's credit in the same cycle waits a cycle.
+  // 8.8 rate as it is and a credit only lowers the top two bits. A credit
+  // is only marked spent at its commit, and the port's next fill takes it
+  // off, so every token register has a single writer. Eligibility counts a
+  // spent credit as already taken.
   localparam int unsigned LANES = 4;
   localparam int unsigned LANE_PORTS = EGR_PORTS / LANES;
-  localparam int unsigned LANE_W = $clog2(LANES);
 
-  // The turn is kept one-hot for the write enables of all the shapers and
-  // as a number for the reads
-  localparam int unsigned TURN_W = $clog2(LANE_PORTS);
+  // The turn is one-hot, for the write enables of the shapers and for the
+  // AND-OR reads of each lane
+  logic [LANE_PORTS-1:0]                   fill_turn_r;
+  logic [LANE_PORTS-1:0]                   fill_next;
+  logic [     LANES-1:0][            15:0] fill_rate_r;
+  logic [     LANES-1:0][            15:0] fill_rate_next;
+  logic [     LANES-1:0][     TOKEN_W-1:0] fill_value;
+  logic [ EGR_PORTS-1:0]                   spent_r;
+  logic [ EGR_PORTS-1:0]                   tokens_ok;
 
-  logic [LANE_PORTS-1:0]                      fill_turn_r;
-  logic [LANE_PORTS-1:0]                      fill_next;
-  logic [    TURN_W-1:0]                      fill_index_r;
-  logic [    TURN_W-1:0]                      fill_index_next;
-  logic [     LANES-1:0][            15:0]    fill_rate_r;
-  logic [     LANES-1:0][            15:0]    fill_rate_next;
-  logic                                       fill_hold;
-  logic [     LANES-1:0][     TOKEN_W-1:0]    fill_value;
+  assign fill_next = {fill_turn_r[LANE_PORTS-2:0], fill_turn_r[LANE_PORTS-1]};
 
-  assign fill_next       = {fill_turn_r[LANE_PORTS-2:0], fill_turn_r[LANE_PORTS-1]};
-  assign fill_index_next = fill_index_r + 1'b1;
-  assign fill_hold = done_ok && fill_turn_r[done_dec.port[PORT_W-1:LANE_W]];
-
-  // Shapers and rates of each lane, in turn order
-  logic [LANES-1:0][LANE_PORTS-1:0][TOKEN_W-1:0] lane_tokens;
-  logic [LANES-1:0][LANE_PORTS-1:0][       15:0] lane_rates;
-
-  always_comb begin
-    for (int unsigned lane = 0; lane < LANES; lane++) begin
-      for (int unsigned turn = 0; turn < LANE_PORTS; turn++) begin
-        lane_tokens[lane][turn] = tokens_r[turn*LANES+lane];
-        lane_rates[lane][turn]  = i_cfg.port_rate[turn*LANES+lane];
-      end
-    end
-  end
-
+  // Fill of each lane
   always_comb begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       logic [TOKEN_W-1:0] current;
+      logic               spent;
       logic [TOKEN_W:0]   sum;
-      current              = lane_tokens[lane][fill_index_r];
-      fill_rate_next[lane] = lane_rates[lane][fill_index_next];
+      current              = '0;
+      spent                = 1'b0;
+      fill_rate_next[lane] = '0;
+      for (int unsigned turn = 0; turn < LANE_PORTS; turn++) begin
+        current              = current | (tokens_r[turn*LANES+lane] & {TOKEN_W{fill_turn_r[turn]}});
+        spent                = spent | (spent_r[turn*LANES+lane] && fill_turn_r[turn]);
+        fill_rate_next[lane] = fill_rate_next[lane] |
+                               (i_cfg.port_rate[turn*LANES+lane] & {16{fill_next[turn]}});
+      end
+      current[TOKEN_W-1-:2] = current[TOKEN_W-1-:2] - {1'b0, spent};
       sum              = (TOKEN_W + 1)'(current) + (TOKEN_W + 1)'(fill_rate_r[lane]);
       fill_value[lane] = (sum > (TOKEN_W + 1)'(TOKENS_CAP)) ? TOKENS_CAP : TOKEN_W'(sum);
     end
@@ -652,26 +647,29 @@ module pk_egr_sched
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      tokens_r     <= '0;
-      fill_turn_r  <= LANE_PORTS'(1);
-      fill_index_r <= '0;
-      fill_rate_r  <= '0;
+      tokens_r    <= '0;
+      spent_r     <= '0;
+      fill_turn_r <= LANE_PORTS'(1);
+      fill_rate_r <= '0;
     end else begin
-      if (!fill_hold) begin
-        fill_turn_r  <= fill_next;
-        fill_index_r <= fill_index_next;
-        fill_rate_r <= fill_rate_next;
-        for (int unsigned port = 0; port < EGR_PORTS; port++) begin
-          if (fill_turn_r[port/LANES]) begin
-            tokens_r[port] <= fill_value[port%LANES];
-          end
-        end
-      end
+      fill_turn_r <= fill_next;
+      fill_rate_r <= fill_rate_next;
       for (int unsigned port = 0; port < EGR_PORTS; port++) begin
+        if (fill_turn_r[port/LANES]) begin
+          tokens_r[port] <= fill_value[port%LANES];
+          spent_r[port]  <= 1'b0;
+        end
         if (done_ok && (done_dec.port == PORT_W'(port))) begin
-          tokens_r[port][TOKEN_W-1-:2] <= tokens_r[port][TOKEN_W-1-:2] - 2'd1;
+          spent_r[port] <= 1'b1;
         end
       end
+    end
+  end
+
+  // A credit of tokens, less a spent one. The cap is two credits.
+  always_comb begin
+    for (int unsigned port = 0; port < EGR_PORTS; port++) begin
+      tokens_ok[port] = tokens_r[port][TOKEN_W-1] || (tokens_r[port][TOKEN_W-2] && !spent_r[port]);
     end
   end
 
@@ -686,27 +684,30 @@ module pk_egr_sched
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       eligible_r  <= '0;
-      occ_quad_r  <= '0;
-      occ_half_r  <= '0;
+      occ_pair_r  <= '0;
+      occ_octet_r <= '0;
       occ_sum_r   <= '0;
       claimed_r   <= '0;
       global_ok_r <= 1'b0;
       reo_ok_r    <= 1'b0;
     end else begin
       for (int unsigned port = 0; port < EGR_PORTS; port++) begin
-        eligible_r[port] <= !busy_r[port] && (|tokens_r[port][TOKEN_W-1-:2]) &&
+        eligible_r[port] <= !busy_r[port] && tokens_ok[port] &&
                             (rsv_port_ready[port] || (|active[port*CLASSES+:CLASSES])) &&
                             room_r[port];
       end
-      for (int unsigned quad = 0; quad < 8; quad++) begin
-        occ_quad_r[quad] <= (OCC_W - 6)'(occ_in[quad*4]) + (OCC_W - 6)'(occ_in[quad*4+1]) +
-                            (OCC_W - 6)'(occ_in[quad*4+2]) + (OCC_W - 6)'(occ_in[quad*4+3]);
+      // The first stage adds pairs only, to leave room for the input delay
+      for (int unsigned pair = 0; pair < 16; pair++) begin
+        occ_pair_r[pair] <= (OCC_W - 7)'(occ_in[pair*2]) + (OCC_W - 7)'(occ_in[pair*2+1]);
       end
-      for (int unsigned half = 0; half < 2; half++) begin
-        occ_half_r[half] <= (OCC_W - 4)'(occ_quad_r[half*4]) + (OCC_W - 4)'(occ_quad_r[half*4+1]) +
-                            (OCC_W - 4)'(occ_quad_r[half*4+2]) + (OCC_W - 4)'(occ_quad_r[half*4+3]);
+      for (int unsigned octet = 0; octet < 4; octet++) begin
+        occ_octet_r[octet] <= (OCC_W - 5)'(occ_pair_r[octet*4]) +
+                              (OCC_W - 5)'(occ_pair_r[octet*4+1]) +
+                              (OCC_W - 5)'(occ_pair_r[octet*4+2]) +
+                              (OCC_W - 5)'(occ_pair_r[octet*4+3]);
       end
-      occ_sum_r <= PAGES_W'(occ_half_r[0]) + PAGES_W'(occ_half_r[1]);
+      occ_sum_r <= PAGES_W'(occ_octet_r[0]) + PAGES_W'(occ_octet_r[1]) +
+                   PAGES_W'(occ_octet_r[2]) + PAGES_W'(occ_octet_r[3]);
       claimed_r <= PAGES_W'((exposure_total + pend_r) >> 8);
       reo_ok_r <= (i_reo_free_slots >= (SLOT_W + 1)'(REO_LOW));
       global_ok_r <= init_done && reo_ok_r &&
@@ -770,10 +771,11 @@ module pk_egr_sched
   // that was not busy in either stage, because a busy port's charge may
   // still lack its decision.
   logic [   PORT_W-1:0] check_next_r;
+  logic [EGR_PORTS-1:0] check_next_sel_r;
   logic                 rel1_valid_r;
-  logic [   PORT_W-1:0] rel1_port_r;
-  logic [   PORT_W-1:0] check_port;
-  logic [   PORT_W-1:0] check_port_r;
+  logic [EGR_PORTS-1:0] rel1_sel_r;
+  logic [EGR_PORTS-1:0] check_sel;
+  logic [EGR_PORTS-1:0] check_sel_r;
   logic [  PAGES_W-1:0] check_occ_r;
   logic [  PAGES_W-1:0] check_claim_r;
   logic [  PAGES_W-1:0] check_limit_r;
@@ -782,8 +784,13 @@ module pk_egr_sched
   logic                 check_want_valid;
   logic                 check_found;
   logic [   PORT_W-1:0] check_found_port;
+  logic [  OCC_W-9:0]   check_occ;
+  logic [EXP_W-9:0]     check_claim;
+  logic [  OCC_W-9:0]   check_limit;
 
-  assign check_port = rel1_valid_r ? rel1_port_r : check_next_r;
+  // The port checked is kept one-hot as well, so that the three words it
+  // reads are selected by AND-OR
+  assign check_sel  = rel1_valid_r ? rel1_sel_r : check_next_sel_r;
   assign check_want = ~room_r & ~busy_r;
 
   pk_find_next #(
@@ -802,16 +809,21 @@ module pk_egr_sched
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rel1_valid_r <= 1'b0;
-      check_next_r <= '0;
-      room_r       <= '0;
+      rel1_valid_r     <= 1'b0;
+      check_next_r     <= '0;
+      check_next_sel_r <= EGR_PORTS'(1);
+      room_r           <= '0;
     end else begin
       rel1_valid_r <= release_valid_r;
       if (!rel1_valid_r) begin
-        check_next_r <= check_found ? check_found_port : (check_next_r + 1'b1);
+        check_next_r     <= check_found ? check_found_port : (check_next_r + 1'b1);
+        check_next_sel_r <= check_found ? (EGR_PORTS'(1'b1) << check_found_port) :
+                            {check_next_sel_r[EGR_PORTS-2:0], check_next_sel_r[EGR_PORTS-1]};
       end
-      if (!check_busy_r && !busy_r[check_port_r]) begin
-        room_r[check_port_r] <= ((check_occ_r + check_claim_r) <= check_limit_r);
+      for (int unsigned port = 0; port < EGR_PORTS; port++) begin
+        if (check_sel_r[port] && !check_busy_r && !busy_r[port]) begin
+          room_r[port] <= ((check_occ_r + check_claim_r) <= check_limit_r);
+        end
       end
       if (start) begin
         room_r[arb_index] <= 1'b0;
@@ -819,13 +831,25 @@ module pk_egr_sched
     end
   end
 
+  always_comb begin
+    check_occ   = '0;
+    check_claim = '0;
+    check_limit = '0;
+    for (int unsigned port = 0; port < EGR_PORTS; port++) begin
+      check_occ   = check_occ | (occ_in[port] & {(OCC_W - 8){check_sel[port]}});
+      check_claim = check_claim | (exposure[port][EXP_W-1:8] & {(EXP_W - 8){check_sel[port]}});
+      check_limit = check_limit |
+                    (i_cfg.pause_threshold[port][OCC_W-1:8] & {(OCC_W - 8){check_sel[port]}});
+    end
+  end
+
   always_ff @(posedge i_clk) begin
-    rel1_port_r      <= release_port_r;
-    check_port_r     <= check_port;
-    check_busy_r     <= busy_r[check_port];
-    check_occ_r      <= PAGES_W'(occ_in[check_port]);
-    check_claim_r    <= PAGES_W'(exposure[check_port][EXP_W-1:8]) + margin_pages_r;
-    check_limit_r    <= PAGES_W'(i_cfg.pause_threshold[check_port][OCC_W-1:8]);
+    rel1_sel_r    <= EGR_PORTS'(1'b1) << release_port_r;
+    check_sel_r   <= check_sel;
+    check_busy_r  <= |(busy_r & check_sel);
+    check_occ_r   <= PAGES_W'(check_occ);
+    check_claim_r <= PAGES_W'(check_claim) + margin_pages_r;
+    check_limit_r <= PAGES_W'(check_limit);
   end
 
   // The accounting applies a credit's charge one cycle after its answer, so
@@ -849,6 +873,10 @@ module pk_egr_sched
   logic [    PORT_W-1:0]                 d1_port_r;
   logic                                  d2_valid_r;
   logic [    PORT_W-1:0]                 d2_port_r;
+  logic [ EGR_PORTS-1:0]                 d1_sel_r;
+  logic [ EGR_PORTS-1:0]                 d2_sel_r;
+  logic                                  d2_refund;
+  logic [      TC_W-1:0]                 d2_refund_tc;
   logic [ EGR_PORTS-1:0][      TC_W-1:0] dwrr_ptr_r;
   logic [   CLASSES-1:0]                 d2_act;
   logic [      TC_W-1:0]                 d2_ptr;
@@ -910,10 +938,20 @@ module pk_egr_sched
     end
   end
 
-  // Next active class after the pointer, the pointer itself last
+  // Next active class after the pointer, the pointer itself last. The port
+  // is also carried one-hot from the arbiter's grant, which selects the
+  // port's flags by AND-OR.
   always_comb begin
-    d2_act  = active[d2_port_r*CLASSES+:CLASSES];
-    d2_ptr  = dwrr_ptr_r[d2_port_r];
+    d2_act       = '0;
+    d2_ptr       = '0;
+    d2_refund    = 1'b0;
+    d2_refund_tc = '0;
+    for (int unsigned port = 0; port < EGR_PORTS; port++) begin
+      d2_act       = d2_act | (active[port*CLASSES+:CLASSES] & {CLASSES{d2_sel_r[port]}});
+      d2_ptr       = d2_ptr | (dwrr_ptr_r[port] & {TC_W{d2_sel_r[port]}});
+      d2_refund    = d2_refund | (refund_r[port] && d2_sel_r[port]);
+      d2_refund_tc = d2_refund_tc | (refund_tc_r[port] & {TC_W{d2_sel_r[port]}});
+    end
     d2_next = d2_ptr;
     for (int unsigned step = CLASSES; step >= 1; step--) begin
       if (d2_act[TC_W'(d2_ptr + TC_W'(step))]) begin
@@ -924,13 +962,15 @@ module pk_egr_sched
 
   always_ff @(posedge i_clk) begin
     d1_port_r      <= arb_index;
+    d1_sel_r       <= arb_grant;
     d2_port_r      <= d1_port_r;
+    d2_sel_r       <= d1_sel_r;
     d3_port_r      <= d2_port_r;
     d3_act_r       <= d2_act;
     d3_ptr_r       <= d2_ptr;
     d3_next_r      <= d2_next;
-    d3_refund_r    <= refund_r[d2_port_r];
-    d3_refund_tc_r <= refund_tc_r[d2_port_r];
+    d3_refund_r    <= d2_refund;
+    d3_refund_tc_r <= d2_refund_tc;
     for (int unsigned flow = 0; flow < FLOWS; flow++) begin
       d3_rsv_mask_r[flow] <= flow_ready[flow] && (flow_qid[flow][QID_W-1-:PORT_W] == d2_port_r);
     end
@@ -1143,6 +1183,9 @@ module pk_egr_sched
     end
   end
 
+  // A decision with a class takes its slot in the operation pipeline before
+  // its source is known, so that the search stays off the table enables
+  assign issue_slot  = d8_r.valid && (d8_r.pick != PICK_NONE);
   assign issue_valid = d8.valid && !d8.fail;
   assign issue_key   = {d8.port, d8.tc, d8.src};
 
@@ -1303,7 +1346,7 @@ module pk_egr_sched
   // The configuration carries every unit's fields, and this unit reads only
   // its own. The search valids repeat the stage valids.
   logic unused;
-  assign unused = ^{i_cfg, msg, rsv_search_valid, src_valid, check_want_valid, arb_grant, ret_count,
+  assign unused = ^{i_cfg, msg, rsv_search_valid, src_valid, check_want_valid, ret_count,
                     settle_count, in_count};
   // verilator lint_on UNUSEDSIGNAL
 
@@ -1316,6 +1359,10 @@ module pk_egr_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n) done_ok |-> credit_push_ready)
   else $error("pk_egr_sched: credit FIFO overflow");
 
+  a_issue_in_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue_valid |-> issue_slot)
+  else $error("pk_egr_sched: credit outside the slot of its decision");
+
   a_issue_answered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (done_dec.valid && !done_dec.fail) |-> issue_done)
@@ -1327,7 +1374,7 @@ module pk_egr_sched
 
   a_tokens_cover_credit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    done_ok |-> (tokens_r[done_dec.port] >= TOKENS_CREDIT))
+    done_ok |-> ((tokens_r[done_dec.port] >= TOKENS_CREDIT) && !spent_r[done_dec.port]))
   else $error("pk_egr_sched: credit issued beyond the port rate");
 
   a_probe_room :

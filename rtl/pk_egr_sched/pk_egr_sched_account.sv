@@ -15,6 +15,7 @@ module pk_egr_sched_account
   input  regs_cfg_t                                      i_cfg,
   input  logic                                           i_arrival_valid,
   input  egr_arrival_t                                   i_arrival,
+  input  logic                                           i_issue_slot,
   input  logic                                           i_issue_valid,
   input  logic         [           KEY_W-1:0]            i_issue_key,
   output logic                                           o_issue_done,
@@ -108,7 +109,7 @@ module pk_egr_sched_account
     logic [OUT_W-1:0]          held;
     logic [CNT_W-1:0]          owed;
     logic [OUT_W:0]            candidate;
-    logic [SCALED_W-1:0]       scaled_outstanding;
+    logic                      keep;
     logic [OUT_W-1:0]          new_outstanding;
     logic                      stale;
     logic [OUT_W-1:0]          retired;
@@ -408,19 +409,22 @@ module pk_egr_sched_account
   assign conflict_settle = in_flight(st_r, i_settle_key);
   assign conflict_sweep  = in_flight(st_r, queue_head[KEY_W-1:0]);
 
-  // Resets first, then returns and settles in turn with sweeps, so that a
-  // sweep gets at least one cycle in four whatever the load
+  // A decision holds its slot whether or not its source search finds a
+  // source, so the table read enables do not wait for the search. Resets
+  // go first in the other cycles, then returns and settles in turn with
+  // sweeps, so that a sweep gets at least one cycle in four whatever the
+  // load.
   always_comb begin
     logic message_ok;
     logic sweep_ok;
     message_ok   = (i_return_valid && !conflict_return) || (i_settle_valid && !conflict_settle);
     sweep_ok     = queue_head_valid && !conflict_sweep;
-    take_reset   = !init_r && !i_issue_valid && i_reset_valid && !conflict_reset;
-    take_message = !init_r && !i_issue_valid && !take_reset && message_ok &&
+    take_reset   = !init_r && !i_issue_slot && i_reset_valid && !conflict_reset;
+    take_message = !init_r && !i_issue_slot && !take_reset && message_ok &&
                    !(sweep_ok && prefer_sweep_r);
     take_return  = take_message && i_return_valid && !conflict_return;
     take_settle  = take_message && !take_return;
-    take_sweep   = !init_r && !i_issue_valid && !take_reset && !take_message && sweep_ok;
+    take_sweep   = !init_r && !i_issue_slot && !take_reset && !take_message && sweep_ok;
   end
 
   assign o_reset_ready  = take_reset;
@@ -440,8 +444,8 @@ module pk_egr_sched_account
 
   always_comb begin
     entry = '0;
-    if (i_issue_valid) begin
-      entry.valid  = 1'b1;
+    if (i_issue_slot) begin
+      entry.valid  = i_issue_valid;
       entry.op     = OP_ISSUE;
       entry.key    = i_issue_key;
       entry.cancel = conflict_issue || init_r;
@@ -470,7 +474,7 @@ module pk_egr_sched_account
     end
   end
 
-  assign ops_rd_en = entry.valid;
+  assign ops_rd_en = i_issue_slot || take_reset || take_message || take_sweep;
 
   // A balance beyond the outstanding's range is clamped toward zero's far
   // side, which only raises the bound a settle proves
@@ -557,8 +561,9 @@ module pk_egr_sched_account
   end
 
   always_comb begin
-    logic [CNT_W-1:0] owed;
-    logic [OUT_W:0]   bound;
+    logic [  CNT_W-1:0] owed;
+    logic [    OUT_W:0] bound;
+    logic [OUT_W+1:0]   margin;
 
     for (int unsigned index = 1; index <= STAGES; index++) begin
       st_nxt[index] = '0;
@@ -585,14 +590,19 @@ module pk_egr_sched_account
     st_nxt[4].held            = st_r[3].word.base - st_r[3].taken;
     st_nxt[4].owed            = st_r[3].word.count - st_r[3].settle_count;
 
-    // New outstanding, or the bound a settle proves
+    // New outstanding, or the bound a settle proves. The bound is compared
+    // with the outstanding in one three-operand sum, so that the next stage
+    // scales only the value it keeps.
     owed                      = st_r[4].owed;
     bound                     = {st_r[4].amount[OUT_W-1], st_r[4].amount} +
                                 (OUT_W + 1)'({owed[CNT_W-2:0], 11'd0});
+    margin                    = {{2{st_r[4].amount[OUT_W-1]}}, st_r[4].amount} +
+                                (OUT_W + 2)'({owed[CNT_W-2:0], 11'd0}) -
+                                {{2{st_r[4].outstanding[OUT_W-1]}}, st_r[4].outstanding};
     st_nxt[5]                 = st_r[4];
     st_nxt[5].cancel          = st_r[4].cancel || kill_sweep[4];
     st_nxt[5].stale           = (st_r[4].op == OP_SETTLE) && owed[CNT_W-1];
-    st_nxt[5].scaled_outstanding = scale(st_r[4].outstanding, shift_a_r, shift_b_r, second_r);
+    st_nxt[5].keep            = (st_r[4].op == OP_SETTLE) && (owed[CNT_W-1] || !margin[OUT_W+1]);
     case (st_r[4].op)
       OP_ISSUE:  st_nxt[5].candidate = {st_r[4].outstanding[OUT_W-1], st_r[4].outstanding} + CREDIT;
       OP_RETURN: st_nxt[5].candidate = {st_r[4].outstanding[OUT_W-1], st_r[4].outstanding} -
@@ -604,19 +614,11 @@ module pk_egr_sched_account
       default:   st_nxt[5].candidate = {st_r[4].outstanding[OUT_W-1], st_r[4].outstanding};
     endcase
 
-    // A settle only lowers the outstanding. Both candidates are scaled in
-    // parallel with the comparison.
+    // A settle only lowers the outstanding
     st_nxt[6]                 = st_r[5];
     st_nxt[6].cancel          = st_r[5].cancel || kill_sweep[5];
-    st_nxt[6].new_outstanding = st_r[5].candidate[OUT_W-1:0];
-    st_nxt[6].scaled          = scale(st_r[5].candidate[OUT_W-1:0], shift_a_r, shift_b_r, second_r);
-    if (st_r[5].op == OP_SETTLE) begin
-      if (st_r[5].stale ||
-          (signed'(st_r[5].candidate) >= signed'({st_r[5].outstanding[OUT_W-1], st_r[5].outstanding}))) begin
-        st_nxt[6].new_outstanding = st_r[5].outstanding;
-        st_nxt[6].scaled          = st_r[5].scaled_outstanding;
-      end
-    end
+    st_nxt[6].new_outstanding = st_r[5].keep ? st_r[5].outstanding : st_r[5].candidate[OUT_W-1:0];
+    st_nxt[6].scaled          = scale(st_nxt[6].new_outstanding, shift_a_r, shift_b_r, second_r);
     st_nxt[6].positive = !st_nxt[6].new_outstanding[OUT_W-1] && (st_nxt[6].new_outstanding != '0);
 
     // Charge, rounded up to whole bytes
@@ -704,12 +706,11 @@ module pk_egr_sched_account
 
   // Both changes are registered first, with their sum when they name the
   // same port, so the counters follow the tables one cycle later. The ports
-  // are registered decoded for the write enables of the 32 counters and as
-  // numbers for the reads.
+  // are registered decoded, and the same one-hot words select the counters
+  // that the adders read, through an AND-OR that costs about a third of a
+  // binary multiplexer.
   logic [EGR_PORTS-1:0][EXP_W-1:0] expo_r;
   logic [    EXP_W-1:0]            total_r;
-  logic [   PORT_W-1:0]            arr_port_r;
-  logic [   PORT_W-1:0]            op_port_r;
   logic [EGR_PORTS-1:0]            arr_delta_ports_r;
   logic [    EXP_W-1:0]            arr_delta_r;
   logic [EGR_PORTS-1:0]            op_delta_ports_r;
@@ -741,12 +742,16 @@ module pk_egr_sched_account
   always_ff @(posedge i_clk) begin
     arr_delta_r <= arr_take;
     op_delta_r  <= (a4_valid_r && same_port) ? (op_delta - arr_take) : op_delta;
-    arr_port_r  <= a4_key_r[KEY_W-1-:PORT_W];
-    op_port_r   <= commit.key[KEY_W-1-:PORT_W];
   end
 
-  assign arr_expo = expo_r[arr_port_r];
-  assign op_expo  = expo_r[op_port_r];
+  always_comb begin
+    arr_expo = '0;
+    op_expo  = '0;
+    for (int unsigned port = 0; port < EGR_PORTS; port++) begin
+      arr_expo = arr_expo | (expo_r[port] & {EXP_W{arr_delta_ports_r[port]}});
+      op_expo  = op_expo | (expo_r[port] & {EXP_W{op_delta_ports_r[port]}});
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

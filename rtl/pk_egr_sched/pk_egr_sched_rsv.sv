@@ -55,6 +55,8 @@ module pk_egr_sched_rsv
     logic [RATE_W-1:0] rate;
   } flow_t;
 
+  localparam int unsigned FLOW_BITS = $bits(flow_t);
+
   flow_t                             flow_r         [FLOWS];
   logic  [     FLOWS-1:0]            active_r;
   logic  [     FLOWS-1:0]            refresh_r;
@@ -65,9 +67,11 @@ module pk_egr_sched_rsv
   // Requests
   // ---------------------------------------------------------------------------
 
-  // Stage 1 selects the flow entry and the requested port's reserved rate,
-  // stage 2 decides and commits. The entry or rate written by the previous
-  // commit is forwarded into stage 2.
+  // Stage 1 selects the flow entry and one port's reserved rate, that of the
+  // requested port for a setup and that of the flow's port for a release.
+  // Stage 2 decides and commits. The entry or rate written by the previous
+  // commit is forwarded into stage 2. The flow and the port are decoded
+  // one-hot, so that the reads are AND-OR selects.
   logic                              r1_valid_r;
   logic                              r1_walk_r;
   logic                              r1_release_r;
@@ -80,13 +84,41 @@ module pk_egr_sched_rsv
   flow_t                             r1_entry_r;
   logic  [     SUM_W-1:0]            r1_reserved_r;
   logic  [    RATE_W-1:0]            r1_port_rate_r;
-  logic  [     SUM_W-1:0]            r1_entry_reserved_r;
   logic  [     QID_W-1:0]            req_qid;
   logic  [    FLOW_W-1:0]            req_flow;
+  logic  [     FLOWS-1:0]            req_flow_sel;
+  flow_t                             req_entry;
+  logic  [    PORT_W-1:0]            rate_port_read;
+  logic  [ EGR_PORTS-1:0]            rate_sel;
+  logic  [     SUM_W-1:0]            rate_read;
+  logic  [    RATE_W-1:0]            port_rate_read;
 
   assign o_walk_ready = i_rst_n && !i_rsv_valid;
   assign req_qid      = {i_rsv.voq[TC_W+:PORT_W], i_rsv.voq[TC_W-1:0]};
   assign req_flow     = i_rsv_valid ? i_rsv.flow[FLOW_W-1:0] : i_walk_flow;
+  assign req_flow_sel = FLOWS'(1'b1) << req_flow;
+
+  always_comb begin
+    logic [FLOW_BITS-1:0] word;
+    word = '0;
+    for (int unsigned flow = 0; flow < FLOWS; flow++) begin
+      word = word | (FLOW_BITS'(flow_r[flow]) & {FLOW_BITS{req_flow_sel[flow]}});
+    end
+    req_entry = word;
+  end
+
+  assign rate_port_read = (i_rsv_valid && !i_rsv.release_flow) ? req_qid[QID_W-1-:PORT_W] :
+                          req_entry.qid[QID_W-1-:PORT_W];
+  assign rate_sel       = EGR_PORTS'(1'b1) << rate_port_read;
+
+  always_comb begin
+    rate_read      = '0;
+    port_rate_read = '0;
+    for (int unsigned port = 0; port < EGR_PORTS; port++) begin
+      rate_read      = rate_read | (reserved_r[port] & {SUM_W{rate_sel[port]}});
+      port_rate_read = port_rate_read | (i_cfg.port_rate[port] & {RATE_W{rate_sel[port]}});
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -97,18 +129,17 @@ module pk_egr_sched_rsv
   end
 
   always_ff @(posedge i_clk) begin
-    r1_walk_r           <= !i_rsv_valid;
-    r1_release_r        <= !i_rsv_valid || i_rsv.release_flow;
-    r1_in_range_r       <= !i_rsv_valid || ({1'b0, i_rsv.flow} < (RSV_FLOW_W + 1)'(FLOWS));
-    r1_req_flow_r       <= i_rsv.flow;
-    r1_flow_r           <= req_flow;
-    r1_qid_r            <= req_qid;
-    r1_peer_r           <= i_rsv_valid ? i_rsv.peer : i_walk_dev;
-    r1_rate_r           <= i_rsv.rate;
-    r1_entry_r          <= flow_r[req_flow];
-    r1_reserved_r       <= reserved_r[req_qid[QID_W-1-:PORT_W]];
-    r1_port_rate_r      <= i_cfg.port_rate[req_qid[QID_W-1-:PORT_W]];
-    r1_entry_reserved_r <= reserved_r[flow_r[req_flow].qid[QID_W-1-:PORT_W]];
+    r1_walk_r      <= !i_rsv_valid;
+    r1_release_r   <= !i_rsv_valid || i_rsv.release_flow;
+    r1_in_range_r  <= !i_rsv_valid || ({1'b0, i_rsv.flow} < (RSV_FLOW_W + 1)'(FLOWS));
+    r1_req_flow_r  <= i_rsv.flow;
+    r1_flow_r      <= req_flow;
+    r1_qid_r       <= req_qid;
+    r1_peer_r      <= i_rsv_valid ? i_rsv.peer : i_walk_dev;
+    r1_rate_r      <= i_rsv.rate;
+    r1_entry_r     <= req_entry;
+    r1_reserved_r  <= rate_read;
+    r1_port_rate_r <= port_rate_read;
   end
 
   logic               last_valid_r;
@@ -158,7 +189,7 @@ module pk_egr_sched_rsv
         (last_port_valid_r && (last_port_r == r1_entry_r.qid[QID_W-1-:PORT_W]))) begin
       release_reserved = last_reserved_r;
     end else begin
-      release_reserved = r1_entry_reserved_r;
+      release_reserved = r1_reserved_r;
     end
 
     grant            = 1'b0;
@@ -232,23 +263,27 @@ module pk_egr_sched_rsv
 
   // A new flow learns its source's current status through a refresh read of
   // the bitmap. Every bitmap commit then updates the flows it names.
-  logic [FLOW_W-1:0] refresh_pick;
-  logic              granted_new;
+  logic [FLOWS-1:0] refresh_first;
+  logic             granted_new;
+  flow_t            refresh_entry;
 
   assign granted_new = write_entry && new_entry.valid;
 
+  // Lowest flow waiting for a refresh, one-hot
+  assign refresh_first = refresh_r & (~refresh_r + 1'b1);
+
   always_comb begin
-    refresh_pick = '0;
-    for (int flow = int'(FLOWS) - 1; flow >= 0; flow --) begin
-      if (refresh_r[flow]) begin
-        refresh_pick = FLOW_W'(unsigned'(flow));
-      end
+    logic [FLOW_BITS-1:0] word;
+    word = '0;
+    for (int unsigned flow = 0; flow < FLOWS; flow++) begin
+      word = word | (FLOW_BITS'(flow_r[flow]) & {FLOW_BITS{refresh_first[flow]}});
     end
+    refresh_entry = word;
   end
 
   assign o_refresh_valid = |refresh_r;
-  assign o_refresh_qid   = flow_r[refresh_pick].qid;
-  assign o_refresh_src   = flow_r[refresh_pick].peer[SRC_W-1:0];
+  assign o_refresh_qid   = refresh_entry.qid;
+  assign o_refresh_src   = refresh_entry.peer[SRC_W-1:0];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -261,8 +296,8 @@ module pk_egr_sched_rsv
           active_r[flow] <= i_evt_on;
         end
       end
-      if (o_refresh_valid && i_refresh_ready) begin
-        refresh_r[refresh_pick] <= 1'b0;
+      if (i_refresh_ready) begin
+        refresh_r <= refresh_r & ~refresh_first;
       end
       if (granted_new) begin
         active_r[r1_flow_r]  <= 1'b0;
@@ -280,6 +315,8 @@ module pk_egr_sched_rsv
   // taken from the bucket while it is selected is taken off the registered
   // copy, and a bucket cleared for a new flow skips this fill.
   logic [ FLOW_W-1:0] fill_r;
+  logic [  FLOWS-1:0] fill_sel_r;
+  flow_t              fill_entry;
   logic               sel_valid_r;
   logic [ FLOW_W-1:0] sel_flow_r;
   logic [TOKEN_W-1:0] sel_tokens_r;
@@ -288,8 +325,16 @@ module pk_egr_sched_rsv
   logic [ FILL_W-1:0] fill_sum;
   logic [TOKEN_W-1:0] fill_value;
 
+  // The turn is kept as a number and one-hot, for the AND-OR reads
   always_comb begin
-    sel_tokens = tokens_r[fill_r];
+    logic [FLOW_BITS-1:0] word;
+    word       = '0;
+    sel_tokens = '0;
+    for (int unsigned flow = 0; flow < FLOWS; flow++) begin
+      word       = word | (FLOW_BITS'(flow_r[flow]) & {FLOW_BITS{fill_sel_r[flow]}});
+      sel_tokens = sel_tokens | (tokens_r[flow] & {TOKEN_W{fill_sel_r[flow]}});
+    end
+    fill_entry = word;
     if (i_consume_valid && (i_consume_flow == fill_r)) begin
       sel_tokens = {sel_tokens[TOKEN_W-1-:2] - 2'd1, sel_tokens[TOKEN_W-3:0]};
     end
@@ -298,17 +343,19 @@ module pk_egr_sched_rsv
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fill_r      <= '0;
+      fill_sel_r  <= FLOWS'(1);
       sel_valid_r <= 1'b0;
     end else begin
       fill_r      <= fill_r + 1'b1;
-      sel_valid_r <= flow_r[fill_r].valid && !(granted_new && (r1_flow_r == fill_r));
+      fill_sel_r  <= {fill_sel_r[FLOWS-2:0], fill_sel_r[FLOWS-1]};
+      sel_valid_r <= fill_entry.valid && !(granted_new && (r1_flow_r == fill_r));
     end
   end
 
   always_ff @(posedge i_clk) begin
     sel_flow_r   <= fill_r;
     sel_tokens_r <= sel_tokens;
-    sel_rate_r   <= flow_r[fill_r].rate;
+    sel_rate_r   <= fill_entry.rate;
   end
 
   assign fill_sum   = FILL_W'(sel_tokens_r) + FILL_W'(sel_rate_r);
@@ -348,10 +395,11 @@ module pk_egr_sched_rsv
   end
 
   // verilator lint_off UNUSEDSIGNAL
-  // The configuration carries every unit's fields, and the buffer minimum of
-  // a request belongs to the ingress side
+  // The configuration carries every unit's fields, the buffer minimum of a
+  // request belongs to the ingress side, and the refresh and fill reads take
+  // only some fields of an entry
   logic unused;
-  assign unused = ^{i_cfg, i_rsv.min_pages};
+  assign unused = ^{i_cfg, i_rsv.min_pages, refresh_entry, fill_entry};
   // verilator lint_on UNUSEDSIGNAL
 
   // ---------------------------------------------------------------------------

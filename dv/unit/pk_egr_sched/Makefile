@@ -15,8 +15,9 @@ MODELS  := $(addprefix $(REPO)/,$(shell cat $(REPO)/syn/asap7/macro_models.f))
 # uses the macro models behind the RAM wrappers.
 RUNS    := 1_0 2_2
 
+JOBS            ?= 2
 VERILATOR_FLAGS := --binary --assert --timing --x-assign unique --x-initial unique \
-                   -Wno-fatal -O2 --top-module tb_pk_egr_sched
+                   -Wno-fatal -O2 --build-jobs $(JOBS) --top-module tb_pk_egr_sched
 # Compile without the precompiled header: a header that the compiler
 # finds unusable (seen under load) otherwise fails the build.
 VERILATOR_FLAGS += -MAKEFLAGS "VK_PCH_I_FAST= VK_PCH_I_SLOW="
