@@ -125,6 +125,31 @@ int main(void) {
   CHECK(pkm_expect_read(0, 0x0010, &v) && v == 0, "DEV_ID after reset %08x", v);
   CHECK(pkm_predict(0, tuser_of(2, 7, 5, 0, 0, 3), 64, r, 64, &n) == PKM_DROP_UNMAPPED, "map cleared");
 
+  // Three devices: each keeps its own configuration, and a core reset of
+  // the third leaves the mapping of the other two and their predictions
+  // toward it
+  pkm_init(3, 0, 1);
+  for (int d = 0; d < 3; d++) {
+    pkm_apb_write(d, 0x0010, (uint32_t)(d + 1), 0xF);
+    for (int e = 0; e < 3; e++) {
+      table_write(d, 1, ((e + 1) << 5) | 4, 0x8000u | (uint32_t)(10 * d + e));
+      table_write(d, 2, 10 * d + e, (4u << 8) | (uint32_t)(e + 1));
+    }
+  }
+  CHECK(pkm_predict(2, tuser_of(1, 4, 3, 0, 0, 6), 500, r, 64, &n) == PKM_DELIVER && n == 1 && r[0].dst_dev == 1 &&
+            r[0].src_sysport == ((3 << 5) | 6) && r[0].voq == ((20 << 3) | 3),
+        "device 3 to device 1: dst %d src %x voq %x", r[0].dst_dev, r[0].src_sysport, r[0].voq);
+  pkm_core_reset(2);
+  CHECK(pkm_expect_read(2, 0x0010, &v) && v == 0, "third DEV_ID after its reset %08x", v);
+  CHECK(pkm_predict(2, tuser_of(1, 4, 3, 0, 0, 6), 500, r, 64, &n) == PKM_DROP_UNMAPPED, "third map cleared");
+  CHECK(pkm_expect_read(1, 0x0010, &v) && v == 2, "second DEV_ID after the third's reset %08x", v);
+  CHECK(pkm_predict(0, tuser_of(3, 4, 1, 0, 0, 2), 64, r, 64, &n) == PKM_DELIVER && n == 1 && r[0].dst_dev == 3 &&
+            r[0].voq == ((2 << 3) | 1),
+        "device 1 to the reset device 3: dst %d voq %x", r[0].dst_dev, r[0].voq);
+  CHECK(pkm_predict(1, tuser_of(1, 4, 7, 0, 0, 9), 64, r, 64, &n) == PKM_DELIVER && n == 1 && r[0].dst_dev == 1 &&
+            r[0].src_sysport == ((2 << 5) | 9),
+        "device 2 to device 1 after the third's reset: dst %d src %x", r[0].dst_dev, r[0].src_sysport);
+
   // Ideal shares: sixteen sources weighted 1:2:4:8 overloading one port
   {
     double weight[16];

@@ -19,7 +19,12 @@ localparam pk_pkg::topology_e TB_TOPOLOGY = pk_pkg::TOPO_FABRIC;
 `endif
 localparam pk_pkg::build_t TB_BUILD = pk_pkg::make_build(TB_TOPOLOGY, TB_PROFILE);
 
+// TB_THREE builds a third device on the fabric for the three-device tests
+`ifdef TB_THREE
+localparam int TB_DEVS         = 3;
+`else
 localparam int TB_DEVS         = 2;
+`endif
 localparam int TB_LINKS        = TB_BUILD.links;
 localparam int TB_PORTS        = 32;
 localparam int TB_MAX_PKT      = 9216;
@@ -59,6 +64,7 @@ localparam int RS_TEST  = 2;
 localparam int RS_ING   = 8;    // + device
 localparam int RS_EGR   = 16;   // + device
 localparam int RS_XOFF  = 24;   // + device
+localparam int RS_APB_EXTRA = 32;   // + device, APB masters beyond the first two
 
 // Hash slots of the C side
 localparam int HS_EGR = 0;      // + device
@@ -133,6 +139,14 @@ class tb_log;
     else $display("FAIL %s seed=%0d: %s", test_name, seed, first_error);
     $finish;
   endfunction
+endclass
+
+// Figures of the xoff bound check at the ports, kept by tb_top
+class tb_xoff_stats;
+  static int episodes = 0;
+  static int starts = 0;
+  static int last_beat = 0;
+  static int last_cycle = 0;
 endclass
 
 // -----------------------------------------------------------------------------

@@ -101,7 +101,7 @@ localparam int IRQ_OVERFLOW  = 5;
 // -----------------------------------------------------------------------------
 
 class tb_env;
-  virtual tb_ctl_if ctl;
+  virtual tb_ctl_if #(.DEVS(TB_DEVS)) ctl;
   apb_master    apb[TB_DEVS];
   scoreboard    sb;
   host_driver   ing[TB_DEVS];
@@ -150,10 +150,24 @@ class tb_env;
   bit           flushes;            // VOQs flushed by register
   int           counters[TB_DEVS][int];
 
-  function new(virtual tb_ctl_if ctl_if, virtual tb_apb_if apb0, virtual tb_apb_if apb1);
+  // Progress of one device's enqueues and own-port deliveries, in windows
+  int           watch_dev = -1;
+  int           watch_step;
+  longint       watch_window_end;
+  longint       watch_window_bytes;
+  longint       watch_stall;
+  longint       watch_longest;
+  int           watch_windows;
+  int           watch_empty;
+  longint       watch_first_empty;    // end of the first window without own-port traffic
+
+  function new(virtual tb_ctl_if #(.DEVS(TB_DEVS)) ctl_if, virtual tb_apb_if apb0, virtual tb_apb_if apb1);
     ctl = ctl_if;
     apb[0] = new(apb0, 0);
     apb[1] = new(apb1, 1);
+`ifdef TB_THREE
+    apb[2] = null;
+`endif
     sb = new();
 `ifdef TB_MESH
     begin
@@ -181,6 +195,14 @@ class tb_env;
     end
   endfunction
 
+`ifdef TB_THREE
+  // The third device's APB port, given once the environment exists
+  function void attach_apb(int d, virtual tb_apb_if apb_if);
+    apb[d] = new(apb_if, d);
+    apb[d].rng = new(RS_APB_EXTRA + d);
+  endfunction
+
+`endif
   // ---------------------------------------------------------------------------
   // Cycle
   // ---------------------------------------------------------------------------
@@ -205,6 +227,7 @@ class tb_env;
     end
     cycle++;
     tb_log::cycle = cycle;
+    if (watch_dev >= 0) watch_cycle(ing[watch_dev].tvalid && !obs_ing_tready[watch_dev]);
 
     falling = 0;
     for (int d = 0; d < TB_DEVS; d++) if (rst_prev[d] && !obs_rst_n[d]) falling++;
@@ -235,6 +258,35 @@ class tb_env;
       tb_log::error($sformatf("watchdog: nothing moved for %0d cycles with %0d packets outstanding", watchdog,
                               sb.outstanding()));
     if (cycle > max_cycles) tb_log::error($sformatf("test ran past %0d cycles", max_cycles));
+  endfunction
+
+  // Watches device d from now on: the longest run of cycles in which its
+  // ingress offers a beat that is not taken, and the windows of step cycles
+  // in which nothing from d reaches d's own ports
+  function void watch_start(int d, int step);
+    watch_dev = d;
+    watch_step = step;
+    watch_window_end = cycle + longint'(step);
+    watch_window_bytes = sb.own_bytes[d];
+    watch_stall = 0;
+    watch_longest = 0;
+    watch_windows = 0;
+    watch_empty = 0;
+    watch_first_empty = -1;
+  endfunction
+
+  function void watch_cycle(bit refused);
+    watch_stall = refused ? watch_stall + 1 : 0;
+    if (watch_stall > watch_longest) watch_longest = watch_stall;
+    if (cycle >= watch_window_end) begin
+      watch_windows++;
+      if (sb.own_bytes[watch_dev] == watch_window_bytes) begin
+        if (watch_empty == 0) watch_first_empty = cycle;
+        watch_empty++;
+      end
+      watch_window_bytes = sb.own_bytes[watch_dev];
+      watch_window_end = cycle + longint'(watch_step);
+    end
   endfunction
 
   // A core reset clears the device, so the model and the books follow it
@@ -303,7 +355,7 @@ class tb_env;
   // The owner may refuse a larger minimum, never a smaller one. A refusal
   // completes with pslverr, keeps the entry and leaves the minimum in force in
   // TBL_RDATA.
-  task voq_min_write(int d, int entry, int pages, bit must_refuse = 0);
+  task voq_min_write(int d, int entry, int pages, bit must_refuse = 0, bit must_grant = 0);
     int rdata;
     int in_force;
     bit err;
@@ -316,7 +368,10 @@ class tb_env;
     if (err && pages <= in_force)
       tb_log::error($sformatf("device %0d: VOQ_MIN %0d of %0d pages refused with %0d in force", d, entry, pages, in_force));
     if (!err && must_refuse)
-      tb_log::error($sformatf("device %0d: VOQ_MIN %0d of %0d pages kept, more than the buffer holds", d, entry, pages));
+      tb_log::error($sformatf("device %0d: VOQ_MIN %0d of %0d pages kept where it must be refused", d, entry, pages));
+    if (err && must_grant)
+      tb_log::error($sformatf("device %0d: VOQ_MIN %0d of %0d pages refused with a slot free and the buffer empty", d,
+                              entry, pages));
     if (err) begin
       pkm_dpi_table_refused(d);
       reg_read(d, R_TBL_RDATA, rdata);
@@ -352,6 +407,11 @@ class tb_env;
       begin
         apb_reset_release_and_access(1, 1);
       end
+`ifdef TB_THREE
+      begin
+        apb_reset_release_and_access(2, 1);
+      end
+`endif
     join
     for (int d = 0; d < TB_DEVS; d++) reg_write(d, R_DEV_ID, 5, 'hF, 1);
     @(negedge ctl.clk);
@@ -363,6 +423,11 @@ class tb_env;
       begin
         first_access_after_core_reset(1);
       end
+`ifdef TB_THREE
+      begin
+        first_access_after_core_reset(2);
+      end
+`endif
     join
     for (int d = 0; d < TB_DEVS; d++) begin
       reg_read(d, R_DEV_ID, data);
@@ -491,6 +556,11 @@ class tb_env;
       begin
         configure_device(1);
       end
+`ifdef TB_THREE
+      begin
+        configure_device(2);
+      end
+`endif
     join
   endtask
 
@@ -682,6 +752,11 @@ class tb_env;
       begin
         read_counters(1);
       end
+`ifdef TB_THREE
+      begin
+        read_counters(2);
+      end
+`endif
     join
     if (tb_log::errors >= tb_log::max_errors) return;
     report();
@@ -757,7 +832,14 @@ class tb_env;
       tb_log::error($sformatf("%0d admitted packets are neither delivered nor counted (%0d undelivered, %0d counted drops, reset allowance %0d to %0d)",
                               diff, undelivered, counted, -sb.slack_lo, sb.slack_hi));
     tb_log::info($sformatf("delivery: %0d delivered, %0d undelivered, %0d counted drops, %0d seen on the fabric",
-                           sb.delivered[0] + sb.delivered[1], undelivered, counted, sb.wire_matched));
+                           total_delivered(), undelivered, counted, sb.wire_matched));
+  endfunction
+
+  function longint total_delivered();
+    longint n;
+    n = 0;
+    for (int d = 0; d < TB_DEVS; d++) n += sb.delivered[d];
+    return n;
   endfunction
 
   // Buffers back to their reset figures, and no drop of a cause the test did
@@ -907,6 +989,11 @@ class tb_env;
       begin
         read_balances(1, bal_sum[1], credited_sum[1], consumed_sum[1], returned_sum[1]);
       end
+`ifdef TB_THREE
+      begin
+        read_balances(2, bal_sum[2], credited_sum[2], consumed_sum[2], returned_sum[2]);
+      end
+`endif
     join
 
     for (int s = 0; s < TB_DEVS; s++) begin

@@ -20,4 +20,7 @@ package tb_pkg;
 `ifdef TB_MESH
   `include "tb_tests_mesh.svh"
 `endif
+`ifdef TB_THREE
+  `include "tb_tests_three.svh"
+`endif
 endpackage

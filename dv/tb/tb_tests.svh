@@ -4,10 +4,17 @@
 
 class tb_test extends tb_env;
   localparam int XOFF_HOLD_THRESHOLD = 65536;   // about three credits at the reset page factor
+  localparam int RETIRE_PACKETS      = 4;       // packets lost to the loss timeout on purpose
+  localparam int RETIRE_LEN          = 1000;
+  localparam int RETIRE_CLASS        = 6;
+  localparam int PROGRESS_STEP       = 2000;    // cycles per window of the progress watch
+  localparam int PROGRESS_STALL      = 200;     // ingress stall always allowed
+  localparam int PEER_PASS_CYCLES    = 8192;    // peer-reset pass, reduced profile
+  localparam longint APB_PERIOD      = 3000;    // ps
 
   int scale = 100;   // percent of the default packet counts
 
-  function new(virtual tb_ctl_if ctl_if, virtual tb_apb_if apb0, virtual tb_apb_if apb1);
+  function new(virtual tb_ctl_if #(.DEVS(TB_DEVS)) ctl_if, virtual tb_apb_if apb0, virtual tb_apb_if apb1);
     super.new(ctl_if, apb0, apb1);
   endfunction
 
@@ -153,6 +160,37 @@ class tb_test extends tb_env;
       tbl_read(0, TBL_VOQ_MIN, entry, data);
       voq_min_write(0, entry, 0);
       tbl_read(0, TBL_VOQ_MIN, entry, data);
+    end
+
+    // Every reserved-flow slot in use: a minimum for a VOQ that has none is
+    // refused and the entry stays zero, while a smaller one and a raise that
+    // the empty buffer covers are kept. Once a slot is free the refused
+    // minimum is granted. Minimums of one page use 36 pages of the shared
+    // pool each, far less than the buffer.
+    begin
+      int entries[$];
+      int slots;
+      slots = int'(TB_BUILD.rsv_flows);
+      for (int v = 0; v < int'(TB_BUILD.voqs); v++)
+        if (pkm_dpi_table(0, TBL_VOQ_MIN, v) != 0) voq_min_write(0, v, 0);
+      while (entries.size() < slots + 1) begin
+        int entry;
+        bit seen;
+        entry = rng.range(0, int'(TB_BUILD.voqs) - 1);
+        seen = 0;
+        foreach (entries[i]) if (entries[i] == entry) seen = 1;
+        if (!seen) entries.push_back(entry);
+      end
+      for (int i = 0; i < slots; i++) voq_min_write(0, entries[i], 1, 0, 1);
+      voq_min_write(0, entries[slots], 1, 1);
+      tbl_read(0, TBL_VOQ_MIN, entries[slots], data);
+      voq_min_write(0, entries[1], 4, 0, 1);
+      voq_min_write(0, entries[1], 2, 0, 1);
+      voq_min_write(0, entries[0], 0, 0, 1);
+      voq_min_write(0, entries[slots], 1, 0, 1);
+      tbl_read(0, TBL_VOQ_MIN, entries[slots], data);
+      voq_min_write(0, entries[0], 1, 1);
+      foreach (entries[i]) voq_min_write(0, entries[i], 0, 0, 1);
     end
 
     // The other device kept its reset values
@@ -323,6 +361,11 @@ class tb_test extends tb_env;
                            egr[1].most_starts_in_xoff, egr[1].cfg.xoff_chosen, loaded));
     if (loaded <= egr[1].cfg.xoff_chosen)
       tb_log::error($sformatf("port %0d had at most %0d packets at device 2 when its xoff rose", held, loaded));
+    tb_log::info($sformatf("xoff bound at the ports: %0d episodes, %0d packets started in them, latest on beat %0d and in cycle %0d of a tready run",
+                           tb_xoff_stats::episodes, tb_xoff_stats::starts, tb_xoff_stats::last_beat,
+                           tb_xoff_stats::last_cycle));
+    if (tb_xoff_stats::starts == 0)
+      tb_log::error("no packet started on a port in xoff, so the bound was not exercised");
     for (int d = 0; d < TB_DEVS; d++) ing[d].cfg.remaining = 0;
     wait_drivers_idle();
     drain();
@@ -402,7 +445,92 @@ class tb_test extends tb_env;
     wait_drivers_idle();
     sweep();
     drain();
+    check_loss_retired(0, 1);
     end_of_test();
+  endtask
+
+  // Packets dropped by the loss timeout retire their credit at the egress
+  // scheduler. Once earlier charges have settled, four packets of a fresh
+  // VOQ from s to d are corrupted on their way into d, and a fifth one after
+  // them exposes the gap. Their cost was consumed at the source and never
+  // reported at d, so SCHED_SETTLED_BYTES at d must rise by exactly that
+  // cost within the retirement bound, and REO_LOSS_DROP by four.
+  task check_loss_retired(int s, int d);
+    int port;
+    int vp;
+    int sp;
+    int data;
+    int cost;
+    bit in_use[int];
+    longint settled_before;
+    longint loss_before;
+    longint arrived_before;
+    longint deadline;
+    longint settled;
+    longint loss;
+
+    // A destination port and a VOQ port that no traffic has used
+    port = -1;
+    for (int p = 0; p < TB_PORTS; p++) begin
+      bit used;
+      used = p == unused_port();
+      foreach (ports[i]) if (ports[i] == p) used = 1;
+      if (!used) begin
+        port = p;
+        break;
+      end
+    end
+    foreach (voq_port_of[s][k]) in_use[voq_port_of[s][k]] = 1;
+    vp = -1;
+    for (int v = int'(TB_BUILD.voq_ports) - 1; v >= 0; v--)
+      if (!in_use.exists(v)) begin
+        vp = v;
+        break;
+      end
+    sp = sysport(d, port);
+    voq_port_of[s][sp] = vp;
+    tbl_write(s, TBL_MAP, sp, 'h8000 | vp);
+    tbl_write(s, TBL_VOQ_ATTR, vp, (port << 8) | dev_id[d]);
+    cost = RETIRE_LEN + (pkm_dpi_reg(s, R_PKT_OVERHEAD) & 'hFF);
+
+    wait_cycles(TB_SETTLE_BOUND);
+    reg_read(d, C_SCHED_SETTLED_BYTES, data);
+    settled_before = longint'(unsigned'(data));
+    reg_read(d, C_REO_LOSS_DROP + 4 * RETIRE_CLASS, data);
+    loss_before = longint'(unsigned'(data));
+
+    // Every data cell toward d is corrupted until the four have passed
+    arrived_before = sb.port_arrived[d][port];
+    for (int l = 0; l < TB_LINKS; l++) fe.corrupt_to_dev[d][l] = 1000;
+    for (int k = 0; k < RETIRE_PACKETS; k++) ing[s].push(sp, RETIRE_CLASS, 1, RETIRE_LEN);
+    wait_drivers_idle();
+    watchdog_armed = 0;
+    deadline = cycle + 10000;
+    while (sb.port_arrived[d][port] - arrived_before < RETIRE_PACKETS && cycle < deadline) wait_cycles(16);
+    wait_cycles(200);
+    for (int l = 0; l < TB_LINKS; l++) fe.corrupt_to_dev[d][l] = 0;
+    if (sb.port_arrived[d][port] - arrived_before < RETIRE_PACKETS) begin
+      tb_log::error($sformatf("%0d of %0d packets to port %0d of device %0d crossed the fabric within 10,000 cycles",
+                              sb.port_arrived[d][port] - arrived_before, RETIRE_PACKETS, port, dev_id[d]));
+      return;
+    end
+    ing[s].push(sp, RETIRE_CLASS, 1, RETIRE_LEN);
+    wait_drivers_idle();
+    watchdog_armed = 0;
+    wait_cycles(TB_SETTLE_BOUND + 3000);
+
+    reg_read(d, C_SCHED_SETTLED_BYTES, data);
+    settled = longint'(unsigned'(data)) - settled_before;
+    reg_read(d, C_REO_LOSS_DROP + 4 * RETIRE_CLASS, data);
+    loss = longint'(unsigned'(data)) - loss_before;
+    tb_log::info($sformatf("loss retirement at device %0d: %0d packets of %0d bytes lost to the loss timeout, %0d bytes settled, %0d expected",
+                           dev_id[d], loss, RETIRE_LEN, settled, RETIRE_PACKETS * cost));
+    if (loss != RETIRE_PACKETS)
+      tb_log::error($sformatf("device %0d counted %0d loss-timeout drops in class %0d for %0d packets corrupted on the way",
+                              dev_id[d], loss, RETIRE_CLASS, RETIRE_PACKETS));
+    if (settled != RETIRE_PACKETS * cost)
+      tb_log::error($sformatf("device %0d settled %0d bytes after %0d packets costing %0d bytes were lost to the loss timeout",
+                              dev_id[d], settled, RETIRE_PACKETS, RETIRE_PACKETS * cost));
   endtask
 
   // One device loses every link with cells queued toward it. The cells are
@@ -583,32 +711,151 @@ class tb_test extends tb_env;
   endtask
 
   // Core reset of one device alone in mid-traffic. The other device runs on,
-  // the reset one synchronizes again, and traffic resumes both ways.
+  // the reset one synchronizes again, and traffic resumes both ways. The
+  // core reset starts, and a later APB reset starts, at the earliest point
+  // that the reset spacing allows, each with accesses in flight.
   task test_reset_core_one();
     int data;
+    longint base_longest;
+    longint sync_at;
+    longint reset_at;
     bring_up(8, 300);
     backpressure(800, 3, 2);
     for (int d = 0; d < TB_DEVS; d++) traffic(d, -1, 1, 1);
+    watch_start(0, PROGRESS_STEP);
     wait_cycles(5000 + rng.range(0, 2000));
+    base_longest = watch_longest;
+    if (watch_empty != 0 && $test$plusargs("own_progress"))
+      tb_log::error($sformatf("device 1 delivered nothing to its own ports in %0d of %0d windows of %0d cycles before the reset",
+                              watch_empty, watch_windows, PROGRESS_STEP));
 
-    @(negedge ctl.clk);
-    ctl.rst_n[1] = 0;
-    ing[1].cfg.enabled = 0;
+    apb_reset_then_core_reset(1);
+    reset_at = cycle;
+    watch_start(0, PROGRESS_STEP);
     reg_read(1, R_ID, data, 1);
     wait_cycles(rng.range(4, 40));
     @(negedge ctl.clk);
     ctl.rst_n[1] = 1;
-    first_access_after_core_reset(1);
+    apb_reset_after_core_reset(1, $time);
     read_reset_figures(1);
     configure_device(1);
     wait_synced();
     traffic(1, -1, 1, 1);
-    wait_cycles(8000);
+
+    // The pass over the VOQs toward the reset device runs after the full
+    // sync, and enqueues must go on meanwhile
+    sync_at = fe.session_start[0][1];
+    tb_log::info($sformatf("device 2 reset at cycle %0d and synchronized again at cycle %0d", reset_at, sync_at));
+    wait_cycles(int'(sync_at + PEER_PASS_CYCLES + 2000 - cycle));
+    check_progress(0, base_longest, "device 2's reset");
+    wait_cycles(2000);
     for (int d = 0; d < TB_DEVS; d++) ing[d].cfg.remaining = 0;
     wait_drivers_idle();
     drain();
     end_of_test();
   endtask
+
+  // Enqueues at device d never stalled for long against the longest stall
+  // seen before. With +own_progress its own ports must also have received
+  // traffic in every window, which the known isolation issue of a peer
+  // reset breaks, so that check runs in its own list entry.
+  function void check_progress(int d, longint base_longest, string what);
+    longint bound;
+    bound = 2 * base_longest > PROGRESS_STALL ? 2 * base_longest : PROGRESS_STALL;
+    tb_log::info($sformatf("device %0d through %s: longest ingress stall %0d cycles (before it %0d), %0d of %0d windows of %0d cycles without own-port traffic",
+                           dev_id[d], what, watch_longest, base_longest, watch_empty, watch_windows, PROGRESS_STEP));
+    if (watch_longest > bound)
+      tb_log::error($sformatf("device %0d: the ingress held a beat for %0d cycles through %s, against %0d before it",
+                              dev_id[d], watch_longest, what, base_longest));
+    if (watch_empty != 0 && $test$plusargs("own_progress"))
+      tb_log::error($sformatf("device %0d delivered nothing to its own ports in %0d of %0d windows of %0d cycles through %s, the first ending at cycle %0d",
+                              dev_id[d], watch_empty, watch_windows, PROGRESS_STEP, what, watch_first_empty));
+    else if (watch_empty != 0)
+      tb_log::info($sformatf("device %0d delivered nothing to its own ports in %0d of %0d windows of %0d cycles through %s, the first ending at cycle %0d",
+                             dev_id[d], watch_empty, watch_windows, PROGRESS_STEP, what, watch_first_empty));
+    watch_dev = -1;
+  endfunction
+
+  // An APB reset, and the core reset 16 i_pclk cycles after its end, while
+  // accesses handed to the crossing in between are in flight. Each of them
+  // must complete, with or without an error, because the spacing is kept.
+  task apb_reset_then_core_reset(int d);
+    longint released;
+    bit reset_started;
+    @(negedge apb[d].vif.pclk);
+    apb[d].vif.presetn = 0;
+    repeat (rng.range(2, 6)) @(posedge apb[d].vif.pclk);
+    @(negedge apb[d].vif.pclk);
+    apb[d].vif.presetn = 1;
+    released = $time;
+    reset_started = 0;
+    fork
+      begin
+        int data;
+        bit err;
+        bit completed;
+        apb[d].access_now(0, R_ID, 0, 0, data, err, completed);
+        if (!completed || err || data != 'h504B4643)
+          tb_log::error($sformatf("device %0d: first APB access after the APB reset: completed=%0d pslverr=%0d ID=%08h",
+                                  d, completed, err, data));
+        while (!reset_started) begin
+          @(negedge apb[d].vif.pclk);
+          apb[d].access_now(0, R_DEV_ID, 0, 0, data, err, completed);
+          if (!completed)
+            tb_log::error($sformatf("device %0d: an APB access around the core reset never completed", d));
+        end
+      end
+      begin
+        while ($time - released < 16 * APB_PERIOD) @(negedge ctl.clk);
+        ctl.rst_n[d] = 0;
+        ing[d].cfg.enabled = 0;
+        reset_started = 1;
+      end
+    join
+  endtask
+
+  // The APB reset 16 i_pclk cycles after the core reset ended, with
+  // accesses in flight, the first of them started in the first cycle after
+  // the core reset. An access that the APB reset does not cut completes
+  // normally, a write that it cuts has no effect, and the first access after
+  // the APB reset completes normally.
+  task apb_reset_after_core_reset(int d, longint released);
+    bit reset_started;
+    int data;
+    reset_started = 0;
+    fork
+      begin
+        int value;
+        bit err;
+        bit completed;
+        @(posedge ctl.clk);
+        @(negedge apb[d].vif.pclk);
+        apb[d].access_now(0, R_ID, 0, 0, data, err, completed);
+        if (completed && (err || data != 'h504B4643))
+          tb_log::error($sformatf("device %0d: first APB access after the core reset: pslverr=%0d ID=%08h", d, err,
+                                  data));
+        value = 'h5C00_0000;
+        while (!reset_started) begin
+          @(negedge apb[d].vif.pclk);
+          if (reset_started) break;
+          value++;
+          apb[d].access_now(1, R_SCRATCH, value, 'hF, data, err, completed);
+          if (completed && err)
+            tb_log::error($sformatf("device %0d: SCRATCH write after the core reset completed with pslverr", d));
+          if (completed && !err) pkm_dpi_apb_write(d, R_SCRATCH, value, 'hF);
+        end
+      end
+      begin
+        while ($time - released < 16 * APB_PERIOD) @(negedge apb[d].vif.pclk);
+        apb[d].vif.presetn = 0;
+        reset_started = 1;
+      end
+    join
+    repeat (rng.range(2, 6)) @(posedge apb[d].vif.pclk);
+    apb_reset_release_and_access(d, 0);
+    reg_read(d, R_SCRATCH, data);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Egress buffer and control class
   // ---------------------------------------------------------------------------
@@ -621,6 +868,9 @@ class tb_test extends tb_env;
   task test_egress_small();
     int held;
     int sent;
+    longint arrived_before;
+    longint arrived;
+    int pages;
     bring_up(4, 300);
     backpressure(1000, 0, 0);
     held = ports[0];
@@ -645,16 +895,29 @@ class tb_test extends tb_env;
     // them. Once the port's pause threshold is reached they wait in the
     // source VOQs, where admission may refuse some.
     egr[1].hold_xoff(held, 30000, cycle);
+    arrived_before = sb.port_arrived[1][held];
     sb.strict_tally = 1;
     sb.strict_from[0][1] = cycle;
     sb.strict_port[1] = held;
     sent = 0;
+    pages = 0;
     for (int k = 0; k < scaled(600); k++) begin
       ing[0].push(sysport(1, held), k % 8, k % 32, (k % 3 == 2) ? 257 : 64);
       sent++;
+      pages += (k % 3 == 2) ? 2 : 1;
       if (k % 16 == 15) wait_cycles(8);
     end
     wait_cycles(20000);
+
+    // The packets need 800 pages, more than the device check of the egress
+    // buffer lets one port hold with its charges, so counted in pages the
+    // port must have paused with some of them still at device 1
+    arrived = sb.port_arrived[1][held] - arrived_before;
+    tb_log::info($sformatf("%0d of %0d packets (%0d pages) reached device 2 for port %0d while it was held", arrived, sent,
+                           pages, held));
+    if (pages > int'(TB_BUILD.egr_pages) * 3 / 4 && arrived >= sent)
+      tb_log::error($sformatf("all %0d packets of 64 and 257 bytes reached port %0d of device 2 in xoff, so its pause counted fewer than the pages they take",
+                              sent, held));
     sb.strict_from[0][1] = 64'h7FFF_FFFF_FFFF_FFFF;
     for (int d = 0; d < TB_DEVS; d++) ing[d].cfg.remaining = 0;
     egr[1].release_xoff();
@@ -715,6 +978,9 @@ class tb_test extends tb_env;
     longint missing;
     longint missing_other;
     longint refused;
+    longint credits_before;
+    longint credit_deadline;
+    longint credit_at;
     flushes = 1;
     bring_up(4, 300);
     backpressure(1000, 0, 0);
@@ -745,11 +1011,27 @@ class tb_test extends tb_env;
     ing[1].cfg.gap_max = 60;
     wait_cycles(3000);
 
-    egr[1].hold_xoff(held, 6000, cycle);
+    // Credit messages to the VOQ of the open port are counted, and the
+    // flushes start as soon as one is seen on the fabric, so that credit is
+    // on its way or just taken when the VOQ is flushed
+    fe.watch_src = 0;
+    fe.watch_dst = 1;
+    fe.watch_port = open_port;
+    fe.watch_tc = 1;
+    egr[1].hold_xoff(held, 40000, cycle);
     wait_cycles(3000);
     for (int tc = 0; tc < 4; tc++) voqs.push_back((voq_port_of[0][sysport(1, held)] << 3) | tc);
     voqs.push_back((voq_port_of[0][sysport(1, open_port)] << 3) | 1);
-    foreach (voqs[i]) reg_write(0, R_FLUSH, voqs[i]);
+    credits_before = fe.watch_credits;
+    credit_deadline = cycle + 20000;
+    while (fe.watch_credits == credits_before && cycle < credit_deadline) wait_cycles(1);
+    if (fe.watch_credits == credits_before)
+      tb_log::error($sformatf("no credit for the VOQ of port %0d class 1 was seen in 20,000 cycles before its flush",
+                              open_port));
+    credit_at = cycle;
+    for (int i = voqs.size() - 1; i >= 0; i--) reg_write(0, R_FLUSH, voqs[i]);
+    tb_log::info($sformatf("flush: a credit for the open VOQ was seen on the fabric %0d cycles before its flush completed",
+                           cycle - credit_at));
     wait_cycles(6000);
     egr[1].release_xoff();
     wait_cycles(3000);
@@ -818,6 +1100,7 @@ class tb_test extends tb_env;
     if (((status >> 8) & 1) != 0)
       tb_log::error($sformatf("reserved flows of three quarters and one half of the rate of egress port %0d were both granted: the first was reserved at port %0d",
                               egress_port, vp_first & 'h1F));
+    check_rate_free(vp_first & 'h1F, egress_port);
 
     // Traffic on both VOQs, then teardown
     ing[0].push(sysport(1, egress_port), 5, 3, 1000);
@@ -828,6 +1111,36 @@ class tb_test extends tb_env;
     setup_request(0, 1, 0, dev_id[1], 0, 0, status, 1);
     drain();
     end_of_test();
+  endtask
+
+  // The port that the low bits of the first flow's VOQ port name holds no
+  // rate of it: a flow of three quarters of its rate is granted there and
+  // torn down again. A VOQ port that names no destination yet is pointed at
+  // it when no mapped one does.
+  task check_rate_free(int port, int egress_port);
+    int vp;
+    int rate;
+    int status;
+    bit used[int];
+    vp = -1;
+    if (voq_port_of[0].exists(sysport(1, port))) begin
+      vp = voq_port_of[0][sysport(1, port)];
+    end else begin
+      foreach (voq_port_of[0][sp]) used[voq_port_of[0][sp]] = 1;
+      for (int v = 0; v < int'(TB_BUILD.voq_ports); v++)
+        if (!used.exists(v)) begin
+          vp = v;
+          break;
+        end
+      tbl_write(0, TBL_VOQ_ATTR, vp, (port << 8) | dev_id[1]);
+    end
+    rate = (pkm_dpi_reg(1, R_PORT_RATE + 4 * port) & 'hFFFF) * 3 / 4;
+    setup_request(0, 2, (vp << 3) | 5, (port << 8) | dev_id[1], rate, 8, status);
+    check_setup_port(port, 5);
+    if (((status >> 8) & 1) == 0)
+      tb_log::error($sformatf("a reserved flow of three quarters of the rate of idle port %0d was refused while the flow of egress port %0d, whose VOQ port names port %0d in its low bits, was held",
+                              port, egress_port, port));
+    setup_request(0, 2, 0, dev_id[1], 0, 0, status, 1);
   endtask
 
   // One guaranteed-flow request or teardown, waiting for its answer

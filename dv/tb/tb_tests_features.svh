@@ -13,7 +13,7 @@ class tb_features extends tb_test;
 
   int mc_next_base[TB_DEVS];
 
-  function new(virtual tb_ctl_if ctl_if, virtual tb_apb_if apb0, virtual tb_apb_if apb1);
+  function new(virtual tb_ctl_if #(.DEVS(TB_DEVS)) ctl_if, virtual tb_apb_if apb0, virtual tb_apb_if apb1);
     super.new(ctl_if, apb0, apb1);
     for (int d = 0; d < TB_DEVS; d++) mc_next_base[d] = 0;
   endfunction
@@ -721,6 +721,7 @@ class tb_features extends tb_test;
   // holds credits from it. After Sync the flow is closed at the source, a
   // new reservation fits the whole port, and traffic resumes both ways.
   task test_peer_reset_mix();
+    longint base_longest;
     int status;
     int groups[TB_DEVS][$];
     int port;
@@ -749,11 +750,14 @@ class tb_features extends tb_test;
       ing[d].cfg.len_max = 3000;
     end
     for (int k = 0; k < 10; k++) ing[0].push(sysport(1, port), 5, 6, 500 + 100 * k);
+    watch_start(0, PROGRESS_STEP);
     wait_cycles(5000 + rng.range(0, 1000));
+    base_longest = watch_longest;
 
     @(negedge ctl.clk);
     ctl.rst_n[1] = 0;
     ing[1].cfg.enabled = 0;
+    watch_start(0, PROGRESS_STEP);
     wait_cycles(rng.range(4, 40));
     @(negedge ctl.clk);
     ctl.rst_n[1] = 1;
@@ -783,6 +787,9 @@ class tb_features extends tb_test;
     ing[1].cfg.len_min = 1;
     ing[1].cfg.len_max = 3000;
     wait_cycles(6000);
+    if (cycle < fe.session_start[0][1] + PEER_PASS_CYCLES + 2000)
+      wait_cycles(int'(fe.session_start[0][1] + PEER_PASS_CYCLES + 2000 - cycle));
+    check_progress(0, base_longest, "device 2's reset");
     for (int d = 0; d < TB_DEVS; d++) ing[d].cfg.remaining = 0;
     wait_drivers_idle();
     drain();

@@ -6,7 +6,7 @@ class tb_gaps extends tb_perf;
   localparam int GAP_SHARED_RESERVE = 44;   // headroom of one packet plus the threshold lag
   localparam int GAP_RSV_HEADROOM   = 35;
 
-  function new(virtual tb_ctl_if ctl_if, virtual tb_apb_if apb0, virtual tb_apb_if apb1);
+  function new(virtual tb_ctl_if #(.DEVS(TB_DEVS)) ctl_if, virtual tb_apb_if apb0, virtual tb_apb_if apb1);
     super.new(ctl_if, apb0, apb1);
   endfunction
 

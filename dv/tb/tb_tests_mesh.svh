@@ -5,7 +5,7 @@
 class tb_mesh_tests extends tb_features;
   localparam int R_STATUS_INTERVAL = 'h0018;
 
-  function new(virtual tb_ctl_if ctl_if, virtual tb_apb_if apb0, virtual tb_apb_if apb1);
+  function new(virtual tb_ctl_if #(.DEVS(TB_DEVS)) ctl_if, virtual tb_apb_if apb0, virtual tb_apb_if apb1);
     super.new(ctl_if, apb0, apb1);
   endfunction
 

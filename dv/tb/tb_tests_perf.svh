@@ -32,7 +32,7 @@ class tb_perf extends tb_features;
   int skew;
   string misses;
 
-  function new(virtual tb_ctl_if ctl_if, virtual tb_apb_if apb0, virtual tb_apb_if apb1);
+  function new(virtual tb_ctl_if #(.DEVS(TB_DEVS)) ctl_if, virtual tb_apb_if apb0, virtual tb_apb_if apb1);
     super.new(ctl_if, apb0, apb1);
     misses = "";
   endfunction

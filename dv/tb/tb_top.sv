@@ -1,5 +1,5 @@
 // =============================================================================
-// tb_top.sv : two pk_fic devices joined by the fabric model
+// tb_top.sv : pk_fic devices joined by the fabric model
 // =============================================================================
 
 `ifndef TB_DUT
@@ -19,6 +19,8 @@ module tb_top;
 
   // Core clock at 600 MHz. The APB clock runs at 333 MHz with an odd phase,
   // so the two never keep a fixed relation.
+  localparam longint PCLK_PERIOD = 3000;
+
   logic clk  = 1'b0;
   logic pclk = 1'b0;
 
@@ -26,7 +28,7 @@ module tb_top;
 
   initial begin
     #617;
-    forever #1500 pclk = ~pclk;
+    forever #(PCLK_PERIOD / 2) pclk = ~pclk;
   end
 
   tb_ctl_if #(.DEVS(DEVS)) ctl (
@@ -164,6 +166,95 @@ module tb_top;
     a_apb_err: assert property (@(posedge pclk) disable iff (!presetn[d])
       pslverr[d] && pready[d] |-> psel[d] && penable[d])
       else tb_log::error($sformatf("device %0d: pready with pslverr outside an access phase", d));
+
+    // -------------------------------------------------------------------------
+    // Reset spacing
+    // -------------------------------------------------------------------------
+
+    // The tests must keep 16 i_pclk cycles between the end of one reset of
+    // either domain and the start of the next, or the register crossing may
+    // lose an access
+    longint reset_end_at = -1;
+
+    always @(posedge ctl.rst_n[d] or posedge presetn[d]) reset_end_at = $time;
+
+    always @(negedge ctl.rst_n[d] or negedge presetn[d]) begin
+      if ($time > 0 && reset_end_at >= 0 && $time - reset_end_at < 16 * PCLK_PERIOD)
+        tb_log::error($sformatf("device %0d: a reset started %0d ps after the last reset ended, less than 16 i_pclk cycles",
+                                d, $time - reset_end_at));
+    end
+
+    // -------------------------------------------------------------------------
+    // xoff bound
+    // -------------------------------------------------------------------------
+
+    // Outputs read here are those of the cycle that ends at this edge, and
+    // xoff_start holds the xoff sampled at the edge that began it. An episode
+    // of port p runs from the first edge E that samples its xoff high. Within
+    // it, a packet of p may start only as one of the first TB_XOFF_STARTS
+    // starts, on one of the first TB_XOFF_STARTS beats presented from E, and
+    // no later than cycle TB_XOFF_STARTS + 1 of an unbroken run of tready
+    // from any edge of the episode. A later edge of the episode needs no
+    // count of its own, because its starts are a subset of those counted.
+    bit [EGR_PORTS-1:0] xoff_start;
+    bit [EGR_PORTS-1:0] xoff_episode;
+    int                 xoff_beats[EGR_PORTS];
+    int                 xoff_starts[EGR_PORTS];
+    int                 xoff_ready_run[EGR_PORTS];
+    bit                 egr_last_valid;
+    bit                 egr_last_ready;
+    bit                 egr_open;
+
+    always @(posedge clk) begin
+      bit new_beat;
+      bit first_beat;
+      int port;
+      if (!ctl.rst_n[d]) begin
+        xoff_episode   = '0;
+        egr_last_valid = 1'b0;
+        egr_last_ready = 1'b0;
+        egr_open       = 1'b0;
+      end else begin
+        new_beat   = egr_tvalid[d] && !(egr_last_valid && !egr_last_ready);
+        first_beat = new_beat && !egr_open;
+        port       = int'(egr_tuser[d][4:0]);
+        for (int p = 0; p < EGR_PORTS; p++) begin
+          if (!xoff_start[p]) begin
+            xoff_episode[p] = 1'b0;
+          end else if (!xoff_episode[p]) begin
+            tb_xoff_stats::episodes++;
+            xoff_episode[p]   = 1'b1;
+            xoff_beats[p]     = 0;
+            xoff_starts[p]    = 0;
+            xoff_ready_run[p] = 0;
+          end
+          if (xoff_episode[p] && new_beat) xoff_beats[p]++;
+        end
+
+        if (first_beat && xoff_episode[port]) begin
+          xoff_starts[port]++;
+          tb_xoff_stats::starts++;
+          if (xoff_beats[port] > tb_xoff_stats::last_beat) tb_xoff_stats::last_beat = xoff_beats[port];
+          if (xoff_ready_run[port] + 1 > tb_xoff_stats::last_cycle) tb_xoff_stats::last_cycle = xoff_ready_run[port] + 1;
+          if (xoff_starts[port] > TB_XOFF_STARTS)
+            tb_log::error($sformatf("device %0d: packet %0d of port %0d started while its xoff was high", d,
+                                    xoff_starts[port], port));
+          if (xoff_beats[port] > TB_XOFF_STARTS)
+            tb_log::error($sformatf("device %0d: a packet of port %0d started on beat %0d presented after its xoff was sampled high",
+                                    d, port, xoff_beats[port]));
+          if (xoff_ready_run[port] > TB_XOFF_STARTS)
+            tb_log::error($sformatf("device %0d: a packet of port %0d started in cycle %0d of its xoff with tready high throughout",
+                                    d, port, xoff_ready_run[port] + 1));
+        end
+
+        for (int p = 0; p < EGR_PORTS; p++)
+          if (xoff_episode[p]) xoff_ready_run[p] = egr_tready[d] ? xoff_ready_run[p] + 1 : 0;
+        if (egr_tvalid[d] && egr_tready[d]) egr_open = !egr_tlast[d];
+        egr_last_valid = egr_tvalid[d];
+        egr_last_ready = egr_tready[d];
+      end
+      xoff_start = egr_xoff[d];
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -172,12 +263,17 @@ module tb_top;
 
 `ifdef TB_MESH
   tb_mesh_tests env;
+`elsif TB_THREE
+  tb_three env;
 `else
   tb_gaps env;
 `endif
 
   initial begin
     env = new(ctl, apb[0], apb[1]);
+`ifdef TB_THREE
+    env.attach_apb(2, apb[2]);
+`endif
     env.run();
   end
 
