@@ -255,6 +255,7 @@ D4       quantum added in two sums, class picked, deficits and pointer
 D5       bitmap and round-robin pointer of (port, class) read
 D7       bitmap word with the updates of the two cycles before it
 D8       first active source at or after the pointer, operation issued
+         in the decision's slot
 D16      commit: credit queued, tokens and round-robin pointer updated
 D17      port and its reserved charge released, charge updated
 D18      room check of the port, first stage
@@ -304,7 +305,8 @@ E0       entry, operation table and arrival copy read
 E2       both words, with the arrival writes of the two cycles before
 E3       outstanding O and the held charge G - P, count difference of a settle
 E4       new outstanding of a credit, return or reset, or the bound E of a settle
-E5       settle takes the lower value, both candidates scaled by K
+         and its comparison with O
+E5       settle takes the lower value, the value kept scaled by K
 E6       charge F, settled bytes, new I
 E7       change of the port charge F - (G - P), new base F + P, queue check
 E8       commit of the operation table, the queue and the port charge
@@ -322,13 +324,16 @@ the arrival pipeline's one per cycle, and needs a credit every 24.6 cycles, whic
 leaves the operation pipeline over 90 % of its cycles for returns, settles and
 sweeps.
 
-No two operations on one VOQ are in flight at once. A credit has a fixed slot. It
-kills a sweep of its VOQ in E1 to E7, which puts the VOQ back in the queue
-unchanged, and is cancelled by any other operation of its VOQ. A sweep already in
-E8 is not killed, so that the commit does not wait for the source search of the
-same cycle. It commits, and the credit takes the committed word in E2 in place of
-the table read, which missed that write. Other operations wait at the entry.
-After credits, reset write-offs go first, then returns and settles take turns with
+No two operations on one VOQ are in flight at once. A credit has a fixed slot, which
+every decision with a class holds in D8 whether or not its source search succeeds.
+The table reads of that cycle are therefore enabled before the search result is
+known, and a decision that fails in D8 leaves its slot empty. A credit kills a sweep
+of its VOQ in E1 to E7, which puts the VOQ back in the queue unchanged, and is
+cancelled by any other operation of its VOQ. A sweep already in E8 is not killed, so
+that the commit does not wait for the source search of the same cycle. It commits,
+and the credit takes the committed word in E2 in place of the table read, which
+missed that write. Other operations wait at the entry. In the cycles that no
+decision holds, reset write-offs go first, then returns and settles take turns with
 sweeps, so a sweep gets at least one cycle in four.
 
 4.3 Holder queue and probes
@@ -394,9 +399,11 @@ commit, in parallel, and the forwarded sum is selected after the comparison.
 Each port's shaper gains ``cfg.port_rate`` (bytes per cycle in 8.8) per cycle, capped
 at two credits, and a credit takes 2,048 bytes of it. Four fill lanes serve eight
 ports each in turn and add eight cycles' worth at once, so a shaper is filled every
-eight cycles, and a fill that meets a credit of its port waits one cycle. The tokens
-count 1/32 bytes, so a fill adds the rate register as it is. Reserved
-credits take shaper tokens too.
+eight cycles. A credit is not taken from the tokens at its commit. It marks the port's
+shaper as spent, and the port's next fill takes the credit off before it adds, so each
+shaper has one writer and a fill never waits. A port counts as having a credit of
+tokens when it holds two credits, or one and none spent. The tokens count 1/32 bytes,
+so a fill adds the rate register as it is. Reserved credits take shaper tokens too.
 
 pk_reo forwards in-order bytes at once, so its buffer holds only cells waiting for an
 earlier sequence number and the release backlog, and outstanding credit no longer
@@ -435,7 +442,7 @@ probe register             1 x 28           1 x 25           flops        no pro
 message queue              2 x 72           2 x 72           flops        ready output from a flop
 return queue               4 x 47           4 x 44           flops        one return per cycle from pk_ctl
 port charges               32 x 24          32 x 24          flops        read all at once by the pause checks
-shapers                    32 x 18          32 x 18          flops        read all at once
+shapers and spent flags    32 x 19          32 x 19          flops        read all at once
 reserved flows             64 x 49          16 x 51          flops        read all at once for readiness
 DWRR refunds               32 x 4           32 x 4           flops        one per port, written at the commit
 active and written flags   2 x 256          2 x 256          flops        read all at once
@@ -506,29 +513,29 @@ the tests and what the reduced build measured with seed 1.
 ============  =====================================================  ====================================
 Test          Check                                                  Measured
 ============  =====================================================  ====================================
-fairness      16 sources, classes weighted 1:2:4:8, one port: each   8,121 credits in 200,000 cycles
+fairness      16 sources, classes weighted 1:2:4:8, one port: each   8,119 credits in 200,000 cycles
               within 3 % of its weighted max-min share               (8,138 at the port rate)
 decision      8 ports without rate limit: at least one credit        7,620 credits in 20,000 cycles,
               every 16 cycles, no gap over 16 cycles                 longest gap 7 cycles
 line_rate     one source of 64-byte packets at the reset rate,       4,069 credits in 100,000 cycles
               threshold and page factor, 60 cycles of control and    (4,068.9 at the port rate), peak
-              440 of fabric delay, the buffer draining a packet per  2,622 buffer bytes
+              440 of fabric delay, the buffer draining a packet per  1,144 buffer bytes
               cycle: at least 99 % of the port rate
 pause         the review case on a 65,536-byte threshold with the    peak 55,296 bytes, every source
               port stopped, occupancy within the threshold, then     served after the port resumes
               every source finishes
 accounting    random sizes, returns, credit backpressure and a peer  totals, outstanding and charge
               reset; totals and charges against the model            equal to the model
-loss          random traffic losing 3 % of data packets and credits  57,169 bytes lost, 57,077 settled,
+loss          random traffic losing 3 % of data packets and credits  30,626 bytes lost, 29,837 settled,
               and 5 % of returns, probes and settles; afterwards     the rest left at or below zero;
               settled at most lost, the rest only where O <= 0, and  no charge left over
               every port's charge equal to the model
-pages         64-byte and 257-byte packets from 8 sources to a port  peak 49,394 buffer bytes of 65,536
+pages         64-byte and 257-byte packets from 8 sources to a port  peak 49,561 buffer bytes of 65,536
               in xoff at 65,536 bytes, factor 4: buffer bytes
               within the threshold, then every source finishes
-reserved      a flow at a quarter of the port rate against an        1,524 credits, 610 needed; the
+reserved      a flow at a quarter of the port rate against an        1,523 credits, 610 needed; the
               overloading class; an excess flow refused              excess flow refused
-probe_order   two sources on unlimited ports, probe rounds of 64     1,162 probes and 3,876 credits in
+probe_order   two sources on unlimited ports, probe rounds of 64     1,166 probes and 3,876 credits in
               cycles and the credit output ready a quarter of the    40,000 cycles, every count in order
               time: every probe and credit carries the VOQ's count
 ============  =====================================================  ====================================
@@ -540,42 +547,56 @@ model's buffer is within its threshold and size.
 9 Synthesis
 ===========
 
-The unit was synthesized with ``make synth UNIT=pk_egr_sched PROFILE=full`` and
-``make synth UNIT=pk_egr_sched PROFILE=reduced`` and timed at the slow corner with ideal
-clocks and no wire load. The full profile was run on the current RTL. The reduced
-profile was last run before the VOQ tables were split into banks (section 5), when
-they still sat behind one wrapper each. The following table gives the results.
-Layout was not run.
+The unit was synthesized on the current RTL with ``make synth UNIT=pk_egr_sched
+PROFILE=reduced`` and ``make synth UNIT=pk_egr_sched PROFILE=full`` and timed at the
+slow corner with ideal clocks and no wire load. The following table gives the results.
+The deepest path is the deepest of the ten worst register groups after repair. Layout
+was not run.
 
 =========================  ==========  ==========
 Figure                     Reduced     Full
 =========================  ==========  ==========
-cells, macros included     68,618      117,611
-flops                      8,096       12,038
+cells, macros included     50,981      103,591
+flops                      8,431       12,367
 macros                     108         787
-area (um2)                 37,562      230,964
-setup slack, synthesized   -1,728.3    -18,943.9
-setup slack, repaired      +285.5      +164.4
+area (um2)                 36,393      230,090
+setup slack, synthesized   -1,739.2    -18,822.4
+setup slack, repaired      +287.6      +290.4
 failing endpoints          0           0
-deepest path (levels)      18          21
+deepest path (levels)      20          19
 =========================  ==========  ==========
 
-The reduced build misses the target of about 60,000 cells. Behind one wrapper each,
-the binary row select of the three VOQ tables took two cells (an inverter and a
-NAND) for each of the 4,800 macro output bits, before the tree that combines them,
-and the buffers of their selects. The banks with a one-hot select replace that logic.
-The full build fell from 171,357 to 117,611 cells with them, but its reduced figure
-has not been measured.
+Both builds meet their targets. The changes below took the reduced build from 61,291
+cells and the full one from 117,611, and the full build from +164.4 ps to +290.4 ps
+after repair.
 
-The full build misses the slack target of 200 ps after repair. Its worst paths, 21
-levels at +164.4 ps, run from the second stage of the source search
-(``u_src_find``) through the reset check of the source found and the credit's
-entry into the operation pipeline to the read enables of the 768 VOQ table macros.
-The next ones run from the same search to the one-hot bank select of the tables (21
-levels, +220.6 ps) and to the macro addresses (19 levels, +251.3 ps). A path of 21
-levels also runs from a bitmap update to a reserved flow's ready flag (+253.9 ps),
-from the last reserved rate to the port's reserved rate (+270.3 ps) and from the
-arrival forwarding to the port charges (+270.4 ps). In the reduced build the worst
-path adds four ports' occupancies from ``i_port_occupancy`` into ``occ_quad_r``, 17
-levels at +285.5 ps. The DWRR stages D3 and D4 do not appear among the ten worst
-register groups of either build.
+- Every decision with a class holds its slot in the operation pipeline (section 4.2),
+  so the read enables and the bank selects of the VOQ tables no longer depend on the
+  source search and the reset check of the source found. Only the word address
+  within a bank, which is the source for the full profile and the class and source
+  for the reduced one, still follows the search.
+- Flop arrays read at a changing index are selected by AND-OR from a one-hot copy of
+  the index: the port charges at a commit and at an arrival, the three words of the
+  pause check, the shaper lanes, the port's flags in D2, and the entries, buckets and
+  reserved rates of the reserved flows. A binary 32-way multiplexer took about 64
+  cells per bit in these builds, and the AND-OR about 23.
+- A credit's shaper tokens are taken at the port's next fill (section 4.6), so each
+  shaper register has one source besides its hold.
+- A settle compares its bound with the outstanding in E4, so E5 scales only the value
+  it keeps, and a release reads the reserved rate of its flow's port through the same
+  read as a setup.
+- The occupancy sum adds pairs in its first stage, which takes the port inputs after
+  their input delay.
+
+In the full build the worst paths after repair run from a bitmap update to the
+reserved flows' status flags (18 levels, +290.4 ps), from the reservation request
+inputs to the reads of the reserved and port rates (11 levels, +292.8 ps), and from the
+choice of the operation that enters the accounting pipeline to the VOQ table macros
+(19 levels, +304.6 ps). The source search no longer appears among the ten worst
+register groups.
+
+In the reduced build the worst path runs from the shaper turn through a lane's fill to
+the token registers (19 levels, +287.6 ps), and the next from the reservation request
+inputs to the reads of the reserved and port rates (12 levels, +318.7 ps). The
+deepest of the ten, 20 levels at +413.5 ps, runs from a request's flow number to the
+port's reserved rate.
