@@ -248,8 +248,10 @@ The following table gives the per-peer states.
    * - State
      - Meaning
    * - HOLD
-     - after core reset, for twice the guard time. Epochs and traffic state
-       toward the peer are at their reset values (epochs 0).
+     - for twice the guard time after core reset, an enable or a peer-loss
+       declaration. Traffic state toward the peer is at its reset value. The
+       epochs are 0 after core reset and enable, and those of the session
+       that ended after a declaration.
    * - REQUEST
      - Sync request sent, waiting for the ack
    * - SYNCED
@@ -261,7 +263,8 @@ The following table gives the per-peer states.
 The following table gives the action of a device on each message from the
 peer. Crossed requests, when both devices are in REQUEST, are resolved by
 device id: the device with the lower id answers with a full sync (its epochs
-advance from the reset value 0 to 1) and the other drops the request.
+advance by one from their current values, which are 0 after core reset) and
+the other drops the request.
 
 .. list-table::
    :header-rows: 1
@@ -337,8 +340,8 @@ device then does what a core reset of its own would do, and nothing more:
   written off, and the balances of the own VOQs toward it are cleared without a
   credit return,
 - it closes the setup entries toward the peer as a full sync does,
-- it moves the peer to HOLD, with epochs at their reset value, and requests Sync
-  after the hold-off, as after a core reset.
+- it moves the peer to HOLD, keeping both epochs of the session that ended, and
+  requests Sync after the hold-off, as after a core reset.
 
 Packets queued toward the lost peer belong to the old session. pk_voq renews the
 VOQs of that device on the peer-reset pulse and flushes the packets they hold,
@@ -364,6 +367,23 @@ When a link returns, the existing Sync exchange restores the session. A peer
 that did not declare the loss answers the request with a full sync, because its
 guard time has expired, and so clears its own state toward this device. When both
 declared, both request and the lower id answers. Either side may declare alone.
+
+A full sync advances both epochs from the answerer's current ones, and a
+declaration keeps them, so a device that answers never repeats the epochs of its
+own session before. Only a core reset and a disable of the peer set the epochs to
+0. The requester takes the answerer's epochs, and these can still repeat those of
+its own session before in the following cases:
+
+- the answerer was core reset since that session, so it advances from 0,
+- the requester answered a request of the answerer with a full sync whose ack was
+  lost, and then declared the answerer lost. The answerer, still in REQUEST on the
+  older epochs, answers the next request from them.
+- the answerer ran three full syncs with the requester whose acks were all lost,
+  and the fourth wraps the 2-bit epochs back to those of the session before.
+
+In each case the hold-off after the reset or declaration and the guard time after
+each full sync keep every message of the earlier session out, as they do for every
+session (section 4).
 
 The hold-off is required. A declaration that requested at once could reach a peer
 still inside its guard time, which would take the request for a late retry and
@@ -451,19 +471,22 @@ states that were measured on 8 threads.
    * - pk_sync
      - no stale cell accepted, no current cell dropped, both synchronized
        ends in one session with equal epochs, receiver never ahead of the
-       sender, no unexpected message, both synchronized and quiet always
-       reachable, no deadlock
+       sender, a full sync never repeats an epoch of the answerer's session
+       before unless the answerer was reset, no unexpected message, both
+       synchronized and quiet always reachable, no deadlock
      - two devices resetting or declaring the peer lost at any time, two
        control messages in flight each way, two data cells in flight, 2-bit
        epochs, two cells per session, retry tags 0 and 1
-     - 569,039
+     - 670,001
 
-On 8 threads pk_setup finishes in seconds and pk_sync in about a minute and a
-half. The peer-loss declaration of section 3.5 is modelled at any moment in
-SYNCED, which covers every link history, so the link state is left out. With the
-hold-off it has the effect of a core reset toward the peer and adds no state, and
-pk_sync still reaches 569,039 states (4 threads, 181 seconds on a loaded machine). pk_sync also passes with 1-bit epochs, so the 2-bit field has margin. The
-models leave out the following:
+On 8 threads pk_setup finishes in seconds and pk_sync in 76 seconds, or in up to
+222 seconds on a loaded machine. The peer-loss declaration of section 3.5 is modelled at any moment
+in SYNCED, which covers every link history, so the link state is left out. Apart
+from the kept epochs it has the effect of a core reset toward the peer. Only the
+lower id keeps them in HOLD and REQUEST, because the higher id never answers
+there and takes new epochs from the ack. Keeping them raises pk_sync from 569,039
+to 670,001 states. pk_sync also passes with 1-bit epochs (334,601 states), so the
+2-bit field has margin. The models leave out the following:
 
 - one source and one destination in pk_setup. Other sources appear only as a
   destination that may refuse when rate is left.
@@ -479,6 +502,9 @@ models leave out the following:
   apart from the credit balance.
 - three control messages in flight in pk_sync, which did not finish within
   nine minutes.
+- the epoch check at the requester of a full sync. Made there, with every
+  session after a reset left unchecked, it fails in the second and third cases
+  of section 3.5.
 
 6. Counterexamples
 ==================
@@ -487,7 +513,8 @@ Each rule below was added because a model found the failing case, or was
 checked by clearing its switch. The setup cases run at the top level in the
 tests ``setup_cex`` and, for RULE_RELEASE_RETRY, ``setup_lost``, each ending
 with a check that the port holds no rate. The top-level tests of the Sync cases
-do not exist yet, apart from ``reset_core_twice`` for RULE_HOLD_OFF. The
+do not exist yet, apart from ``reset_core_twice`` for RULE_HOLD_OFF and
+``peer_loss_twice`` for RULE_LOSS_KEEPS_EPOCHS. The
 following table gives the cases for the setup handshake.
 
 .. list-table::
@@ -611,3 +638,12 @@ reset within the guard time, which the model confirmed in both of its forms.
        for longer than the loss time, check a full sync at the peer (its
        ``REO_DROP_RESET`` counts the contexts) and in-order delivery after
        the links return
+   * - B resets and A answers its request, starting a session on epochs 1.
+       A then declares B lost, and its epochs return to 0. A, still the lower
+       id, answers the crossed request of B from 0 to 1, the epochs of its
+       session before.
+     - a peer-loss declaration keeps both epochs
+     - RULE_LOSS_KEEPS_EPOCHS
+     - ``peer_loss_twice``: fail every link of one device twice for longer
+       than the loss time under traffic, check that the data cells of each
+       device carry other epochs in each session than in the one before

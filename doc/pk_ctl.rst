@@ -208,10 +208,15 @@ A peer is linked while any bit of its row of ``i_usable_links`` is set, taken
 through one register. A SYNCED peer that is not linked counts a second 4-bit age
 on a tick of ``peer_loss_tick`` cycles (none when the register is zero) and is
 declared lost when that age reaches 8. The age is cleared whenever the peer is
-linked or not SYNCED. A declaration moves the peer to HOLD with epoch 0 both
-ways and sets its pending bit, as the control protocol document, section 3.5,
-requires. A Sync message of the same peer decided in the same cycle wins over
-the declaration.
+linked or not SYNCED. A declaration moves the peer to HOLD and sets its pending
+bit, as the control protocol document, section 3.5, requires. It keeps both
+epochs, so that the next full sync of this device as answerer advances from them.
+Only core reset and a cleared enable bit set the epochs to 0, so
+``o_tx_epoch`` and ``o_rx_epoch`` hold the epochs of the last session while a
+declared peer waits in HOLD and REQUEST. A credit message stamped with them
+meanwhile is dropped by the filter of section 3.1, and the receive side takes
+nothing but Sync from a peer that is not synced. A Sync message of the same peer
+decided in the same cycle wins over the declaration.
 
 A pointer visits one device per cycle and stops on a pending bit. The bit
 leaves as an ``o_peer_reset_valid`` pulse for that device in the next cycle that

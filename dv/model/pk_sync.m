@@ -29,6 +29,7 @@ const
   RULE_EPOCH_ADVANCE     : true;
   RULE_CREDIT_RETURN     : true;
   RULE_LOSS_HOLD_OFF     : true;
+  RULE_LOSS_KEEPS_EPOCHS : true;
 
 -- Time is abstract. A message's age toward a device says whether it was sent
 -- before that device's last reset (EARLIER), while such a message was still
@@ -91,7 +92,8 @@ type
 -- A session starts at a full sync and ends at a reset of either device.
 -- joined says that a device's traffic state belongs to the live session, open
 -- that the requester may still join it, and rebooted that the device was
--- reset after its last sync (all ghost).
+-- reset after its last sync (all ghost). last_tx and last_rx hold the epochs
+-- of a device's last session, and are undefined after its reset.
 var
   peer    : array [device_t] of peer_t;
   control : array [device_t] of array [control_slot_t] of control_t;
@@ -102,6 +104,8 @@ var
   joined   : array [device_t] of boolean;
   open     : array [device_t] of boolean;
   rebooted : array [device_t] of boolean;
+  last_tx  : array [device_t] of epoch_t;
+  last_rx  : array [device_t] of epoch_t;
 
 -- -----------------------------------------------------------------------------
 -- Channels
@@ -292,18 +296,25 @@ var
   rx : epoch_t;
 begin
   cover "full sync of a synchronized peer" peer[d].link = L_SYNCED;
-  if peer[d].link = L_SYNCED then
-    tx := peer[d].tx_epoch;
-    rx := peer[d].rx_epoch;
-  else
+  if isundefined(peer[d].tx_epoch) then
     tx := RESET_EPOCH;
     rx := RESET_EPOCH;
+  else
+    tx := peer[d].tx_epoch;
+    rx := peer[d].rx_epoch;
   endif;
   if RULE_EPOCH_ADVANCE then
     tx := (tx + 1) % EPOCHS;
     rx := (rx + 1) % EPOCHS;
   endif;
   cover "epoch wrapped" tx = 0;
+
+  if !isundefined(last_tx[d]) then
+    assert tx != last_tx[d] & rx != last_rx[d]
+      "full sync repeats an epoch of the answerer's session before";
+  endif;
+  last_tx[d] := tx;
+  last_rx[d] := rx;
 
   if d = 0 & !RULE_CREDIT_RETURN & peer[d].link = L_SYNCED then
     tx_seq := 0;
@@ -336,12 +347,31 @@ end;
 -- Device rules
 -- -----------------------------------------------------------------------------
 
+-- Whether d can answer a request outside L_SYNCED
+function answers_unsynced(d : device_t) : boolean;
+begin
+  return (d = 0 & RULE_ANSWER_IN_REQUEST) | !RULE_TIE_BREAK | !RULE_HOLD_SILENT;
+end;
+
 -- A core reset of d, or d declaring its peer lost. Toward the peer both
 -- drop the traffic state and the session, so the peer sees the same thing.
-procedure leave_session(d : device_t);
+-- Undefined epochs stand for the reset value. Kept epochs are read only by
+-- a full sync outside L_SYNCED, so a device that cannot answer there leaves
+-- them and its last session undefined, which keeps the state space small.
+procedure leave_session(d : device_t; keep : boolean);
+var
+  kept : peer_t;
 begin
-  undefine peer[d];
-  peer[d].link := L_HOLD;
+  undefine kept;
+  if keep & answers_unsynced(d) then
+    kept.tx_epoch := peer[d].tx_epoch;
+    kept.rx_epoch := peer[d].rx_epoch;
+  elsif !answers_unsynced(d) then
+    undefine last_tx[d];
+    undefine last_rx[d];
+  endif;
+  kept.link := L_HOLD;
+  peer[d] := kept;
   clear_traffic(d);
   joined[0]   := false;
   joined[1]   := false;
@@ -373,7 +403,9 @@ ruleset d : device_t do
 
   rule "reset"
   begin
-    leave_session(d);
+    leave_session(d, false);
+    undefine last_tx[d];
+    undefine last_rx[d];
   end;
 
   -- A synchronized device that has had no usable link to its peer for the
@@ -383,7 +415,7 @@ ruleset d : device_t do
     peer[d].link = L_SYNCED
   ==>
   begin
-    leave_session(d);
+    leave_session(d, RULE_LOSS_KEEPS_EPOCHS);
     if !RULE_LOSS_HOLD_OFF then
       peer[d].link := L_REQUEST;
       peer[d].tag  := 0;
@@ -505,6 +537,8 @@ begin
     case L_REQUEST:
       assert m.fresh "ack of an old session accepted";
       assert m.tag <= peer[d].tag "ack for a tag not yet sent";
+      last_tx[d] := m.stamp;
+      last_rx[d] := m.accept;
       undefine peer[d];
       peer[d].link     := L_SYNCED;
       peer[d].guard    := false;
@@ -608,6 +642,8 @@ begin
     peer[d].guard    := false;
     peer[d].tx_epoch := RESET_EPOCH;
     peer[d].rx_epoch := RESET_EPOCH;
+    last_tx[d]       := RESET_EPOCH;
+    last_rx[d]       := RESET_EPOCH;
     joined[d]        := true;
     open[d]          := false;
     rebooted[d]      := false;

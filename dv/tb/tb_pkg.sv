@@ -17,6 +17,7 @@ package tb_pkg;
   `include "tb_tests_features.svh"
   `include "tb_tests_perf.svh"
   `include "tb_tests_gaps.svh"
+  `include "tb_tests_loss.svh"
 `ifdef TB_MESH
   `include "tb_tests_mesh.svh"
 `endif

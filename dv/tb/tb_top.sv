@@ -266,7 +266,7 @@ module tb_top;
 `elsif TB_THREE
   tb_three env;
 `else
-  tb_gaps env;
+  tb_loss env;
 `endif
 
   initial begin

@@ -329,7 +329,8 @@ module pk_ctl_sync
             age_nxt[d] = age_r[d] + 1'b1;
           end
 
-          // Loss: the path of a core reset toward the peer, hold-off first
+          // Loss: the path of a core reset toward the peer, hold-off first.
+          // The epochs stay, so that the next full sync moves off them.
           if (!i_linked[d]) begin
             loss_age_nxt[d] = loss_age_r[d] + AGE_W'(i_loss_tick);
           end
@@ -338,8 +339,6 @@ module pk_ctl_sync
             state_nxt[d]     = PEER_HOLD;
             age_nxt[d]       = '0;
             guard_nxt[d]     = 1'b0;
-            tx_epoch_nxt[d]  = '0;
-            rx_epoch_nxt[d]  = '0;
             loss_age_nxt[d]  = '0;
             lost_pend_nxt[d] = 1'b1;
           end
@@ -466,6 +465,23 @@ module pk_ctl_sync
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
+  // Peers that have been in a session since core reset or their enable
+  logic [DEVICES-1:0] session_seen_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      session_seen_r <= '0;
+    end else begin
+      for (int unsigned d = 0; d < DEVICES; d++) begin
+        if (!enabled[d]) begin
+          session_seen_r[d] <= 1'b0;
+        end else if (state_r[d] == PEER_SYNCED) begin
+          session_seen_r[d] <= 1'b1;
+        end
+      end
+    end
+  end
+
   a_one_message :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_rx_valid && in_valid_r))
   else $error("pk_ctl_sync: message taken while the previous one is decided");
@@ -493,8 +509,14 @@ module pk_ctl_sync
 
     a_epochs_reset :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (state_r[d] != PEER_SYNCED) |-> ((tx_epoch_r[d] == '0) && (rx_epoch_r[d] == '0)))
-    else $error("pk_ctl_sync: epochs set outside a session");
+      (!session_seen_r[d] && (state_r[d] != PEER_SYNCED)) |-> ((tx_epoch_r[d] == '0) && (rx_epoch_r[d] == '0)))
+    else $error("pk_ctl_sync: epochs set before the first session since reset or enable");
+
+    a_epochs_change :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ((tx_epoch_nxt[d] != tx_epoch_r[d]) || (rx_epoch_nxt[d] != rx_epoch_r[d]))
+      |-> ((dec_write && (in_peer == DEV_AW'(unsigned'(d)))) || !enabled[d]))
+    else $error("pk_ctl_sync: epochs changed other than by a Sync decision or a disable");
 
     a_declare_synced :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
