@@ -44,12 +44,11 @@ Port                       Dir  Type               Function
 ``o_stats``                out  ``buf_stats_t``    one pulse per popped or flushed descriptor
 =========================  ===  =================  ============================================
 
-Every output comes straight from a flop. The write input passes a one-entry skid
-(``pk_skid``), whose ready is a flop. A beat taken while the write side cannot take
-it waits in the skid, and the input is held until it leaves, so the skid changes
-no rate. ``o_desc_ready`` and ``o_burst_ready`` are flops loaded with the value
-their conditions take in the next cycle. Every ready and valid output is low from
-the first clock edge of reset.
+Every output comes straight from a flop. ``o_wr_ready``, ``o_desc_ready`` and
+``o_burst_ready`` are flops loaded with the value their conditions take in the
+next cycle, so a beat, descriptor or burst is taken in every cycle in which its
+valid and ready are both high. Every ready and valid output is low from the first
+clock edge of reset.
 
 3 Write Side
 ============
@@ -57,9 +56,16 @@ the first clock edge of reset.
 A packet takes a new page at its first beat and at every odd beat after it,
 and a page's two beats sit in one bank of ``pk_page_mem``. Each new page is
 linked behind the previous one in the page chain table. The beat after
-``eop`` starts a new packet. The write side takes a beat from the input skid while
-the page memory's write port is ready and, at a page start, the allocator offers a
-page.
+``eop`` starts a new packet.
+
+``o_wr_ready`` holds the write side's conditions for the next cycle: a free slot
+in the page memory's write skid, an offered page if the next beat starts a page,
+and no abort drain in progress if it starts a packet. The page memory gives the
+next value of its write ready and of its offer (section 8), and the write side
+knows from the beat it takes whether the next beat starts a page. The ready is
+therefore exact, and beats are taken at one per cycle while the page memory has
+room and pages. No beat is taken that the page memory cannot write in the same
+cycle, so the write input needs no skid of its own.
 
 A beat with ``eop`` and ``abort`` ends the packet as usual, and
 ``o_wr_done.aborted`` is set. The pages of the packet, which the writer keeps
@@ -244,15 +250,26 @@ The bank macros and the skid RAM leave their words unregistered
 (``OUTPUT_REG`` off in the RAM wrappers). The macro row select and the source
 select (bank or skid) lie between a macro output and the one output register
 of the read port, and a drained beat passes from the skid RAM through its bank's
-write select into the bank macro. No other logic follows a macro output. Write
-data reaches the macro inputs through the same write select in the cycle it is
-accepted, so it should come from a register.
+write select into the bank macro. No other logic follows a macro output. The
+source select is an AND-OR of the five words under a one-hot select that is
+registered with the read, so no select is decoded per bit. Write data reaches
+the macro inputs through the same write select in the cycle it is accepted, so it
+should come from a register.
 
 ``o_wr_ready`` is low while every slot of the skid is taken, whether or not the
-next write would need one, so the ready depends on no input. The allocator
-offers a page from a bank that the read port does not use in the next two
-cycles, and keeps one free list per bank in a ``pk_fifo_ram`` on register-file
-macros.
+next write would need one, so the ready depends on no input. ``o_wr_ready_nxt``
+gives its value for the next cycle, counting this cycle's write and drain.
+
+The allocator keeps one free list per bank in a ``pk_fifo_ram`` on register-file
+macros and hands out the never-used rows of a bank before its free list. The bank
+of the offer is chosen one cycle ahead and registered, so ``o_alloc_valid`` is a
+flop and ``o_alloc_valid_nxt`` gives its next value. The choice avoids the bank of
+the current read request, which reaches its bank in the next cycle together with
+the offered page's first beat, and the bank that the reader publishes as next. A
+bank that gives a page in a cycle is offered again in the next one only while it
+has never-used rows, because its free list can take more than a cycle to show the
+next row. The offer rotates over the eligible banks. Every bank has never-used
+rows after reset, so bank 0 is offered from the first cycle after it.
 
 Every macro row of a bank adds one input to the read select of each of the
 1,024 bits, so the bank wrappers are held to as few rows as the tallest macro
@@ -266,7 +283,10 @@ a further 1,024 two-input selects per bank.
 The unit testbench measures the write side under a continuous read stream. In
 20,000 cycles with a write offered in every cycle, all 20,000 writes are taken
 in each of the five runs of ``make -C dv/unit/pk_page_mem``, against the 99.9 %
-the testbench requires.
+the testbench requires. The testbench also checks in every
+cycle that the offered bank avoids the read request and the announced bank of
+the cycle before, and that the offer and the write ready take the values given
+by ``o_alloc_valid_nxt`` and ``o_wr_ready_nxt``.
 
 9 Storage
 =========
@@ -305,7 +325,6 @@ Output queue RAM              6 x 1,070                    eight credits less th
                                                            the output stage
 Output stage                  2 x 1,070                    RAM read to pop (2 cycles)        flops
 Abort drain page list         36 x 10 / 36 x 14            pages of a maximum packet         flops, 360 bits
-Write input skid              1 x 1,027                    one beat taken after a stall      flops
 ============================  ===========================  ================================  ==============
 
 The burst slots stay in flops because every slot compares its VOQ with every
@@ -393,19 +412,19 @@ maps to macros in synthesis runs on the macro models.
 ==================  ================  =====  =============  ===================================
 Build               Test              Seed   Initial flops  Result
 ==================  ================  =====  =============  ===================================
-reduced             ``random``        1      zero           pass, 1,018 packets, 1,872 bursts
-reduced             ``random``        2      random         pass, 1,019 packets, 2,091 bursts
-reduced             ``race``          3      random         pass, 15,667 packets
-reduced             ``race``          4      zero           pass, 15,639 packets
+reduced             ``random``        1      zero           pass, 935 packets, 1,902 bursts
+reduced             ``random``        2      random         pass, 1,028 packets, 1,777 bursts
+reduced             ``race``          3      random         pass, 15,673 packets
+reduced             ``race``          4      zero           pass, 15,647 packets
 reduced             ``rate_one_voq``  5      random         pass, 256 packets in 256 cycles
-reduced             ``rate_bursts``   6      random         pass, 192 packets in 146 bursts,
+reduced             ``rate_bursts``   6      random         pass, 192 packets in 150 bursts,
                                                             no idle cycle
 reduced             ``reset``         7      random         pass
-full                ``random``        8      random         pass, 438 packets, 1,867 bursts
-full                ``race``          9      random         pass, 6,268 packets
+full                ``random``        8      random         pass, 418 packets, 1,765 bursts
+full                ``race``          9      random         pass, 6,287 packets
 full                ``rate_one_voq``  10     random         pass, 256 packets in 256 cycles
-reduced, macros     ``random``        11     random         pass, 650 packets, 1,196 bursts
-reduced, macros     ``race``          12     random         pass, 7,751 packets
+reduced, macros     ``random``        11     random         pass, 719 packets, 2,105 bursts
+reduced, macros     ``race``          12     random         pass, 7,831 packets
 reduced, macros     ``rate_one_voq``  13     random         pass, 256 packets in 256 cycles
 reduced, macros     ``rate_bursts``   14     random         pass, 192 packets in 140 bursts,
                                                             no idle cycle
@@ -424,28 +443,41 @@ The following table gives the figures of ``make synth UNIT=pk_buf PROFILE=reduce
 and ``PROFILE=full``, timed at the slow corner. Cells count standard cells and
 macros. Slack is the worst setup slack in picoseconds, as synthesized and after
 ``repair_design``. Levels is the deepest of the ten worst register groups after
-repair.
+repair. The previous figures are those of the design with a 1,027-bit skid on
+the write input, the full one taken on an intermediate version of it.
 
-==============  ========  ======  ======  ================  ================  ======
-Profile         Cells     Flops   Macros  Slack (netlist)   Slack (repaired)  Levels
-==============  ========  ======  ======  ================  ================  ======
-reduced         64,709    8,650   268     -333.4            +530.3            12
-full            169,578   9,532   1,889   -10,249.4         +446.6            15
-==============  ========  ======  ======  ================  ================  ======
+==================  ========  ======  ======  ================  ================  ======
+Profile             Cells     Flops   Macros  Slack (netlist)   Slack (repaired)  Levels
+==================  ========  ======  ======  ================  ================  ======
+reduced             49,844    7,625   268     -118.1            +558.2            14
+full                159,404   8,507   1,889   -7,629.9          +547.1            15
+reduced, previous   64,709    8,650   268     -333.4            +530.3            12
+full, previous      169,578   9,532   1,889   -10,249.4         +446.6            15
+==================  ========  ======  ======  ================  ================  ======
 
-The reduced profile misses the cell target of about 60,000. It had 56,719 cells
-before every output was taken from a flop, and the write input skid accounts for
-most of the difference, because each of its 1,027 bits needs a flop, a load select
-and an output select. At both profiles the worst paths after repair run from the
-reader's beat counter (``u_rd.beat_r``) through the bank select into the enables
-and addresses of a bank's macros, and from the pop stage into the burst slots and
-the active burst. The negative netlist slack is the unbuffered fanout of the beat
-counter into those macro pins, and no endpoint fails after repair. The full profile
-has 432 ``fakeram7_2048x39`` for the page memory, 1,408 ``fakeregfile_128x64`` for
-the tables and 49 ``fakeregfile_32x46``.
+The reduced profile meets the cell target of about 60,000, and both profiles
+keep more than 500 ps of slack after repair. Taking the write skid out saved its
+1,027 flops with their load and output selects, and the one-hot output select of
+the page memory took that select from about 9,100 cells to about 2,600. At the
+reduced profile the worst paths after repair run from the pop decision
+(``u_deq.a_op``) into the active burst and the burst slots. The ready path from the read port
+through the allocator's bank choice into ``o_wr_ready`` is not among the ten worst
+register groups. The negative netlist slack is the unbuffered fanout of the read
+key, the never-used row counters and the offered bank into the addresses of the
+bank macros, and no endpoint fails after repair.
 
-Each bank of the full profile is four rows of ``fakeram7_2048x39`` behind a row
-select of three two-input selects per bit. The tables of 8,192 and 16,384 entries
-are stacks of 64 and 128 register-file macros, each behind a row select of 63 or 127
-two-input selects per bit, about 33,000 in all. The write input skid adds 1,027
-flops and their selects at both profiles.
+The largest parts left at the reduced profile are the per-bank write selects of
+the page memory (about 9,400 cells), the reader's output queue with its two
+registers (about 10,500) and the burst slots (about 3,500).
+
+At the full profile the worst paths after repair run from the pop stage into the
+burst slots and the active burst, and from the descriptor handshake into
+``o_desc_ready``. The large negative netlist slack is the unbuffered fanout of the
+offered bank into the write addresses of the 432 bank macros and of the table
+clear index into the table macros, and no endpoint fails after repair. The full
+profile has 432 ``fakeram7_2048x39`` for the page memory, 1,408
+``fakeregfile_128x64`` for the tables and 49 ``fakeregfile_32x46``. Each bank is
+four rows of ``fakeram7_2048x39`` behind a row select of three two-input selects
+per bit. The tables of 8,192 and 16,384 entries are stacks of 64 and 128
+register-file macros, each behind a row select of 63 or 127 two-input selects per
+bit, about 33,000 in all.

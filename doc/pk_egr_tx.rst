@@ -105,7 +105,9 @@ meet a stale beat. The page memory's write skid forwards beats that are still
 waiting.
 
 A pool of up to six pages is taken from the allocator ahead of need. Its pages come
-from banks away from the reader at the time they are taken. ``o_beat_ready`` is a
+from banks away from the reader at the time they are offered. The allocator offers
+from a register (pk_buf Ingress Buffer, section 8), and the pool takes the offered
+page in every cycle in which it has room. ``o_beat_ready`` is a
 flop. It is set when a write slot and a pool page are free for the beat of the next
 cycle, counting the beat taken in the current cycle and the two beats ahead of it
 for the pool, and none of the current cycle's commits or frees. It stays low after
@@ -232,7 +234,9 @@ queues while its list is not empty.
 Read data goes to the output register that drives the host stream. A returning
 beat is loaded at once when nothing older waits and the register is empty or
 being taken. Otherwise it waits, with its sideband, in a skid register or in a
-store of six words. The store is a one-read one-write RAM used without its output
+store of six words. The three loads of the output register exclude each other, so
+its next word is an AND-OR of the skid register, the store, the returning beat and
+its own word under one-hot selects, with no priority select per bit. The store is a one-read one-write RAM used without its output
 register. Its head word is read in the cycle before it is loaded, and the read
 address already follows the current cycle's load, so the store gives one word per
 cycle. A word written in a cycle can only be read in the next one, so a beat that
@@ -271,10 +275,12 @@ that was on the stream at E and five others.
 ------------------
 
 A drop beat of an admitted packet passes the write commands like any beat, then
-hands the first page, the page count and the port to the chain walker. The walker
-reads each page's next pointer before it frees the page, using read slots and free
-cycles the reader leaves unused, and takes three to four cycles per page. The
-unused reservation returns to the admission counter.
+hands the first page, the page count and the port to the chain walker through a
+queue of four entries. The walker reads each page's next pointer before it frees
+the page, using read slots and free cycles the reader leaves unused, and takes
+three to four cycles per page. The walker's ready is a flop loaded with the idle
+state it will have in the next cycle, and it is low from the first edge of reset.
+The unused reservation returns to the admission counter.
 
 3.6 Occupancy and arrival report
 --------------------------------
@@ -288,8 +294,9 @@ port with nothing buffered is zero. A first beat that is not admitted charges
 nothing. An admission, a returned reservation and a page free can occur in one
 cycle. They are registered, merged into at most three signed changes for distinct
 ports (events of one port add up in one change), and registered again, and each
-port's counter then adds the change for its port.
-the cycle the occupancy first includes the packet, which pk_egr_sched relies on.
+port's counter then adds the change for its port. The arrival report is delayed
+to leave in the cycle the occupancy first includes the packet, which pk_egr_sched
+relies on.
 
 Held packets stay in the buffer, so they stay in the occupancy.
 
@@ -444,17 +451,16 @@ xoff backpressure       eight contexts, 40 % ready, random xoff, drop beats
 
 Three runs are made: two with the RAM wrappers in flops (one from zero, one from
 random initial state) and one with the ASAP7 macro models (``PK_MACRO_MODELS``). The
-following table gives the measured results, the same in every run except where
-noted.
+following table gives the measured results, which are the same in every run.
 
 ===========================================  ===========================================
 Measurement                                  Result
 ===========================================  ===========================================
 64-byte packets, one queue                   2,000 packets in 2,000 cycles
 128-byte packets, one queue                  2,000 packets in 2,000 cycles
-9,216-byte packets, one queue                2,000 packets in 143,929 cycles (72.0 each)
+9,216-byte packets, one queue                2,000 packets in 143,932 cycles (72.0 each)
 most packets started after xoff              6
-latest start after xoff, ready high          seventh cycle (sixth in the macro-model run)
+latest start after xoff, ready high          seventh cycle
 ===========================================  ===========================================
 
 The top-level tests cover pk_egr_tx in the system, ``xoff_hold`` among them.
@@ -465,32 +471,37 @@ The top-level tests cover pk_egr_tx in the system, ``xoff_hold`` among them.
 The unit is synthesized and timed with ``make synth UNIT=pk_egr_tx PROFILE=reduced``
 and ``PROFILE=full`` at the slow corner with ideal clocks, with the flow's default
 memory limit of 4,096 bits. The following table gives the results, with the
-earlier design described below for comparison (its reduced column measured on
-0a0c457, its full column on d8e8fdf). Layout was not run.
+previous design for comparison. Layout was not run.
 
 ===============================  ==============  ==============  ==============  ==============
 Figure                           Reduced         Full            Reduced         Full
-                                                                 (earlier)       (earlier)
+                                                                 (previous)      (previous)
 ===============================  ==============  ==============  ==============  ==============
-cells, macros included           62,378          70,304          99,081          186,160
-macros                           237             347             232             362
-flops                            8,212           8,533           14,217          21,524
-worst slack as synthesized       -111.6 ps       -1,746.3 ps     -103.1 ps       -1,362.2 ps
-worst slack after repair         +171.1 ps       +128.8 ps       +308.7 ps       +203.9 ps
-logic levels of the worst path   17              19              17              18
+cells, macros included           52,184          60,002          62,330          70,086
+macros                           237             347             237             347
+flops                            8,216           8,537           8,212           8,533
+worst slack as synthesized       -62.4 ps        -1,669.2 ps     -568.4 ps       -1,655.4 ps
+worst slack after repair         +321.3 ps       +248.9 ps       +310.9 ps       +313.3 ps
+logic levels of the worst path   17              18              16              17
 ===============================  ==============  ==============  ==============  ==============
 
-The earlier design kept the output FIFO with four 1,024-bit prefetch registers and
-a RAM output register, a read metadata FIFO, exact per-port occupancy adders with
-their own registers, an open flag per context, per-queue sub-list parities and
-head flags in flops, and a packet FIFO in flops. The two new columns were measured
-with a level update that took the exact count after the step of the current
-cycle, which put the pop selection ahead of a fan-out to all 256 levels. Every
-path below +200 ps after repair started at a level and ended at a level, the S1
-registers or the held-list flags. The present RTL takes the exact count ahead of
-the step, as the earlier design did, and has not been through ``make synth``.
+The previous design selected the page memory's output word and the host register's
+next word with priority selects on binary or ranked conditions, which cost about
+8 cells per bit for the five sources of the page memory and about 6 per bit for
+the host register. Both selects are now AND-OR trees under one-hot selects that are
+registered or mutually exclusive by construction, about 2.5 cells per bit, which
+takes about 10,000 cells off. The abort ready became a flop, and the allocator's
+offer is registered, which adds a few flops.
 
-The largest parts left are the page memory (per-bank write select and the output
-select into its read register, about 19,000 cells at the reduced profile), the
-per-queue levels with their update logic (about 9,000), and the output register
-with the skid register and their selects (about 8,000).
+At both profiles the worst paths after repair start at a queue level and end at
+a level, the pop stage registers or the held-list flags. The full profile has
+less slack there (+248.9 ps against +321.3 ps) with one more logic level, from
+the same RTL.
+
+The largest parts left at the reduced profile are the per-bank write selects of the page memory (about 9,400 cells),
+the 256 queue levels with their update logic (about 8,200), the pop stage
+registers (about 3,600), the page memory's output register with its select
+(about 3,600), the host register (about 3,500) and the skid register (about
+3,400). The large negative slack as synthesized at the full profile is the
+unbuffered fanout of the pop stage's queue register (``tot_deq_w2_qid_r``) into
+the read addresses of the table macros, which repair removes.
