@@ -44,8 +44,12 @@ Port                              Dir  Type                    Use
 ``i_*_stats``                     in   one struct per unit     event pulses, one counter per field
 ================================  ===  ======================  ==============================================
 
-While ``i_rst_n`` is low, ``o_tbl_valid``, both command valids and ``o_irq`` are low.
-While ``i_presetn`` is low, ``o_pready`` and ``o_pslverr`` are low.
+Every output is a flop or a constant. ``o_tbl_valid``, both command valids and
+``o_irq`` are cleared at the first rising edge of ``i_clk`` at which ``i_rst_n`` is low,
+and stay low until the reset ends. ``o_pready`` and ``o_pslverr`` are cleared at the
+first rising edge of ``i_pclk`` at which ``i_presetn`` is low. A command or table pulse
+in the cycle before that edge reaches units that share the core reset, and they
+ignore it.
 
 3 Microarchitecture
 ===================
@@ -288,32 +292,35 @@ The unit checks that ``o_pready`` is a one-cycle pulse in an access phase, that
 that a request is offered only while the APB side is up, that the core takes a
 request only when idle and never answers an abandoned access, that a table request
 is a single pulse issued in a table access, that one access gives at most one
-command, and that no command, table request or interrupt leaves during core reset.
+command, and that no command, table request or interrupt leaves after the first
+clock edge of a core reset.
 Each ``pk_cdc_req`` checks the reset spacing of section 4.1.
 
 7 Synthesis
 ===========
 
 The following table gives the figures of ``make synth UNIT=pk_regs PROFILE=reduced``
-and ``PROFILE=full`` at 600 MHz, slow corner, without wire delay. The full profile
-has per-link counters for twelve links instead of four and synchronized status for
-128 devices instead of 16.
+and ``make synth UNIT=pk_regs PROFILE=full`` at 600 MHz, slow corner, without wire
+delay. The full profile has per-link counters for twelve links instead of four and
+synchronized status for 128 devices instead of 16.
 
 ==========================  ==============  ==============
 Figure                      Reduced         Full
 ==========================  ==============  ==============
-Cells                       30,395          41,008
+Cells                       30,297          40,753
 Macros                      0               0
-Flops                       not recorded    6,783
-Setup slack, netlist        +835.7 ps       +833.4 ps
-Setup slack, repaired       +792.6 ps       +792.6 ps
+Flops                       5,075           6,783
+Setup slack, netlist        +958.6 ps       +988.1 ps
+Setup slack, repaired       +910.7 ps       +911.7 ps
 Failing endpoints           0               0
+Deepest register group      10 levels       9 levels
 ==========================  ==============  ==============
 
-The worst paths after repair run from ``i_rst_n`` through one gate to ``o_cmd``,
-``o_irq`` and ``o_tbl_valid``, which are their registers gated by the core reset so
-that nothing leaves during reset. The deepest register path reported is the counter
-increment (9 levels).
+The worst paths after repair run from the access engine (``state_r``, ``req_r``)
+into the configuration words and the read data, and the deepest is the counter
+increment. In the reduced netlist every output bit is driven by exactly one flop
+and by no input port, which was checked on the synthesized netlist with the
+timing tool.
 
 8 Verification
 ==============

@@ -513,13 +513,12 @@ module pk_regs
     end
   end
 
-  assign o_cmd.flush_valid = cmd_r.flush_valid && i_rst_n;
-  assign o_cmd.flush_voq   = cmd_r.flush_voq;
-  assign o_cmd.setup_valid = cmd_r.setup_valid && i_rst_n;
-  assign o_cmd.setup       = cmd_r.setup;
-  assign o_cmd.setup_port  = cmd_r.setup_port;
-  assign o_tbl_valid       = tbl_valid_r && i_rst_n;
-  assign o_tbl_req         = tbl_req_r;
+  // The valids leave straight from their flops, which the reset clears at
+  // its first edge. Every receiver shares the core reset, so a pulse in that
+  // first cycle meets a unit that is itself being reset.
+  assign o_cmd       = cmd_r;
+  assign o_tbl_valid = tbl_valid_r;
+  assign o_tbl_req   = tbl_req_r;
 
   // Status inputs and interrupt events
   always_ff @(posedge i_clk) begin
@@ -565,7 +564,7 @@ module pk_regs
     end
   end
 
-  assign o_irq = irq_r && i_rst_n;
+  assign o_irq = irq_r;
 
   // Read data of this group, registered in the execute cycle
   always_comb begin
@@ -656,8 +655,8 @@ module pk_regs
 
 `ifndef SYNTHESIS
   a_quiet_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |-> !(o_tbl_valid || o_cmd.flush_valid || o_cmd.setup_valid || o_irq))
-  else $error("pk_regs: command or table request during core reset");
+  assert property (@(posedge i_clk) !i_rst_n |=> !(o_tbl_valid || o_cmd.flush_valid || o_cmd.setup_valid || o_irq))
+  else $error("pk_regs: command or table request after the first edge of core reset");
 
   a_table_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tbl_valid |-> (state_r == C_TABLE))

@@ -650,6 +650,8 @@ module tb_pk_regs;
   regs_cmd_t   setup_log[$];
   longint      setup_time[$];
   logic [15:0] keepalive_seen;
+  // The core reset was low at the previous clock edge
+  bit          rst_edge_seen;
   logic [15:0] keepalive_log[$];
   longint      keepalive_time[$];
 
@@ -670,9 +672,10 @@ module tb_pk_regs;
       keepalive_log.push_back(cfg.keepalive);
       keepalive_time.push_back($time);
     end
-    if (!rst_n && (cmd.flush_valid || cmd.setup_valid || tbl_valid || irq)) begin
-      fail("command, table request or interrupt during core reset");
+    if (rst_edge_seen && (cmd.flush_valid || cmd.setup_valid || tbl_valid || irq)) begin
+      fail("command, table request or interrupt after the first edge of core reset");
     end
+    rst_edge_seen = !rst_n;
   end
 
   // ---------------------------------------------------------------------------
