@@ -71,9 +71,17 @@ C0     beat registered, beat index counted, mapping and group-count reads issued
 C1     byte count of ``tkeep``, first half
 C2     mapping data gives the VOQ, admitted-count and released-copy reads issued
 C3     reserved-slot match, packet length, forwarding matches for the count
-C4     forwarded admitted count, pages held = admitted - released, limits
+C4     forwarded admitted count, pages held = admitted - released, limits, class
+       as one-hot, owed-descriptor step
 C5     decision, count update, page counting, record of a finished packet
 =====  ==========================================================================
+
+C5 closes the loop from one decision to the next, so it holds only the compares
+and the choice. Every count that a decision can change (the current VOQ's admitted
+and held pages, the owed descriptors, and each class's multicast pages and
+descriptors) is formed in C5 for both outcomes from flops, and the decision
+selects one with gates. Each class compares its own multicast counts, and the
+one-hot class of the packet picks the result.
 
 A VOQ's pages held is the difference of two wrapping totals of 15 bits: the
 admitted total, written by C5 at every page start of an admitted unicast packet,
@@ -105,9 +113,11 @@ The shared free pages are computed every cycle as::
 
     shared = free - pending - set_aside - 36 - 8
 
-``set_aside`` is the sum over the reserved slots (section 4.2), added four slots per
-stage (four cycles full, three reduced). ``free`` is ``i_free_pages`` delayed by the same
-number of cycles, so a release never shows in ``free`` before it shows in the
+``set_aside`` is the sum over the reserved slots (section 4.2), added two slots per
+stage (six cycles full, four reduced). A release reaches the sum nine cycles later
+in the full profile and seven in the reduced one (the release register, the slot
+count, the slot reserve and the stages). ``free`` is ``i_free_pages`` delayed by the
+same number of cycles, so a release never shows in ``free`` before it shows in the
 set-aside. ``pending`` counts each page admitted at C5 until pk_buf has taken its
 first beat and four more cycles plus that delay have passed, so an allocation is
 counted once at least and never missed. 36 pages are the headroom of one maximum
@@ -120,8 +130,10 @@ count of the packet just decided, and the admitted-count read is forwarded from 
 last three writes, so a packet decided one cycle after another on the same VOQ
 counts all of its pages. C5 also keeps the released total of that VOQ and takes
 every release written for it, so a VOQ that receives every packet for a long time
-sees its pages fall as pk_buf frees them. The released total read for a new packet
-is forwarded from the releases written while it is read.
+sees its pages fall as pk_buf frees them. The held pages of that VOQ take such a
+release two cycles after it is written, which can only overstate them. The released
+total read for a new packet is forwarded from the releases written while it is
+read.
 
 4.2 Reserved minimums
 ---------------------
@@ -185,7 +197,10 @@ and admits a packet only when::
 
 The largest group is the largest replica count written since reset. This headroom
 covers one group being replicated inside pk_voq, the enqueue pipeline and the
-descriptor FIFO toward pk_buf, and pk_buf's lag in ``o_free_descs``.
+descriptor FIFO toward pk_buf, and pk_buf's lag in ``o_free_descs``. The descriptors
+of a request that pk_voq takes leave ``owed`` three cycles after the handshake. The
+decrement passes one register more than the increment of an admission, so that each
+outcome of the decision is a single add, and this only overstates ``owed``.
 
 4.5 Oversize packets
 --------------------
@@ -238,7 +253,11 @@ totals, the released totals and the copy of the released totals.
 non-zero pages goes through a three-stage read-modify-write of the released totals
 that takes missed writes from its own last three stages, and updates the matching
 reserved slot. For multicast it lowers the class's multicast descriptors by one and
-its multicast pages by the pages freed.
+its multicast pages by the pages freed. The release register also forms the page
+step of the release alone and combined with an admitted page (+1) or an abort
+(-36), so that every slot count and multicast page count takes one adder. The
+released-total write of the next cycle is published one cycle ahead, so that the
+admission stages match it against their VOQs from flops.
 
 7 Requests that meet
 ====================
@@ -246,7 +265,8 @@ its multicast pages by the pages freed.
 - Two packets to one VOQ in consecutive cycles: the second sees the first's pages
   (section 4.1).
 - An admission and a release on one VOQ in the same cycle: the admission may miss
-  the release and sees more pages held than there are.
+  the release and sees more pages held than there are. The current VOQ of C5 sees
+  a release two cycles after it is written.
 - A reservation change and an admission decided in the same cycles: the admission
   uses the old minimum, and any change of a slot removes it from packets still in
   the pipeline.
@@ -325,25 +345,27 @@ reservation queue (144 bits) are small flop FIFOs.
 ============
 
 The following table gives the figures of ``make synth UNIT=pk_ing_rx PROFILE=reduced``
-and ``PROFILE=full``, timed at the slow corner. Cells count standard cells and
-macros. Slack is the worst setup slack in picoseconds, as synthesized and after
-``repair_design``.
+and ``make synth UNIT=pk_ing_rx PROFILE=full``, timed at the slow corner. Cells count
+standard cells and macros. Slack is the worst setup slack in picoseconds, as
+synthesized and after ``repair_design``.
 
 =========  ========  ======  ======  ==================  ==================  ======
 Profile    Cells     Flops   Macros  Slack (netlist)     Slack (repaired)    Levels
 =========  ========  ======  ======  ==================  ==================  ======
-reduced    42,521    7,584   57      +61.5               +404.7              20
-full       86,199    12,121  283     -2,783.5            +335.5              20
+reduced    45,127    8,258   57      +20.6               +486.0              16
+full       87,852    13,421  283     -2,746.0            +397.6              15
 =========  ========  ======  ======  ==================  ==================  ======
 
-Levels is the deepest of the ten worst register groups after repair. At the
-reduced profile the worst paths after repair run from the reservation engine
-(``u_pool.op_r``) and the release pipeline into the slot page counts, and from
-the admission decision (``u_adm.o_dec_valid``) into the multicast counts. At the
-full profile the set-aside sum over 64 slots (``u_pool.tree_r``) comes first.
-The negative netlist slack of the full profile is the unbuffered fanout of the
-table clear flag into the write ports of the count tables, and no endpoint fails
-after repair. The reduced profile meets the cell target of about 60,000. Neither
-profile has been synthesized since the outputs were registered (section 2), which
-adds the output copy of the enqueue FIFO head (76 flops), the merged table answer
-(34 flops) and the ready.
+Levels is the deepest of the ten worst register groups after repair. In the full
+profile no register group has a path of more than 16 levels after repair. In both
+profiles the worst paths after repair run from the admission and release
+registers into the slot page counts, whose step select reaches every slot (22
+buffers in the full profile). The negative netlist slack of the full profile is
+the unbuffered fanout of the table clear flag into the write ports of the count
+tables, and no endpoint fails after repair. The reduced profile meets the cell
+target of about 60,000.
+
+Before the present pipeline the full profile had +198.8 ps after repair and the
+reduced one +273.6 ps. The decision then chose a class count through a multiplexer
+and added to it, and the held pages were subtracted after the decision, in 23 and
+24 levels. The set-aside sum added four slots per stage, in 24 levels.

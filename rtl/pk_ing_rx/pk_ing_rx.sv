@@ -244,9 +244,12 @@ module pk_ing_rx
   logic                                       copy_wr_en;
   logic          [     VOQ_AW-1:0]            copy_wr_addr;
   logic          [       PAGE_W:0]            copy_wr_data;
-  logic                                       mc_rel_valid;
-  logic          [       TC_W-1:0]            mc_rel_tc;
-  logic          [PKT_PAGES_W-1:0]            mc_rel_pages;
+  logic                                       copy_next_en;
+  logic          [     VOQ_AW-1:0]            copy_next_addr;
+  logic          [    CLASSES-1:0]            mc_rel;
+  logic          [     PAGE_W+2:0]            rel_step;
+  logic          [     PAGE_W+2:0]            rel_step_up;
+  logic          [     PAGE_W+2:0]            rel_step_down;
   logic          [    MC_REFS_W:0]            owed_dec_r;
   logic                                       page_inc;
   logic                                       page_dec;
@@ -255,7 +258,6 @@ module pk_ing_rx
   logic signed   [            7:0]            adm_slot_delta;
   logic                                       rel_slot_upd;
   logic          [      SLOTS-1:0]            rel_slot_oh;
-  logic          [PKT_PAGES_W-1:0]            rel_slot_pages;
   logic                                       refused;
   ing_rx_stats_t                              drops;
 
@@ -287,12 +289,15 @@ module pk_ing_rx
     .i_slot_voq    (slot_voq),
     .i_slot_min    (slot_min),
     .i_slot_changed(slot_changed),
-    .i_copy_wr_en  (copy_wr_en),
-    .i_copy_wr_addr(copy_wr_addr),
-    .i_copy_wr_data(copy_wr_data),
-    .i_mc_rel_valid(mc_rel_valid),
-    .i_mc_rel_tc   (mc_rel_tc),
-    .i_mc_rel_pages(mc_rel_pages),
+    .i_copy_wr_en    (copy_wr_en),
+    .i_copy_wr_addr  (copy_wr_addr),
+    .i_copy_wr_data  (copy_wr_data),
+    .i_copy_next_en  (copy_next_en),
+    .i_copy_next_addr(copy_next_addr),
+    .i_mc_rel        (mc_rel),
+    .i_rel_step      (rel_step[PAGE_W:0]),
+    .i_rel_step_up   (rel_step_up[PAGE_W:0]),
+    .i_rel_step_down (rel_step_down[PAGE_W:0]),
     .i_owed_dec    (owed_dec_r),
     .o_dec_valid   (dec_valid),
     .o_dec_send    (dec_in.send),
@@ -326,13 +331,15 @@ module pk_ing_rx
     .i_slot_voq      (slot_voq),
     .o_slot_upd      (rel_slot_upd),
     .o_slot_oh       (rel_slot_oh),
-    .o_slot_pages    (rel_slot_pages),
+    .o_step          (rel_step),
+    .o_step_up       (rel_step_up),
+    .o_step_down     (rel_step_down),
     .o_copy_wr_en    (copy_wr_en),
     .o_copy_wr_addr  (copy_wr_addr),
     .o_copy_wr_data  (copy_wr_data),
-    .o_mc_rel_valid  (mc_rel_valid),
-    .o_mc_rel_tc     (mc_rel_tc),
-    .o_mc_rel_pages  (mc_rel_pages)
+    .o_copy_next_en  (copy_next_en),
+    .o_copy_next_addr(copy_next_addr),
+    .o_mc_rel        (mc_rel)
   );
 
   pk_ing_rx_pool #(
@@ -351,7 +358,9 @@ module pk_ing_rx
     .i_adm_delta    (adm_slot_delta),
     .i_rel_valid    (rel_slot_upd),
     .i_rel_slot     (rel_slot_oh),
-    .i_rel_pages    (rel_slot_pages),
+    .i_rel_step     (rel_step),
+    .i_rel_step_up  (rel_step_up),
+    .i_rel_step_down(rel_step_down),
     .o_slot_valid   (slot_valid),
     .o_slot_voq     (slot_voq),
     .o_slot_min     (slot_min),

@@ -47,13 +47,16 @@ module pk_ing_rx_adm
   input logic        [  SLOTS-1:0]            i_slot_changed,
 
   // Release side
-  input logic                   i_copy_wr_en,
-  input logic [     VOQ_AW-1:0] i_copy_wr_addr,
-  input logic [       PAGE_W:0] i_copy_wr_data,
-  input logic                   i_mc_rel_valid,
-  input logic [       TC_W-1:0] i_mc_rel_tc,
-  input logic [PKT_PAGES_W-1:0] i_mc_rel_pages,
-  input logic [    MC_REFS_W:0] i_owed_dec,
+  input logic                 i_copy_wr_en,
+  input logic [   VOQ_AW-1:0] i_copy_wr_addr,
+  input logic [     PAGE_W:0] i_copy_wr_data,
+  input logic                 i_copy_next_en,
+  input logic [   VOQ_AW-1:0] i_copy_next_addr,
+  input logic [  CLASSES-1:0] i_mc_rel,
+  input logic [     PAGE_W:0] i_rel_step,
+  input logic [     PAGE_W:0] i_rel_step_up,
+  input logic [     PAGE_W:0] i_rel_step_down,
+  input logic [  MC_REFS_W:0] i_owed_dec,
 
   // Beat decisions, one per accepted beat in order
   output logic o_dec_valid,
@@ -111,6 +114,17 @@ module pk_ing_rx_adm
     logic                  mc;
     logic [TC_W-1:0]       tc;
   } user_t;
+
+  // Picks a candidate with gates rather than a multiplexer. Synthesis merges
+  // adders that share an input and feed one multiplexer, which would put the
+  // admission decision back in front of the adder.
+  function automatic logic [CNT_W-1:0] gate_cnt(logic pick, logic [CNT_W-1:0] value);
+    return value & {CNT_W{pick}};
+  endfunction
+
+  function automatic logic [OWED_W-1:0] gate_owed(logic pick, logic [OWED_W-1:0] value);
+    return value & {OWED_W{pick}};
+  endfunction
 
   function automatic logic [3:0] ones8(logic [7:0] bits);
     logic [3:0] sum;
@@ -468,6 +482,8 @@ module pk_ing_rx_adm
   logic        [    CNT_W-1:0] c4_released;
   logic                        c4_match_cur;
   logic signed [   OWED_W-1:0] c4_desc_limit;
+  logic                        c4_wr_hit;
+  logic        [    CNT_W-1:0] c4_slot_min_in;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -495,11 +511,17 @@ module pk_ing_rx_adm
       c4_rel_hit   <= c3_rel_hit;
       c4_rel_total <= c3_rel_total;
     end
-    c4_slot_min <= '0;
+    c4_slot_min <= c4_slot_min_in;
+
+    // The copy write of the next cycle is known one cycle ahead
+    c4_wr_hit <= i_copy_next_en && (i_copy_next_addr == c3_voq[VOQ_AW-1:0]);
+  end
+
+  // A VOQ holds at most one slot, so the minimum of the match is an OR
+  always_comb begin
+    c4_slot_min_in = '0;
     for (int unsigned s = 0; s < SLOTS; s++) begin
-      if (c3_slot[s]) begin
-        c4_slot_min <= i_slot_min[s];
-      end
+      c4_slot_min_in = c4_slot_min_in | (c3_slot[s] ? i_slot_min[s] : '0);
     end
   end
 
@@ -508,7 +530,7 @@ module pk_ing_rx_adm
     if (c4_rel_hit) begin
       c4_released = c4_rel_total;
     end
-    if (i_copy_wr_en && (i_copy_wr_addr == c4_voq[VOQ_AW-1:0])) begin
+    if (c4_wr_hit) begin
       c4_released = i_copy_wr_data;
     end
   end
@@ -534,14 +556,18 @@ module pk_ing_rx_adm
   logic                                     c5_sop;
   logic                                     c5_last;
   user_t                                    c5_user;
-  logic        [     IDX_W-1:0]             c5_idx;
+  logic                                     c5_even;
   logic        [     LEN_W-1:0]             c5_len;
   logic                                     c5_mapped;
   logic        [     VOQ_W-1:0]             c5_voq;
   logic        [ MC_REFS_W-1:0]             c5_count;
+  logic        [    OWED_W-1:0]             c5_count_m1;
+  logic        [   CLASSES-1:0]             c5_class;
+  logic                                     c5_at_limit;
   logic        [     SLOTS-1:0]             c5_slot;
   logic        [     CNT_W-1:0]             c5_slot_min;
   logic                                     c5_match_cur;
+  logic                                     c5_wr_hit;
   logic        [     CNT_W-1:0]             c5_admitted;
   logic        [     CNT_W-1:0]             c5_held;
   logic        [     CNT_W-1:0]             c5_released;
@@ -549,34 +575,41 @@ module pk_ing_rx_adm
   logic signed [    OWED_W-1:0]             c5_lim_uc;
   logic signed [    OWED_W-1:0]             c5_lim_mc;
   logic signed [    OWED_W-1:0]             c5_lim_mc_desc;
-  logic        [     CNT_W-1:0]             c5_lim_mc_page;
 
   // Current packet
   logic                                     pkt_admit_r;
   logic                                     pkt_mc_r;
   logic                                     pkt_trunc_r;
-  logic        [      TC_W-1:0]             pkt_tc_r;
+  logic        [   CLASSES-1:0]             pkt_class_r;
   logic        [ MC_REFS_W-1:0]             pkt_count_r;
   logic        [     SLOTS-1:0]             pkt_slot_r;
   logic        [     VOQ_W-1:0]             pkt_voq_r;
   logic        [MC_GROUP_W-1:0]             pkt_group_r;
   logic        [    PORT_W-1:0]             pkt_src_r;
 
-  // Latest admitted count of the current unicast VOQ
+  // Latest counts of the current unicast VOQ. The held pages take a release
+  // one cycle after cur_released_r does, which only overstates them.
   logic                                     cur_valid_r;
   logic        [    VOQ_AW-1:0]             cur_voq_r;
   logic        [     CNT_W-1:0]             cur_admitted_r;
   logic        [     CNT_W-1:0]             cur_held_r;
   logic        [     CNT_W-1:0]             cur_released_r;
+  logic        [     CNT_W-1:0]             cur_released_less_r;
+  logic        [     CNT_W-1:0]             cur_released_more_r;
+  logic                                     cur_wr_hit_r;
   logic        [     CNT_W-1:0]             cur_admitted_next;
   logic        [     CNT_W-1:0]             cur_released_next;
+  logic        [     CNT_W-1:0]             cur_held_next;
 
   // Counters checked here
   logic signed [    OWED_W-1:0]             owed_r;
+  logic signed [    OWED_W-1:0]             owed_step_r;
+  logic        [   MC_REFS_W:0]             owed_dec_r;
   logic        [   CLASSES-1:0][ CNT_W-1:0] mc_pages_r;
   logic        [   CLASSES-1:0][OWED_W-1:0] mc_descs_r;
   logic        [   CLASSES-1:0][ CNT_W-1:0] mc_pages_next;
   logic        [   CLASSES-1:0][OWED_W-1:0] mc_descs_next;
+  logic        [   CLASSES-1:0][ CNT_W-1:0] mc_page_lim_r;
 
   // The packet ahead in C5 becomes the current one, so compare against it
   logic                                     cur_valid_next;
@@ -600,14 +633,18 @@ module pk_ing_rx_adm
     c5_sop <= c4_sop;
     c5_last <= c4_last;
     c5_user <= c4_user;
-    c5_idx <= c4_idx;
+    c5_even <= !c4_idx[0];
     c5_len <= c4_len;
     c5_mapped <= c4_mapped;
     c5_voq <= c4_voq;
     c5_count <= c4_count;
+    c5_count_m1 <= OWED_W'(c4_count) - 1'b1;
+    c5_class <= CLASSES'(1'b1) << c4_user.tc;
+    c5_at_limit <= (c4_idx == IDX_W'(MAX_PKT_BEATS - 1)) && !c4_last;
     c5_slot <= c4_slot & ~i_slot_changed;
     c5_slot_min <= c4_slot_min;
     c5_match_cur <= c4_match_cur;
+    c5_wr_hit <= i_copy_next_en && (i_copy_next_addr == c4_voq[VOQ_AW-1:0]);
     c5_admitted <= c4_admitted;
     c5_held <= c4_admitted - c4_released;
     c5_released <= c4_released;
@@ -615,8 +652,17 @@ module pk_ing_rx_adm
     c5_lim_uc <= i_desc_base - OWED_W'(1);
     c5_lim_mc <= i_desc_base - $signed(OWED_W'(c4_count));
     c5_lim_mc_desc <= c4_desc_limit - $signed(OWED_W'(c4_count));
-    c5_lim_mc_page <= (i_cfg.mc_page_limit[c4_user.tc] < i_thr[c4_user.tc])
-                    ? i_cfg.mc_page_limit[c4_user.tc] : i_thr[c4_user.tc];
+
+    // The owed count takes the packet's need and the descriptors given
+    // back as one step, so that either outcome is a single add
+    owed_step_r <= $signed(OWED_W'(c4_user.mc ? c4_count : MC_REFS_W'(1))) - $signed(OWED_W'(i_owed_dec));
+  end
+
+  // Multicast page limit of each class
+  always_ff @(posedge i_clk) begin
+    for (int unsigned c = 0; c < CLASSES; c++) begin
+      mc_page_lim_r[c] <= (i_cfg.mc_page_limit[c] < i_thr[c]) ? i_cfg.mc_page_limit[c] : i_thr[c];
+    end
   end
 
   // Packet start
@@ -624,8 +670,11 @@ module pk_ing_rx_adm
   logic                        uc_dest;
   logic                        mc_dest;
   logic        [    CNT_W-1:0] admitted;
-  logic        [    CNT_W-1:0] held;
   logic                        rsv_hit;
+  logic                        below_min;
+  logic                        below_thr;
+  logic        [  CLASSES-1:0] mc_page_below;
+  logic        [  CLASSES-1:0] mc_desc_within;
   logic                        page_ok;
   logic                        desc_ok;
   logic                        admit;
@@ -643,23 +692,31 @@ module pk_ing_rx_adm
   logic                        uc_wr;
   logic signed [          7:0] uc_delta;
   logic                        mc_upd;
-  logic signed [   OWED_W-1:0] owed_base;
-  logic signed [   OWED_W-1:0] owed_admit;
 
   assign sop      = c5_valid && c5_sop;
   assign uc_dest  = c5_mapped && !c5_user.mc;
   assign mc_dest  = c5_user.mc && (c5_count != '0);
   assign admitted = c5_match_cur ? cur_admitted_r : c5_admitted;
-  assign held     = c5_match_cur ? cur_held_r : c5_held;
   assign rsv_hit  = |(c5_slot & ~i_slot_changed);
   assign need     = c5_user.mc ? c5_count : MC_REFS_W'(1);
 
+  // Both held counts are compared, and the match picks a result
+  assign below_min = c5_match_cur ? (cur_held_r < c5_slot_min) : (c5_held < c5_slot_min);
+  assign below_thr = c5_match_cur ? (cur_held_r < c5_thr) : (c5_held < c5_thr);
+
+  always_comb begin
+    for (int unsigned c = 0; c < CLASSES; c++) begin
+      mc_page_below[c]  = (mc_pages_r[c] < mc_page_lim_r[c]);
+      mc_desc_within[c] = ($signed(mc_descs_r[c]) <= c5_lim_mc_desc);
+    end
+  end
+
   always_comb begin
     if (c5_user.mc) begin
-      page_ok = (mc_pages_r[c5_user.tc] < c5_lim_mc_page);
-      desc_ok = (owed_r <= c5_lim_mc) && ($signed(mc_descs_r[c5_user.tc]) <= c5_lim_mc_desc);
+      page_ok = |(c5_class & mc_page_below);
+      desc_ok = (owed_r <= c5_lim_mc) && (|(c5_class & mc_desc_within));
     end else begin
-      page_ok = (rsv_hit && (held < c5_slot_min)) || (held < c5_thr);
+      page_ok = (rsv_hit && below_min) || below_thr;
       desc_ok = (owed_r <= c5_lim_uc);
     end
   end
@@ -667,17 +724,14 @@ module pk_ing_rx_adm
   assign admit     = sop && (uc_dest || mc_dest) && page_ok && desc_ok;
   assign cont      = c5_valid && !c5_sop;
   assign live      = pkt_admit_r && !pkt_trunc_r;
-  assign abort_now = cont && live && (c5_idx == IDX_W'(MAX_PKT_BEATS - 1)) && !c5_last;
+  assign abort_now = cont && live && c5_at_limit;
   assign send      = admit || (cont && live);
-  assign page      = send && !c5_idx[0];
+  assign page      = send && c5_even;
   assign eop       = send && (c5_last || abort_now);
 
   assign uc_wr     = (admit && !c5_user.mc) || (cont && live && !pkt_mc_r && (page || abort_now));
   assign uc_delta  = abort_now ? PAGES_DOWN : PAGE_UP;
   assign mc_upd    = (admit && c5_user.mc) || (cont && live && pkt_mc_r && (page || abort_now));
-
-  assign owed_base  = owed_r - $signed(OWED_W'(i_owed_dec));
-  assign owed_admit = owed_base + $signed(OWED_W'(need));
 
   assign c5_wr_voq   = c5_sop ? c5_voq[VOQ_AW-1:0] : cur_voq_r;
   assign c5_wr.valid = uc_wr;
@@ -696,48 +750,89 @@ module pk_ing_rx_adm
   assign o_dec_abort = abort_now;
   assign o_dec_page  = page;
 
+  // ---------------------------------------------------------------------------
+  // C5: current VOQ
+  // ---------------------------------------------------------------------------
+
   // The held pages of the current VOQ follow its releases, because packets
-  // to one VOQ may keep it current for any length of time.
+  // to one VOQ may keep it current for any length of time. Every candidate
+  // is formed from flops, and the decision only picks one.
+  logic [CNT_W-1:0] c5_admitted_up;
+  logic [CNT_W-1:0] cur_admitted_up;
+  logic [CNT_W-1:0] cur_admitted_down;
+  logic [CNT_W-1:0] c5_held_up;
+  logic [CNT_W-1:0] cur_held_same;
+  logic [CNT_W-1:0] cur_held_up;
+  logic [CNT_W-1:0] cur_held_down;
+  logic             cur_wr_hit;
+  logic             pick_cur;
+  logic             pick_cur_up;
+  logic             pick_cur_down;
+  logic             pick_c5;
+  logic             pick_c5_up;
+
+  assign c5_admitted_up    = c5_admitted + 1'b1;
+  assign cur_admitted_up   = cur_admitted_r + 1'b1;
+  assign cur_admitted_down = cur_admitted_r - CNT_W'(MAX_PKT_PAGES);
+  assign c5_held_up        = c5_held + 1'b1;
+  assign cur_held_same     = cur_admitted_r - cur_released_r;
+  assign cur_held_up       = cur_admitted_r - cur_released_less_r;
+  assign cur_held_down     = cur_admitted_r - cur_released_more_r;
+  assign cur_wr_hit        = sop ? c5_wr_hit : cur_wr_hit_r;
+
+  assign pick_c5_up    = sop && !c5_match_cur && admit;
+  assign pick_c5       = sop && !c5_match_cur && !admit;
+  assign pick_cur_up   = (sop && c5_match_cur && admit) || (!sop && uc_wr && !abort_now);
+  assign pick_cur_down = !sop && uc_wr && abort_now;
+  assign pick_cur      = !(pick_c5_up || pick_c5 || pick_cur_up || pick_cur_down);
+
+  assign cur_admitted_next = gate_cnt(pick_c5_up, c5_admitted_up) | gate_cnt(pick_c5, c5_admitted)
+                           | gate_cnt(pick_cur_up, cur_admitted_up)
+                           | gate_cnt(pick_cur_down, cur_admitted_down)
+                           | gate_cnt(pick_cur, cur_admitted_r);
+  assign cur_held_next = gate_cnt(pick_c5_up, c5_held_up) | gate_cnt(pick_c5, c5_held)
+                       | gate_cnt(pick_cur_up, cur_held_up) | gate_cnt(pick_cur_down, cur_held_down)
+                       | gate_cnt(pick_cur, cur_held_same);
+
   always_comb begin
-    if (sop) begin
-      cur_admitted_next = admit ? admitted + 1'b1 : admitted;
-      cur_released_next = c5_match_cur ? cur_released_r : c5_released;
-    end else begin
-      cur_admitted_next = uc_wr ? cur_admitted_r + $unsigned(CNT_W'(uc_delta)) : cur_admitted_r;
-      cur_released_next = cur_released_r;
-    end
-    if (i_copy_wr_en && (i_copy_wr_addr == cur_voq_next)) begin
+    cur_released_next = (sop && !c5_match_cur) ? c5_released : cur_released_r;
+    if (i_copy_wr_en && cur_wr_hit) begin
       cur_released_next = i_copy_wr_data;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      w1_r        <= '0;
-      w2_r        <= '0;
-      w3_valid_r  <= 1'b0;
-      cur_valid_r <= 1'b0;
-      cur_released_r <= '0;
-      cur_held_r  <= '0;
-      pkt_admit_r <= 1'b0;
-      pkt_trunc_r <= 1'b0;
-      pkt_mc_r    <= 1'b0;
-      pkt_slot_r  <= '0;
-      owed_r      <= '0;
-      mc_pages_r  <= '0;
-      mc_descs_r  <= '0;
+      w1_r                <= '0;
+      w2_r                <= '0;
+      w3_valid_r          <= 1'b0;
+      cur_valid_r         <= 1'b0;
+      cur_admitted_r      <= '0;
+      cur_released_r      <= '0;
+      cur_released_less_r <= '0;
+      cur_released_more_r <= '0;
+      cur_held_r          <= '0;
+      cur_wr_hit_r        <= 1'b0;
+      pkt_admit_r         <= 1'b0;
+      pkt_trunc_r         <= 1'b0;
+      pkt_mc_r            <= 1'b0;
+      pkt_slot_r          <= '0;
+      owed_r              <= '0;
+      owed_dec_r          <= '0;
+      mc_pages_r          <= '0;
+      mc_descs_r          <= '0;
     end else begin
       w1_r <= c5_wr;
       w2_r <= w1_r;
       w3_valid_r <= w2_r.valid;
 
       if (sop) begin
-        cur_valid_r    <= uc_dest;
-        cur_voq_r      <= c5_voq[VOQ_AW-1:0];
-        pkt_admit_r    <= admit;
-        pkt_trunc_r    <= 1'b0;
-        pkt_mc_r       <= c5_user.mc;
-        pkt_slot_r     <= (admit && !c5_user.mc) ? (c5_slot & ~i_slot_changed) : '0;
+        cur_valid_r <= uc_dest;
+        cur_voq_r   <= c5_voq[VOQ_AW-1:0];
+        pkt_admit_r <= admit;
+        pkt_trunc_r <= 1'b0;
+        pkt_mc_r    <= c5_user.mc;
+        pkt_slot_r  <= (admit && !c5_user.mc) ? (c5_slot & ~i_slot_changed) : '0;
       end else begin
         if (abort_now) begin
           pkt_trunc_r <= 1'b1;
@@ -745,54 +840,65 @@ module pk_ing_rx_adm
         pkt_slot_r <= pkt_slot_r & ~i_slot_changed;
       end
 
-      cur_admitted_r <= cur_admitted_next;
-      cur_released_r <= cur_released_next;
-      cur_held_r     <= cur_admitted_next - cur_released_next;
+      cur_admitted_r      <= cur_admitted_next;
+      cur_released_r      <= cur_released_next;
+      cur_released_less_r <= cur_released_next - 1'b1;
+      cur_released_more_r <= cur_released_next + CNT_W'(MAX_PKT_PAGES);
+      cur_held_r          <= cur_held_next;
+      cur_wr_hit_r        <= i_copy_next_en && (i_copy_next_addr == cur_voq_next);
 
-      owed_r <= admit ? owed_admit : owed_base;
+      // Descriptors given back count one cycle late, which only overstates
+      // what is owed
+      owed_dec_r <= i_owed_dec;
+      owed_r     <= $signed(gate_owed(admit, $unsigned(owed_r + owed_step_r))
+                  | gate_owed(!admit, $unsigned(owed_r - $signed(OWED_W'(owed_dec_r)))));
 
       mc_pages_r <= mc_pages_next;
       mc_descs_r <= mc_descs_next;
     end
   end
 
-  // The count updates are computed for both outcomes of the admission, which
-  // then picks one, to keep the adders off the decision path. Only the class
-  // of the packet in C5 can take the admission side.
-  logic [         TC_W-1:0] mc_class;
-  logic                     mc_class_rel;
-  logic [        CNT_W-1:0] page_upd_step;
-  logic [        CNT_W-1:0] page_rel_step;
-  logic [       OWED_W-1:0] desc_upd_step;
-  logic [        CNT_W-1:0] page_upd;
-  logic [       OWED_W-1:0] desc_upd;
-  logic [CLASSES-1:0]       class_rel;
+  // ---------------------------------------------------------------------------
+  // C5: multicast counts
+  // ---------------------------------------------------------------------------
+
+  // Each class forms its count with and without this cycle's update, and the
+  // decision picks one, to keep the adders off the decision path. A release
+  // step comes with its own combined forms from the release pipeline.
+  logic [  CLASSES-1:0]             mc_class;
+  logic [  CLASSES-1:0]             mc_take;
+  logic [  CLASSES-1:0][ CNT_W-1:0] mc_pages_with;
+  logic [  CLASSES-1:0][ CNT_W-1:0] mc_pages_rest;
+  logic [  CLASSES-1:0][OWED_W-1:0] mc_descs_with;
+  logic [  CLASSES-1:0][OWED_W-1:0] mc_descs_rest;
+  logic [    CNT_W-1:0] page_step;
+  logic [    CNT_W-1:0] page_rel_step;
+  logic [   OWED_W-1:0] desc_step;
+  logic [   OWED_W-1:0] desc_rel_step;
 
   always_comb begin
-    mc_class      = sop ? c5_user.tc : pkt_tc_r;
-    mc_class_rel  = i_mc_rel_valid && (i_mc_rel_tc == mc_class);
-    page_upd_step = abort_now ? $unsigned(CNT_W'(PAGES_DOWN)) : CNT_W'(1);
-    page_rel_step = -CNT_W'(i_mc_rel_pages);
+    mc_class      = sop ? c5_class : pkt_class_r;
+    page_step     = abort_now ? $unsigned(CNT_W'(PAGES_DOWN)) : CNT_W'(1);
+    page_rel_step = abort_now ? i_rel_step_down : i_rel_step_up;
     if (c5_sop) begin
-      desc_upd_step = OWED_W'(c5_count);
+      desc_step     = OWED_W'(c5_count);
+      desc_rel_step = c5_count_m1;
     end else if (abort_now) begin
-      desc_upd_step = -OWED_W'(pkt_count_r);
+      desc_step     = -OWED_W'(pkt_count_r);
+      desc_rel_step = ~OWED_W'(pkt_count_r);
     end else begin
-      desc_upd_step = '0;
+      desc_step     = '0;
+      desc_rel_step = '1;
     end
 
-    page_upd = mc_pages_r[mc_class] + page_upd_step + (mc_class_rel ? page_rel_step : '0);
-    desc_upd = mc_descs_r[mc_class] + desc_upd_step - OWED_W'(mc_class_rel);
-
     for (int unsigned c = 0; c < CLASSES; c++) begin
-      class_rel[c] = i_mc_rel_valid && (i_mc_rel_tc == TC_W'(c));
-      if (mc_upd && (mc_class == TC_W'(c))) begin
-        mc_pages_next[c] = page_upd;
-        mc_descs_next[c] = desc_upd;
-      end else begin
-        mc_pages_next[c] = mc_pages_r[c] + (class_rel[c] ? page_rel_step : '0);
-        mc_descs_next[c] = mc_descs_r[c] - OWED_W'(class_rel[c]);
-      end
+      mc_take[c]       = mc_upd && mc_class[c];
+      mc_pages_with[c] = mc_pages_r[c] + (i_mc_rel[c] ? page_rel_step : page_step);
+      mc_pages_rest[c] = mc_pages_r[c] + (i_mc_rel[c] ? i_rel_step : '0);
+      mc_descs_with[c] = mc_descs_r[c] + (i_mc_rel[c] ? desc_rel_step : desc_step);
+      mc_descs_rest[c] = mc_descs_r[c] - OWED_W'(i_mc_rel[c]);
+      mc_pages_next[c] = gate_cnt(mc_take[c], mc_pages_with[c]) | gate_cnt(!mc_take[c], mc_pages_rest[c]);
+      mc_descs_next[c] = gate_owed(mc_take[c], mc_descs_with[c]) | gate_owed(!mc_take[c], mc_descs_rest[c]);
     end
   end
 
@@ -800,7 +906,7 @@ module pk_ing_rx_adm
   always_ff @(posedge i_clk) begin
     w3_count_r <= w2_r.count;
     if (sop) begin
-      pkt_tc_r    <= c5_user.tc;
+      pkt_class_r <= c5_class;
       pkt_count_r <= c5_count;
       pkt_voq_r   <= c5_user.mc ? {VOQ_PORT_W'(0), c5_user.tc} : c5_voq;
       pkt_group_r <= c5_user.mc_group;
@@ -866,6 +972,9 @@ module pk_ing_rx_adm
 `ifndef SYNTHESIS
   a_table_read_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_map_rd |-> !c0_valid);
+
+  a_one_slot_match :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) c3_valid |-> $onehot0(c3_slot));
 
   a_owed_positive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) owed_r >= 0);

@@ -30,7 +30,9 @@ module pk_ing_rx_pool
   input logic signed [            7:0] i_adm_delta,
   input logic                          i_rel_valid,
   input logic        [      SLOTS-1:0] i_rel_slot,
-  input logic        [PKT_PAGES_W-1:0] i_rel_pages,
+  input logic        [     PAGE_W+2:0] i_rel_step,
+  input logic        [     PAGE_W+2:0] i_rel_step_up,
+  input logic        [     PAGE_W+2:0] i_rel_step_down,
 
   // Committed slots, seen by admission
   output logic [SLOTS-1:0]            o_slot_valid,
@@ -66,9 +68,9 @@ module pk_ing_rx_pool
 
   localparam int unsigned CNT_W = PAGE_W + 1;
   localparam int unsigned SLOT_AW = (SLOTS > 1) ? $clog2(SLOTS) : 1;
-  localparam int unsigned TREE_LVLS = (SLOT_AW + 1) / 2;
-  localparam int unsigned TREE_N = 4 ** TREE_LVLS;
-  localparam int unsigned ASIDE_W = CNT_W + 1 + 2 * TREE_LVLS;
+  localparam int unsigned TREE_LVLS = SLOT_AW;
+  localparam int unsigned TREE_N = 2 ** TREE_LVLS;
+  localparam int unsigned ASIDE_W = CNT_W + 1 + TREE_LVLS;
   localparam int unsigned SHARED_W = ASIDE_W + 2;
 
   // A slot sets aside its minimum plus the rest of one maximum packet
@@ -80,9 +82,11 @@ module pk_ing_rx_pool
   localparam int unsigned HEADROOM = MAX_PKT_PAGES + ADMIT_SLACK;
 
   // pk_buf shows an allocation in o_free_pages at most BUF_LAG cycles after it
-  // accepts the beat, and the free count is delayed by the set-aside tree
+  // accepts the beat. The free count is delayed as long as a release takes to
+  // reach the set-aside sum: the release register, the slot count, the
+  // reserve and the tree.
   localparam int unsigned BUF_LAG = 4;
-  localparam int unsigned TREE_LAT = 1 + TREE_LVLS;
+  localparam int unsigned TREE_LAT = 3 + TREE_LVLS;
   localparam int unsigned DEC_DELAY = BUF_LAG + TREE_LAT;
 
   // Descriptors held back for one largest group and the enqueue pipeline
@@ -90,7 +94,7 @@ module pk_ing_rx_pool
 
   // A granted increase is held outside the tree until the tree has it, and
   // the slot is committed once the thresholds have it
-  localparam int unsigned EXTRA_HOLD = TREE_LAT + 2;
+  localparam int unsigned EXTRA_HOLD = TREE_LVLS + 2;
   localparam int unsigned COMMIT_DELAY = 5;
   localparam int unsigned WAIT_W = $clog2(EXTRA_HOLD + COMMIT_DELAY + 1);
 
@@ -110,13 +114,12 @@ module pk_ing_rx_pool
   logic [  SLOTS-1:0][  CNT_W:0] reserve_r;
 
   logic                          slot_wr;
-  logic [SLOT_AW-1:0]            slot_wr_idx;
+  logic [  SLOTS-1:0]            slot_wr_oh;
   logic                          slot_wr_used;
   logic                          slot_wr_valid;
   logic [  VOQ_W-1:0]            slot_wr_voq;
   logic [  CNT_W-1:0]            slot_wr_min;
   logic [    CNT_W:0]            slot_wr_aside;
-  logic                          slot_wr_fresh;
 
   assign o_slot_valid = valid_r;
   assign o_slot_voq   = voq_r;
@@ -128,35 +131,38 @@ module pk_ing_rx_pool
       valid_r        <= '0;
       o_slot_changed <= '0;
     end else begin
-      o_slot_changed <= '0;
-      if (slot_wr) begin
-        used_r[slot_wr_idx]         <= slot_wr_used;
-        valid_r[slot_wr_idx]        <= slot_wr_valid;
-        o_slot_changed[slot_wr_idx] <= 1'b1;
+      o_slot_changed <= slot_wr ? slot_wr_oh : '0;
+      for (int unsigned s = 0; s < SLOTS; s++) begin
+        if (slot_wr && slot_wr_oh[s]) begin
+          used_r[s]  <= slot_wr_used;
+          valid_r[s] <= slot_wr_valid;
+        end
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (slot_wr) begin
-      voq_r[slot_wr_idx]   <= slot_wr_voq;
-      min_r[slot_wr_idx]   <= slot_wr_min;
-      aside_r[slot_wr_idx] <= slot_wr_aside;
+    for (int unsigned s = 0; s < SLOTS; s++) begin
+      if (slot_wr && slot_wr_oh[s]) begin
+        voq_r[s]   <= slot_wr_voq;
+        min_r[s]   <= slot_wr_min;
+        aside_r[s] <= slot_wr_aside;
+      end
     end
   end
 
   // Pages held by each slot since it was allocated. Pages admitted before the
   // reservation are not counted, and the count stops at zero, so it never
   // exceeds the VOQ's real count and the set-aside errs on the large side.
-  // The two page changes of this cycle are combined once, so that each slot
-  // needs a single adder.
+  // The release side brings the combined steps, so that each slot needs a
+  // single adder.
   logic signed [CNT_W+1:0] adm_step;
-  logic signed [CNT_W+1:0] rel_step;
   logic signed [CNT_W+1:0] both_step;
+  logic                    clear_fresh;
+  logic        [SLOTS-1:0] target_oh_r;
 
   assign adm_step  = (CNT_W + 2)'(i_adm_delta);
-  assign rel_step  = -$signed((CNT_W + 2)'(i_rel_pages));
-  assign both_step = adm_step + rel_step;
+  assign both_step = $signed(i_adm_delta[7] ? i_rel_step_down : i_rel_step_up);
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_count
     logic                    adm_hit;
@@ -172,7 +178,7 @@ module pk_ing_rx_pool
       case ({adm_hit, rel_hit})
         2'b11:   step = both_step;
         2'b10:   step = adm_step;
-        2'b01:   step = rel_step;
+        2'b01:   step = $signed(i_rel_step);
         default: step = '0;
       endcase
       next  = $signed({1'b0, count_r[s]}) + step;
@@ -184,7 +190,7 @@ module pk_ing_rx_pool
         count_r[s]   <= '0;
         reserve_r[s] <= '0;
       end else begin
-        if (slot_wr && slot_wr_fresh && (slot_wr_idx == SLOT_AW'($unsigned(s)))) begin
+        if (clear_fresh && target_oh_r[s]) begin
           count_r[s] <= '0;
         end else if (next[CNT_W+1]) begin
           count_r[s] <= '0;
@@ -202,38 +208,50 @@ module pk_ing_rx_pool
   end
 
   // ---------------------------------------------------------------------------
-  // Set-aside sum, four slots per stage
+  // Set-aside sum, two slots per stage
   // ---------------------------------------------------------------------------
 
-  logic [   TREE_N-1:0][ASIDE_W-1:0]              leaf;
-  logic [TREE_LVLS-1:0][ TREE_N-1:0][ASIDE_W-1:0] tree_r;
-  logic [  ASIDE_W-1:0]                           aside_sum;
+  logic [ TREE_N-1:0][CNT_W:0] leaf;
+  logic [ASIDE_W-1:0]          aside_sum;
 
   always_comb begin
     leaf = '0;
     for (int unsigned s = 0; s < SLOTS; s++) begin
-      leaf[s] = ASIDE_W'(reserve_r[s]);
+      leaf[s] = reserve_r[s];
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      tree_r <= '0;
-    end else begin
-      for (int unsigned l = 0; l < TREE_LVLS; l++) begin
-        for (int unsigned k = 0; k < TREE_N / 4; k++) begin
-          if (l == 0) begin
-            tree_r[l][k] <= leaf[4*k] + leaf[4*k+1] + leaf[4*k+2] + leaf[4*k+3];
-          end else if (k < TREE_N / (4 ** (l + 1))) begin
-            tree_r[l][k] <= tree_r[l-1][4*k] + tree_r[l-1][4*k+1]
-                          + tree_r[l-1][4*k+2] + tree_r[l-1][4*k+3];
+  // Level l holds TREE_N >> (l + 1) sums, each one bit wider than its inputs
+  for (genvar l = 0; l < TREE_LVLS; l++) begin : g_tree
+    localparam int unsigned NODES = TREE_N >> (l + 1);
+    localparam int unsigned SUM_W = CNT_W + 2 + l;
+
+    logic [NODES-1:0][SUM_W-1:0] sum_r;
+
+    if (l == 0) begin : g_leaf
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) begin
+          sum_r <= '0;
+        end else begin
+          for (int unsigned k = 0; k < NODES; k++) begin
+            sum_r[k] <= SUM_W'(leaf[2*k]) + SUM_W'(leaf[2*k+1]);
+          end
+        end
+      end
+    end else begin : g_node
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) begin
+          sum_r <= '0;
+        end else begin
+          for (int unsigned k = 0; k < NODES; k++) begin
+            sum_r[k] <= SUM_W'(g_tree[l-1].sum_r[2*k]) + SUM_W'(g_tree[l-1].sum_r[2*k+1]);
           end
         end
       end
     end
   end
 
-  assign aside_sum = tree_r[TREE_LVLS-1][0];
+  assign aside_sum = g_tree[TREE_LVLS-1].sum_r[0];
 
   // ---------------------------------------------------------------------------
   // Shared pool and thresholds
@@ -251,7 +269,7 @@ module pk_ing_rx_pool
   logic        [     DESC_W:0]               free_descs_r;
   logic        [     DESC_W:0]               desc_hold_r;
   logic        [  CLASSES-1:0][SHARED_W-1:0] scaled;
-  logic        [      CNT_W:0]               extra_r;
+  logic        [    ASIDE_W:0]               extra_r;
   logic        [   WAIT_W-1:0]               extra_wait_r;
 
   always_comb begin
@@ -281,7 +299,8 @@ module pk_ing_rx_pool
       pending_r <= pending_r + CNT_W'(i_page_inc) - CNT_W'(dec_pipe_r[DEC_DELAY-1]);
 
       avail_r <= $signed(SHARED_W'(free_pipe_r[TREE_LAT-1])) - $signed(SHARED_W'(pending_r));
-      held_r <= (ASIDE_W + 1)'(aside_sum) + (ASIDE_W + 1)'(HEADROOM) + (ASIDE_W + 1)'(extra_r);
+      // extra_r carries the headroom as well, so the held count is one add
+      held_r <= (ASIDE_W + 1)'(aside_sum) + extra_r;
       shared_r <= avail_r - $signed(SHARED_W'(held_r));
 
       for (int unsigned c = 0; c < CLASSES; c++) begin
@@ -339,19 +358,22 @@ module pk_ing_rx_pool
   eng_state_e               state_r;
   rsv_op_t                  op_r;
   logic       [  SLOTS-1:0] hit_r;
-  logic       [  SLOTS-1:0] free_r;
-  logic       [SLOT_AW-1:0] hit_idx;
-  logic       [SLOT_AW-1:0] free_idx;
+  logic       [  SLOTS-1:0] free_oh_r;
+  logic       [  CNT_W-1:0] hit_min;
   logic                     hit_any_r;
   logic                     free_any_r;
-  logic       [SLOT_AW-1:0] hit_idx_r;
-  logic       [SLOT_AW-1:0] free_idx_r;
+  logic                     hit_valid_r;
+  logic                     shrink_r;
   logic       [  CNT_W-1:0] hit_min_r;
   logic       [    CNT_W:0] aside_new_r;
-  logic       [SLOT_AW-1:0] target_r;
+  logic       [  ASIDE_W:0] aside_extra_r;
+  logic       [  ASIDE_W:0] pages_extra_r;
+  logic       [  SLOTS-1:0] unused_next;
   logic                     target_hit_r;
+  logic                     target_valid_r;
   logic       [  CNT_W-1:0] old_min_r;
   logic       [    CNT_W:0] delta_r;
+  logic       [  ASIDE_W:0] delta_extra_r;
   logic       [ WAIT_W-1:0] wait_r;
 
   logic                     lookup_done;
@@ -384,62 +406,54 @@ module pk_ing_rx_pool
   // Table writes go ahead of queued pk_ctl requests
   assign rsv_q_ready = (state_r == ENG_IDLE) && !tbl_op_valid_r;
 
+  // A VOQ holds at most one slot, so the minimum of the match is an OR
   always_comb begin
-    hit_idx  = '0;
-    free_idx = '0;
-    for (int unsigned s = SLOTS; s > 0; s--) begin
-      if (hit_r[s-1]) begin
-        hit_idx = SLOT_AW'(s - 1);
-      end
-      if (free_r[s-1]) begin
-        free_idx = SLOT_AW'(s - 1);
-      end
+    hit_min = '0;
+    for (int unsigned s = 0; s < SLOTS; s++) begin
+      hit_min = hit_min | (hit_r[s] ? min_r[s] : '0);
     end
   end
 
+  // Lowest unused slot, one-hot
+  assign unused_next = ~used_r & (used_r + 1'b1);
+
   // Release, decrease, or no slot left: answered at lookup
   assign lookup_done = (state_r == ENG_LOOKUP) &&
-      (op_r.release_req || (hit_any_r && (op_r.pages <= hit_min_r)) || !(hit_any_r || free_any_r));
+      (op_r.release_req || (hit_any_r && shrink_r) || !(hit_any_r || free_any_r));
   assign lookup_granted = op_r.release_req || hit_any_r;
   assign check_granted = (shared_r >= $signed(SHARED_W'(delta_r)));
+  assign clear_fresh = (state_r == ENG_CHECK) && check_granted && !target_hit_r;
 
   always_comb begin
     slot_wr       = 1'b0;
-    slot_wr_idx   = target_r;
+    slot_wr_oh    = target_oh_r;
     slot_wr_used  = 1'b1;
-    slot_wr_valid = valid_r[target_r];
+    slot_wr_valid = target_valid_r;
     slot_wr_voq   = op_r.voq;
-    slot_wr_min   = min_r[target_r];
+    slot_wr_min   = old_min_r;
     slot_wr_aside = aside_new_r;
-    slot_wr_fresh = 1'b0;
 
     unique case (state_r)
       ENG_IDLE, ENG_SELECT: begin
       end
 
       ENG_LOOKUP: begin
+        slot_wr_oh = hit_r;
         if (op_r.release_req) begin
           slot_wr       = hit_any_r;
-          slot_wr_idx   = hit_idx_r;
           slot_wr_used  = 1'b0;
           slot_wr_valid = 1'b0;
           slot_wr_min   = '0;
           slot_wr_aside = '0;
-        end else if (hit_any_r && (op_r.pages <= hit_min_r)) begin
+        end else if (hit_any_r && shrink_r) begin
           slot_wr       = 1'b1;
-          slot_wr_idx   = hit_idx_r;
           slot_wr_valid = 1'b1;
           slot_wr_min   = op_r.pages;
         end
       end
 
       ENG_CHECK: begin
-        slot_wr       = check_granted;
-        slot_wr_fresh = !target_hit_r;
-        if (!target_hit_r) begin
-          slot_wr_valid = 1'b0;
-          slot_wr_min   = '0;
-        end
+        slot_wr = check_granted;
       end
 
       ENG_COMMIT: begin
@@ -467,7 +481,7 @@ module pk_ing_rx_pool
       state_r         <= ENG_IDLE;
       tbl_op_valid_r  <= 1'b0;
       wait_r          <= '0;
-      extra_r         <= '0;
+      extra_r         <= (ASIDE_W + 1)'(HEADROOM);
       extra_wait_r    <= '0;
       o_rsv_rsp_valid <= 1'b0;
       o_tbl_rsp       <= '0;
@@ -478,7 +492,7 @@ module pk_ing_rx_pool
       if (extra_wait_r != '0) begin
         extra_wait_r <= extra_wait_r - 1'b1;
       end else begin
-        extra_r <= '0;
+        extra_r <= (ASIDE_W + 1)'(HEADROOM);
       end
 
       unique case (state_r)
@@ -501,7 +515,7 @@ module pk_ing_rx_pool
           state_r <= check_granted ? ENG_COMMIT : ENG_IDLE;
           wait_r  <= WAIT_W'(COMMIT_DELAY);
           if (check_granted) begin
-            extra_r      <= delta_r;
+            extra_r      <= delta_extra_r;
             extra_wait_r <= WAIT_W'(EXTRA_HOLD);
           end
         end
@@ -560,31 +574,34 @@ module pk_ing_rx_pool
     end
 
     if (state_r == ENG_IDLE) begin
-      op_r <= tbl_op_valid_r ? tbl_op_r : rsv_q_data;
+      op_r      <= tbl_op_valid_r ? tbl_op_r : rsv_q_data;
+      free_oh_r <= unused_next;
       for (int unsigned s = 0; s < SLOTS; s++) begin
-        hit_r[s]  <= used_r[s] && (voq_r[s] == (tbl_op_valid_r ? tbl_op_r.voq : rsv_q_data.voq));
-        free_r[s] <= !used_r[s];
+        hit_r[s] <= used_r[s] && (voq_r[s] == (tbl_op_valid_r ? tbl_op_r.voq : rsv_q_data.voq));
       end
     end
 
-    // The matching slot and its minimum are registered before they are
-    // compared, to keep the encoder, the select and the compare apart
+    // The match and its minimum are registered before the lookup decides
     if (state_r == ENG_SELECT) begin
-      hit_any_r   <= |hit_r;
-      free_any_r  <= |free_r;
-      hit_idx_r   <= hit_idx;
-      free_idx_r  <= free_idx;
-      hit_min_r   <= min_r[hit_idx];
-      aside_new_r <= (CNT_W + 1)'(op_r.pages) + (CNT_W + 1)'(RSV_EXTRA);
+      hit_any_r     <= |hit_r;
+      free_any_r    <= |free_oh_r;
+      hit_valid_r   <= |(hit_r & valid_r);
+      hit_min_r     <= hit_min;
+      shrink_r      <= (op_r.pages <= hit_min);
+      aside_new_r   <= (CNT_W + 1)'(op_r.pages) + (CNT_W + 1)'(RSV_EXTRA);
+      aside_extra_r <= (ASIDE_W + 1)'(op_r.pages) + (ASIDE_W + 1)'(RSV_EXTRA + HEADROOM);
+      pages_extra_r <= (ASIDE_W + 1)'(op_r.pages) + (ASIDE_W + 1)'(HEADROOM);
     end
 
     // The increase is bounded by the new minimum less the old one, or by the
-    // whole new set-aside for a fresh slot
+    // whole new set-aside for a fresh slot. The held copy adds the headroom.
     if (state_r == ENG_LOOKUP) begin
-      target_r     <= hit_any_r ? hit_idx_r : free_idx_r;
-      target_hit_r <= hit_any_r;
-      old_min_r    <= hit_any_r ? hit_min_r : '0;
-      delta_r      <= hit_any_r ? (CNT_W + 1)'(op_r.pages - hit_min_r) : aside_new_r;
+      target_oh_r    <= hit_any_r ? hit_r : free_oh_r;
+      target_hit_r   <= hit_any_r;
+      target_valid_r <= hit_any_r && hit_valid_r;
+      old_min_r      <= hit_any_r ? hit_min_r : '0;
+      delta_r        <= hit_any_r ? (CNT_W + 1)'(op_r.pages - hit_min_r) : aside_new_r;
+      delta_extra_r  <= hit_any_r ? pages_extra_r - (ASIDE_W + 1)'(hit_min_r) : aside_extra_r;
     end
   end
 
@@ -615,6 +632,9 @@ module pk_ing_rx_pool
 
   a_valid_is_used :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (valid_r & ~used_r) == '0);
+
+  a_one_slot_per_voq :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (state_r == ENG_SELECT) |-> $onehot0(hit_r));
 
   // An admitted packet never meets an empty allocator: every page handed to
   // pk_buf finds a free page beyond those taken in the last BUF_LAG cycles

@@ -26,21 +26,28 @@ module pk_ing_rx_rel
   input  logic [      SLOTS-1:0][VOQ_W-1:0] i_slot_voq,
   output logic                              o_slot_upd,
   output logic [      SLOTS-1:0]            o_slot_oh,
-  output logic [PKT_PAGES_W-1:0]            o_slot_pages,
 
-  // Copy of the released totals, read by admission
+  // Page steps of the release, alone and with an admitted page (+1) or an
+  // abort (-36) in the same cycle
+  output logic [PAGE_W+2:0] o_step,
+  output logic [PAGE_W+2:0] o_step_up,
+  output logic [PAGE_W+2:0] o_step_down,
+
+  // Copy of the released totals, read by admission, and the write of the
+  // next cycle
   output logic              o_copy_wr_en,
   output logic [VOQ_AW-1:0] o_copy_wr_addr,
   output logic [  PAGE_W:0] o_copy_wr_data,
+  output logic              o_copy_next_en,
+  output logic [VOQ_AW-1:0] o_copy_next_addr,
 
-  // Multicast pool releases
-  output logic                   o_mc_rel_valid,
-  output logic [       TC_W-1:0] o_mc_rel_tc,
-  output logic [PKT_PAGES_W-1:0] o_mc_rel_pages
+  // Multicast pool releases, one bit per class
+  output logic [CLASSES-1:0] o_mc_rel
 );
 
   localparam int unsigned VOQS = BUILD.voqs;
   localparam int unsigned CNT_W = PAGE_W + 1;
+  localparam int unsigned STEP_W = CNT_W + 2;
 
   // ---------------------------------------------------------------------------
   // Released totals, read-modify-write
@@ -78,6 +85,8 @@ module pk_ing_rx_rel
   assign o_copy_wr_en = p3_valid;
   assign o_copy_wr_addr = p3_voq;
   assign o_copy_wr_data = p3_total;
+  assign o_copy_next_en = p2_valid;
+  assign o_copy_next_addr = p2_voq;
 
   pk_ram_1r1w #(
     .WIDTH(CNT_W),
@@ -143,28 +152,33 @@ module pk_ing_rx_rel
   // Reserved slots and multicast pools
   // ---------------------------------------------------------------------------
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_slot_upd     <= 1'b0;
-      o_mc_rel_valid <= 1'b0;
-    end else begin
-      o_slot_upd     <= 1'b0;
-      o_mc_rel_valid <= i_page_rel_valid && i_page_rel.mc;
-      for (int unsigned s = 0; s < SLOTS; s++) begin
-        if (i_page_rel_valid && !i_page_rel.mc && i_slot_valid[s] && (i_slot_voq[s] == i_page_rel.voq)) begin
-          o_slot_upd <= 1'b1;
-        end
-      end
+  logic [SLOTS-1:0] slot_match;
+
+  always_comb begin
+    for (int unsigned s = 0; s < SLOTS; s++) begin
+      slot_match[s] = i_slot_valid[s] && (i_slot_voq[s] == i_page_rel.voq);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    for (int unsigned s = 0; s < SLOTS; s++) begin
-      o_slot_oh[s] <= i_slot_valid[s] && (i_slot_voq[s] == i_page_rel.voq);
+    if (!i_rst_n) begin
+      o_slot_upd <= 1'b0;
+      o_mc_rel   <= '0;
+    end else begin
+      o_slot_upd <= i_page_rel_valid && !i_page_rel.mc && (|slot_match);
+      for (int unsigned c = 0; c < CLASSES; c++) begin
+        o_mc_rel[c] <= i_page_rel_valid && i_page_rel.mc && (i_page_rel.voq[TC_W-1:0] == TC_W'(c));
+      end
     end
-    o_slot_pages   <= i_page_rel.pages;
-    o_mc_rel_tc    <= i_page_rel.voq[TC_W-1:0];
-    o_mc_rel_pages <= i_page_rel.pages;
+  end
+
+  // The steps are formed here, so that each count downstream takes a
+  // single adder
+  always_ff @(posedge i_clk) begin
+    o_slot_oh   <= slot_match;
+    o_step      <= -STEP_W'(i_page_rel.pages);
+    o_step_up   <= STEP_W'(1'b1) - STEP_W'(i_page_rel.pages);
+    o_step_down <= -STEP_W'(MAX_PKT_PAGES) - STEP_W'(i_page_rel.pages);
   end
 
   // ---------------------------------------------------------------------------
