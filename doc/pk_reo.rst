@@ -122,12 +122,12 @@ State                  Shape                           Depth set by
 Header skid            2 x 85                          registered ready, a two-entry skid
                                                        of header fields, link, slots and drop
                                                        flags
-Turn entries           4 x record                      an entry is held from its load through the three
-                                                       cycles of table latency, the walk, the three
+Turn entries           3 x record                      an entry is held from its load through the three
+                                                       cycles of the pipeline, the walk, the three
                                                        cycles of the age scan and its write-back, so
-                                                       four let the next loads run while one entry
+                                                       three let the next load run while one entry
                                                        walks and one is scanned
-Write history          3 x record                      table write to read latency of three cycles
+Write history          2 x record                      table write to read latency of two cycles
 Context in flight      1 x record, and one 14-bit      the one context the walker serves
                        distance per list
 Turns in flight        8 x context                     turns between their stream lookup and their
@@ -168,17 +168,18 @@ beside the read bank, so a taken cell always finds its slots. A cell that arrive
 is kept in the spare entry, and the ready is low until the spare is empty again.
 
 The context pipeline is a read-modify-write over the context table in five stages.
-Stage 0 reads the table, stage 2 has the data, stage 3 takes in the writes of the
-last three cycles and of the current cycle, checks the window and appends the cell
-to the tail of its list, and stage 4 writes the record and the successor word of the
-old tail. A cell whose distance from the release point, modulo 2^14, is 2^13 or more
-is dropped in stage 4 and its slots are freed.
+Stage 0 chooses the operation, stage 1 reads the table from registers, stage 3 takes
+the record from the wrapper's output register together with the writes of the last
+two cycles and of the current cycle, checks the window and appends the cell to the
+tail of its list, and stage 4 writes the record and the successor word of the old
+tail. A cell whose distance from the release point, modulo 2^14, is 2^13 or more is
+dropped in stage 4 and its slots are freed.
 
 3.3 Turns
 ---------
 
 A context is ready when the cell with its release sequence number is held. Ready
-contexts wait in the ready queue. A turn loads the context's record into one of four
+contexts wait in the ready queue. A turn loads the context's record into one of three
 turn entries through the same pipeline. From stage 3 on, the entry owns the
 context: arrivals for it are applied to the entry in stage 4, and the entry writes
 the record back when the turn is over. Loads and write-backs use separate table
@@ -232,9 +233,11 @@ all of them and the output queue have room, which it reads from registers.
 
 The aligner never stalls. In the cycle after the step it rotates the slot word by
 the run's rotation in three four-way stages and one two-way stage, merges it with
-the residue of the beat in progress and writes full beats into the output queue.
-The parser supplies the residue length with every run, so the aligner keeps no
-context state. The output queue grants room to the parser while it can take every
+the residue of the beat in progress and writes full beats into the output queue. The
+byte selects of the merge are worked out first, with the byte mask of a last beat
+folded in, so every data bit passes one AND-OR into the beat and one into the
+residue. The parser supplies the residue length with every run, so the aligner keeps
+no context state. The output queue grants room to the parser while it can take every
 run that may still arrive, and its head register drives ``o_beat``.
 
 3.5 Rates
@@ -287,24 +290,27 @@ context does not end its turns at the quota.
 5 Loss timeout
 ==============
 
-Every cell is stamped with a 6-bit tick count on arrival. A second tick counter runs
-one ``loss_timeout`` behind the first, so a stamp below its count marks a cell that
-has waited the whole timeout. The tick period is ``loss_tick``, raised to
-``loss_timeout / 8 + 1`` when smaller, which keeps every waiting age within the
-stamp range. Each context has, in flops, a waiting flag and the stamp of the oldest
-cell held beyond its gap. On every tick of the second counter, every waiting
-context whose stamp the counter passes is marked expired, at any number of contexts
-at once. A context is therefore noticed between ``loss_timeout`` and
-``loss_timeout`` plus one tick after its oldest held cell arrived.
+Every cell is stamped with a 6-bit tick count in stage 3 of the context pipeline. A
+second tick counter runs one ``loss_timeout`` behind the first, so a stamp below its
+count marks a cell that has waited the whole timeout. The tick period is
+``loss_tick``, raised to ``loss_timeout / 8 + 1`` when smaller, which keeps every
+waiting age within the stamp range. Each context has, in flops, a waiting flag and
+the stamp of the oldest cell held beyond its gap. On every tick of the second
+counter, every waiting context whose stamp the counter passes is marked expired, at
+any number of contexts at once. A context is therefore noticed between
+``loss_timeout`` and ``loss_timeout`` plus one tick after its oldest held cell
+was stamped.
 
-Expired contexts are served before ready ones. The turn moves the release point to
-the held cell nearest in sequence, drops the open packet (a drop beat if its first
-beat was sent) and its slots, and resumes at the first packet header that starts in
-a cell, using the cell's first offset. The partial packet counts one loss drop, and
-the packets between it and that header count the difference of the packet indexes.
-A new or reset context starts from packet index 0, as its sender does, so the
-packets of cells lost before the first header that the context sees are counted
-too. The counts are made per class and leave one pulse per cycle.
+Expired contexts are served before ready ones, lowest context number first. A
+context expires at most once per timeout, so none waits behind more than the
+contexts that expired with it. The turn moves the release point to the held cell
+nearest in sequence, drops the open packet (a drop beat if its first beat was sent)
+and its slots, and resumes at the first packet header that starts in a cell, using
+the cell's first offset. The partial packet counts one loss drop, and the packets
+between it and that header count the difference of the packet indexes. A new or
+reset context starts from packet index 0, as its sender does, so the packets of
+cells lost before the first header that the context sees are counted too. The counts
+are made per class and leave one pulse per cycle.
 
 At the end of every turn the oldest stamp among the held cells is recomputed. When
 that cell has already waited the timeout, the context is expired at once. After a
@@ -321,6 +327,12 @@ cell clears a timer that is still only a resume timer. A gap that opens while a
 resume timer runs restarts the timer from the first cell of the gap, so an
 overtaken resume timer cannot expire the gap early. A lost last cell is then
 noticed up to one timeout later than a gap would be.
+
+The oldest stamp of each context has a single write port, which an arrival that
+opens a gap, a write-back and a resume timer share. An arrival reaches the flags in
+stage 4 with the tick of the cycle before, and a resume timer takes that tick as
+well, so the two agree. A write-back never meets an arrival, and a turn end report
+waits while a write-back is made.
 
 6 Drops and peer reset
 ======================
@@ -390,7 +402,7 @@ The following table gives the outcome where two requests meet.
 Case                                               Outcome
 =================================================  ===========================================
 Two cells of one context in consecutive cycles     the later sees the earlier through
-                                                   forwarding of the last four writes
+                                                   forwarding of the last three writes
 Arrival for a context held by a turn entry         appended to the entry, window checked
                                                    against the entry's release point
 Arrival for the context in flight                  appended to the walker's copy, window
@@ -408,7 +420,7 @@ Two turns of one context on the read side          the second waits for the firs
 Expiry tick and an arrival on one context          the arrival wins, the context is ready
 Turn end report and an arrival or load of one      the report is dropped, the arrival or
 context                                            load sets the flags
-Turn end report and a write-back of one context    the report waits one cycle
+Turn end report and a write-back of any context    the report waits one cycle
 =================================================  ===========================================
 
 10 Verification
@@ -432,6 +444,7 @@ Test            Case                                                       Resul
 ``loss``        one lost cell holding ends and starts of several packets   492 delivered, 8 lost, pass
 ``loss_first``  the same with the first cell of the context lost           395 delivered, 5 lost, pass
 ``link_fail``   eight lost cells on one link, about every fourth sequence  recovered in 1,635 cycles, pass
+``scatter``     24 contexts on 4 sources, 1 % of cells lost on every link  2,295 delivered, 105 lost, pass
 ``wrap``        over 2^14 cells on one context with 600-cycle skew         3,000 packets, pass
 ``drops``       stale epoch, unsynchronized and out-of-window cells        counted exactly, pass
 ``throughput``  one context, 8 to 9 KiB packets, no backpressure           0.911 beats per cycle, pass
@@ -447,24 +460,43 @@ of section 5 removed (``store_late`` tied low), the reduced build recovers only 
 
 ``make synth UNIT=pk_reo PROFILE=reduced`` synthesizes the unit and times the
 netlist at the slow corner. The following table gives the figures of the current
-RTL and of the RTL before the queues moved to RAMs. The full profile has not been
-run.
+RTL and of the RTL before the turn entries, the write history and the context flags
+were reduced.
 
 =========================  ===============  ===============
 Figure                     Current RTL      Previous RTL
 =========================  ===============  ===============
-Cells                      93,398           141,119
-Macros                     106              49
-Flops                      12,109           20,508
-Slack, netlist             -78.4 ps         +352.3 ps
-Slack after repair         +240.1 ps        +240.1 ps
+Cells                      81,918           93,398
+Macros                     106              106
+Flops                      11,148           12,109
+Slack, netlist             -620.4 ps        -78.4 ps
+Slack after repair         +237.9 ps        +240.1 ps
 Failing after repair       0                0
-Deepest path after repair  20 levels        21 levels
+Deepest path after repair  18 levels        20 levels
 =========================  ===============  ===============
 
-The two endpoints that fail as synthesized are buffered by repair. No path after
-repair has more than 20 levels. The worst runs from the walked entry number through
-the window check of an arrival into the walker's list distances. The unit remains
-over the cell target of the reduced build. The largest remaining parts are the
-rotation and merge of the aligner, the slot bank select, the context flags (about
-14,500 cells) and the context table pipeline with its turn entries (about 16,000).
+The 30 endpoints that fail as synthesized are the read enables and read flag of the
+item queue, which the parser's pop drives through one unbuffered gate, and the read
+flag of the output queue behind the reset input. Repair buffers all of them. The
+worst path after repair runs from the walked entry number into the walker's list
+distances. The full profile has not been run.
+
+The unit remains over the cell target of the reduced build. The following table
+gives where the cells go, each part counted by the logic that feeds its registers
+and RAM inputs.
+
+==========================================================  =============
+Part                                                        Cells
+==========================================================  =============
+Rotation, merge, residue and output queue head (aligner)    about 27,000
+Read side: item queue, bank select, turn and stream tables  about 12,000
+Context table pipeline, turn entries and link table         about 11,000
+Context flags, ready queue and expired search               about 10,000
+Parser                                                      about 8,000
+Walker and token queue                                      about 7,000
+Slot banks, allocator and free lists                        about 5,000
+Input skid, peer state and statistics                       about 1,500
+==========================================================  =============
+
+The rotation alone takes about 17,000 cells, because every one of its seven levels
+of two-way selects over 1,024 bits is mapped to about 2.4 cells per bit.

@@ -244,7 +244,8 @@ module pk_reo
   assign a0_list          = (a0_r.link >= LINK_W'(LINKS)) ? LINK_W'(LINKS) : a0_r.link;
   assign a0_link.location = a0_r.location;
   assign a0_link.seq      = a0_r.seq;
-  assign a0_link.stamp    = now;
+  // The context pipeline stamps the cell in its stage 3
+  assign a0_link.stamp    = '0;
 
   // ---------------------------------------------------------------------------
   // Slot memory
@@ -343,6 +344,7 @@ module pk_reo
   ) u_ctx (
     .i_clk                 (i_clk),
     .i_rst_n               (i_rst_n),
+    .i_now                 (now),
     .i_arrival_valid       (a0_valid_r && !a0_r.unsynced && !a0_r.stale && !a0_busy),
     .o_arrival_ready       (arrival_ready),
     .i_arrival_ctx         (a0_ctx),

@@ -23,7 +23,10 @@ module pk_reo_age
   input  logic               i_arrive_in_order,
   input  logic [STAMP_W-1:0] i_arrive_stamp,
   input  logic               i_load_valid,
+  // verilator lint_off UNUSEDSIGNAL
+  // Context fields are full width, the flags cover the build's contexts
   input  logic [CTX_W-1:0]   i_load_ctx,
+  // verilator lint_on UNUSEDSIGNAL
   input  logic               i_load_from_ready,
 
   // Context write-back
@@ -36,7 +39,10 @@ module pk_reo_age
   // Turn end from the parser, and whether it left a resume cell
   input  logic               i_end_valid,
   output logic               o_end_ready,
+  // verilator lint_off UNUSEDSIGNAL
+  // Context fields are full width, the flags cover the build's contexts
   input  logic [CTX_W-1:0]   i_end_ctx,
+  // verilator lint_on UNUSEDSIGNAL
   input  logic               i_end_owned,
   input  logic               i_end_resume,
 
@@ -165,9 +171,6 @@ module pk_reo_age
   logic [CTX_INDEX_W-1:0] store_index;
   logic [CTX_INDEX_W-1:0] end_index;
   logic                   store_late;
-  logic                   end_take;
-  logic                   resume_take;
-  logic                   resume_clear;
   logic                   push;
   logic [CTX_INDEX_W-1:0] push_index;
 
@@ -188,43 +191,78 @@ module pk_reo_age
   // the context is idle, and the end of a later turn without a resume cell
   // clears one that is still only a resume timer, because that turn has
   // consumed the cell. An arrival or a load of the same context in the same
-  // cycle rewrites the flags itself, so the report is taken and dropped. Only
-  // a write-back makes it wait, because it may be the reporting turn's own.
-  assign o_end_ready  = !(i_store_valid && (i_store_ctx == i_end_ctx));
-  assign end_take     = i_end_valid && o_end_ready && !i_end_owned && !queued_r[end_index] &&
-                        !(i_arrive_valid && (i_arrive_ctx == i_end_ctx)) &&
-                        !(i_load_valid && (i_load_ctx == i_end_ctx));
-  assign resume_take  = end_take && i_end_resume && (!hold_r[end_index] || resume_r[end_index]);
-  assign resume_clear = end_take && !i_end_resume && resume_r[end_index];
+  // cycle rewrites the flags itself, so the report is taken and dropped.
+  //
+  // Every context has one stamp write port. An arrival carries the tick of
+  // the cycle before, from stage 3 of the context pipeline, and a resume
+  // timer takes that tick too, so the two share the value. A write-back
+  // never meets an arrival, and the report waits while one is made.
+  logic [STAMP_W-1:0] stamp_last_r;
+  logic [STAMP_W-1:0] stamp_value;
 
-  always_comb begin
-    push       = 1'b0;
-    push_index = store_index;
-    if (i_arrive_valid && i_arrive_in_order && !queued_r[arrive_index]) begin
-      push       = 1'b1;
-      push_index = arrive_index;
-    end
-    if (i_store_valid && i_store_requeue && !queued_r[store_index]) begin
-      push       = 1'b1;
-      push_index = store_index;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stamp_last_r <= '0;
+    end else begin
+      stamp_last_r <= now_r;
     end
   end
 
-  // Each context decodes the update ports for itself, so a flag is read
-  // where it is kept and no port reads through a multiplexer of all
-  // contexts. Later updates in the list below take precedence.
+  assign stamp_value = i_store_valid ? i_store_oldest : stamp_last_r;
+  assign o_end_ready = !i_store_valid;
+
+  // Update ports. Arrivals and loads leave the same pipeline stage, so they
+  // share one port. A write-back never meets an arrival, and a turn end is
+  // taken only without a write-back.
+  logic                   near_valid;
+  logic [CTX_INDEX_W-1:0] near_index;
+  logic                   end_valid;
+  logic                   near_in_order;
+  logic                   near_gap;
+  logic                   near_dequeue;
+  logic                   store_hold;
+  logic                   store_expire;
+
+  assign near_valid    = i_arrive_valid || i_load_valid;
+  assign near_index    = i_arrive_valid ? arrive_index : load_index;
+  assign end_valid     = i_end_valid && o_end_ready && !i_end_owned;
+  assign near_in_order = i_arrive_valid && i_arrive_in_order;
+  assign near_gap      = i_arrive_valid && !i_arrive_in_order;
+  assign near_dequeue  = i_load_valid && i_load_from_ready;
+  assign store_hold    = !i_store_requeue && i_store_held;
+  assign store_expire  = !i_store_requeue && store_late;
+
+  logic [CONTEXTS-1:0] near_hit;
+  logic [CONTEXTS-1:0] store_hit;
+  logic [CONTEXTS-1:0] end_hit;
+
+  always_comb begin
+    for (int unsigned index = 0; index < CONTEXTS; index++) begin
+      near_hit[index]  = near_valid && (near_index == CTX_INDEX_W'(index));
+      store_hit[index] = i_store_valid && (store_index == CTX_INDEX_W'(index));
+      end_hit[index]   = end_valid && (end_index == CTX_INDEX_W'(index));
+    end
+  end
+
+  // Each context applies the ports to its own flags. The events of one
+  // context in a cycle are exclusive, except that an arrival or a load
+  // wins over a turn end, and every event wins over the expiry tick.
   for (genvar index = 0; index < CONTEXTS; index++) begin : g_flags
-    localparam logic [CTX_INDEX_W-1:0] ID = CTX_INDEX_W'($unsigned(index));
+    logic near;
+    logic store;
+    logic idle;
+    logic take;
+    logic clear;
+    logic late;
+    logic expired;
 
-    logic arrive_hit;
-    logic load_hit;
-    logic store_hit;
-    logic end_hit;
-
-    assign arrive_hit = i_arrive_valid && (arrive_index == ID);
-    assign load_hit   = i_load_valid && (load_index == ID);
-    assign store_hit  = i_store_valid && (store_index == ID);
-    assign end_hit    = (end_index == ID);
+    assign near    = near_hit[index];
+    assign store   = store_hit[index];
+    assign idle    = !queued_r[index] && (!hold_r[index] || resume_r[index]);
+    assign take    = end_hit[index] && !near && i_end_resume && idle;
+    assign clear   = end_hit[index] && !near && !i_end_resume && !queued_r[index] && resume_r[index];
+    assign late    = expiry_tick && hold_r[index] && (oldest_r[index] == expiry_now_r);
+    assign expired = expired_r[index] || late;
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -233,79 +271,56 @@ module pk_reo_age
         resume_r[index]  <= 1'b0;
         expired_r[index] <= 1'b0;
       end else begin
-        if (expiry_tick && hold_r[index] && (oldest_r[index] == expiry_now_r)) begin
-          expired_r[index] <= 1'b1;
-        end
+        queued_r[index] <= (near && near_in_order) || (store && i_store_requeue) ||
+                           (queued_r[index] && !(near && near_dequeue));
 
         // A gap that opens under a resume timer restarts the timer from its
         // first cell. The resume timer may belong to a turn already
         // overtaken, so its older stamp could expire the gap early.
-        if (arrive_hit) begin
-          resume_r[index] <= 1'b0;
-          if (i_arrive_in_order) begin
-            queued_r[index]  <= 1'b1;
-            hold_r[index]    <= 1'b0;
-            expired_r[index] <= 1'b0;
-          end else if (!queued_r[index] && (!hold_r[index] || resume_r[index])) begin
-            hold_r[index]    <= 1'b1;
-            expired_r[index] <= 1'b0;
-          end
-        end
-
-        if (load_hit) begin
-          if (i_load_from_ready) begin
-            queued_r[index] <= 1'b0;
-          end
-          hold_r[index]    <= 1'b0;
+        if (near) begin
+          hold_r[index]    <= near_gap && (hold_r[index] || !queued_r[index]);
           resume_r[index]  <= 1'b0;
-          expired_r[index] <= 1'b0;
-        end
-
-        if (store_hit) begin
-          resume_r[index] <= 1'b0;
-          if (i_store_requeue) begin
-            queued_r[index]  <= 1'b1;
-            hold_r[index]    <= 1'b0;
-            expired_r[index] <= 1'b0;
-          end else begin
-            hold_r[index]    <= i_store_held;
-            expired_r[index] <= store_late;
-          end
-        end
-
-        if (resume_take && end_hit) begin
-          hold_r[index]    <= 1'b1;
-          resume_r[index]  <= 1'b1;
-          expired_r[index] <= 1'b0;
-        end
-
-        if (resume_clear && end_hit) begin
-          hold_r[index]    <= 1'b0;
+          expired_r[index] <= near_gap && !idle && expired;
+        end else if (store) begin
+          hold_r[index]    <= store_hold;
           resume_r[index]  <= 1'b0;
+          expired_r[index] <= store_expire;
+        end else if (take || clear) begin
+          hold_r[index]    <= take;
+          resume_r[index]  <= take;
           expired_r[index] <= 1'b0;
+        end else begin
+          expired_r[index] <= expired;
         end
       end
     end
 
-    // Oldest stamp, read only while the context holds a cell. An arrival,
-    // a write-back and a turn end never meet on one context, so the three
-    // writes are an AND-OR instead of a priority chain.
-    logic oldest_arrive;
-    logic oldest_store;
-    logic oldest_resume;
-    logic oldest_keep;
-
-    assign oldest_arrive = arrive_hit && !i_arrive_in_order && !queued_r[index] &&
-                           (!hold_r[index] || resume_r[index]);
-    assign oldest_store  = store_hit && !i_store_requeue;
-    assign oldest_resume = resume_take && end_hit;
-    assign oldest_keep   = !(oldest_arrive || oldest_store || oldest_resume);
-
+    // Oldest stamp, read only while the context holds a cell
     always_ff @(posedge i_clk) begin
-      oldest_r[index] <= ({STAMP_W{oldest_arrive}} & i_arrive_stamp) |
-                         ({STAMP_W{oldest_store}} & i_store_oldest) |
-                         ({STAMP_W{oldest_resume}} & now_r) |
-                         ({STAMP_W{oldest_keep}} & oldest_r[index]);
+      if ((near && near_gap && idle) || (store && !i_store_requeue) || take) begin
+        oldest_r[index] <= stamp_value;
+      end
+    end
+  end
+
+  // The ready queue takes a context whose flag is clear. The flag is picked
+  // with the port's one-hot word.
+  logic queued_near;
+  logic queued_store;
+
+  assign queued_near  = |(near_hit & queued_r);
+  assign queued_store = |(store_hit & queued_r);
+
+  always_comb begin
+    push       = 1'b0;
+    push_index = store_index;
+    if (near_in_order && !queued_near) begin
+      push       = 1'b1;
+      push_index = arrive_index;
+    end
+    if (i_store_valid && i_store_requeue && !queued_store) begin
+      push       = 1'b1;
+      push_index = store_index;
     end
   end
 
@@ -343,7 +358,9 @@ module pk_reo_age
   // Expired search
   // ---------------------------------------------------------------------------
 
-  logic [CTX_INDEX_W-1:0] search_start_r;
+  // Expired contexts are taken lowest index first, which halves the search.
+  // A context expires at most once per timeout, so none waits behind more
+  // than the contexts that were expired with it.
   logic                   search_valid;
   logic                   search_found;
   logic [CTX_INDEX_W-1:0] search_index;
@@ -356,7 +373,7 @@ module pk_reo_age
     .i_rst_n (i_rst_n),
     .i_valid (1'b1),
     .i_vec   (expired_r),
-    .i_start (search_start_r),
+    .i_start ('0),
     .o_valid (search_valid),
     .o_found (search_found),
     .o_index (search_index)
@@ -368,14 +385,6 @@ module pk_reo_age
   always_comb begin
     o_expired_ctx                  = '0;
     o_expired_ctx[CTX_INDEX_W-1:0] = search_index;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      search_start_r <= '0;
-    end else if (i_expired_take) begin
-      search_start_r <= search_index + 1'b1;
-    end
   end
 
   // ---------------------------------------------------------------------------
@@ -396,6 +405,15 @@ module pk_reo_age
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     $countones(queued_r) >= int'(ready_count))
   else $error("pk_reo_age: ready queue holds a context not marked queued");
+
+  a_arrival_stamp :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_arrive_valid |-> (i_arrive_stamp == stamp_last_r))
+  else $error("pk_reo_age: arrival stamp is not the tick of the cycle before");
+
+  a_one_stamp_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_store_valid && i_arrive_valid))
+  else $error("pk_reo_age: write-back and arrival in one cycle");
 
   a_ports_distinct :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

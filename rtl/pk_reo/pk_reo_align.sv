@@ -57,33 +57,48 @@ module pk_reo_align
   // at the bottom of the rotated data, which becomes the residue. A short
   // run only adds to the residue, and a cycle without a run keeps it.
   logic [BEAT_W-1:0]     rotated;
-  logic [BEAT_BYTES-1:0] keep;
-  logic [BEAT_BYTES-1:0] used;
+  logic [BEAT_BYTES-1:0] from_residue;
+  logic [BEAT_BYTES-1:0] from_run;
+  logic [BEAT_BYTES-1:0] load_residue;
   logic [BEAT_W-1:0]     residue_r;
-  logic [BEAT_W-1:0]     merged;
-  logic [BEAT_W-1:0]     masked;
+  logic [BEAT_W-1:0]     residue_nxt;
+  logic [BEAT_W-1:0]     out_data;
   logic                  push;
   egr_beat_t             beat;
 
   assign rotated = rotate_left(i_run_data, i_run.rotate);
 
+  // Byte selects first, so that every data bit passes one AND-OR for the
+  // beat and one for the residue, with the byte mask folded into the
+  // selects
   always_comb begin
     for (int unsigned index = 0; index < BEAT_BYTES; index++) begin
-      keep[index]        = !i_run_valid || (HELD_W'(index) < i_run.held);
-      used[index]        = (BEAT_CNT_W'(index) < i_run.bytes);
-      merged[8*index+:8] = keep[index] ? residue_r[8*index+:8] : rotated[8*index+:8];
-      masked[8*index+:8] = used[index] ? merged[8*index+:8] : 8'h00;
+      logic held;
+      logic used;
+      held                = HELD_W'(index) < i_run.held;
+      used                = BEAT_CNT_W'(index) < i_run.bytes;
+      from_residue[index] = used && held;
+      from_run[index]     = used && !held;
+      load_residue[index] = i_run_valid && (i_run.wrap || !held);
+    end
+  end
+
+  always_comb begin
+    for (int unsigned index = 0; index < BEAT_BYTES; index++) begin
+      out_data[8*index+:8]    = ({8{from_residue[index]}} & residue_r[8*index+:8]) |
+                                ({8{from_run[index]}} & rotated[8*index+:8]);
+      residue_nxt[8*index+:8] = load_residue[index] ? rotated[8*index+:8] : residue_r[8*index+:8];
     end
   end
 
   always_ff @(posedge i_clk) begin
-    residue_r <= (i_run_valid && i_run.wrap) ? rotated : merged;
+    residue_r <= residue_nxt;
   end
 
   assign push = i_run_valid && i_run.out;
 
   always_comb begin
-    beat.data        = masked;
+    beat.data        = out_data;
     beat.bytes       = i_run.drop ? '0 : i_run.bytes;
     beat.sop         = i_run.sop && !i_run.drop;
     beat.eop         = i_run.eop;

@@ -11,6 +11,7 @@ module pk_reo_ctx
 ) (
   input  logic                      i_clk,
   input  logic                      i_rst_n,
+  input  logic [STAMP_W-1:0]        i_now,
 
   // Arrivals from the input stage
   input  logic                      i_arrival_valid,
@@ -101,7 +102,8 @@ module pk_reo_ctx
   localparam int unsigned DEVICES     = BUILD.devices;
   localparam int unsigned DEV_INDEX_W = $clog2(DEVICES);
   localparam int unsigned ENTRIES     = REO_ENTRIES;
-  localparam int unsigned HISTORY     = 3;
+  localparam int unsigned HISTORY     = 2;
+  localparam int unsigned LINK_BITS   = $bits(link_t);
 
   typedef struct packed {
     logic [SEQ_W-1:0]  rel_seq;
@@ -277,7 +279,6 @@ module pk_reo_ctx
   op_t     c2_op_r;
   op_t     c3_op_r;
   record_t ram_rd_data;
-  record_t c3_data_r;
 
   always_comb begin
     c0_op       = '0;
@@ -319,7 +320,6 @@ module pk_reo_ctx
     c3_op_r.list  <= c2_op_r.list;
     c3_op_r.link  <= c2_op_r.link;
     c3_op_r.entry <= c2_op_r.entry;
-    c3_data_r     <= ram_rd_data;
   end
 
   // ---------------------------------------------------------------------------
@@ -349,21 +349,25 @@ module pk_reo_ctx
     end
   end
 
+  // The read is issued in stage 1 from registers, and the wrapper's output
+  // register is the stage 3 data. Stage 3 takes it only in that cycle, so
+  // the register needs no hold.
   pk_ram_1r1w #(
-    .WIDTH (RECORD_W),
-    .DEPTH (CONTEXTS)
+    .WIDTH       (RECORD_W),
+    .DEPTH       (CONTEXTS),
+    .HOLD_OUTPUT (1'b0)
   ) u_table (
     .i_clk     (i_clk),
     .i_wr_en   (wr_valid),
     .i_wr_addr (wr_index),
     .i_wr_data (wr_data),
-    .i_rd_en   (c0_op.kind != OP_NONE),
-    .i_rd_addr (index_of(c0_op.ctx)),
+    .i_rd_en   (c1_op_r.kind != OP_NONE),
+    .i_rd_addr (index_of(c1_op_r.ctx)),
     .o_rd_data (ram_rd_data)
   );
 
-  // Writes of the last three cycles and of this one are not yet in the data
-  // read three cycles ago
+  // Writes of the last two cycles and of this one are not yet in the data
+  // read two cycles ago
   logic                   hist_valid_r [HISTORY];
   logic [CTX_INDEX_W-1:0] hist_index_r [HISTORY];
   record_t                hist_data_r  [HISTORY];
@@ -410,7 +414,7 @@ module pk_reo_ctx
     end
     c3_stored = (c3_hit == '0);
 
-    c3_rec = record_t'({RECORD_W{c3_stored}} & RECORD_W'(c3_data_r)) |
+    c3_rec = record_t'({RECORD_W{c3_stored}} & RECORD_W'(ram_rd_data)) |
              record_t'({RECORD_W{c3_pick[0]}} & RECORD_W'(wr_data));
     for (int unsigned age = 0; age < HISTORY; age++) begin
       c3_rec = c3_rec | record_t'({RECORD_W{c3_pick[age+1]}} & RECORD_W'(hist_data_r[age]));
@@ -442,6 +446,15 @@ module pk_reo_ctx
   logic             c3_link_write;
   logic [SLOT_W-1:0] c3_link_slot;
 
+  // A cell is stamped here, so the stamp that the age flags get in stage 4
+  // is the tick of the cycle before, which a resume timer uses as well
+  link_t c3_link;
+
+  always_comb begin
+    c3_link       = c3_op_r.link;
+    c3_link.stamp = i_now;
+  end
+
   always_comb begin
     c3_distance   = c3_op_r.link.seq - c3_rec.rel_seq;
     c3_drop       = c3_distance[SEQ_W-1];
@@ -452,7 +465,7 @@ module pk_reo_ctx
       c3_new.lists[c3_op_r.list].tail = c3_op_r.link.location.slot;
     end else begin
       c3_new.lists[c3_op_r.list].busy = 1'b1;
-      c3_new.lists[c3_op_r.list].head = c3_op_r.link;
+      c3_new.lists[c3_op_r.list].head = c3_link;
       c3_new.lists[c3_op_r.list].tail = c3_op_r.link.location.slot;
     end
   end
@@ -481,7 +494,7 @@ module pk_reo_ctx
   always_ff @(posedge i_clk) begin
     c4_op_r.ctx     <= c3_op_r.ctx;
     c4_op_r.list    <= c3_op_r.list;
-    c4_op_r.link    <= c3_op_r.link;
+    c4_op_r.link    <= c3_link;
     c4_op_r.entry   <= c3_op_r.entry;
     c4_owned_r      <= c3_owned;
     c4_owner_r      <= c3_owner;
@@ -533,9 +546,11 @@ module pk_reo_ctx
   assign link_wr_en   = c4_arrival && (c4_owned_r ? (absorb && owner_busy) : c4_link_write_r);
   assign link_wr_slot = c4_owned_r ? owner_tail : c4_link_slot_r;
 
+  // The walker uses a successor word only in its landing cycle
   pk_ram_1r1w #(
-    .WIDTH ($bits(link_t)),
-    .DEPTH (SLOTS)
+    .WIDTH       ($bits(link_t)),
+    .DEPTH       (SLOTS),
+    .HOLD_OUTPUT (1'b0)
   ) u_links (
     .i_clk     (i_clk),
     .i_wr_en   (link_wr_en),
@@ -586,24 +601,38 @@ module pk_reo_ctx
     assign loaded       = (c3_op_r.kind == OP_LOAD) && (c3_op_r.entry == ID);
 
     // The walker's copy comes back the cycle after the turn ends, and an
-    // arrival of that cycle is appended to it here.
+    // arrival of that cycle is appended to it here. A load never meets the
+    // other two, so every field picks one of four words through a single
+    // AND-OR.
+    logic keep;
+
+    assign keep = !(written_back || loaded);
+
     always_comb begin
-      rec_nxt = rec_r[entry];
-      if (written_back) begin
-        rec_nxt.rel_seq = i_own_rel_seq;
-        rec_nxt.lists   = i_own_lists;
-      end
-      if (absorbed) begin
-        if (rec_nxt.lists[c4_op_r.list].busy) begin
-          rec_nxt.lists[c4_op_r.list].tail = c4_op_r.link.location.slot;
-        end else begin
-          rec_nxt.lists[c4_op_r.list].busy = 1'b1;
-          rec_nxt.lists[c4_op_r.list].head = c4_op_r.link;
-          rec_nxt.lists[c4_op_r.list].tail = c4_op_r.link.location.slot;
-        end
-      end
-      if (loaded) begin
-        rec_nxt = c3_rec;
+      rec_nxt.rel_seq = ({SEQ_W{keep}} & rec_r[entry].rel_seq) |
+                        ({SEQ_W{written_back}} & i_own_rel_seq) |
+                        ({SEQ_W{loaded}} & c3_rec.rel_seq);
+      for (int unsigned list = 0; list < LISTS; list++) begin
+        logic base_busy;
+        logic append;
+        logic new_head;
+        base_busy = written_back ? i_own_lists[list].busy : rec_r[entry].lists[list].busy;
+        append    = absorbed && (c4_op_r.list == LINK_W'(list));
+        new_head  = append && !base_busy;
+
+        rec_nxt.lists[list].busy = loaded ? c3_rec.lists[list].busy : (base_busy || append);
+
+        rec_nxt.lists[list].head = link_t'(
+          ({LINK_BITS{keep && !new_head}} & LINK_BITS'(rec_r[entry].lists[list].head)) |
+          ({LINK_BITS{written_back && !new_head}} & LINK_BITS'(i_own_lists[list].head)) |
+          ({LINK_BITS{new_head}} & LINK_BITS'(c4_op_r.link)) |
+          ({LINK_BITS{loaded}} & LINK_BITS'(c3_rec.lists[list].head)));
+
+        rec_nxt.lists[list].tail =
+          ({SLOT_W{keep && !append}} & rec_r[entry].lists[list].tail) |
+          ({SLOT_W{written_back && !append}} & i_own_lists[list].tail) |
+          ({SLOT_W{append}} & c4_op_r.link.location.slot) |
+          ({SLOT_W{loaded}} & c3_rec.lists[list].tail);
       end
     end
 
@@ -778,6 +807,13 @@ module pk_reo_ctx
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_scan_valid |-> (state_r[i_scan_entry] == ENTRY_SCAN))
   else $error("pk_reo_ctx: scan result for an entry not scanning");
+
+  a_load_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (c3_op_r.kind == OP_LOAD) |->
+    !((absorb && (c4_owner_r == c3_op_r.entry)) ||
+      (i_own_valid && !i_own_walking && (i_own_entry == c3_op_r.entry))))
+  else $error("pk_reo_ctx: entry load met a write-back or an arrival");
 
   a_no_store_with_arrival :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -13,7 +13,7 @@ package pk_reo_pkg;
   localparam int unsigned REO_BANKS     = 4;
   localparam int unsigned REO_BANK_W    = 2;
   localparam int unsigned STAMP_W       = 6;
-  localparam int unsigned REO_ENTRIES   = 4;
+  localparam int unsigned REO_ENTRIES   = 3;
   localparam int unsigned ENTRY_W       = 2;
   localparam int unsigned SLOT_OFFSET_W = 7;
   localparam int unsigned CELL_OFFSET_W = 8;

@@ -67,6 +67,7 @@ module pk_reo_walk
   localparam int unsigned USED_W      = 10;
   localparam int unsigned TREE        = 4;
   localparam int unsigned LIST_W      = $clog2(LISTS);
+  localparam int unsigned LINK_BITS   = $bits(link_t);
 
   typedef enum logic [1:0] {
     PHASE_RUN    = 2'd0,
@@ -324,15 +325,37 @@ module pk_reo_walk
   assign rel_jump     = rel_r + prep_min_r;
   assign absorb_delta = advance ? i_absorb_link.seq - rel_plus_r : i_absorb_link.seq - rel_r;
 
+  // Every head, tail and busy bit picks one of its sources through a single
+  // AND-OR. A landing refill of the list being popped is not taken, and an
+  // append goes on top of the pop and the refill.
+  logic [LISTS-1:0] refill_take;
+  logic [LISTS-1:0] pop_last;
+  logic [LISTS-1:0] append;
+  logic [LISTS-1:0] kept_busy;
+  logic [LISTS-1:0] append_head;
+  logic [LISTS-1:0] head_from_refill;
+  logic [LISTS-1:0] head_from_copy;
+
   always_comb begin
-    lists_nxt = lists_r;
+    for (int unsigned list = 0; list < LISTS; list++) begin
+      refill_take[list] = !load && landing_mask[list] && !(do_pop && (pick == LIST_W'(list)));
+      pop_last[list]    = !load && do_pop && picked_last && (pick == LIST_W'(list));
+      append[list]      = i_absorb_valid && (absorb_list == LIST_W'(list));
+      kept_busy[list]   = load ? i_walk_lists[list].busy : (lists_r[list].busy && !pop_last[list]);
+      append_head[list] = append[list] && !kept_busy[list];
+
+      head_from_refill[list] = refill_take[list] && !append_head[list];
+      head_from_copy[list]   = !load && !refill_take[list] && !append_head[list];
+    end
+  end
+
+  always_comb begin
     rel_nxt   = rel_r;
     delta_nxt = delta_r;
     last_nxt  = last_r;
 
     rel_plus_nxt = rel_plus_r;
     if (load) begin
-      lists_nxt    = i_walk_lists;
       rel_nxt      = i_walk_rel_seq;
       rel_plus_nxt = i_walk_rel_seq + 1'b1;
       for (int unsigned list = 0; list < LISTS; list++) begin
@@ -347,30 +370,32 @@ module pk_reo_walk
         rel_plus_nxt = rel_plus_r + 1'b1;
       end
       for (int unsigned list = 0; list < LISTS; list++) begin
-        if (landing_mask[list] && !(do_pop && (pick == LIST_W'(list)))) begin
-          lists_nxt[list].head = i_link_rd_data;
-          last_nxt[list]       = (i_link_rd_data.location.slot == lists_r[list].tail);
-          delta_nxt[list]      = advance ? i_link_rd_data.seq - rel_plus_r :
-                                           i_link_rd_data.seq - rel_r;
+        if (refill_take[list]) begin
+          last_nxt[list]  = (i_link_rd_data.location.slot == lists_r[list].tail);
+          delta_nxt[list] = advance ? i_link_rd_data.seq - rel_plus_r :
+                                      i_link_rd_data.seq - rel_r;
         end else if (advance) begin
           delta_nxt[list] = delta_r[list] - 1'b1;
         end
       end
-      if (do_pop && picked_last) begin
-        lists_nxt[pick].busy = 1'b0;
-      end
     end
 
-    if (i_absorb_valid) begin
-      if (lists_nxt[absorb_list].busy) begin
-        lists_nxt[absorb_list].tail = i_absorb_link.location.slot;
-        last_nxt[absorb_list]       = 1'b0;
-      end else begin
-        lists_nxt[absorb_list].busy = 1'b1;
-        lists_nxt[absorb_list].head = i_absorb_link;
-        lists_nxt[absorb_list].tail = i_absorb_link.location.slot;
-        last_nxt[absorb_list]       = 1'b1;
-        delta_nxt[absorb_list]      = absorb_delta;
+    for (int unsigned list = 0; list < LISTS; list++) begin
+      lists_nxt[list].busy = kept_busy[list] || append[list];
+      lists_nxt[list].head = link_t'(
+        ({LINK_BITS{load && !append_head[list]}} & LINK_BITS'(i_walk_lists[list].head)) |
+        ({LINK_BITS{head_from_refill[list]}} & LINK_BITS'(i_link_rd_data)) |
+        ({LINK_BITS{head_from_copy[list]}} & LINK_BITS'(lists_r[list].head)) |
+        ({LINK_BITS{append_head[list]}} & LINK_BITS'(i_absorb_link)));
+      lists_nxt[list].tail =
+        ({SLOT_W{load && !append[list]}} & i_walk_lists[list].tail) |
+        ({SLOT_W{!load && !append[list]}} & lists_r[list].tail) |
+        ({SLOT_W{append[list]}} & i_absorb_link.location.slot);
+      if (append[list]) begin
+        last_nxt[list] = append_head[list];
+        if (append_head[list]) begin
+          delta_nxt[list] = absorb_delta;
+        end
       end
     end
   end
@@ -400,11 +425,11 @@ module pk_reo_walk
     if (load) begin
       copy_entry_r <= i_walk_entry;
     end
+    lists_r    <= lists_nxt;
+    rel_r      <= rel_nxt;
+    rel_plus_r <= rel_plus_nxt;
+    last_r     <= last_nxt;
     if (load || copy_valid_r) begin
-      lists_r    <= lists_nxt;
-      rel_r      <= rel_nxt;
-      rel_plus_r <= rel_plus_nxt;
-      last_r     <= last_nxt;
       if (copy_valid_r && fresh_r) begin
         delta_r <= delta_nxt;
       end else if (copy_valid_r) begin

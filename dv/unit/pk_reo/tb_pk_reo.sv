@@ -151,6 +151,7 @@ module tb_pk_reo
   int         max_skew;
   int         lose_ctx;
   int         lose_seq;
+  int         scatter_rate;
   int         fail_wire;
   longint     fail_time;
   int         fail_count;
@@ -370,6 +371,11 @@ module tb_pk_reo
     if ((c.ctx == lose_ctx) && (seq >= lose_seq) && (wc.headers >= 3)) begin
       mark_lost(c, low, high);
       lose_ctx = -1;
+      return 1'b1;
+    end
+    if ((scatter_rate > 0) && (cycle >= 3000) && (cycle < 20000) &&
+        ((rnd() % 1000) < scatter_rate)) begin
+      mark_lost(c, low, high);
       return 1'b1;
     end
     if ((lane == fail_wire) && (cycle >= fail_time) && (fail_count > 0)) begin
@@ -778,6 +784,21 @@ module tb_pk_reo
     finish_test("link_fail");
   endtask
 
+  // Cells lost at random on every link, so that many contexts hold gaps and
+  // expire in the same ticks
+  task automatic test_scatter();
+    max_skew      = 600;
+    rate_permille = 600;
+    ready_percent = 80;
+    scatter_rate  = 10;
+    for (int index = 0; index < 24; index++) begin
+      void'(add_context(index % 4 + 1, (index / 4) % CLASSES, 100, 1, 3000, 4));
+    end
+    generating = 1'b1;
+    wait_done("scatter", 100);
+    finish_test("scatter");
+  endtask
+
   // More than 2^14 cells on one context while skew keeps the buffer full
   task automatic test_wrap();
     max_skew      = 600;
@@ -916,6 +937,7 @@ module tb_pk_reo
     progress_out  = 0;
     lose_ctx      = -1;
     fail_wire     = -1;
+    scatter_rate  = 0;
     fail_count    = 0;
     fail_first    = -1;
     generating    = 1'b0;
@@ -931,6 +953,7 @@ module tb_pk_reo
       "loss":       test_loss("loss", 400, 37);
       "loss_first": test_loss("loss_first", 300, 0);
       "link_fail":  test_link_fail();
+      "scatter":    test_scatter();
       "wrap":       test_wrap();
       "drops":      test_drops();
       "throughput": test_throughput();
