@@ -6,6 +6,21 @@ BUILDS   := fabric_full fabric_reduced mesh_full mesh_reduced
 OUT      := build
 UNIT_TBS := $(sort $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/Makefile)))))
 
+# Verilator builds compile through ccache where it is installed, with the
+# cache in the build folder. The runtime library, which every model
+# compiles, and the files a mutant copy shares with the tree then compile
+# once per run. Paths below this folder are hashed relative to it, so the
+# mutant copies hit the same entries. The depend mode takes the headers from
+# the compiler's own dependency output, because running the preprocessor
+# first on every miss costs more than the hits save on the large models.
+CCACHE := $(shell command -v ccache 2>/dev/null)
+ifneq ($(CCACHE),)
+export OBJCACHE       := $(CCACHE)
+export CCACHE_DIR     ?= $(abspath $(OUT))/ccache
+export CCACHE_BASEDIR := $(CURDIR)
+export CCACHE_DEPEND  := 1
+endif
+
 # Runs one check, keeps its log and prints one PASS or FAIL line
 CHECK = check() { name=$$1; log=$$2; shift 2; mkdir -p $$(dirname $$log); \
   if "$$@" >$$log 2>&1; then echo "PASS $$name"; \
@@ -35,8 +50,11 @@ ELAB_SCRIPT = read_slang -DSYNTHESIS -f syn/asap7/macro_models.f -f rtl/pk_fic_$
 
 all: ci
 
-# The longest jobs come first, so that a small machine starts them early
-ci: mutants-ci test lint elab
+# Every job of ci, builds and simulations alike, takes a slot of the one job
+# server of make -j, so the machine is never loaded past its slots. The
+# top-level builds and their lists form the longest chain and start first,
+# then the mutant rows and the elaboration, the longest single job.
+ci: test-top mutants-ci elab test-units lint
 
 lint: $(addprefix lint-,$(BUILDS))
 
@@ -64,7 +82,7 @@ test: test-top test-units
 test-units: $(addprefix unit-,$(UNIT_TBS))
 
 $(addprefix unit-,$(UNIT_TBS)): unit-%:
-	@$(RUN) $* $(OUT)/test/$*.log $(MAKE) --no-print-directory -C dv/unit/$*
+	@$(RUN) $* $(OUT)/test/$*.log $(MAKE) --no-print-directory -C dv/unit/$* JOBS=1
 
 test-top:
 	@$(RUN) top $(OUT)/test/top.log $(MAKE) --no-print-directory -C dv/tb
@@ -82,10 +100,10 @@ MUTANT_UNITS    ?=
 MUTANT_CI_UNITS := lib pk_buf pk_ing_rx pk_seg
 
 mutants:
-	@$(RUN) mutants $(OUT)/test/mutants.log dv/mutants/run $(MUTANT_UNITS)
+	+@$(RUN) mutants $(OUT)/test/mutants.log dv/mutants/run $(MUTANT_UNITS)
 
 mutants-ci:
-	@$(RUN) mutants-ci $(OUT)/test/mutants-ci.log env MUTANT_JOBS=4 dv/mutants/run $(MUTANT_CI_UNITS)
+	+@$(RUN) mutants-ci $(OUT)/test/mutants-ci.log dv/mutants/run $(MUTANT_CI_UNITS)
 
 # Synthesis and timing of one unit or the whole block, not in CI
 UNIT    ?= pk_fic

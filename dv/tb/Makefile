@@ -5,19 +5,20 @@
 ROOT  := $(abspath ../..)
 BUILD := $(ROOT)/build/tb
 JOBS  ?= $(shell nproc)
-# Compile jobs of one build, halved while the three builds of run go at once.
-# Verilator groups its output into as many files as it has compile jobs, so
-# those builds keep the grouping of a whole-machine build (OUTPUT_GROUPS)
-# rather than compile a few much larger files.
+# Job slots of run when no job server is given. Under make -j the builds and
+# runs take the slots of the calling make instead, and BUILD_JOBS applies
+# only to a build started without one.
 BUILD_JOBS ?= $(JOBS)
-SHARED_JOBS := $(shell echo $$(( ($(JOBS) + 1) / 2 )))
-OUTPUT_GROUPS ?=
+# Verilator groups the model into this many files per speed class whatever
+# the core count, so every machine compiles the same files.
+OUTPUT_GROUPS ?= 8
 LIST  ?= $(CURDIR)/tests.list
 MESH_LIST ?= $(CURDIR)/mesh.list
 MACRO_LIST ?= $(CURDIR)/macros.list
+THREE_LIST ?= $(CURDIR)/three.list
 
 # A list chosen on the command line runs alone; the default list brings the
-# mesh and macro-model lists with it
+# mesh, macro-model and three-device lists with it
 RUN_MESH := $(if $(filter $(CURDIR)/tests.list,$(LIST)),1)
 
 TB_SV   := dv/tb/tb_if.sv dv/tb/tb_pkg.sv dv/tb/tb_top.sv
@@ -32,27 +33,28 @@ RTL_DEPS = $(shell find $(ROOT)/rtl -name '*.sv' -o -name '*.svh' -o -name '*.f'
 # Small output files and functions at -O1 build the two devices about eight
 # times faster than the defaults and simulate about 15 % slower.
 VFLAGS := --binary --timing --assert --timescale 1ps/1ps --x-assign unique --x-initial unique \
-          -Wno-fatal -Wno-lint -Wno-style --top-module tb_top -j $(BUILD_JOBS) \
-          --output-split 4000 --output-split-cfuncs 400 $(if $(OUTPUT_GROUPS),--output-groups $(OUTPUT_GROUPS)) \
+          -Wno-fatal -Wno-lint -Wno-style --top-module tb_top --build-jobs $(BUILD_JOBS) \
+          --output-split 4000 --output-split-cfuncs 400 --output-groups $(OUTPUT_GROUPS) \
           +incdir+dv/tb -CFLAGS "-O1 -I$(ROOT)/dv/cmodel" -LDFLAGS "-lz"
 # Compile without the precompiled header: a header that the compiler
 # finds unusable (seen under load) otherwise fails the build.
 VFLAGS += -MAKEFLAGS "VK_PCH_I_FAST= VK_PCH_I_SLOW="
 
-.PHONY: all run run-fabric run-mesh run-macros build build-mesh build-macros cmodel selftest \
-        selftest-build perf perf-build clean
+.PHONY: all run run-fabric run-mesh run-macros run-three build build-mesh build-macros build-three cmodel \
+        selftest selftest-build perf perf-build clean
 
 all: run
 
 # C model self-test, then each simulator and its listed runs. The mesh and
 # macro-model builds go alongside the fabric one, so that their runs do not
-# wait for the whole fabric list.
+# wait for the whole fabric list. Without a job server from the caller, one
+# of JOBS slots is made here for all three builds and their runs.
 run:
 	@mkdir -p $(BUILD)
-	@rc=0; \
+	@case "$$MAKEFLAGS" in *jobserver-auth*) slots= ;; *) slots="-j $(JOBS)" ;; esac; \
+	rc=0; \
 	$(MAKE) --no-print-directory cmodel || rc=1; \
-	$(MAKE) --no-print-directory $(if $(RUN_MESH),-j 3 BUILD_JOBS=$(SHARED_JOBS) OUTPUT_GROUPS=$(JOBS)) run-fabric \
-	  $(if $(RUN_MESH),run-mesh run-macros) || rc=1; \
+	$(MAKE) --no-print-directory $$slots run-fabric $(if $(RUN_MESH),run-mesh run-macros run-three) || rc=1; \
 	exit $$rc
 
 run-fabric:
@@ -79,6 +81,16 @@ run-macros:
 	  grep -m5 -E '%Error' $(BUILD)/macros_build.log; rm -f $(BUILD)/macros/Vtb_top; fi; \
 	TB_INITS=rand TB_TAG=macros bash run_tests.sh $(BUILD)/macros/Vtb_top $(MACRO_LIST) $(BUILD)/macros_logs \
 	  $(JOBS) $(BUILD)/macros_build.log
+
+# Three reduced fabric devices on the fabric-element model (TB_THREE), for
+# the tests that need a healthy pair beside a third device
+run-three:
+	@mkdir -p $(BUILD)
+	@if ! $(MAKE) --no-print-directory build-three > $(BUILD)/three_build.log 2>&1; then \
+	  echo "FAIL build: three-device testbench did not build (log $(BUILD)/three_build.log)"; \
+	  grep -m5 -E '%Error' $(BUILD)/three_build.log; rm -f $(BUILD)/three/Vtb_top; fi; \
+	TB_TAG=three bash run_tests.sh $(BUILD)/three/Vtb_top $(THREE_LIST) $(BUILD)/three_logs $(JOBS) \
+	  $(BUILD)/three_build.log
 
 cmodel: $(BUILD)/test_pk_model
 	@$(BUILD)/test_pk_model
@@ -116,6 +128,12 @@ build-mesh: $(BUILD)/mesh/Vtb_top
 $(BUILD)/mesh/Vtb_top: $(TB_DEPS) $(RTL_DEPS)
 	@mkdir -p $(BUILD)
 	cd $(ROOT) && verilator $(VFLAGS) +define+TB_MESH -Mdir $(BUILD)/mesh -f rtl/pk_fic.f $(TB_SV) $(TB_C)
+
+build-three: $(BUILD)/three/Vtb_top
+
+$(BUILD)/three/Vtb_top: $(TB_DEPS) $(RTL_DEPS)
+	@mkdir -p $(BUILD)
+	cd $(ROOT) && verilator $(VFLAGS) +define+TB_THREE -Mdir $(BUILD)/three -f rtl/pk_fic.f $(TB_SV) $(TB_C)
 
 build-macros: $(BUILD)/macros/Vtb_top
 

@@ -5,12 +5,67 @@
 # Usage: run_tests.sh <simulator binary> <test list> <log folder> <jobs> <build log>
 set -u
 
+# -----------------------------------------------------------------------------
+# One run, line <n> of the run file
+# -----------------------------------------------------------------------------
+
+if [ "${1:-}" = --one ]; then
+  IFS='|' read -r name seed init reason extra < <(sed -n "$3p" "$2")
+  label=$name${tag:+/$tag}
+  args="+test=$name +seed=$seed $extra"
+  if [ "$init" = rand ]; then
+    label=$label/rinit
+    args="$args +verilator+rand+reset+2 +verilator+seed+$seed"
+  else
+    args="$args +verilator+rand+reset+0"
+  fi
+  log=$logs/${name}_${seed}_${init}.log
+  if [ ! -x "$bin" ]; then
+    line="FAIL $label seed=$seed: testbench did not build (log $build_log)"
+  else
+    start=$SECONDS
+    timeout "$limit" "$bin" $args > "$log" 2>&1
+    rc=$?
+    printf '%s\t%s\t%s\n' "$((SECONDS - start))" "$label" "$seed" >> "$logs/times.txt"
+    line=$(grep -E '^(PASS|FAIL) ' "$log" | tail -n 1)
+    if [ -z "$line" ]; then
+      why=$(grep -m1 -E '%Error|Assertion|ERROR' "$log" | cut -c1-200)
+      if [ $rc -eq 124 ]; then
+        why="no result within ${limit} s (exit status $rc)"
+      else
+        why="simulator exited with status $rc and no result line${why:+, $why}"
+      fi
+      line="FAIL $name seed=$seed: $why"
+    elif [ $rc -ne 0 ] && [[ "$line" == PASS* ]]; then
+      line="FAIL $name seed=$seed: simulator exited with status $rc after PASS"
+    fi
+    line=${line/ $name / $label }
+    case "$line" in
+      PASS*) ;;
+      *) line="$line (log $log)" ;;
+    esac
+  fi
+  if [ -n "$reason" ]; then
+    case "$line" in
+      PASS*) line="XPASS${line#PASS} known issue no longer seen: $reason" ;;
+      FAIL*) line="XFAIL${line#FAIL} [known issue: $reason]" ;;
+    esac
+  fi
+  echo "$line"
+  exit 0
+fi
+
+# -----------------------------------------------------------------------------
+# Run list
+# -----------------------------------------------------------------------------
+
 bin=$1
 list=$2
 logs=$3
 jobs=$4
 build_log=$5
 limit=${TB_RUN_LIMIT:-900}
+tag=${TB_TAG:-}
 
 mkdir -p "$logs"
 runs=$logs/runs.txt
@@ -43,64 +98,44 @@ while read -r name seeds; do
   done
 done < "$list"
 
-run_one() {
-  local name=$1 seed=$2 init=$3 reason=$4 extra=$5
-  local label=$name${tag:+/$tag}
-  local args="+test=$name +seed=$seed $extra"
-  if [ "$init" = rand ]; then
-    label=$label/rinit
-    args="$args +verilator+rand+reset+2 +verilator+seed+$seed"
-  else
-    args="$args +verilator+rand+reset+0"
-  fi
-  local log=$logs/${name}_${seed}_${init}.log
-  local line
-  if [ ! -x "$bin" ]; then
-    line="FAIL $label seed=$seed: testbench did not build (log $build_log)"
-  else
-    local start=$SECONDS
-    timeout "$limit" "$bin" $args > "$log" 2>&1
-    local rc=$?
-    printf '%s\t%s\t%s\n' "$((SECONDS - start))" "$label" "$seed" >> "$logs/times.txt"
-    line=$(grep -E '^(PASS|FAIL) ' "$log" | tail -n 1)
-    if [ -z "$line" ]; then
-      local why
-      why=$(grep -m1 -E '%Error|Assertion|ERROR' "$log" | cut -c1-200)
-      if [ $rc -eq 124 ]; then
-        why="no result within ${limit} s (exit status $rc)"
-      else
-        why="simulator exited with status $rc and no result line${why:+, $why}"
-      fi
-      line="FAIL $name seed=$seed: $why"
-    elif [ $rc -ne 0 ] && [[ "$line" == PASS* ]]; then
-      line="FAIL $name seed=$seed: simulator exited with status $rc after PASS"
-    fi
-    line=${line/ $name / $label }
-    case "$line" in
-      PASS*) ;;
-      *) line="$line (log $log)" ;;
-    esac
-  fi
-  if [ -n "$reason" ]; then
-    case "$line" in
-      PASS*) line="XPASS${line#PASS} known issue no longer seen: $reason" ;;
-      FAIL*) line="XFAIL${line#FAIL} [known issue: $reason]" ;;
-    esac
-  fi
-  echo "$line"
-}
-export -f run_one
-tag=${TB_TAG:-}
+# -----------------------------------------------------------------------------
+# Runs as make targets
+# -----------------------------------------------------------------------------
+
+# The runs are targets of a generated makefile, in list order. Under a make
+# that has a job server they take its job slots, so the runs share the
+# machine with the builds and the other lists instead of adding jobs of
+# their own.
+script=$(cd "$(dirname "$0")" && pwd)/$(basename "$0")
+count=$(wc -l < "$runs")
+{
+  printf 'all:'
+  for ((n = 1; n <= count; n++)); do printf ' run%d' "$n"; done
+  printf '\n.PHONY: all'
+  for ((n = 1; n <= count; n++)); do printf ' run%d' "$n"; done
+  printf '\n'
+  for ((n = 1; n <= count; n++)); do
+    printf 'run%d:\n\t@bash %s --one %s %d\n' "$n" "$script" "$runs" "$n"
+  done
+} > "$logs/runs.mk"
+
+slots="-j $jobs"
+[[ "${MAKEFLAGS:-}" == *jobserver-auth* ]] && slots=""
 export bin logs build_log limit tag
 
 results=$logs/results.txt
-tr '\n' '\0' < "$runs" | xargs -0 -P "$jobs" -I{} bash -c 'IFS="|" read -r n s i r e <<< "{}"; run_one "$n" "$s" "$i" "$r" "$e"' \
-  | tee "$results"
+# shellcheck disable=SC2086
+make --no-print-directory -s -k $slots -f "$logs/runs.mk" | tee "$results"
 
 passed=$(grep -c '^PASS ' "$results")
 failed=$(grep -c '^FAIL ' "$results")
 xfailed=$(grep -c '^XFAIL ' "$results")
 xpassed=$(grep -c '^XPASS ' "$results")
+runs_seen=$(grep -c -E '^(X?PASS|X?FAIL) ' "$results")
+if [ "$runs_seen" -ne "$count" ]; then
+  echo "FAIL top: $runs_seen results for $count runs of $(basename "$list")"
+  failed=$((failed + 1))
+fi
 echo "top: $xfailed known issues, $xpassed known issues not seen"
 echo "top: $passed passed, $failed failed"
 # A known issue that no longer shows fails the run when TB_XPASS_FAILS is set

@@ -19,7 +19,9 @@ VERILATOR_FLAGS += -MAKEFLAGS "VK_PCH_I_FAST= VK_PCH_I_SLOW="
 RUNS := flops_1_0 flops_2_2 macros_3_2
 
 JOBS      ?= 3
+ifeq ($(findstring jobserver-auth,$(MAKEFLAGS)),)
 MAKEFLAGS += -j$(JOBS)
+endif
 
 .PHONY: all clean
 .SECONDEXPANSION:

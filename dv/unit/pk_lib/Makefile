@@ -25,7 +25,9 @@ RUNS := crc_1_0 crc_2_2 \
 # The builds are independent, so they run in parallel even when the top
 # level calls this directory on its own
 JOBS      ?= 4
+ifeq ($(findstring jobserver-auth,$(MAKEFLAGS)),)
 MAKEFLAGS += -j$(JOBS)
+endif
 
 .PHONY: all clean
 .SECONDEXPANSION:

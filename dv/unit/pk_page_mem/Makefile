@@ -21,7 +21,9 @@ VERILATOR_FLAGS += -MAKEFLAGS "VK_PCH_I_FAST= VK_PCH_I_SLOW="
 # The builds are independent, so they run in parallel even when the top
 # level calls this directory on its own
 JOBS      ?= 4
+ifeq ($(findstring jobserver-auth,$(MAKEFLAGS)),)
 MAKEFLAGS += -j$(JOBS)
+endif
 
 .PHONY: all clean
 .SECONDEXPANSION:

@@ -74,7 +74,8 @@ the known issues say otherwise.
 
 The test command is `make ci`, which runs `make lint`, `make elab`, `make test` and
 `make mutants-ci`. `.ci/run` installs the Debian packages it needs and calls it. The
-tools are Verilator 5.052, slang, Yosys with `read_slang`, and a C compiler with zlib.
+tools are Verilator 5.052, slang, Yosys with `read_slang`, a C compiler with zlib, and
+ccache, through which the Verilator builds of `make ci` compile.
 
 | Target | What it runs |
 |---|---|
