@@ -142,13 +142,14 @@ entries.
 =========
 
 ``make -C dv/tb`` runs the C model self-test and then builds three simulators
-at once, each with half of the compile jobs and the output grouping of a
-whole-machine build: the fabric configuration in ``build/tb/rtl``, the mesh
-configuration in ``build/tb/mesh`` (section 1.3) and the fabric configuration
-on the macro models in ``build/tb/macros`` (section 2.1). Each list starts as
-soon as its simulator is built. Every entry of ``dv/tb/tests.list`` runs twice,
-once from the default state and once from random initial state
-(``+verilator+rand+reset+2 +verilator+seed+N``), on all cores. The list holds
+at once, each grouped into 8 files per speed class: the fabric configuration
+in ``build/tb/rtl``, the mesh configuration in ``build/tb/mesh`` (section 1.3)
+and the fabric configuration on the macro models in ``build/tb/macros``
+(section 2.1). Their compiles and runs share the job slots of the calling make
+(``make -j``), or ``JOBS`` slots, every core by default, when it has none. Each
+list starts as soon as its simulator is built. Every entry of
+``dv/tb/tests.list`` runs twice, once from the default state and once from
+random initial state (``+verilator+rand+reset+2 +verilator+seed+N``). The list holds
 the longest tests first, so that a long run does not start last. Each run
 prints one line, ``PASS <test> seed=<n>`` or ``FAIL <test> seed=<n>:
 <reason>``, and the random-state runs carry ``/rinit`` after the test name. A
@@ -217,25 +218,97 @@ same models as well.
 2.2 Continuous integration
 --------------------------
 
-``make ci`` runs ``mutants-ci``, ``test``, ``lint`` and ``elab``, in that order,
-so that under ``make -j`` the longest jobs start first. ``.ci/run`` calls it
-with ``-k -j`` on every core and ``--output-sync=target``, and counts the
-``PASS``, ``FAIL`` and ``XFAIL`` lines. The top Makefile runs each unit
-testbench, the top-level testbench and the mutant script through one wrapper,
-which keeps the output in ``build/test/<name>.log``. A simulator that crashes
-prints no result, so when one of them exits non-zero without a ``FAIL`` line,
-the wrapper prints one that names it, its exit status and the targets that make
-reported as failed, for example ``FAIL pk_egr_sched: exited with status 2 and
-no result line, failed run-macros (Error 1)``. ``.ci/run`` does the same for
-``make ci`` as a whole.
+``make ci`` runs ``test-top``, ``mutants-ci``, ``elab``, ``test-units`` and
+``lint``. ``.ci/run`` installs the Debian packages it uses (``zlib1g-dev``,
+``make``, ``g++`` and ``ccache``), fails when Verilator, slang, Yosys or ccache
+is missing, and calls ``make ci`` with ``-k``, ``--output-sync=target`` and one
+job slot per core (``CI_JOBS=<n>`` gives another number). It then counts the
+``PASS``, ``FAIL`` and ``XFAIL`` lines and prints the wall time of ``make ci``.
 
-Most of the time of ``make ci`` goes to Verilator builds: the three top-level
-simulators, the three builds of pk_buf, and in ``mutants-ci`` one build of the
-whole two-device testbench for each of its four rows on that testbench and two
-pk_buf builds for each pk_buf row. The elaboration of the full builds by Yosys
-is the longest single job outside them. A two-core machine runs the same jobs
-one after another, so its time is close to the sum of their processor time
-divided by two.
+Every job of the run takes a slot of the job server of that one make, so the
+machine is never loaded past its slots. Verilator's own make joins the job
+server for the C++ compile of each model. The runs of the top-level lists and
+the mutant rows are targets of makefiles that ``dv/tb/run_tests.sh`` and
+``dv/mutants/run`` generate, and these join it as well. The unit Makefiles of
+pk_lib, pk_page_mem and pk_egr_tx set a ``-j`` of their own, so ``make ci``
+calls every unit Makefile with ``JOBS=1``, and those three build one model at a
+time on two compile jobs. The top-level builds start first, because they and
+their lists form the longest chain, then the mutant rows and the Yosys
+elaboration, whose full builds are the longest single jobs.
+
+Each Verilator build compiles through ccache, with the cache in
+``build/ccache`` and paths hashed relative to the repository. The Verilator
+runtime library, which every model compiles, and the C sources of the testbench
+are then compiled once for each set of compiler flags, and a mutant copy takes
+from the cache every file it shares with the tree. No model is compiled twice
+in one run, because the unit testbenches, the three top-level simulators and
+the mutant copies are all different models.
+
+The top Makefile runs each unit testbench, the top-level testbench and the
+mutant script through one wrapper, which keeps the output in
+``build/test/<name>.log``. A simulator that crashes prints no result, so when
+one of them exits non-zero without a ``FAIL`` line, the wrapper prints one that
+names it, its exit status and the targets that make reported as failed, for
+example ``FAIL pk_egr_sched: exited with status 2 and no result line, failed
+run-macros (Error 1)``. ``.ci/run`` does the same for ``make ci`` as a whole.
+``dv/tb/run_tests.sh`` fails a list when a run gives no result line at all.
+
+The following table lists what runs in CI and what runs only in the longer
+targets.
+
+==========================  ====  ==============================================================
+Target                      CI    Content and reason
+==========================  ====  ==============================================================
+``make test``               yes   every run of the unit Makefiles, and every entry of
+                                  ``tests.list``, ``mesh.list`` and ``macros.list`` from both
+                                  initial states, each at its full length
+``make mutants-ci``         yes   the mutant rows of the library, pk_buf, pk_ing_rx and pk_seg
+``make lint``               yes   Verilator and slang on the four builds
+``make elab``               yes   Yosys on the four builds
+``make perf``               no    two full-profile devices, whose build alone takes about 17
+                                  minutes and whose runs take up to an hour
+``make mutants``            no    the rows of the units whose share has not joined CI
+``make -C dv/tb selftest``  no    the testbench against a behavioural device, which checks the
+                                  testbench rather than the RTL
+``make model``              no    the rumur models of the control protocol
+``make synth``              no    synthesis and timing of one unit
+==========================  ====  ==============================================================
+
+No test runs shorter in CI than outside it, so no longer target repeats a CI
+test at a greater length. The longest runs of ``tests.list`` reach their
+conditions only at their present lengths. ``seq_wrap`` must carry more than
+2^14 cells of one context to wrap, ``perf_isolation`` needs its 60,000-cycle
+window (section 5.3), and ``perf_fairness`` measures over the 30,000-cycle
+window of the target.
+
+The run before the shared job server, on 8 cores, took 2,359 s. Every make
+then set a ``-j`` of its own, so up to about 40 processes shared the cores,
+while the three top-level builds shared the three slots of their own make and
+compiled about one file at a time. They took about 1,600 s each before their
+lists could start. The pk_reo unit, started late, ended that run at 2,358 s.
+
+The following table gives the processor time of the largest jobs, each
+measured alone on the present tree.
+
+=====================================  ==============  =========================================
+Job                                    Processor time  Note
+=====================================  ==============  =========================================
+top-level build (one of three, and     about 480 s     57 MB of C++ in 16 grouped files and 41
+one per top-level mutant row)                          support files
+fabric list, 84 runs                   about 2,600 s   runs of 16 to 96 s, ``seq_wrap`` longest,
+                                                       42 runs measured and the rest scaled
+mesh list, 8 runs                      about 530 s     scaled from the wall times of the run
+                                                       before
+elaboration of a full build            about 265 s     one process
+pk_reo build (one of three)            about 340 s     most of it one grouped file at ``-Os``
+lint, four builds                      about 155 s
+=====================================  ==============  =========================================
+
+A whole run needs an estimated 12,000 s of processor time, of which the four
+top-level mutant rows take about 2,500, so on 8 free cores it cannot end much
+before 1,500 s, and a machine with fewer cores takes longer in proportion. The
+wall time of a run with the job server has not been measured on a free
+machine.
 
 3 Checks
 ========
@@ -253,8 +326,15 @@ Check                                           Source of the rule
 egress beat held until taken, ``tkeep`` full    interface specification, section 4.2
 before the last beat and contiguous on it,
 ``tuser`` constant within a packet
-at most 6 packets start on a port after its     interface specification, section 4.2
-xoff bit rises, while it stays high
+from an edge that samples a port's xoff bit     interface specification, section 4.2
+high, while it stays high, at most 6 packets
+of the port start, each on one of the first 6
+beats presented from that edge, and with
+``i_egr_tready`` high from the edge each
+starts by the seventh cycle
+a reset of either domain starts at least 16     interface specification, section 8
+``i_pclk`` cycles after the end of the last
+reset of that device (a check of the tests)
 in-order, exactly-once delivery with the        interface specification, section 7.1
 accepted bytes, class and source system port
 frame format, CRC and link credits on every     interface specification, sections 5.1 to 5.4
@@ -367,10 +447,15 @@ Test                    Stimulus and checks                                     
 ``regs``                reset values of every configuration register, write     register reference,          passes
                         masks, byte strobes, unlisted addresses answered with   sections 1 to 3
                         ``pslverr``, table writes and reads. A ``VOQ_MIN``
-                        write may be refused only when it raises the
-                        minimum, and a minimum beyond the whole buffer must
-                        be. A refusal completes with ``pslverr``, keeps the
-                        entry and leaves the minimum in force in
+                        write may be refused only when it raises the minimum,
+                        and a minimum beyond the whole buffer must be. With
+                        every reserved-flow slot taken by one-page minimums,
+                        each of which must be granted on the empty buffer, a
+                        minimum for a further VOQ is refused and its entry
+                        reads zero, a raise and a smaller minimum are kept,
+                        and once a slot is released the refused minimum is
+                        granted. A refusal completes with ``pslverr``, keeps
+                        the entry and leaves the minimum in force in
                         ``TBL_RDATA``.
 ``main_random``         600 random packets from each device to both devices,    interface specification,     passes
                         1 % to unmapped ports, random sizes and gaps, egress    sections 4, 5 and 7
@@ -386,27 +471,30 @@ Test                    Stimulus and checks                                     
                         on the other                                            back-to-back counts)
 ``jumbo``               9,216-byte packets in every direction                   interface specification,     passes
                                                                                 section 4.1
-``xoff_hold``           one port of device 2 held in xoff for 5,000 cycles      interface specification,     passes
-                        while both devices send to it and to a second port,     section 4.2
-                        both with ``PAUSE_THRESHOLD`` 65,536, then six rises
+``xoff_hold``           one port of device 2 held in xoff for 5,000 cycles      interface specification,     passes: latest start
+                        while both devices send to it and to a second port,     section 4.2                  on beat 6 and in cycle
+                        both with ``PAUSE_THRESHOLD`` 65,536, then six rises                                 6
                         of xoff on it as egress ``tready`` returns after 1,500
                         cycles low, with more than 6 packets of 64 bytes
-                        waiting at device 2 for the port. At most 6 packets
-                        start on the port from the cycle its xoff bit is
-                        sampled high, the second port delivers at least 100
-                        packets in 4,000 cycles, and nothing overflows.
+                        waiting at device 2 for the port. The bound of section
+                        3.1 holds from every edge that samples the bit high
+                        (packets, beats and cycles), the second port delivers
+                        at least 100 packets in 4,000 cycles, and nothing
+                        overflows.
 ``oversize``            packets of 9,217 to 12,216 bytes among normal traffic   interface specification,     passes
                                                                                 section 7.2
-``crc_recovery``        data cells corrupted toward both devices (eight per     design review L2             fails from random
-                        round on one link, over twice the link's credits),                                   state: 2 admitted
-                                                                                                             packets neither
-                                                                                                             delivered nor
-                                                                                                             counted, passes from
-                                                                                                             zero state
-                        cells from the devices dropped as corrupted, words of
+``crc_recovery``        data cells corrupted toward both devices (eight per     design review L2 and A1;     passes from both
+                        round on one link, over twice the link's credits),      interface specification,     states, 4,080 of 4,080
+                        cells from the devices dropped as corrupted, words of   section 6.1                  bytes settled
                         unknown type. Afterwards every link must carry at
                         least 15 % of the data cells, and a sweep of one
-                        packet per context lets the losses be counted.
+                        packet per context lets the losses be counted. Once
+                        earlier charges have settled, four packets of 1,000
+                        bytes on a fresh VOQ from device 1 are corrupted on
+                        their way into device 2 and a fifth exposes the gap.
+                        ``REO_LOSS_DROP`` of their class must rise by four and
+                        ``SCHED_SETTLED_BYTES`` of device 2 by exactly their
+                        cost within the retirement bound.
 ``link_loss_all``       all four links of device 2 fail for 8,000 cycles        design review B8, corner     fails: device 1's
                         with traffic queued toward it. Cells toward it must     case: a link failing with    own ports carry
                         be counted as ``FTX_NO_ROUTE`` or ``FTX_LINK_DOWN``,    cells in flight; isolation   57,217 bytes in the
@@ -428,9 +516,19 @@ Test                    Stimulus and checks                                     
                         and counter is at its reset value, a packet held on
                         the ingress port through the reset is counted as
                         unmapped, and traffic resumes after reconfiguration.
-``reset_core_one``      core reset of device 2 alone in mid-traffic, then       corner case: a peer device   passes
-                        reconfiguration and Sync. Packets of the other device   reset under traffic
-                        to its own ports must not be lost.
+``reset_core_one``      core reset of device 2 alone in mid-traffic, started    corner case: a peer device   passes, longest
+                        16 ``i_pclk`` cycles after the end of an APB reset      reset under traffic;         ingress stall 0
+                        with accesses in flight, and an APB reset 16            interface specification,     cycles;
+                        ``i_pclk`` cycles after the end of the core reset,      sections 6.4 and 8           ``+own_progress``
+                        cutting ``SCRATCH`` writes. Every access completes, a                                fails (2 of 9 windows
+                        cut write has no effect and the first access after                                   empty before the Sync)
+                        each reset completes normally. After reconfiguration
+                        and Sync, device 1's ingress must not hold a beat
+                        longer than twice its longest wait before the reset
+                        (200 cycles at least) until 2,000 cycles after the
+                        peer-reset pass. The entry with ``+own_progress`` also
+                        requires device 1's own ports to receive traffic in
+                        every 2,000-cycle window.
 ``reset_core_twice``    device 2 reset, synchronized, and reset again within    design review R6, control    passes
                         the guard time of that sync (checked), under traffic.   protocol section 3
                         The second sync must start a new session, and every
@@ -442,32 +540,37 @@ Test                    Stimulus and checks                                     
                         for device 1, its ``BUF_PKT_FLUSHED`` since the ack,
                         because the peer-reset pass may flush a VOQ that
                         took a packet after the full sync.
-``egress_small``        600 packets of 64 and 257 bytes from device 1 to one    architecture plan, section   passes
-                        port of device 2 held in xoff for 30,000 cycles, with   6.3
-                        small packets to its other ports under random xoff, at
-                        the reset pause thresholds. ``EGR_DROP_OVERFLOW``
+``egress_small``        600 packets of 64 and 257 bytes from device 1 to one    architecture plan, section   passes, 319 of 600
+                        port of device 2 held in xoff for 30,000 cycles, with   6.3; design review A3        packets reach the held
+                        small packets to its other ports under random xoff, at                               port
+                        the reset pause thresholds. The packets take 800
+                        pages, so counted in pages the port must pause with
+                        some of them still at device 1. ``EGR_DROP_OVERFLOW``
                         stays zero and the packets to the held port arrive in
-                        order after the xoff. Those that wait at device 1
-                        once the port's threshold is reached may be refused
-                        at admission, so no more may be missing than device 1
+                        order after the xoff. Those that wait at device 1 once
+                        the port's threshold is reached may be refused at
+                        admission, so no more may be missing than device 1
                         refused.
 ``saturate_ctrl``       both directions saturated with mixed sizes while the    architecture plan, section   passes
                         four planes limit their control class to one cell per   8 (control class)
                         16, 64, 128 and 256 cycles. Both devices deliver in
                         every 4,000-cycle window, and every admitted packet
                         is delivered.
-``flush_voq``           four VOQs toward a port in xoff and one toward a port   corner case: a VOQ flush     passes
-                        that flows flushed through ``FLUSH`` while they hold    while credits are
-                        packets. ``BUF_PKT_FLUSHED`` equals the missing         outstanding
-                        packets of those VOQs, no other VOQ loses a packet,
-                        and the credit invariant holds.
-``setup_port``          a reserved flow whose VOQ port differs in its low       interface specification,     fails from zero
-                        five bits from its egress port, with the egress port    section 6; control protocol  state: device 2 stops
-                        written to ``SETUP_PEER`` [12:8]. The Setup must name   section 2                    crediting the granted
-                        the egress port, and a second flow to that port that                                 flow's VOQ, and 10 of
-                        would exceed its rate together with the first must be                                21 packets are
-                        refused. Packets on the first flow's VOQ are then                                    neither delivered nor
-                        delivered across its teardown.                                                       counted
+``flush_voq``           four VOQs toward a port in xoff and one toward a port   corner case: a VOQ flush     passes, credit seen
+                        that flows, flushed through ``FLUSH`` while they hold   while credits are            108 cycles before the
+                        packets, as soon as a credit for the flowing VOQ is     outstanding                  flush
+                        seen on the fabric. ``BUF_PKT_FLUSHED`` equals the
+                        missing packets of those VOQs, no other VOQ loses a
+                        packet, and the credit invariant holds.
+``setup_port``          a reserved flow whose VOQ port differs in its low five  interface specification,     passes from both
+                        bits from its egress port, with the egress port         section 6; control protocol  states
+                        written to ``SETUP_PEER`` [12:8]. The Setup must name   section 2
+                        the egress port, a second flow to that port that would
+                        exceed its rate together with the first must be
+                        refused, and a flow of three quarters of the rate of
+                        the port that the low bits name must be granted.
+                        Packets on the first flow's VOQ are then delivered
+                        across its teardown.
 ``status_off_lost``     every control cell of device 1 holding the flow status  design review L1             passes from both
                         OFF of one VOQ is dropped until its last packet has                                  states in the
                         arrived, with ``PAUSE_THRESHOLD`` 65,536 at the                                      last full run
@@ -529,12 +632,15 @@ Test                    Stimulus and checks                                     
                         flow then takes a third 9,216-byte packet below its
                         minimum. All three packets of each flow are delivered
                         intact.
-``peer_reset_mix``      core reset of device 2 under traffic while device 1     corner case: a peer device   passes
-                        holds a reserved flow toward it, both devices send      reset under traffic
+``peer_reset_mix``      core reset of device 2 under traffic while device 1     corner case: a peer device   passes, ingress stall
+                        holds a reserved flow toward it, both devices send      reset under traffic          at most 1 cycle
                         multicast to groups with members on both, and credits
                         are outstanding. After Sync the flow is reported not
                         granted, a flow of seven eighths of the port is
-                        granted, and traffic resumes.
+                        granted, and traffic resumes. Device 1's ingress must
+                        not hold a beat longer than twice its longest wait
+                        before the reset (200 cycles at least) until 2,000
+                        cycles after the peer-reset pass.
 ``seq_wrap``            one context from device 1 to device 2 carries over      corner case: sequence wrap   passes
                         17,000 cells (about 140,000 cycles) at the largest      inside a full reorder
                         skew, and a cell lost on the wire 120 cells before the  window
@@ -600,6 +706,50 @@ Test                  Stimulus and checks                                     Co
                       configuration and Sync again, and every pair must
                       deliver within 8,000 cycles of the restart
 ====================  ======================================================  ===========================  ======================
+
+4.2 Three-device build
+----------------------
+
+The specification requires that with three or more devices the traffic
+between the healthy devices keeps its rate within 1 % through one peer's
+reset, which two devices cannot show. The ``TB_THREE`` define builds the
+same testbench with three reduced fabric devices (ids 1, 2 and 3) on the
+fabric-element model, in ``build/tb/three``, and ``make -C dv/tb run-three``
+runs ``dv/tb/three.list`` on it, with logs in ``build/tb/three_logs`` and
+``/three`` after the test name. The two-device build does not change with
+it. Every device is configured, checked and reset as in the two-device
+tests, the fabric model and the scoreboard follow all three, and the end
+checks of section 3.2 cover every pair.
+
+The following table lists the test.
+
+====================  ======================================================  ===========================  ======================
+Test                  Stimulus and checks                                     Covers                       Status
+====================  ======================================================  ===========================  ======================
+``peer_reset_rate``   devices 1 and 2 exchange paced traffic at               requirements, isolation      passes at 40 Gb/s
+                      ``+peer_rate`` (40 Gb/s by default) each way over two   through a peer reset;        (seeds 51 and 52, both
+                      ports, and device 3 sends half that rate to each of     interface specification,     states, changes -0.11
+                      them and receives the same from each, in class 2 with   section 6.4                  to +0.61 %); fails at
+                      lengths of 64, 1,500, 300, 700 and 129 bytes in turn.                                60 Gb/s (seed 53)
+                      Device 3 then takes a core reset and comes back
+                      through Sync. The 1-to-2 and 2-to-1 rates are measured
+                      at the egress between packet ends, in a window of
+                      40,000 cycles before the reset (``+window``), one from
+                      the reset to 20,000 cycles after the Sync (``+tail``),
+                      which covers the peer-reset pass, and one of 40,000
+                      cycles after that. Each must differ from the window
+                      before by less than 1 %, the window before must carry
+                      at least 97 % of the offered rate, and every packet
+                      between 1 and 2 accepted from the window before on
+                      must be delivered.
+====================  ======================================================  ===========================  ======================
+
+Windows of 20,000 cycles gave changes of up to 0.96 % on a run that passes with
+40,000-cycle windows (seed 51 from random state), so the list uses 40,000. Packets
+that devices 1 and 2 accept toward device 3 before its Sync may leave on the old
+session's credit and be dropped at device 3 as cells of an unsynchronized source,
+which are counted per cell. They join the reset allowance of the drop balance, as
+in ``peer_reset_ctx`` (140 to 144 packets in the passing runs).
 
 5 Target measurements
 =====================
@@ -882,8 +1032,9 @@ Target                  Rows
                         ``make ci``: the library, pk_buf, pk_ing_rx and pk_seg
 ======================  ==============================================================
 
-``make mutants-ci`` runs four rows at once, those on the two-device testbench
-first, because each of them builds the whole testbench. A row may take an hour
+The rows share the job slots of the calling make, or ``MUTANT_JOBS`` slots,
+every core by default, when it has none. The rows on the two-device testbench
+start first, because each of them builds the whole testbench. A row may take an hour
 of wall clock (``MUTANT_TIMEOUT``) before it is stopped as a time-out. A row
 whose test exits non-zero with no ``FAIL`` line in its simulation logs is
 reported as ``FAIL`` with its exit status, never as a kill.
@@ -905,4 +1056,7 @@ are measured with two devices only (section 5): fairness with eight sources
 instead of sixteen, the reserved-flow latency at 2:1 instead of 4:1, and
 isolation for one blocked port at a load that two devices can offer. The
 reference-model peer devices are not built. The macro-model build runs one test
-on one seed.
+on one seed. The three-device build (section 4.2) runs one test, so no other
+test sees a receiver that takes cells from two remote sources at once, and the
+register crossing's own check of the reset spacing lies in the RTL, where the
+testbench only keeps the rule and runs resets at its earliest point.
