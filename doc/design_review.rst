@@ -149,6 +149,13 @@ A6    Two VOQ ports that name one destination port share   minor     the specifi
 A7    A source reset that starts while the register        minor     the specification requires 16 ``i_pclk`` cycles       pk_lib ``cdc`` cases, second resets at the
       crossing comes up leaves a stale echo, and the next            between the end of one reset and the start of the     earliest point the rule allows
       word is discarded at the destination                           next, checked by an assertion
+A10   Both devices declare each other lost and             minor     a declaration keeps both epochs, and the next full    ``make model`` (pk_sync,
+      resynchronize, and the lower id answers from the               sync advances from them. Only core reset and a        ``RULE_LOSS_KEEPS_EPOCHS``); top-level
+      reset epochs, so the new session repeats the epochs            disable set them to 0. The epochs can still repeat    ``peer_loss_twice`` (its epoch check; the test is a
+      of the session before and only the hold-off keeps              when the answerer was reset, when a full sync whose   known failure on its credit checks)
+      old messages out                                               ack was lost put the requester ahead, or after three
+                                                                     lost acks wrap them, which the hold-off and guard
+                                                                     time cover (control protocol, section 3.5)
 ====  ===================================================  ========  ====================================================  ===================================================
 
 The protocol models found further faults, which the control protocol document lists

@@ -84,15 +84,12 @@ Single reorder context at 400 Gb/s          560 Gb/s (0.91 beats per cycle) in t
                                             (``perf_context``)
 Three-card mesh bandwidth (design review    not measured. Four links per peer carry 199.7 Gb/s against the
 B7)                                         216.7 Gb/s needed at 9,216 bytes.
-Unit cells, about 60,000 at the reduced     missed by pk_reo (93,398) and pk_buf (64,709); pk_egr_tx (62,330)
-profile                                     and pk_egr_sched (61,291) are just over (``make synth``, timing
+Unit cells, about 60,000 at the reduced     missed by pk_reo (81,918 after a second attempt); every other unit
+profile                                     is within it (``make synth``, timing document section 4)
+200 ps slack after repair at both           met by every unit measured, the smallest margin +218.5 (pk_voq,
+profiles                                    full). pk_reo has no full-profile figure (``make synth``, timing
                                             document section 4)
-200 ps slack after repair at both           missed at the full profile by pk_egr_sched (+164.4, paths of 21
-profiles                                    levels) and pk_ing_rx (+198.8, paths of 23 levels). pk_reo has no
-                                            full-profile figure, and the full figures of pk_ing_sched and pk_seg
-                                            predate their last change (``make synth``, timing document
-                                            section 4)
-``pk_fic`` synthesized as a whole           not run
+``pk_fic`` synthesized as a whole           not run, because pk_reo is over the unit cell target
 Layout (``make pnr``)                       not run
 Coverage and formal in CI                   not in CI. ``make model`` runs the protocol models outside CI.
 Mutants in CI                               the rows of the library, pk_buf, pk_ing_rx and pk_seg run in CI (``make mutants-ci``); the
@@ -113,7 +110,8 @@ the reduced mesh build has one peer group only.
 ===================
 
 The following table lists the mutant rows that no test catches yet. Each is a
-deliberate test bug applied only to a copy, and each waits for a test.
+deliberate test bug applied only to a copy, and each waits for a test. Rows 17 and 20
+left the table because the lines they changed are gone from the RTL.
 
 =====  =======================================================================================
 Row    Reason
@@ -121,11 +119,6 @@ Row    Reason
 14     Every link that is up counts as announcing. No test keeps a link up without
        announcements and checks that cells still spray over every link that reaches the
        destination.
-17     The reserved-pool extra count starts at all ones and is cleared in the next cycle.
-       The ingress is closed for the table clear in that cycle, so the row is probably
-       equivalent; no proof has been run.
-20     The loss-timeout search pointer starts at all ones instead of zero after reset. The
-       pk_reo unit test did not tell the two apart, and the effect has not been analysed.
 26     The segmenter keeps a peer's recent context writes across that peer's reset.
        ``peer_reset_ctx`` did not catch it; a burst timed to the peer's Sync request is
        the likely test.
@@ -166,10 +159,10 @@ their own benches and that no test yet shows.
   cap at once; a control cell waiting for a busy link holds the shared control input.
   The queue heads' link masks trail the reachability table by one cycle, so a cell can
   go to a link one cycle after that link stopped reaching its device.
-- Outputs not taken straight from a flop: pk_egr_tx's abort ready and pk_regs'
-  command, table and interrupt valids are still gated with the core reset inside the
-  unit. The external
-  handshakes are gated once in ``pk_fic``.
+- Outputs not taken straight from a flop: pk_egr_sched's control-message ready and
+  credit valid are a flop ANDed with the core reset. The external handshakes are
+  gated once in ``pk_fic``. pk_regs' interrupt output can stay high in the first cycle
+  of a core reset.
 - Peer loss and packet accounting: a peer is declared lost after 896 to 1,024 cycles,
   before the loss timeout (1,200 cycles and a tick) can count the gaps, and the
   reorder flush of the resulting peer reset counts cells (``REO_DROP_RESET``), not
@@ -178,10 +171,10 @@ their own benches and that no test yet shows.
   shows about 13). Counting packets on a peer-reset flush as a loss-timeout expiry
   does, or a declaration time above the loss timeout, tick and skew, would close
   most of it. Packets whose cells were all lost cannot be counted at the receiver.
-- After both devices declare each other lost, the next full sync starts from the
-  reset epochs and can repeat the epochs of the session before it, which the control
-  protocol (section 3.4) rules out. It is safe only because the outage outlasts every
-  control-cell delay.
+- A session can still repeat the epochs of the session before when the answering
+  peer was reset, when a full sync whose ack was lost put the requester ahead, or
+  after three lost acks wrap the 2-bit epochs (control protocol, section 3.5). The
+  hold-off and the guard time keep old messages out in these cases.
 - Mesh control traffic: when the link that carries a peer's control cells fails, the
   control moves to another link with 4 control credits against a credit round trip
   of about 1,200 cycles at the mesh skew bound, and the shared pk_ctl cell queue and
@@ -212,3 +205,29 @@ their own benches and that no test yet shows.
 - ``status_off_lost`` keeps dropping the VOQ's OFF messages until the first credit
   for it passes, for at most 6,000 cycles. A scheduler that sends no credit in that
   time fails the test on that check, not on data.
+- Three devices at 60 Gb/s each way between devices 1 and 2 and 30 Gb/s between
+  device 3 and each of them (``peer_reset_rate`` seed 53) carry only 54.6 of 60 Gb/s
+  before any fault, and devices 1 and 2 drop over 100 packets each to the loss
+  timeout with no fault injected. Every control cell toward device 2 takes one fabric
+  link, whose data cells then wait up to 1,536 cycles against a loss timeout of
+  1,200. The fabric-element model applies no backpressure at its output queues, which
+  may add to it.
+- Packets that a device accepts toward a peer before that peer's Sync after its core
+  reset are dropped there as cells of an unsynchronized peer and counted per cell,
+  not per packet.
+- pk_reo serves expired contexts lowest index first, so a high-index context can wait
+  behind lower ones when many expire together.
+- Own-port isolation when the other device loses every link (``link_loss_all``) was
+  measured and analysed. Idle VOQs keep a credit for ``RTT_INTERVAL`` at a charge of
+  about 15,000 bytes, every credit is charged 9,216 bytes for a last packet of any
+  size, and a VOQ takes more credits than its packets need while its OFF is on the
+  way, so about twelve credits fill the reduced device check while the egress buffer
+  is nearly empty, and each device receives 32 to 50 % of the traffic offered to it.
+  A change of the credit rules (no credit kept at an empty VOQ, an overdraft only
+  from a balance of a full credit with a charge for short VOQs, credits only for what
+  is queued) and of the peer-loss accounting (packet indexes continued across
+  sessions, context close messages with an acknowledgment) has been written and
+  reviewed twice with worked cases and a credit-loop model. The second review left
+  amendments (a return that ends a short VOQ's trust, a settle that repairs a lost
+  credits-wanted status, a restart at most once per boot of the peer), so none of it
+  is built yet.

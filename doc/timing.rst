@@ -102,57 +102,62 @@ flow's limit, which each summary states.
 4 Results
 =========
 
-The following table gives every unit of the fabric build at both profiles, each
-measured by ``make synth UNIT=<unit> PROFILE=<profile>``. Cells count the standard
-cells and macros of the synthesized netlist. Slack is the worst setup slack in
-picoseconds at the slow corner, as synthesized and after repair. The cell target
-applies to the reduced profile (about 60,000, so that ``make pnr`` can take each unit
-alone on one machine), and the slack target is 200 ps after repair at both profiles.
-The remark says where a figure predates the unit's present RTL.
+Every figure below was measured by ``make synth UNIT=<unit> PROFILE=<profile>`` on the
+fabric build. Cells count the standard cells and macros of the synthesized netlist,
+flops the flip-flops among them, and area is the netlist area with the macros. Slack
+is the worst setup slack in picoseconds at the slow corner, as synthesized and after
+repair. The cell target applies to the reduced profile (about 60,000, so that layout
+can take each unit alone on one machine), and the slack target is 200 ps after repair
+at both profiles. The following table gives the reduced profile.
 
-==============  =========  ======  ==========  ==========  =======  ======  ==========  ========================
-Unit            Reduced    Macros  Slack       Slack       Full     Macros  Slack       Remark
-                cells              (netlist)   (repaired)  cells    (full)  (full,
-                                                                            repaired)
-==============  =========  ======  ==========  ==========  =======  ======  ==========  ========================
-pk_ing_rx       42,772     57      +400.7      +273.6      85,988   283     +198.8      full misses the slack
-                                                                                        by 1.2 ps
-pk_buf          64,709     268     -333.4      +530.3      169,578  1,889   +446.6      over the cell target;
-                                                                                        full run on an
-                                                                                        intermediate version
-pk_voq          53,624     83      -41.7       +225.0      111,853  746     +218.5
-pk_ing_sched    51,319     0       +669.0      +563.5      46,359   56      +335.0      full before the reset
-                                                                                        gate was removed
-pk_seg          57,784     1       +739.2      +656.4      63,462   8       +492.9      full before the reset
-                                                                                        gates were removed
-pk_ftx          54,210     49      +174.2      +377.3      178,649  113     +337.8
-pk_frx          57,774     104     -527.3      +444.4      121,901  192     +321.2
-pk_reo          93,398     106     -78.4       +240.1      not run                      over the cell target
-pk_egr_tx       62,330     237     -568.4      +310.9      70,086   347     +313.3      just over the cell
-                                                                                        target
-pk_egr_sched    61,291     108     -1,658.1    +338.0      117,611  787     +164.4      just over the cell
-                                                                                        target; full misses
-                                                                                        the slack
-pk_ctl          42,744     2       +599.3      +463.9      120,806  2       +264.6
-pk_regs         30,395     0       +835.7      +792.6      41,008   0       +792.6
-==============  =========  ======  ==========  ==========  =======  ======  ==========  ========================
+==============  =======  ======  ======  ===========  ==========  ==========  ==========================
+Unit            Cells    Flops   Macros  Area (um2)   Slack       Slack       Remark
+                                                      (netlist)   (repaired)
+==============  =======  ======  ======  ===========  ==========  ==========  ==========================
+pk_ing_rx       45,127   8,258   57      17,168.8     +20.6       +486.0
+pk_buf          49,844   7,625   268     403,737.1    -118.1      +558.2
+pk_voq          53,624   9,317   83      30,130.8     -41.7       +225.0      21 levels (table below)
+pk_ing_sched    51,319   8,422   0       6,831.4      +669.0      +563.5
+pk_seg          57,784   9,434   1       8,210.4      +739.2      +656.4
+pk_ftx          54,210   10,570  49      18,707.4     +174.2      +377.3
+pk_frx          57,774   14,909  104     23,214.8     -527.3      +444.4
+pk_reo          81,918   11,148  106     68,601.5     -620.4      +237.9      over the cell target
+pk_egr_tx       52,184   8,216   237     391,385.8    -62.4       +321.3
+pk_egr_sched    50,981   8,431   108     36,393.1     -1,739.2    +287.6
+pk_ctl          42,744   7,263   2       6,058.3      +599.3      +463.9
+pk_regs         30,297   5,075   0       4,218.7      +958.6      +910.7
+total           627,806
+==============  =======  ======  ======  ===========  ==========  ==========  ==========================
 
-Moving storage into macros took the reduced units from about 2.9 million cells to
-about 0.67 million. pk_frx fell from 1,073,803 cells and pk_ftx from 534,432. pk_reo
-went from 173,539 cells before its rework to 141,119 and now 93,398, with no path
-over 20 logic levels after repair. The following table lists the
-register groups whose worst path after repair has more than 20 logic levels.
+The following table gives the full profile.
+
+==============  =======  ======  ======  ===========  ==========  ==========  ==========================
+Unit            Cells    Flops   Macros  Area (um2)   Slack       Slack       Remark
+                                                      (netlist)   (repaired)
+==============  =======  ======  ======  ===========  ==========  ==========  ==========================
+pk_ing_rx       87,852   13,421  283     85,177.0     -2,746.0    +397.6
+pk_buf          159,404  8,507   1,889   1,856,051.0  -7,629.9    +547.1
+pk_voq          111,853  9,913   746     217,849.4    -9,026.1    +218.5      22 levels (table below)
+pk_ing_sched    47,139   6,868   56      21,573.5     -55.6       +313.1
+pk_seg          63,058   10,336  8       10,854.1     +281.9      +406.1
+pk_ftx          178,649  24,437  113     46,480.4     +61.7       +337.8
+pk_frx          121,901  28,939  192     50,693.5     -2,648.9    +321.2
+pk_reo          not run                                                       see section 5
+pk_egr_tx       60,002   8,537   347     422,403.7    -1,669.2    +248.9
+pk_egr_sched    103,591  12,367  787     230,089.5    -18,822.4   +290.4
+pk_ctl          120,806  15,396  2       15,782.0     +426.0      +264.6
+pk_regs         40,753   6,783   0       5,715.2      +988.1      +911.7
+==============  =======  ======  ======  ===========  ==========  ==========  ==========================
+
+The pk_ctl figures predate the change that keeps the epochs across a peer-loss
+declaration, which removed two assignments. Every other figure is of the unit's
+present RTL. Moving storage into macros took the reduced units from about 2.9 million
+cells to about 0.63 million. The following table lists the register groups whose worst
+path after repair has more than 20 logic levels.
 
 ==============  =======  ======  =======  ====================================================
 Unit            Profile  Levels  Slack    Path and reason
 ==============  =======  ======  =======  ====================================================
-pk_egr_sched    full     21      +164.4   second stage of the source search, through the
-                                          reset check of the source found, to the read
-                                          enables of the 768 table macros
-pk_ing_rx       full     23, 24  +198.8   admission stage C5 (VOQ and user fields) into the
-                                          multicast descriptor and page counts, and the pool
-                                          tree (24 levels, +250.7); not yet analysed
-pk_ing_rx       reduced  21      +273.6   pool leaf into the pool tree
 pk_voq          full     22      +218.5   credit stage C4 into the credit table write data,
                                           and the forwarded word into the three-operand
                                           balance sum (+244.8), where the stage picks one
@@ -173,30 +178,17 @@ designers give. Each is also in the known-issues list.
 ==============  ====================================================================
 Unit            Reason
 ==============  ====================================================================
-pk_buf          a 1,027-bit skid on the write input, added so that the write ready
-                comes from a flop, costs about 8,000 cells (64,709 against 56,719
-                before). Its allocator offer depends on the read port, so the ready
-                has no exact next-cycle form without it.
-pk_reo          the 1,024-bit rotation and merge, the slot bank select, the
-                per-context flags (about 14,500 cells, eight times more at the full
-                profile), the context table pipeline with its turn entries (about
-                16,000) and the walker (about 8,000). The turn entries (4 records)
-                and the write history (3 records) stay in flops, because several
-                ports update them in one cycle. The full profile has not been run.
-pk_egr_tx       62,330 cells at the reduced profile. The shared page memory takes about
-                19,000 of them, the 256 queue levels about 9,000 and the output and
-                skid registers with their selects about 8,000. An intermediate
-                version, in which the pop selection fed all 256 queue levels, missed
-                200 ps at both profiles (+171.1 reduced, +128.8 full). That change
-                was reverted, and the final RTL meets 200 ps at both profiles.
-pk_ing_rx       at the full profile the admission stage C5 reaches the multicast
-                descriptor and page counts in 23 and 24 levels (+198.8 ps), measured
-                after the ready was computed from the next state of its conditions.
-pk_egr_sched    61,291 cells at the reduced profile with banked VOQ tables. At the
-                full profile the source search reaches the table read enables
-                through the reset check in 21 levels (+164.4 ps). Reading the tables
-                whenever a decision arrives, or a pipelined bank decode, is the
-                likely fix.
+pk_reo          81,918 cells at the reduced profile after a second attempt (93,398
+                before it). The aligner takes about 27,000 cells, of which the
+                1,024-bit rotation is about 17,000, because each two-way select maps
+                to about 2.4 cells per bit. The read side takes about 12,000, the
+                context pipeline with its three turn entries and two history records
+                about 11,000, the per-context flags about 10,000, the parser about
+                8,000 and the walker about 7,000. The turn entries and the write
+                history stay in flops because several ports update them in one
+                cycle. Moving them into 1R1W RAMs with a bypass and a cheaper
+                rotation are the next steps. The full profile has not been
+                measured.
 ==============  ====================================================================
 
 5 Not run
@@ -207,10 +199,9 @@ The following items have not been measured.
 ==================================  ==============================================================
 Item                                Reason
 ==================================  ==============================================================
-``pk_fic``, reduced and full        not run, because pk_reo, pk_egr_sched, pk_buf and pk_egr_tx
-                                    are not yet within the unit targets
-Full profile of pk_reo              not run, the reduced unit is over the cell target
-Units after their last change       see the remarks in section 4
+``pk_fic``, reduced and full        not run, because pk_reo is not yet within the unit cell target
+Full profile of pk_reo              started on the present RTL and not finished when these figures
+                                    were taken
 Mesh build                          reached only through ``pk_fic``
 Hold and the fast corner            need clock trees, so they belong to layout
 Layout (``make pnr``)               not run

@@ -81,7 +81,7 @@ ccache, through which the Verilator builds of `make ci` compile.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on all four builds, waivers in `rtl/lint/waivers.vlt` and the Makefile |
 | `make elab` | Yosys reads each build and fails on a latch, loop, undriven or multiply driven net |
-| `make test` | every unit testbench in `dv/unit/` and the two-device testbench in `dv/tb/`, fabric and mesh |
+| `make test` | every unit testbench in `dv/unit/` and the top-level testbench in `dv/tb/`: two fabric devices, two mesh devices, two devices on the macro models and three fabric devices |
 | `make mutants-ci` | the mutant rows of the units whose share runs in CI (`make mutants` runs every row) |
 | `make perf` | the target measurements at the full profile (not in CI, about half an hour to build) |
 | `make model` | the rumur models in `dv/model/` (not in CI, needs the Debian package rumur) |
@@ -108,9 +108,9 @@ not built. Each figure names the make target that measured it.
 | Fairness, eight sources at 1:2:4:8 | port carries about 363 Gb/s; classes 0 and 1 get 71 to 80 % of their share (target 3 %, missed) | `make test-top` (`perf_fairness`) |
 | Reserved flow of 80 Gb/s under 1.4:1 load | within 540 cycles against 328 + 1,200, but the port is not overloaded | `make test-top` (`perf_reserved`) |
 | Throughput across the fabric, full profile | 239 to 386 Gb/s from 64 to 9,216 B, measured before the admission fix | `make perf` |
-| Protocol models | pk_setup 34,844 states, pk_sync 569,039 states, no error | `make model` |
-| Units at 600 MHz, reduced profile | 672,350 cells in all; every unit has at least 200 ps of slack after repair; eight units within about 60,000 cells, pk_egr_tx (62,330) and pk_egr_sched (61,291) just over, pk_buf (64,709) and pk_reo (93,398) over | `make synth`, `doc/timing.rst` |
-| Units at 600 MHz, full profile | pk_egr_sched +164.4 ps and pk_ing_rx +198.8 ps after repair (target 200); pk_reo not run; the other units meet 200 ps, pk_ing_sched and pk_seg on earlier versions | `make synth`, `doc/timing.rst` |
+| Protocol models | pk_setup 34,844 states, pk_sync 670,001 states, no error | `make model` |
+| Units at 600 MHz, reduced profile | 627,806 cells in all; every unit has at least 200 ps of slack after repair (smallest +225.0); eleven units within about 60,000 cells, pk_reo (81,918) over | `make synth`, `doc/timing.rst` |
+| Units at 600 MHz, full profile | every unit measured has at least 200 ps of slack after repair (smallest +218.5); pk_reo not measured | `make synth`, `doc/timing.rst` |
 | Two devices on the ASAP7 macro models | `main_random` passes with every RAM wrapper on the macro models | `make test-top` (`macros.list`) |
 | Mutants in CI | 14 rows of the library, pk_buf, pk_ing_rx and pk_seg: 11 killed, 1 waived, 2 listed survivors | `make mutants-ci` |
 
@@ -128,10 +128,8 @@ review. The main ones are these:
 - `link_loss_all` and the mesh test `mesh_link_fail` fail (own-port traffic changes
   when links are lost), and four mutant rows survive waiting for tests. When a peer
   is declared lost, packets in flight to it are neither delivered nor counted.
-- Synthesis (`make synth`): pk_reo and pk_buf are over 60,000 cells at the reduced
-  profile and pk_egr_tx and pk_egr_sched just over, pk_egr_sched and pk_ing_rx miss
-  200 ps of slack at the full profile, pk_reo has no full-profile figure, and the whole pk_fic
-  has not been synthesized.
+- Synthesis (`make synth`): pk_reo is over 60,000 cells at the reduced profile and
+  has no full-profile figure, and the whole pk_fic has not been synthesized.
 
 ## Documents
 
