@@ -16,6 +16,7 @@ localparam int R_SYNC_GUARD          = 'h0034;
 localparam int R_LINK_CREDITS        = 'h0020;
 localparam int R_MESH_PEER           = 'h0044;
 localparam int R_PEER_ENABLE         = 'h0050;
+localparam int R_PEER_LOSS_TICK      = 'h0064;
 localparam int R_PAUSE_THRESHOLD     = 'h0180;
 localparam int R_FLUSH               = 'h0200;
 localparam int R_SETUP_VOQ           = 'h0210;
@@ -851,8 +852,18 @@ class tb_env;
       check_eq({dev, " FREE_PAGES once quiet"}, cnt(d, R_FREE_PAGES), reset_free_pages[d]);
       check_eq({dev, " FREE_DESCS once quiet"}, cnt(d, R_FREE_DESCS), reset_free_descs[d]);
       check_eq({dev, " REO_FREE_SLOTS once quiet"}, cnt(d, R_REO_FREE_SLOTS), reset_free_slots[d]);
-      // A peer reset flushes VOQs and drops cells of the old session
-      if (!sb.device_reset_seen && !flushes) check_eq({dev, " BUF_PKT_FLUSHED"}, cnt(d, C_BUF_PKT_FLUSHED), 0);
+      // A peer reset flushes VOQs and drops cells of the old session, and so
+      // does a peer-loss declaration, whose flushes are packets toward the
+      // declared peer that never crossed the fabric
+      if (!sb.device_reset_seen && !flushes) begin
+        longint flush_max;
+        flush_max = 0;
+        for (int e = 0; e < TB_DEVS; e++)
+          if (e != d && fe.declared[d][e] != 0) flush_max += sb.off_wire_missing[d][e];
+        if (cnt(d, C_BUF_PKT_FLUSHED) > flush_max)
+          tb_log::error($sformatf("%s BUF_PKT_FLUSHED is %0d, expected at most %0d (packets toward a declared peer that never crossed the fabric)",
+                                  dev, cnt(d, C_BUF_PKT_FLUSHED), flush_max));
+      end
       if (!sb.device_reset_seen) begin
         check_eq({dev, " REO_DROP_EPOCH"}, cnt(d, C_REO_DROP_EPOCH), 0);
         check_eq({dev, " REO_DROP_UNSYNCED"}, cnt(d, C_REO_DROP_UNSYNCED), 0);
@@ -969,9 +980,9 @@ class tb_env;
   // the last Sync ack with new epochs), less credits the fabric lost, and
   // outstanding is the balance of every VOQ of the pair read through
   // VOQ_STATE. What remains is consumed, which must lie between the cost of
-  // the packets delivered plus those seen whole on the fabric (and so
-  // dequeued in this session), and the cost of every packet accepted on the
-  // pair. Packets
+  // the packets delivered or lost that crossed the fabric in this session
+  // (and so were dequeued in it), and that cost plus every packet of the
+  // pair that never crossed it. Packets
   // lost to the loss timeout were seen on the fabric, so they count as
   // consumed. The bounds meet when no packet of the pair went missing.
   // Through the loopback no message is visible: the credits issued are
@@ -1003,9 +1014,15 @@ class tb_env;
         longint consumed;
         longint low;
         longint high;
-        low = sb.cost_delivered[s][d] + sb.cost_missing_wire(s, d, s == d ? 0 : fe.session_start[s][d]);
+        low = sb.cost_delivered[s][d] + sb.cost_missing_wire(s, d, 0);
         high = sb.cost_delivered[s][d] + sb.cost_missing[s][d];
         if (s != d) begin
+          longint start;
+          longint delivered;
+          start = fe.session_start[s][d];
+          delivered = sb.cost_delivered_since(s, d, start);
+          low = delivered + sb.cost_missing_wire(s, d, start);
+          high = delivered + sb.cost_missing_wire(s, d, start) + sb.off_wire_cost[s][d];
           issued = fe.taken_units[d][s] * TB_CREDIT;
           returned = fe.msg_arg[s][d][MSG_CREDIT_RET];
           consumed = issued - returned - bal_sum[s][d];
@@ -1066,10 +1083,10 @@ class tb_env;
       ctrl_out = 0;
       ctrl_in = 0;
       for (int e = 0; e < TB_DEVS; e++) begin
-        units_out += fe.msg_arg[d][e][MSG_CREDIT];
-        credits_in += fe.msg_count[e][d][MSG_CREDIT] - fe.msg_lost[e][d][MSG_CREDIT];
-        returns_out += fe.msg_count[d][e][MSG_CREDIT_RET];
-        returns_in += fe.msg_count[e][d][MSG_CREDIT_RET] - fe.msg_lost[e][d][MSG_CREDIT_RET];
+        units_out += fe.all_arg[d][e][MSG_CREDIT];
+        credits_in += fe.all_count[e][d][MSG_CREDIT] - fe.all_lost[e][d][MSG_CREDIT];
+        returns_out += fe.all_count[d][e][MSG_CREDIT_RET];
+        returns_in += fe.all_count[e][d][MSG_CREDIT_RET] - fe.all_lost[e][d][MSG_CREDIT_RET];
       end
       for (int l = 0; l < TB_LINKS; l++) begin
         ctrl_out += fe.ep[d][l].st_rx_cells[FT_CTRL];
@@ -1093,16 +1110,20 @@ class tb_env;
   endtask
 
   // The destination's identity: issued = consumed + settled + returned +
-  // outstanding, with nothing written off while no device resets. Consumed
-  // is the cost of the packets delivered here, and outstanding is what the
-  // sources hold plus credits sent that no source took. Returns arrive over
-  // the fabric or, from the own VOQs, through the loopback (modulo 2^24).
-  // Packets lost on the way and lost returns leave charges that only
-  // settles retire, and a VOQ whose outstanding credit is not above zero is
-  // not probed until its next credit. What remains unaccounted must
-  // therefore lie between zero and the cost of those losses. Credits that
-  // the device discarded itself never show on the fabric, so with such
-  // discards the upper bound is dropped.
+  // written off + outstanding. Consumed is the cost of the packets
+  // delivered here, and outstanding is what the sources hold plus credits
+  // sent that no source took. Returns arrive over the fabric or, from the
+  // own VOQs, through the loopback (modulo 2^24). Packets lost on the way
+  // and lost returns leave charges that only settles retire, and a VOQ whose
+  // outstanding credit is not above zero is not probed until its next
+  // credit. Nothing is written off unless a device resets or a peer is
+  // declared lost. A declaration writes off at most the credit of the ended
+  // session that was not returned, and it cancels the negative balances of
+  // the sources, each above minus the cost of the last packet of its VOQ.
+  // What remains unaccounted must therefore lie between minus those debts
+  // and the cost of the losses plus that credit. Credits that the device
+  // discarded itself never show on the fabric, so with such discards the
+  // upper bound is dropped.
   task check_settled(int d, longint bal_sum[TB_DEVS][TB_DEVS], longint loop_returned);
     longint issued;
     longint consumed;
@@ -1112,8 +1133,12 @@ class tb_env;
     longint gap;
     longint lost;
     longint lost_inside;
+    longint written_off;
+    longint overdraft;
     issued = cnt(d, C_SCHED_CREDIT_ISSUED) * TB_CREDIT;
     lost = 0;
+    written_off = 0;
+    overdraft = 0;
     settled = cnt(d, C_SCHED_SETTLED_BYTES);
     consumed = 0;
     returned = 0;
@@ -1122,9 +1147,13 @@ class tb_env;
       consumed += sb.cost_delivered[s][d];
       held += bal_sum[s][d];
       if (s != d) begin
-        lost += sb.cost_missing[s][d] + fe.msg_lost_arg[s][d][MSG_CREDIT_RET];
-        returned += fe.msg_arg[s][d][MSG_CREDIT_RET] - fe.msg_lost_arg[s][d][MSG_CREDIT_RET];
+        lost += sb.cost_missing[s][d] + fe.all_lost_arg[s][d][MSG_CREDIT_RET];
+        returned += fe.all_arg[s][d][MSG_CREDIT_RET] - fe.all_lost_arg[s][d][MSG_CREDIT_RET];
         held += (fe.msg_arg[d][s][MSG_CREDIT] - fe.taken_units[d][s]) * TB_CREDIT;
+        if (fe.declared[d][s] != 0) written_off += fe.write_off_bound[d][s];
+        // Debt that each declaration cancelled with the sources' balances
+        foreach (fe.ended_by_loss[d][s][i])
+          overdraft += sb.overdraft_at(s, d, fe.ended_by_loss[d][s][i], loss_end_cycle(d, s, fe.ended_by_loss[d][s][i]));
       end
     end
     gap = issued - consumed - settled - returned - held;
@@ -1132,13 +1161,20 @@ class tb_env;
     if (gap >= 64'h80_0000) gap -= 64'h100_0000;
     lost_inside = cnt(d, C_CTL_NO_ROUTE);
     for (int l = 0; l < TB_LINKS; l++) lost_inside += cnt(d, C_FTX_LINK_DOWN + 4 * l);
-    tb_log::info($sformatf("credits at device %0d: %0d bytes issued, %0d consumed, %0d settled by %0d settles (%0d dropped), %0d returned over the fabric and %0d through the loopback (mod 2^24), %0d outstanding, %0d unaccounted",
+    tb_log::info($sformatf("credits at device %0d: %0d bytes issued, %0d consumed, %0d settled by %0d settles (%0d dropped), %0d returned over the fabric and %0d through the loopback (mod 2^24), %0d outstanding, %0d unaccounted, %0d to %0d written off at peer-loss declarations",
                            dev_id[d], issued, consumed, settled, cnt(d, C_SCHED_CREDIT_SETTLED),
-                           cnt(d, C_SCHED_SETTLE_DROPPED), returned, loop_returned, held, gap));
-    if (gap < 0 || (gap > lost && lost_inside == 0))
-      tb_log::error($sformatf("credit identity at device %0d: %0d bytes issued are not consumed, settled, returned or held, against %0d bytes of packets and returns lost on the way",
-                              dev_id[d], gap, lost));
+                           cnt(d, C_SCHED_SETTLE_DROPPED), returned, loop_returned, held, gap, -overdraft, written_off));
+    if (gap < -overdraft || (gap > lost + written_off && lost_inside == 0))
+      tb_log::error($sformatf("credit identity at device %0d: %0d bytes issued are not consumed, settled, returned or held, against %0d bytes of packets and returns lost on the way and %0d to %0d that peer-loss declarations may have written off",
+                              dev_id[d], gap, lost, -overdraft, written_off));
   endtask
+
+  // End of the session of a pair that started at a cycle: the start of the
+  // next one
+  function longint loss_end_cycle(int d, int s, longint start);
+    foreach (fe.starts[d][s][i]) if (fe.starts[d][s][i] > start) return fe.starts[d][s][i];
+    return 64'h7FFF_FFFF_FFFF_FFFF;
+  endfunction
 
   // Balances of every VOQ of the mapped VOQ ports, summed per destination.
   // Every VOQ is empty by now, so each holds at most one credit and owes at

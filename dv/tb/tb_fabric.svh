@@ -122,6 +122,26 @@ class fabric_model extends pkt_sink;
   longint       msg_lost_arg[TB_DEVS][TB_DEVS][16];
   longint       credit_units_out[TB_DEVS];   // since the device's core reset
 
+  // The same message figures over every session since the device's core
+  // reset, for the counters that a new session does not restart
+  longint       all_count[TB_DEVS][TB_DEVS][16];
+  longint       all_arg[TB_DEVS][TB_DEVS][16];
+  longint       all_lost[TB_DEVS][TB_DEVS][16];
+  longint       all_lost_arg[TB_DEVS][TB_DEVS][16];
+
+  // Credit of ended sessions that a destination may have written off,
+  // indexed by destination and source: the credit it sent less the returns
+  // that reached it. Peer-loss declarations are counted per pair.
+  longint       write_off_bound[TB_DEVS][TB_DEVS];
+  int           declared[TB_DEVS][TB_DEVS];
+  // Start of each session of a pair, and of each session that a
+  // declaration ended
+  longint       starts[TB_DEVS][TB_DEVS][$];
+  longint       ended_by_loss[TB_DEVS][TB_DEVS][$];
+
+  // Data cells of a device that were waiting at a link when it went down
+  int           cells_waiting_down[TB_DEVS];
+
   // Credit counts per VOQ in the pair's session: last sent by the scheduler,
   // and last taken by the source from the cells passed on
   int           sent_count[int];
@@ -215,12 +235,16 @@ class fabric_model extends pkt_sink;
     for (int a = 0; a < TB_DEVS; a++)
       for (int b = 0; b < TB_DEVS; b++) begin
         clear_pair(a, b);
+        clear_all(a, b);
         clear_counts(a, b);
         ack_seen[a][b] = 0;
         sessions[a][b] = 0;
         session_start[a][b] = 0;
       end
-    for (int a = 0; a < TB_DEVS; a++) isolated_at[a] = -1;
+    for (int a = 0; a < TB_DEVS; a++) begin
+      isolated_at[a] = -1;
+      cells_waiting_down[a] = 0;
+    end
   endfunction
 
   function void clear_pair(int a, int b);
@@ -230,6 +254,19 @@ class fabric_model extends pkt_sink;
       msg_lost[a][b][t] = 0;
       msg_lost_arg[a][b][t] = 0;
     end
+  endfunction
+
+  function void clear_all(int a, int b);
+    for (int t = 0; t < 16; t++) begin
+      all_count[a][b][t] = 0;
+      all_arg[a][b][t] = 0;
+      all_lost[a][b][t] = 0;
+      all_lost_arg[a][b][t] = 0;
+    end
+    write_off_bound[a][b] = 0;
+    declared[a][b] = 0;
+    starts[a][b].delete();
+    ended_by_loss[a][b].delete();
   endfunction
 
   // Credit counts restart with the session. A device reset alone does not
@@ -260,6 +297,8 @@ class fabric_model extends pkt_sink;
     for (int e = 0; e < TB_DEVS; e++) begin
       clear_pair(d, e);
       clear_pair(e, d);
+      clear_all(d, e);
+      clear_all(e, d);
       ack_seen[d][e] = 0;
       ack_seen[e][d] = 0;
     end
@@ -292,6 +331,21 @@ class fabric_model extends pkt_sink;
         if (src == sb.dev_id[a] && dst == sb.dev_id[b]) streams[k].restart((epochs >> 2) & 3);
         if (src == sb.dev_id[b] && dst == sb.dev_id[a]) streams[k].restart(epochs & 3);
       end
+    // Ended session, whose outstanding credit is written off
+    if (ack_seen[a][b]) begin
+      write_off_bound[a][b] += msg_arg[a][b][MSG_CREDIT] * TB_CREDIT -
+                               (msg_arg[b][a][MSG_CREDIT_RET] - msg_lost_arg[b][a][MSG_CREDIT_RET]);
+      write_off_bound[b][a] += msg_arg[b][a][MSG_CREDIT] * TB_CREDIT -
+                               (msg_arg[a][b][MSG_CREDIT_RET] - msg_lost_arg[a][b][MSG_CREDIT_RET]);
+    end
+    if (lost) begin
+      declared[a][b]++;
+      declared[b][a]++;
+      ended_by_loss[a][b].push_back(session_start[a][b]);
+      ended_by_loss[b][a].push_back(session_start[a][b]);
+    end
+    starts[a][b].push_back(now);
+    starts[b][a].push_back(now);
     ack_seen[a][b] = 1;
     ack_seen[b][a] = 1;
     ack_epochs[a][b] = epochs;
@@ -424,8 +478,15 @@ class fabric_model extends pkt_sink;
     end
   endfunction
 
+  // A data cell that the device was sending or offering on the link when it
+  // went down stays in the device, which must discard and count it
   function void take_down(longint now, int d, int l);
     discarded_down += longint'(ep[d][l].q_data.size() + ep[d][l].q_ctrl.size());
+    if (ep[d][l].rx_pos != 0 ? int'(ep[d][l].rx_buf[7:0]) == FT_DATA
+                             : in_tx_valid[d][l] && int'(in_tx_data[d][l][7:0]) == FT_DATA) begin
+      cells_waiting_down[d]++;
+      tb_log::note($sformatf("plane %0d: device %0d link down with a data cell waiting", l, d));
+    end
     links_lost++;
     up[d][l] = 0;
     down_at[d][l] = now;
@@ -695,6 +756,8 @@ class fabric_model extends pkt_sink;
       if (to >= 0) begin
         msg_count[d][to][kind]++;
         msg_arg[d][to][kind] += units;
+        all_count[d][to][kind]++;
+        all_arg[d][to][kind] += units;
       end
       if (kind == MSG_SETUP) begin
         setup_msgs.push_back(m);
@@ -730,6 +793,9 @@ class fabric_model extends pkt_sink;
       int ahead;
       m = f.data[8*(16+8*i) +: 64];
       if (int'(m[7:0]) != MSG_CREDIT) continue;
+      // A credit of an earlier session that reaches the source after the
+      // Sync ack is dropped there, so it is not taken here either
+      if (ack_seen[d][to] && int'(m[14:13]) != tx_epoch[d][to]) continue;
       key = voq_key(d, to, m);
       ahead = count_ahead(count_of(m), taken_count.exists(key) ? taken_count[key] : 0);
       if (ahead >= 1 && ahead <= TB_COUNT_MOD / 2 - 1) begin
@@ -749,6 +815,8 @@ class fabric_model extends pkt_sink;
       if (m[7:0] < 16) begin
         msg_lost[d][to][m[7:0]]++;
         msg_lost_arg[d][to][m[7:0]] += longint'(m[63:32]);
+        all_lost[d][to][m[7:0]]++;
+        all_lost_arg[d][to][m[7:0]] += longint'(m[63:32]);
       end
     end
   endfunction

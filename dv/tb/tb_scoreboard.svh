@@ -55,6 +55,16 @@ class scoreboard;
   longint    cost_missing[TB_DEVS][TB_DEVS];
   longint    wire_missing_cycle[TB_DEVS][TB_DEVS][$];   // seen whole on the fabric
   longint    wire_missing_cost[TB_DEVS][TB_DEVS][$];
+  // Delivered packets with the cycle they were seen whole on the fabric
+  // (or delivered, if the fabric checker had not matched them yet), so
+  // that each is counted in the credit session that paid for it
+  longint    delivered_cycle[TB_DEVS][TB_DEVS][$];
+  longint    delivered_cost[TB_DEVS][TB_DEVS][$];
+  int        delivered_voq[TB_DEVS][TB_DEVS][$];
+  int        wire_missing_voq[TB_DEVS][TB_DEVS][$];
+  // Missing packets never seen whole on the fabric
+  longint    off_wire_missing[TB_DEVS][TB_DEVS];
+  longint    off_wire_cost[TB_DEVS][TB_DEVS];
   bit        voq_used[TB_DEVS][TB_DEVS][int];
   int        voq_tail_cost[TB_DEVS][TB_DEVS][int];
   longint    pair_packets[TB_DEVS][TB_DEVS];
@@ -153,6 +163,12 @@ class scoreboard;
       cost_missing[d][e] = 0;
       wire_missing_cycle[d][e].delete();
       wire_missing_cost[d][e].delete();
+      delivered_cycle[d][e].delete();
+      delivered_cost[d][e].delete();
+      delivered_voq[d][e].delete();
+      wire_missing_voq[d][e].delete();
+      off_wire_missing[d][e] = 0;
+      off_wire_cost[d][e] = 0;
       pair_packets[d][e] = 0;
       delivered_pair[d][e] = 0;
       missed_pair[d][e] = 0;
@@ -430,6 +446,9 @@ class scoreboard;
         delivered_from[p.src]++;
         delivered_pair[p.src][p.dst]++;
         cost_delivered[p.src][p.dst] += longint'(p.cost);
+        delivered_cycle[p.src][p.dst].push_back(p.on_wire ? p.wire_cycle : now);
+        delivered_cost[p.src][p.dst].push_back(longint'(p.cost));
+        delivered_voq[p.src][p.dst].push_back(p.voq);
         voq_tail_cost[p.src][p.dst][p.voq] = p.cost;
       end
     end
@@ -442,6 +461,47 @@ class scoreboard;
     n = 0;
     foreach (wire_missing_cycle[src][dst][i])
       if (wire_missing_cycle[src][dst][i] >= from) n += wire_missing_cost[src][dst][i];
+    return n;
+  endfunction
+
+  // Cost of the delivered packets of a pair that crossed the fabric from a
+  // cycle on
+  function longint cost_delivered_since(int src, int dst, longint from);
+    longint n;
+    n = 0;
+    foreach (delivered_cycle[src][dst][i])
+      if (delivered_cycle[src][dst][i] >= from) n += delivered_cost[src][dst][i];
+    return n;
+  endfunction
+
+  // A VOQ sends while its balance is positive, so the last packet it sent
+  // in a session leaves it at most that packet's cost below zero. The sum
+  // over the VOQs of a pair bounds the debt that a write-off at the end of
+  // the session can cancel.
+  function longint overdraft_at(int src, int dst, longint from, longint cycle);
+    longint last_cycle[int];
+    longint last_cost[int];
+    longint n;
+    foreach (delivered_cycle[src][dst][i]) begin
+      int v;
+      v = delivered_voq[src][dst][i];
+      if (delivered_cycle[src][dst][i] < from || delivered_cycle[src][dst][i] >= cycle) continue;
+      if (!last_cycle.exists(v) || delivered_cycle[src][dst][i] >= last_cycle[v]) begin
+        last_cycle[v] = delivered_cycle[src][dst][i];
+        last_cost[v] = delivered_cost[src][dst][i];
+      end
+    end
+    foreach (wire_missing_cycle[src][dst][i]) begin
+      int v;
+      v = wire_missing_voq[src][dst][i];
+      if (wire_missing_cycle[src][dst][i] < from || wire_missing_cycle[src][dst][i] >= cycle) continue;
+      if (!last_cycle.exists(v) || wire_missing_cycle[src][dst][i] >= last_cycle[v]) begin
+        last_cycle[v] = wire_missing_cycle[src][dst][i];
+        last_cost[v] = wire_missing_cost[src][dst][i];
+      end
+    end
+    n = 0;
+    foreach (last_cost[v]) n += last_cost[v];
     return n;
   endfunction
 
@@ -482,6 +542,10 @@ class scoreboard;
       if (p.on_wire) begin
         wire_missing_cycle[p.src][p.dst].push_back(p.wire_cycle);
         wire_missing_cost[p.src][p.dst].push_back(longint'(p.cost));
+        wire_missing_voq[p.src][p.dst].push_back(p.voq);
+      end else begin
+        off_wire_missing[p.src][p.dst]++;
+        off_wire_cost[p.src][p.dst] += longint'(p.cost);
       end
       if (!voq_tail_cost[p.src][p.dst].exists(p.voq) || voq_tail_cost[p.src][p.dst][p.voq] < p.cost)
         voq_tail_cost[p.src][p.dst][p.voq] = p.cost;
@@ -591,6 +655,12 @@ class scoreboard;
       cost_missing[e][d] = 0;
       wire_missing_cycle[e][d].delete();
       wire_missing_cost[e][d].delete();
+      delivered_cycle[e][d].delete();
+      delivered_cost[e][d].delete();
+      delivered_voq[e][d].delete();
+      wire_missing_voq[e][d].delete();
+      off_wire_missing[e][d] = 0;
+      off_wire_cost[e][d] = 0;
       pair_packets[e][d] = 0;
       delivered_pair[e][d] = 0;
       missed_pair[e][d] = 0;

@@ -533,19 +533,25 @@ class tb_test extends tb_env;
                               dev_id[d], settled, RETIRE_PACKETS, RETIRE_PACKETS * cost));
   endtask
 
-  // One device loses every link with cells queued toward it. The cells are
-  // counted as FTX_NO_ROUTE or FTX_LINK_DOWN, and the traffic that does not
-  // need the links keeps flowing. Isolation: each device's traffic to its
-  // own ports is the same in turn and length in every window, and the bytes
-  // delivered in a 5,000-cycle window of the outage must be within 1 % of a
-  // window of the same traffic just before it.
+  // One device loses every link. A data cell it was sending or offering on
+  // a link as the link went down is counted as FTX_NO_ROUTE or
+  // FTX_LINK_DOWN, and the traffic that does not need the links keeps
+  // flowing. Isolation: each device's traffic to its own ports repeats
+  // exactly with the stimulus period, so the bytes delivered to them in a
+  // window of whole periods during the outage, starting after the lost
+  // peer's charges are written off, must be within 1 % of a window of the
+  // same length a whole number of periods before it.
   task test_link_loss_all();
     longint delivered_before[TB_DEVS];
     longint base_bytes[TB_DEVS];
     longint outage_bytes[TB_DEVS];
     longint mark[TB_DEVS];
     int outage;
+    int period;
     int window;
+    int write_off;
+    int second_at;
+    int data;
     faults = 1;
     fe.allow_unroutable = 1;
     bring_up(6, 600);
@@ -559,8 +565,26 @@ class tb_test extends tb_env;
       ing[d].cfg.bubble_permille = 0;
       ing[d].cfg.unmapped_permille = 0;
     end
-    window = 5000;
-    outage = 8000;
+
+    // Stimulus period and windows
+    period = stimulus_period(0);
+    for (int d = 1; d < TB_DEVS; d++)
+      if (stimulus_period(d) != period)
+        tb_log::error($sformatf("device %0d stimulus period %0d differs from device %0d's %0d", dev_id[d],
+                                stimulus_period(d), dev_id[0], period));
+    window = 3 * period;
+
+    // Write-off bound of one lost peer
+    write_off = 0;
+    for (int d = 0; d < TB_DEVS; d++) begin
+      reg_read(d, R_PEER_LOSS_TICK, data);
+      if (8 * data + int'(TB_BUILD.devices) + 264 > write_off) write_off = 8 * data + int'(TB_BUILD.devices) + 264;
+    end
+    second_at = (write_off + period - 1) / period * period;
+    outage = second_at + window + 1500;
+    tb_log::info($sformatf("stimulus period %0d cycles, windows of %0d cycles, the second %0d cycles after the failure (write-off bound %0d), outage %0d",
+                           period, window, second_at, write_off, outage));
+
     wait_cycles(4000);
     for (int d = 0; d < TB_DEVS; d++) mark[d] = sb.own_bytes[d];
     wait_cycles(window);
@@ -572,7 +596,7 @@ class tb_test extends tb_env;
     end
     wait_cycles(400);
     for (int d = 0; d < TB_DEVS; d++) delivered_before[d] = sb.delivered[d];
-    wait_cycles(1100);
+    wait_cycles(second_at - 400);
     for (int d = 0; d < TB_DEVS; d++) mark[d] = sb.own_bytes[d];
     wait_cycles(window);
     for (int d = 0; d < TB_DEVS; d++) outage_bytes[d] = sb.own_bytes[d] - mark[d];
@@ -586,7 +610,7 @@ class tb_test extends tb_env;
         tb_log::error($sformatf("device %0d own ports carried %0d bytes in %0d cycles while device 2 had no link against %0d before, a change of 1 %% or more",
                                 dev_id[d], outage_bytes[d], window, base_bytes[d]));
     end
-    wait_cycles(outage - 1500 - window);
+    wait_cycles(outage - second_at - window);
     for (int d = 0; d < TB_DEVS; d++)
       if (sb.delivered[d] - delivered_before[d] < 20)
         tb_log::error($sformatf("device %0d delivered %0d packets while device 2 had no link", dev_id[d],
@@ -601,10 +625,35 @@ class tb_test extends tb_env;
       longint discarded;
       discarded = cnt(1, C_FTX_NO_ROUTE);
       for (int l = 0; l < TB_LINKS; l++) discarded += cnt(1, C_FTX_LINK_DOWN + 4 * l);
-      if (discarded == 0)
-        tb_log::error("device 2 lost every link with cells queued but counted none as FTX_NO_ROUTE or FTX_LINK_DOWN");
+      tb_log::info($sformatf("device %0d: %0d data cells waiting at a link as it went down, %0d cells counted as FTX_NO_ROUTE or FTX_LINK_DOWN",
+                             dev_id[1], fe.cells_waiting_down[1], discarded));
+      if (fe.cells_waiting_down[1] != 0 && discarded == 0)
+        tb_log::error($sformatf("device 2 lost every link with %0d data cells waiting at them but counted none as FTX_NO_ROUTE or FTX_LINK_DOWN",
+                                fe.cells_waiting_down[1]));
     end
   endtask
+
+  // Cycles after which a device's stimulus repeats, with lengths and
+  // destinations in turn and a fixed gap: one pass of both lists together,
+  // each packet taking its beats and the gap after it
+  function int stimulus_period(int d);
+    int lens;
+    int dests;
+    int packets;
+    int cycles;
+    lens = ing[d].cfg.len_cycle.size();
+    dests = ing[d].cfg.dests.size();
+    if (lens == 0 || dests == 0 || ing[d].cfg.gap_fixed < 0 || !ing[d].cfg.dest_in_turn) begin
+      tb_log::error($sformatf("device %0d stimulus has no period", dev_id[d]));
+      return 1;
+    end
+    packets = lens;
+    while (packets % dests != 0) packets += lens;
+    cycles = 0;
+    for (int p = 0; p < packets; p++)
+      cycles += (ing[d].cfg.len_cycle[p % lens] + TB_BEAT_BYTES - 1) / TB_BEAT_BYTES + ing[d].cfg.gap_fixed;
+    return cycles;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Resets
