@@ -14,13 +14,19 @@ table lists the tests that fail on the design as it stands.
 Test                       Reason
 =========================  ==========================================================================
 ``link_loss_all``          Traffic to each device's own ports changes by far more than 1 % when the
-                           other device loses its links (25,586 to 60,654 bytes in 5,000 cycles at
-                           one device). In the reduced build the egress device check (852 pages)
-                           holds about twelve source VOQs with credit at the reset page factor,
-                           17,408 bytes each, and an idle VOQ keeps one credit for
-                           ``RTT_INTERVAL``, so both devices' VOQs share that room until the lost
-                           device's charges are written off. The test also finds about 13
-                           admitted packets neither delivered nor counted (section 5, peer loss).
+                           other device loses its links (36,915 to 49,697 bytes in windows of three
+                           stimulus periods at device 1, 16,623 to 77,142 at device 2). Idle VOQs
+                           keep credit that the egress device check charges, so both devices'
+                           VOQs share that room until the lost device's charges are written off
+                           (section 5, own-port isolation). The test also finds 6 admitted
+                           packets neither delivered nor counted (section 5, peer loss).
+``reset_core_one`` seed    Device 1's own ports receive nothing in 2 of 9 windows of 2,000 cycles
+35 (``+own_progress``)     while device 2 is in core reset and hold-off before its Sync, although
+                           device 1's ingress takes every beat. The cause has not been analysed.
+``peer_reset_rate`` seed   With three devices at 60 Gb/s each way between devices 1 and 2, the 1 to
+53                         2 rate changes by -5.0 % during device 3's reset from zero state (-6.6 %
+                           from random state), and packets are lost to the loss timeout with no
+                           fault injected (section 5, three devices).
 ``mesh_link_fail``         In the reduced mesh build a device's own-port traffic stalls while one
                            link of the group is down, and in one seed one admitted packet is
                            neither delivered nor counted. The stall comes from the egress device
@@ -205,7 +211,7 @@ their own benches and that no test yet shows.
 - ``status_off_lost`` keeps dropping the VOQ's OFF messages until the first credit
   for it passes, for at most 6,000 cycles. A scheduler that sends no credit in that
   time fails the test on that check, not on data.
-- Three devices at 60 Gb/s each way between devices 1 and 2 and 30 Gb/s between
+- Three devices: at 60 Gb/s each way between devices 1 and 2 and 30 Gb/s between
   device 3 and each of them (``peer_reset_rate`` seed 53) carry only 54.6 of 60 Gb/s
   before any fault, and devices 1 and 2 drop over 100 packets each to the loss
   timeout with no fault injected. Every control cell toward device 2 takes one fabric
