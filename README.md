@@ -105,6 +105,7 @@ not built. Each figure names the make target that measured it.
 | 129 and 146 bytes | 217.8 and 236.6 Gb/s, against host-bus limits of 357.6 and 398.4 | `make test-top` (`perf_tput`) |
 | One reorder context | 399.9 Gb/s at 1,500 B, 198.8 Gb/s at 64 B | `make test-top` (`perf_context`) |
 | Isolation, one egress port blocked, 150 Gb/s per device | largest change of another port 0.80 % from zero state, 0.23 % from random state (target under 1 %, met) | `make test-top` (`perf_isolation`) |
+| Peer reset beside a healthy pair, three devices, 40 Gb/s each way between the pair | the pair's rates change by -0.11 to +0.61 % through the third device's reset (target under 1 %, met); at 60 Gb/s each way -5.0 % (missed, listed) | `make test-top` (`peer_reset_rate`, `three.list`) |
 | Fairness, eight sources at 1:2:4:8 | port carries about 363 Gb/s; classes 0 and 1 get 71 to 80 % of their share (target 3 %, missed) | `make test-top` (`perf_fairness`) |
 | Reserved flow of 80 Gb/s under 1.4:1 load | within 540 cycles against 328 + 1,200, but the port is not overloaded | `make test-top` (`perf_reserved`) |
 | Throughput across the fabric, full profile | 239 to 386 Gb/s from 64 to 9,216 B, measured before the admission fix | `make perf` |
@@ -112,7 +113,8 @@ not built. Each figure names the make target that measured it.
 | Units at 600 MHz, reduced profile | 627,806 cells in all; every unit has at least 200 ps of slack after repair (smallest +225.0); eleven units within about 60,000 cells, pk_reo (81,918) over | `make synth`, `doc/timing.rst` |
 | Units at 600 MHz, full profile | every unit measured has at least 200 ps of slack after repair (smallest +218.5); pk_reo not measured | `make synth`, `doc/timing.rst` |
 | Two devices on the ASAP7 macro models | `main_random` passes with every RAM wrapper on the macro models | `make test-top` (`macros.list`) |
-| Mutants in CI | 14 rows of the library, pk_buf, pk_ing_rx and pk_seg: 11 killed, 1 waived, 2 listed survivors | `make mutants-ci` |
+| Mutants in CI | 13 rows of the library, pk_buf, pk_ing_rx and pk_seg: 11 killed, 1 waived, 1 listed survivor | `make mutants-ci` |
+| CI wall time | 1,637 s for `make ci` on 8 cores in a clean clone (aim ten minutes, missed) | `.ci/run` |
 
 ## Known issues
 
