@@ -97,6 +97,10 @@ profiles                                    full). pk_reo has no full-profile fi
                                             document section 4)
 ``pk_fic`` synthesized as a whole           not run, because pk_reo is over the unit cell target
 Layout (``make pnr``)                       not run
+CI wall time, about ten minutes             missed: ``make ci`` took 1,637 s on 8 cores in a clean clone
+                                            (``.ci/run``). The run needs about 12,000 s of processor time, of
+                                            which the four top-level mutant rows, each rebuilding the two-device
+                                            testbench, take about 2,500 (verification document, section 2.2).
 Coverage and formal in CI                   not in CI. ``make model`` runs the protocol models outside CI.
 Mutants in CI                               the rows of the library, pk_buf, pk_ing_rx and pk_seg run in CI (``make mutants-ci``); the
                                             other units' rows run only under ``make mutants``, and six rows
