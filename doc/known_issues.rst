@@ -92,9 +92,10 @@ Three-card mesh bandwidth (design review    not measured. Four links per peer ca
 B7)                                         216.7 Gb/s needed at 9,216 bytes.
 Unit cells, about 60,000 at the reduced     missed by pk_reo (81,918 after a second attempt); every other unit
 profile                                     is within it (``make synth``, timing document section 4)
-200 ps slack after repair at both           met by every unit measured, the smallest margin +218.5 (pk_voq,
-profiles                                    full). pk_reo has no full-profile figure (``make synth``, timing
-                                            document section 4)
+200 ps slack after repair at both           missed by pk_reo at the full profile (-14.2, a path of 25 levels
+profiles                                    from the link-table read into the walker). Every other unit meets
+                                            it, the smallest margin +218.5 (pk_voq, full) (``make synth``,
+                                            timing document section 4)
 ``pk_fic`` synthesized as a whole           not run, because pk_reo is over the unit cell target
 Layout (``make pnr``)                       not run
 CI wall time, about ten minutes             missed: ``make ci`` took 1,637 s on 8 cores in a clean clone

@@ -142,7 +142,8 @@ pk_ing_sched    47,139   6,868   56      21,573.5     -55.6       +313.1
 pk_seg          63,058   10,336  8       10,854.1     +281.9      +406.1
 pk_ftx          178,649  24,437  113     46,480.4     +61.7       +337.8
 pk_frx          121,901  28,939  192     50,693.5     -2,648.9    +321.2
-pk_reo          not run                                                       see section 5
+pk_reo          201,219  24,789  265     166,839.6    -2,466.1    -14.2       misses the slack (table
+                                                                              below)
 pk_egr_tx       60,002   8,537   347     422,403.7    -1,669.2    +248.9
 pk_egr_sched    103,591  12,367  787     230,089.5    -18,822.4   +290.4
 pk_ctl          120,806  15,396  2       15,782.0     +426.0      +264.6
@@ -158,6 +159,9 @@ path after repair has more than 20 logic levels.
 ==============  =======  ======  =======  ====================================================
 Unit            Profile  Levels  Slack    Path and reason
 ==============  =======  ======  =======  ====================================================
+pk_reo          full     25      -14.2    link-table read data into the walker's delta; the
+                                          loss search's any-expired flags reach the parser
+                                          inputs in 21 levels (+83.2 to +124.6)
 pk_voq          full     22      +218.5   credit stage C4 into the credit table write data,
                                           and the forwarded word into the three-operand
                                           balance sum (+244.8), where the stage picks one
@@ -187,8 +191,11 @@ pk_reo          81,918 cells at the reduced profile after a second attempt (93,3
                 8,000 and the walker about 7,000. The turn entries and the write
                 history stay in flops because several ports update them in one
                 cycle. Moving them into 1R1W RAMs with a bypass and a cheaper
-                rotation are the next steps. The full profile has not been
-                measured.
+                rotation are the next steps. At the full profile the unit has
+                201,219 cells and misses the clock by 14.2 ps after repair, on the
+                path from the link-table read data into the walker's delta (25
+                levels), with the loss search reaching the parser inputs in 21
+                levels.
 ==============  ====================================================================
 
 5 Not run
@@ -200,8 +207,6 @@ The following items have not been measured.
 Item                                Reason
 ==================================  ==============================================================
 ``pk_fic``, reduced and full        not run, because pk_reo is not yet within the unit cell target
-Full profile of pk_reo              started on the present RTL and not finished when these figures
-                                    were taken
 Mesh build                          reached only through ``pk_fic``
 Hold and the fast corner            need clock trees, so they belong to layout
 Layout (``make pnr``)               not run

@@ -111,7 +111,7 @@ not built. Each figure names the make target that measured it.
 | Throughput across the fabric, full profile | 239 to 386 Gb/s from 64 to 9,216 B, measured before the admission fix | `make perf` |
 | Protocol models | pk_setup 34,844 states, pk_sync 670,001 states, no error | `make model` |
 | Units at 600 MHz, reduced profile | 627,806 cells in all; every unit has at least 200 ps of slack after repair (smallest +225.0); eleven units within about 60,000 cells, pk_reo (81,918) over | `make synth`, `doc/timing.rst` |
-| Units at 600 MHz, full profile | every unit measured has at least 200 ps of slack after repair (smallest +218.5); pk_reo not measured | `make synth`, `doc/timing.rst` |
+| Units at 600 MHz, full profile | every unit but pk_reo has at least 200 ps of slack after repair (smallest +218.5); pk_reo misses by 14.2 ps (201,219 cells) | `make synth`, `doc/timing.rst` |
 | Two devices on the ASAP7 macro models | `main_random` passes with every RAM wrapper on the macro models | `make test-top` (`macros.list`) |
 | Mutants in CI | 13 rows of the library, pk_buf, pk_ing_rx and pk_seg: 11 killed, 1 waived, 1 listed survivor | `make mutants-ci` |
 | CI wall time | 1,637 s for `make ci` on 8 cores in a clean clone (aim ten minutes, missed) | `.ci/run` |
@@ -131,7 +131,8 @@ review. The main ones are these:
   when links are lost), and four mutant rows survive waiting for tests. When a peer
   is declared lost, packets in flight to it are neither delivered nor counted.
 - Synthesis (`make synth`): pk_reo is over 60,000 cells at the reduced profile and
-  has no full-profile figure, and the whole pk_fic has not been synthesized.
+  misses the clock by 14.2 ps at the full profile, and the whole pk_fic has not been
+  synthesized.
 
 ## Documents
 
