@@ -63,6 +63,16 @@ module pk_egr_sched_rsv
   logic  [   TOKEN_W-1:0]            tokens_r       [FLOWS];
   logic  [ EGR_PORTS-1:0][SUM_W-1:0] reserved_r;
 
+  // Entry of the flow selected one-hot, read as an AND-OR of the table
+  function automatic flow_t flow_at(logic [FLOWS-1:0] select);
+    logic [FLOW_BITS-1:0] word;
+    word = '0;
+    for (int unsigned flow = 0; flow < FLOWS; flow++) begin
+      word = word | (FLOW_BITS'(flow_r[flow]) & {FLOW_BITS{select[flow]}});
+    end
+    return flow_t'(word);
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Requests
   // ---------------------------------------------------------------------------
@@ -98,14 +108,7 @@ module pk_egr_sched_rsv
   assign req_flow     = i_rsv_valid ? i_rsv.flow[FLOW_W-1:0] : i_walk_flow;
   assign req_flow_sel = FLOWS'(1'b1) << req_flow;
 
-  always_comb begin
-    logic [FLOW_BITS-1:0] word;
-    word = '0;
-    for (int unsigned flow = 0; flow < FLOWS; flow++) begin
-      word = word | (FLOW_BITS'(flow_r[flow]) & {FLOW_BITS{req_flow_sel[flow]}});
-    end
-    req_entry = word;
-  end
+  assign req_entry = flow_at(req_flow_sel);
 
   assign rate_port_read = (i_rsv_valid && !i_rsv.release_flow) ? req_qid[QID_W-1-:PORT_W] :
                           req_entry.qid[QID_W-1-:PORT_W];
@@ -272,14 +275,7 @@ module pk_egr_sched_rsv
   // Lowest flow waiting for a refresh, one-hot
   assign refresh_first = refresh_r & (~refresh_r + 1'b1);
 
-  always_comb begin
-    logic [FLOW_BITS-1:0] word;
-    word = '0;
-    for (int unsigned flow = 0; flow < FLOWS; flow++) begin
-      word = word | (FLOW_BITS'(flow_r[flow]) & {FLOW_BITS{refresh_first[flow]}});
-    end
-    refresh_entry = word;
-  end
+  assign refresh_entry = flow_at(refresh_first);
 
   assign o_refresh_valid = |refresh_r;
   assign o_refresh_qid   = refresh_entry.qid;
@@ -326,15 +322,13 @@ module pk_egr_sched_rsv
   logic [TOKEN_W-1:0] fill_value;
 
   // The turn is kept as a number and one-hot, for the AND-OR reads
+  assign fill_entry = flow_at(fill_sel_r);
+
   always_comb begin
-    logic [FLOW_BITS-1:0] word;
-    word       = '0;
     sel_tokens = '0;
     for (int unsigned flow = 0; flow < FLOWS; flow++) begin
-      word       = word | (FLOW_BITS'(flow_r[flow]) & {FLOW_BITS{fill_sel_r[flow]}});
       sel_tokens = sel_tokens | (tokens_r[flow] & {TOKEN_W{fill_sel_r[flow]}});
     end
-    fill_entry = word;
     if (i_consume_valid && (i_consume_flow == fill_r)) begin
       sel_tokens = {sel_tokens[TOKEN_W-1-:2] - 2'd1, sel_tokens[TOKEN_W-3:0]};
     end
