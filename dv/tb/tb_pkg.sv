@@ -18,6 +18,8 @@ package tb_pkg;
   `include "tb_tests_perf.svh"
   `include "tb_tests_gaps.svh"
   `include "tb_tests_loss.svh"
+  `include "tb_tests_credit.svh"
+  `include "tb_tests_reboot.svh"
 `ifdef TB_MESH
   `include "tb_tests_mesh.svh"
 `endif

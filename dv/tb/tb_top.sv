@@ -266,7 +266,7 @@ module tb_top;
 `elsif TB_THREE
   tb_three env;
 `else
-  tb_loss env;
+  tb_reboot env;
 `endif
 
   initial begin
