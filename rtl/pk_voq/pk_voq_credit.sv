@@ -450,12 +450,19 @@ module pk_voq_credit
   assign c2_gen = i_peer_gen[attr_rd_data[DEV_AW-1:0]];
 
   // A credit carries the VOQ's cumulative count, so it adds the credits past
-  // the count held: bal + 2,048 x (arrived - held). The subtraction is done
-  // for every credit, and C3 keeps the old totals when the step is out of
-  // range.
-  logic [BAL_W-1:0] c2_count_bytes;
+  // the count held: bal + 2,048 x ((arrived - held) mod 4,096). The amount is
+  // the arrived count in bytes, and the held count is subtracted as
+  // held - 4,096 when the arrived count has wrapped past it, because the
+  // 24-bit sums would otherwise be 2^23 bytes off at every wrap. The borrow
+  // comes from the 12-bit step, so the sums keep their three operands. C3
+  // keeps the old totals when the step is out of range.
+  logic               c2_wrapped;
+  logic [COUNT_W-1:0] c2_step;
+  logic [  BAL_W-1:0] c2_count_bytes;
 
-  assign c2_count_bytes = (c2_op.kind == VOQ_OP_CREDIT) ? BAL_W'({c2_word.count, CREDIT_SHIFT'(0)}) : '0;
+  assign {c2_wrapped, c2_step} = {1'b0, c2_op.snap[COUNT_W-1:0]} - {1'b0, c2_word.count};
+  assign c2_count_bytes = (c2_op.kind == VOQ_OP_CREDIT) ?
+      {{(BAL_W - COUNT_W - CREDIT_SHIFT) {c2_wrapped}}, c2_word.count, CREDIT_SHIFT'(0)} : '0;
 
   // ---------------------------------------------------------------------------
   // C3: decisions
@@ -533,7 +540,7 @@ module pk_voq_credit
     c3_bal_sum <= c2_word.bal + c2_delta - $signed(c2_count_bytes);
     c3_count_in <= c2_word.count;
     c3_count_arg <= c2_op.snap[COUNT_W-1:0];
-    c3_step <= c2_op.snap[COUNT_W-1:0] - c2_word.count;
+    c3_step <= c2_step;
     c3_probe <= (c2_op.kind == VOQ_OP_CREDIT) && c2_op.snap[COUNT_W];
     c3_delta <= c2_delta;
     c3_owed_in <= c2_word.owed;

@@ -1,5 +1,5 @@
 // =============================================================================
-// tb_pk_voq.sv : credit counts, settles, owed messages and peer reset
+// tb_pk_voq.sv : credit counts, settles, returns, resets and count wrap
 // =============================================================================
 
 `timescale 1ns / 1ps
@@ -20,6 +20,15 @@ module tb_pk_voq;
   localparam int RESET_DEV = 2;
   localparam int MESSAGES = 6000;
 
+  // Count wrap: one VOQ of device 4 with a backlog of largest packets
+  localparam int WRAP_DEV = FIRST_DEV + TEST_DEVS;
+  localparam int WRAP_PORT = 0;
+  localparam int WRAP_TC = 0;
+  localparam int WRAP_CREDITS = COUNT_MOD + 256;
+  localparam int WRAP_LENGTH = MAX_PKT_BYTES;
+  localparam int WRAP_BACKLOG = 3;
+  localparam int WRAP_HOLD = 8;
+
   // ---------------------------------------------------------------------------
   // Clock, reset and the unit
   // ---------------------------------------------------------------------------
@@ -34,12 +43,18 @@ module tb_pk_voq;
   logic                   tbl_valid;
   tbl_req_t               tbl_req;
   tbl_rsp_t               tbl_rsp;
+  logic                   enq_valid;
   logic                   enq_ready;
+  enq_req_t               enq;
   logic                   desc_valid;
   desc_enq_t              desc;
+  logic                   burst_req_valid;
   logic                   burst_req_ready;
+  burst_req_t             burst_req;
   logic                   burst_valid;
   burst_t                 burst;
+  logic                   rpt_valid;
+  burst_rpt_t             rpt;
   logic                   elig_valid;
   elig_evt_t              elig;
   logic                   msg_in_valid;
@@ -62,20 +77,20 @@ module tb_pk_voq;
     .i_tbl_valid       (tbl_valid),
     .i_tbl_req         (tbl_req),
     .o_tbl_rsp         (tbl_rsp),
-    .i_enq_valid       (1'b0),
+    .i_enq_valid       (enq_valid),
     .o_enq_ready       (enq_ready),
-    .i_enq             ('0),
+    .i_enq             (enq),
     .o_desc_valid      (desc_valid),
     .i_desc_ready      (1'b1),
     .o_desc            (desc),
-    .i_burst_req_valid (1'b0),
+    .i_burst_req_valid (burst_req_valid),
     .o_burst_req_ready (burst_req_ready),
-    .i_burst_req       ('0),
+    .i_burst_req       (burst_req),
     .o_burst_valid     (burst_valid),
     .i_burst_ready     (1'b1),
     .o_burst           (burst),
-    .i_rpt_valid       (1'b0),
-    .i_rpt             ('0),
+    .i_rpt_valid       (rpt_valid),
+    .i_rpt             (rpt),
     .o_elig_valid      (elig_valid),
     .o_elig            (elig),
     .i_ctl_msg_valid   (msg_in_valid),
@@ -205,6 +220,34 @@ module tb_pk_voq;
   end
 
   // ---------------------------------------------------------------------------
+  // Buffer model
+  // ---------------------------------------------------------------------------
+
+  // Descriptors queue as in pk_buf, and bursts wait for the stimulus to
+  // dequeue and report them
+  int     buf_lengths[$];
+  burst_t bursts     [$];
+  int     descs;
+  int     credits_in;
+  int     done_events;
+
+  always @(posedge clk) begin
+    if (rst_n && desc_valid) begin
+      buf_lengths.push_back(int'(desc.length));
+      descs++;
+    end
+    if (rst_n && burst_valid) begin
+      bursts.push_back(burst);
+    end
+    if (rst_n && stats.credit_in) begin
+      credits_in++;
+    end
+    if (rst_n && elig_valid && elig.burst_done) begin
+      done_events++;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Table access
   // ---------------------------------------------------------------------------
 
@@ -239,7 +282,7 @@ module tb_pk_voq;
 
   // The message port changes at the falling edge: one message or an idle
   // cycle per call
-  task automatic send_credit(int dev, int port, int tc, int unsigned count, bit probe);
+  task automatic drive_credit(int dev, int port, int tc, int unsigned count, bit probe);
     @(negedge clk);
     msg_in_valid        = 1'b1;
     msg_in              = '0;
@@ -249,12 +292,112 @@ module tb_pk_voq;
     msg_in.msg.tc       = TC_W'(tc);
     {msg_in.msg.reserved_tc, msg_in.msg.tag} = 12'(count);
     msg_in.msg.arg      = probe ? 32'd0 : 32'd1;
+  endtask
+
+  task automatic send_credit(int dev, int port, int tc, int unsigned count, bit probe);
+    drive_credit(dev, port, tc, count, probe);
     model_credit(voq_of(dev, port, tc), count, probe);
   endtask
 
   task automatic send_idle();
     @(negedge clk);
     msg_in_valid = 1'b0;
+  endtask
+
+  // One unicast enqueue, which returns once its descriptor has left
+  task automatic enqueue_one(int voq, int length);
+    int earlier;
+    earlier = descs;
+    @(negedge clk);
+    enq_valid  = 1'b1;
+    enq        = '0;
+    enq.voq    = VOQ_W'(voq);
+    enq.length = LEN_W'(length);
+    enq.pages  = PKT_PAGES_W'((length + PAGE_BYTES - 1) / PAGE_BYTES);
+    enq.refs   = MC_REFS_W'(1);
+    do @(posedge clk); while (!enq_ready);
+    @(negedge clk);
+    enq_valid = 1'b0;
+    do @(posedge clk); while (descs == earlier);
+  endtask
+
+  // One burst request, which returns the burst handed to the buffer
+  task automatic request_burst(int voq, output burst_t taken);
+    @(negedge clk);
+    burst_req_valid = 1'b1;
+    burst_req       = '0;
+    burst_req.voq   = VOQ_W'(voq);
+    do @(posedge clk); while (!burst_req_ready);
+    @(negedge clk);
+    burst_req_valid = 1'b0;
+    while (bursts.size() == 0) @(posedge clk);
+    taken = bursts.pop_front();
+  endtask
+
+  // Dequeue and report as pk_buf does: a burst pops whole packets while its
+  // balance is positive, a flush pops them all. A burst report returns once
+  // the credit side has decided it.
+  task automatic report_burst(burst_t taken, output int packets, output int cost);
+    int balance;
+    int bytes;
+    int earlier;
+    balance = int'(taken.balance);
+    packets = 0;
+    bytes   = 0;
+    cost    = 0;
+    while ((buf_lengths.size() != 0) && (taken.flush || (balance > 0))) begin
+      int length;
+      length = buf_lengths.pop_front();
+      packets++;
+      bytes += length;
+      cost += length + int'(PKT_OVERHEAD_RESET);
+      balance -= length + int'(PKT_OVERHEAD_RESET);
+    end
+    earlier = done_events;
+    @(negedge clk);
+    rpt_valid   = 1'b1;
+    rpt         = '0;
+    rpt.voq     = taken.voq;
+    rpt.packets = 16'(packets);
+    rpt.bytes   = BYTES_W'(bytes);
+    rpt.cost    = BYTES_W'(cost);
+    rpt.empty   = (buf_lengths.size() == 0);
+    rpt.flush   = taken.flush;
+    @(negedge clk);
+    rpt_valid = 1'b0;
+    if (!taken.flush) begin
+      do @(posedge clk); while (done_events == earlier);
+    end
+  endtask
+
+  // Credit identity and totals of one VOQ against the model
+  task automatic check_totals(string when, int voq, int balance, longint credited,
+                              longint consumed, longint returned, int unsigned count);
+    logic [31:0] word_balance;
+    logic [31:0] word_credited;
+    logic [31:0] word_consumed;
+    logic [31:0] word_returned;
+    logic [31:0] word_count;
+    state_read(voq, 2, word_balance);
+    state_read(voq, 3, word_credited);
+    state_read(voq, 4, word_consumed);
+    state_read(voq, 5, word_returned);
+    state_read(voq, 7, word_count);
+    if ((word_credited[23:0] - word_consumed[23:0] - word_returned[23:0]) != word_balance[23:0]) begin
+      errors++;
+      $display("ERROR: %s: credited %06x - consumed %06x - returned %06x is not balance %06x", when,
+               word_credited[23:0], word_consumed[23:0], word_returned[23:0], word_balance[23:0]);
+    end
+    if (($signed(word_balance[23:0]) != balance) || (word_credited[23:0] != 24'(credited))
+        || (word_consumed[23:0] != 24'(consumed)) || (word_returned[23:0] != 24'(returned))
+        || (word_count != count)) begin
+      errors++;
+      $display("ERROR: %s: balance %0d credited %06x consumed %06x returned %06x count %0d,",
+               when, $signed(word_balance[23:0]), word_credited[23:0], word_consumed[23:0],
+               word_returned[23:0], word_count);
+      $display("       model %0d %06x %06x %06x %0d", balance, 24'(credited), 24'(consumed),
+               24'(returned), count);
+    end
   endtask
 
   initial begin
@@ -265,6 +408,10 @@ module tb_pk_voq;
     int                 voq;
     int                 kind;
     logic        [31:0] data;
+    int                 wrap_balance;
+    longint             wrap_credited;
+    longint             wrap_consumed;
+    int                 wrap_packets;
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -274,6 +421,15 @@ module tb_pk_voq;
     cfg.status_interval = 16'hFFFF;
     cfg.rtt_interval    = 16'hFFFF;
     cmd                 = '0;
+    enq_valid           = 1'b0;
+    enq                 = '0;
+    burst_req_valid     = 1'b0;
+    burst_req           = '0;
+    rpt_valid           = 1'b0;
+    rpt                 = '0;
+    descs               = 0;
+    credits_in          = 0;
+    done_events         = 0;
     tbl_valid           = 1'b0;
     tbl_req             = '0;
     msg_in_valid        = 1'b0;
@@ -399,9 +555,63 @@ module tb_pk_voq;
       $display("ERROR: %0d settles, %0d returns and %0d owed messages seen", settles, returns,
                owed);
     end
+
+    // Count wrap. One credit at a time carries a VOQ with a backlog of
+    // largest packets past 4,096 credits, and a burst request follows each
+    // credit but the last few before the wrap, so that the balance is
+    // positive when the credit with count zero meets K = 4,095.
+    voq = voq_of(WRAP_DEV, WRAP_PORT, WRAP_TC);
+    table_write(TBL_MAP, WRAP_DEV * EGR_PORTS + WRAP_PORT,
+                32'h8000 | 32'(WRAP_DEV * TEST_PORTS + WRAP_PORT));
+    table_write(TBL_VOQ_ATTR, WRAP_DEV * TEST_PORTS + WRAP_PORT,
+                {19'd0, 5'(WRAP_PORT), 1'b0, 7'(WRAP_DEV)});
+    wrap_balance  = 0;
+    wrap_credited = 0;
+    wrap_consumed = 0;
+    wrap_packets  = 0;
+    for (int credit = 1; credit <= WRAP_CREDITS; credit++) begin
+      burst_t taken;
+      int     packets;
+      int     cost;
+      int     earlier;
+      while (buf_lengths.size() < WRAP_BACKLOG) begin
+        enqueue_one(voq, WRAP_LENGTH);
+      end
+      earlier = credits_in;
+      drive_credit(WRAP_DEV, WRAP_PORT, WRAP_TC, credit % COUNT_MOD, 1'b0);
+      send_idle();
+      do @(posedge clk); while (credits_in == earlier);
+      wrap_balance += CREDIT;
+      wrap_credited += CREDIT;
+
+      if ((credit <= COUNT_MOD - WRAP_HOLD) || (credit >= COUNT_MOD)) begin
+        request_burst(voq, taken);
+        if (taken.balance != ((wrap_balance > 0) ? wrap_balance : 0)) begin
+          errors++;
+          $display("ERROR: credit %0d: burst balance %0d, model %0d", credit, taken.balance,
+                   wrap_balance);
+        end
+        report_burst(taken, packets, cost);
+        wrap_balance -= cost;
+        wrap_consumed += cost;
+        if (credit >= COUNT_MOD) begin
+          wrap_packets += packets;
+        end
+      end
+
+      if ((credit == COUNT_MOD - 1) || (credit == COUNT_MOD) || (credit == WRAP_CREDITS)) begin
+        check_totals($sformatf("credit %0d", credit), voq, wrap_balance, wrap_credited,
+                     wrap_consumed, 0, credit % COUNT_MOD);
+      end
+    end
+    if (wrap_packets == 0) begin
+      errors++;
+      $display("ERROR: no packet dequeued in %0d credits after the count wrapped",
+               WRAP_CREDITS - COUNT_MOD + 1);
+    end
     if (errors == 0) begin
-      $display("PASS pk_voq seed %0d: %0d settles, %0d returns, %0d owed", seed, settles, returns,
-               owed);
+      $display("PASS pk_voq seed %0d: %0d settles, %0d returns, %0d owed, %0d packets after wrap",
+               seed, settles, returns, owed, wrap_packets);
     end else begin
       $display("FAIL pk_voq seed %0d: %0d errors", seed, errors);
     end
