@@ -148,8 +148,9 @@ round trip of about 2,100 cycles.
 
 The unit counts, per VOQ, the credits it has issued modulo 4,096 (N), and each credit
 message carries the count after it. A source takes a credit message as the
-difference between its count and its own, so a lost credit message is taken with the
-next one. The interface specification, section 6.1, gives the message rules.
+difference between its count and its own, modulo 4,096, so a lost credit message is
+taken with the next one. The interface specification, section 6.1, gives the message
+rules.
 
 Every VOQ with O(v) > 0 is probed once per probe round of ``settle_wait`` cycles: a
 credit message that adds no credit and carries N. The source answers with a settle

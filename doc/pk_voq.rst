@@ -183,6 +183,11 @@ pass            no change beyond the renewal of section 8
 state read      no change; answers the word of section 10
 ==============  ==================================================================
 
+C2 adds a credit to the balance and the credited total in the same three-operand
+sums that take a report's cost. The credit's term is 2,048 times the arriving count
+less 2,048 times K, where K is taken as K - 4,096 when the arriving count is below
+it, so the term is 2,048 x g also when the count has wrapped.
+
 Returns and flow status are decided only toward a synchronized peer. Before any of
 these rules, an operation that finds the VOQ's generation older than its device's
 renews the word (section 8).
