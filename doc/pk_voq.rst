@@ -63,14 +63,14 @@ Table                  Words            Word                                    
 =====================  ===============  ===========================================  ================
 enqueued totals        VOQs x 40        packets 16, bytes 24                         enqueue side
 copy for credit side   VOQs x 43        as above, generation of the last enqueue     enqueue side
-credit word            VOQs x 178       dequeued packets 16, dequeued bytes 24,      credit side
+credit word            VOQs x 182       dequeued packets 16, dequeued bytes 24,      credit side
                                         credited 24, consumed 24, returned 24,
                                         balance 24, owed 24, credit count 12,
                                         generation 3, flushed, idle mark, flush
-                                        done toggle
+                                        reports 5
 copy for enqueue side  VOQs x 43        dequeued packets, balance, generation        credit side
-copy for burst path    VOQs x 28        balance, flush done toggle, generation       credit side
-flush issued toggle    VOQs x 1         one bit                                      burst path
+copy for burst path    VOQs x 32        balance, flush reports, generation           credit side
+flushes issued         VOQs x 5         flushes handed to pk_buf                     burst path
 VOQ attributes         VOQ ports x 12   three copies, one per reader                 table
 mapping copy           devices x 32     [15] valid, [9:0] VOQ port                   table
                        x 11
@@ -265,16 +265,18 @@ Events carry the destination device and the reserved mark of the VOQ.
 7 Bursts and flushes
 ====================
 
-A burst request reads the balance, the flush toggles and the attributes, and hands
+A burst request reads the balance, the flush counts and the attributes, and hands
 pk_buf a burst with the balance. The balance is given as zero when a flush of the
-VOQ is still on its way through pk_buf (its issued toggle differs from its done
-toggle), when the VOQ's generation is older than its device's, when the peer is not
-synchronized, or when the balance is not positive, so pk_buf then takes no packet
-and only reports. This keeps a burst queued behind a flush from spending credit
-that the flush report returns, and keeps credit of a session that the peer has
-restarted from being spent. Each burst and flush handed over is tagged, in a
-16-entry queue, with its device's generation at that time, and its report takes
-the tag.
+VOQ is still on its way through pk_buf (the count of flushes handed over differs
+from the count of flush reports taken), when the VOQ's generation is older than its
+device's, when the peer is not synchronized, or when the balance is not positive,
+so pk_buf then takes no packet and only reports. This keeps a burst queued behind
+a flush from spending credit that the flush report returns, and keeps credit of a
+session that the peer has restarted from being spent. Both counts are kept modulo
+32, which exceeds the 16 reports that can be outstanding plus the flush reports in
+the credit stages, so several flushes of one VOQ can be on the way at once. Each
+burst and flush handed over is tagged, in a 16-entry queue, with its device's
+generation at that time, and its report takes the tag.
 
 A flush (``i_cmd.flush_valid``) is sent as a burst with ``flush`` set, after every burst
 already handed over. Its report returns the balance and sends the flow status
@@ -421,9 +423,10 @@ returned plus balance, that the balance is never below minus one maximum packet
 cost (9,216 + 255 bytes), that a VOQ that returns credit keeps at most one credit,
 and that the backlog never goes negative. It also asserts that a return message
 carries bytes, that the credit queue and the report queue never overflow, that the
-reports outstanding never exceed the report queue, that each owed bank runs one
-scan at a time, takes no set during the table clear and never overwrites its
-candidate, and that no stalled output changes.
+reports outstanding never exceed the report queue, that no VOQ has more than 20
+flushes on the way, that each owed bank runs one scan at a time, takes no set
+during the table clear and never overwrites its candidate, and that no stalled
+output changes.
 
 13 Storage
 ==========
@@ -441,10 +444,10 @@ Array                      Words x     Depth set by                             
 =========================  ==========  ============================================  ==============
 enqueued totals            VOQs x 40   one word per VOQ                              macro / macro
 copy for credit side       VOQs x 43   one word per VOQ                              macro / macro
-credit word                VOQs x 178  one word per VOQ                              macro / macro
+credit word                VOQs x 182  one word per VOQ                              macro / macro
 copy for enqueue side      VOQs x 43   one word per VOQ                              macro / macro
-copy for burst path        VOQs x 28   one word per VOQ                              macro / macro
-flush issued toggle        VOQs x 1    one bit per VOQ                               flops / macro
+copy for burst path        VOQs x 32   one word per VOQ                              macro / macro
+flushes issued             VOQs x 5    one count per VOQ                             macro / macro
 VOQ attributes (3 copies)  ports x 12  one word per VOQ port                         macro / macro
 mapping copy               512 x 11    one word per system port                      macro / macro
 group table                groups x    one word per group                            macro / macro

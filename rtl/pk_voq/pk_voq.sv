@@ -83,6 +83,7 @@ module pk_voq
   // Reports that can be outstanding: the burst round trip through pk_buf
   localparam int unsigned RPT_DEPTH = 16;
   localparam int unsigned RPT_CNT_W = $clog2(RPT_DEPTH + 1);
+  localparam int unsigned FLUSH_W = $clog2(RPT_DEPTH) + 1;
 
   function automatic int unsigned max2(int unsigned a, int unsigned b);
     return (a > b) ? a : b;
@@ -242,13 +243,13 @@ module pk_voq
   logic        [VOQ_AW-1:0]             cred_wr_addr;
   logic        [PKTS_W-1:0]             cred_wr_deq;
   logic signed [ BAL_W-1:0]             cred_wr_bal;
-  logic                                 cred_wr_done;
+  logic        [FLUSH_W-1:0]             cred_wr_done;
   logic        [ GEN_W-1:0]             cred_wr_gen;
   logic        [       3:0]             cfwd_valid;
   logic        [       3:0][VOQ_AW-1:0] cfwd_voq;
   logic        [       3:0][PKTS_W-1:0] cfwd_deq;
   logic        [       3:0][ BAL_W-1:0] cfwd_bal;
-  logic        [       3:0]             cfwd_done;
+  logic        [       3:0][FLUSH_W-1:0] cfwd_done;
   logic        [       3:0][ GEN_W-1:0] cfwd_gen;
   logic        [       4:0]             efwd_valid;
   logic        [       4:0][VOQ_AW-1:0] efwd_voq;
@@ -427,8 +428,9 @@ module pk_voq
   );
 
   pk_voq_credit #(
-    .BUILD  (BUILD),
-    .INIT_AW(INIT_AW)
+    .BUILD    (BUILD),
+    .INIT_AW  (INIT_AW),
+    .RPT_DEPTH(RPT_DEPTH)
   ) u_credit (
     .i_clk            (i_clk),
     .i_rst_n          (i_rst_n),

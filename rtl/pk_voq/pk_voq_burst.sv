@@ -11,7 +11,8 @@ module pk_voq_burst
   localparam int unsigned DEVICES   = BUILD.devices,
   localparam int unsigned VOQ_AW    = $clog2(BUILD.voqs),
   localparam int unsigned GEN_W     = VOQ_GEN_W,
-  localparam int unsigned RPT_CNT_W = $clog2(RPT_DEPTH + 1)
+  localparam int unsigned RPT_CNT_W = $clog2(RPT_DEPTH + 1),
+  localparam int unsigned FLUSH_W   = $clog2(RPT_DEPTH) + 1
 ) (
   input logic i_clk,
   input logic i_rst_n,
@@ -44,18 +45,18 @@ module pk_voq_burst
   input  logic       [DEVICES-1:0][GEN_W-1:0] i_peer_gen,
 
   // Credit-side copy and its writes in flight (C3 to C6)
-  input logic                                 i_cred_wr_en,
-  input logic        [VOQ_AW-1:0]             i_cred_wr_addr,
-  input logic signed [ BAL_W-1:0]             i_cred_wr_bal,
-  input logic                                 i_cred_wr_done,
-  input logic        [ GEN_W-1:0]             i_cred_wr_gen,
+  input logic                                   i_cred_wr_en,
+  input logic        [ VOQ_AW-1:0]              i_cred_wr_addr,
+  input logic signed [  BAL_W-1:0]              i_cred_wr_bal,
+  input logic        [FLUSH_W-1:0]              i_cred_wr_done,
+  input logic        [  GEN_W-1:0]              i_cred_wr_gen,
   // C3 carries no values yet, and C6 is matched a cycle earlier as C5
   /* verilator lint_off UNUSEDSIGNAL */
-  input logic        [       3:0]             i_cfwd_valid,
-  input logic        [       3:0][VOQ_AW-1:0] i_cfwd_voq,
-  input logic        [       3:0][ BAL_W-1:0] i_cfwd_bal,
-  input logic        [       3:0]             i_cfwd_done,
-  input logic        [       3:0][ GEN_W-1:0] i_cfwd_gen,
+  input logic        [        3:0]              i_cfwd_valid,
+  input logic        [        3:0][ VOQ_AW-1:0] i_cfwd_voq,
+  input logic        [        3:0][  BAL_W-1:0] i_cfwd_bal,
+  input logic        [        3:0][FLUSH_W-1:0] i_cfwd_done,
+  input logic        [        3:0][  GEN_W-1:0] i_cfwd_gen,
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Bursts to pk_buf
@@ -78,7 +79,7 @@ module pk_voq_burst
   localparam int unsigned VP_AW = $clog2(VOQ_PORTS);
   localparam int unsigned DEV_AW = $clog2(DEVICES);
   localparam int unsigned ATTR_W = DEV_W + PORT_W;
-  localparam int unsigned COPY_W = BAL_W + 1 + GEN_W;
+  localparam int unsigned COPY_W = BAL_W + FLUSH_W + GEN_W;
   localparam int unsigned OUT_DEPTH = 4;
   localparam int unsigned CNT_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned FQ_DEPTH = 4;
@@ -104,30 +105,30 @@ module pk_voq_burst
   // Tables
   // ---------------------------------------------------------------------------
 
-  logic              copy_wr_en;
-  logic [VOQ_AW-1:0] copy_wr_addr;
-  logic [COPY_W-1:0] copy_wr_data;
-  logic [COPY_W-1:0] copy_rd_data;
+  logic               copy_wr_en;
+  logic [ VOQ_AW-1:0] copy_wr_addr;
+  logic [ COPY_W-1:0] copy_wr_data;
+  logic [ COPY_W-1:0] copy_rd_data;
 
-  logic              issued_wr_en;
-  logic [VOQ_AW-1:0] issued_wr_addr;
-  logic              issued_wr_data;
-  logic              issued_rd_data;
+  logic               issued_wr_en;
+  logic [ VOQ_AW-1:0] issued_wr_addr;
+  logic [FLUSH_W-1:0] issued_wr_data;
+  logic [FLUSH_W-1:0] issued_rd_data;
 
-  logic              attr_wr_en;
-  logic [ VP_AW-1:0] attr_wr_addr;
-  logic [ATTR_W-1:0] attr_wr_data;
-  logic [ATTR_W-1:0] attr_rd_data;
+  logic               attr_wr_en;
+  logic [  VP_AW-1:0] attr_wr_addr;
+  logic [ ATTR_W-1:0] attr_wr_data;
+  logic [ ATTR_W-1:0] attr_rd_data;
 
-  logic              b0_valid;
-  logic              b1_valid;
-  logic              b2_valid;
-  logic              b3_valid;
-  bop_e              b0_kind;
-  logic [VOQ_AW-1:0] b0_voq;
-  logic              b3_issue;
-  logic [VOQ_AW-1:0] b3_voq;
-  logic              b3_issued;
+  logic               b0_valid;
+  logic               b1_valid;
+  logic               b2_valid;
+  logic               b3_valid;
+  bop_e               b0_kind;
+  logic [ VOQ_AW-1:0] b0_voq;
+  logic               b3_issue;
+  logic [ VOQ_AW-1:0] b3_voq;
+  logic [FLUSH_W-1:0] b3_issued;
 
   always_comb begin
     copy_wr_en     = i_cred_wr_en;
@@ -145,7 +146,7 @@ module pk_voq_burst
       copy_wr_data   = '0;
       issued_wr_en   = copy_wr_en;
       issued_wr_addr = i_init_addr[VOQ_AW-1:0];
-      issued_wr_data = 1'b0;
+      issued_wr_data = '0;
       attr_wr_en     = ({1'b0, i_init_addr} < (INIT_AW + 1)'(VOQ_PORTS));
       attr_wr_addr   = i_init_addr[VP_AW-1:0];
       attr_wr_data   = '0;
@@ -166,7 +167,7 @@ module pk_voq_burst
   );
 
   pk_ram_1r1w #(
-    .WIDTH(1),
+    .WIDTH(FLUSH_W),
     .DEPTH(VOQS)
   ) u_flush_issued (
     .i_clk    (i_clk),
@@ -296,27 +297,27 @@ module pk_voq_burst
   // B0 to B3
   // ---------------------------------------------------------------------------
 
-  bop_e                     b1_kind;
-  bop_e                     b2_kind;
-  bop_e                     b3_kind;
-  logic        [VOQ_AW-1:0] b1_voq;
-  logic        [VOQ_AW-1:0] b2_voq;
-  logic        [       2:0] b2_cred_fwd;
-  logic        [       2:0] b2_own_fwd;
-  logic signed [ BAL_W-1:0] b2_bal;
-  logic                     b2_done;
-  logic        [ GEN_W-1:0] b2_gen;
-  logic                     b2_stale;
-  logic                     b2_issued;
-  logic                     b2_pending;
-  logic        [ DEV_W-1:0] b2_dev;
-  logic        [VOQ_AW-1:0] b4_voq;
-  logic                     b4_issue;
-  logic                     b4_issued;
-  logic                     b5_issue;
-  logic                     b5_issued;
-  burst_t                   b3_burst;
-  logic        [ GEN_W-1:0] b3_gen;
+  bop_e                      b1_kind;
+  bop_e                      b2_kind;
+  bop_e                      b3_kind;
+  logic        [ VOQ_AW-1:0] b1_voq;
+  logic        [ VOQ_AW-1:0] b2_voq;
+  logic        [        2:0] b2_cred_fwd;
+  logic        [        2:0] b2_own_fwd;
+  logic signed [  BAL_W-1:0] b2_bal;
+  logic        [FLUSH_W-1:0] b2_done;
+  logic        [  GEN_W-1:0] b2_gen;
+  logic                      b2_stale;
+  logic        [FLUSH_W-1:0] b2_issued;
+  logic                      b2_pending;
+  logic        [  DEV_W-1:0] b2_dev;
+  logic        [ VOQ_AW-1:0] b4_voq;
+  logic                      b4_issue;
+  logic        [FLUSH_W-1:0] b4_issued;
+  logic                      b5_issue;
+  logic        [FLUSH_W-1:0] b5_issued;
+  burst_t                    b3_burst;
+  logic        [  GEN_W-1:0] b3_gen;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -387,7 +388,7 @@ module pk_voq_burst
       b2_gen  = i_cfwd_gen[1];
     end
 
-    // Own toggles the read missed: B3 now, then B4 and B5
+    // Own counts the read missed: B3 now, then B4 and B5
     b2_issued = issued_rd_data;
     if (b2_own_fwd[2] && b5_issue) begin
       b2_issued = b5_issued;
@@ -402,6 +403,8 @@ module pk_voq_burst
 
   // A flush still in pk_buf's queue makes any later burst of the VOQ take
   // nothing, so a stale balance can never spend credit that the flush returns.
+  // Flushes handed over and flush reports taken are counted rather than
+  // toggled, because two flushes of one VOQ on the way would cancel toggles.
   // A balance of an older generation is not spent either, because the credit
   // side writes it off at its next operation on the VOQ.
   assign b2_pending = (b2_issued != b2_done);
@@ -417,7 +420,7 @@ module pk_voq_burst
   end
 
   always_ff @(posedge i_clk) begin
-    b3_issued         <= !b2_issued;
+    b3_issued         <= b2_issued + 1'b1;
     b3_burst.voq      <= full_voq(b2_voq);
     b3_burst.dst_dev  <= b2_dev;
     b3_burst.dst_port <= attr_rd_data[ATTR_W-1:DEV_W];
@@ -484,6 +487,12 @@ module pk_voq_burst
   a_reports_fit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     out_push |-> (int'(i_rpt_outstanding) < int'(RPT_DEPTH)));
+
+  // Flushes on the way are bounded by the reports outstanding and the
+  // credit stages before the write, and stay below the count's range
+  a_flushes_on_way :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    b2_valid |-> (int'(FLUSH_W'(b2_issued - b2_done)) <= int'(RPT_DEPTH) + 4));
 
   a_burst_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

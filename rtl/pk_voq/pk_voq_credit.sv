@@ -5,15 +5,17 @@
 module pk_voq_credit
   import pk_pkg::*;
 #(
-  parameter  build_t      BUILD   = BUILD_DEFAULT,
-  parameter  int unsigned INIT_AW = 14,
-  localparam int unsigned SLOTS   = BUILD.rsv_flows,
-  localparam int unsigned DEVICES = BUILD.devices,
-  localparam int unsigned VOQ_AW  = $clog2(BUILD.voqs),
-  localparam int unsigned PKTS_W  = 16,
-  localparam int unsigned TOT_W   = BAL_W,
-  localparam int unsigned GEN_W   = VOQ_GEN_W,
-  localparam int unsigned COUNT_W = CREDIT_COUNT_W
+  parameter  build_t      BUILD     = BUILD_DEFAULT,
+  parameter  int unsigned INIT_AW   = 14,
+  parameter  int unsigned RPT_DEPTH = 16,
+  localparam int unsigned SLOTS     = BUILD.rsv_flows,
+  localparam int unsigned DEVICES   = BUILD.devices,
+  localparam int unsigned VOQ_AW    = $clog2(BUILD.voqs),
+  localparam int unsigned PKTS_W    = 16,
+  localparam int unsigned TOT_W     = BAL_W,
+  localparam int unsigned GEN_W     = VOQ_GEN_W,
+  localparam int unsigned COUNT_W   = CREDIT_COUNT_W,
+  localparam int unsigned FLUSH_W   = $clog2(RPT_DEPTH) + 1
 ) (
   input logic i_clk,
   input logic i_rst_n,
@@ -46,18 +48,18 @@ module pk_voq_credit
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Credit writes in flight (C3 to C6), and the copy write at C4
-  output logic        [       3:0]             o_cfwd_valid,
-  output logic        [       3:0][VOQ_AW-1:0] o_cfwd_voq,
-  output logic        [       3:0][PKTS_W-1:0] o_cfwd_deq,
-  output logic        [       3:0][ BAL_W-1:0] o_cfwd_bal,
-  output logic        [       3:0]             o_cfwd_done,
-  output logic        [       3:0][ GEN_W-1:0] o_cfwd_gen,
-  output logic                                 o_cred_wr_en,
-  output logic        [VOQ_AW-1:0]             o_cred_wr_addr,
-  output logic        [PKTS_W-1:0]             o_cred_wr_deq,
-  output logic signed [ BAL_W-1:0]             o_cred_wr_bal,
-  output logic                                 o_cred_wr_done,
-  output logic        [ GEN_W-1:0]             o_cred_wr_gen,
+  output logic        [        3:0]              o_cfwd_valid,
+  output logic        [        3:0][ VOQ_AW-1:0] o_cfwd_voq,
+  output logic        [        3:0][ PKTS_W-1:0] o_cfwd_deq,
+  output logic        [        3:0][  BAL_W-1:0] o_cfwd_bal,
+  output logic        [        3:0][FLUSH_W-1:0] o_cfwd_done,
+  output logic        [        3:0][  GEN_W-1:0] o_cfwd_gen,
+  output logic                                   o_cred_wr_en,
+  output logic        [ VOQ_AW-1:0]              o_cred_wr_addr,
+  output logic        [ PKTS_W-1:0]              o_cred_wr_deq,
+  output logic signed [  BAL_W-1:0]              o_cred_wr_bal,
+  output logic        [FLUSH_W-1:0]              o_cred_wr_done,
+  output logic        [  GEN_W-1:0]              o_cred_wr_gen,
 
   // Reserved VOQs and peers
   input logic [  SLOTS-1:0]            i_rsv_valid,
@@ -141,7 +143,7 @@ module pk_voq_credit
     logic [GEN_W-1:0]        gen;
     logic                    flushed;
     logic                    mark;
-    logic                    done;
+    logic [FLUSH_W-1:0]      done;
   } word_t;
 
   typedef enum logic [1:0] {
@@ -491,7 +493,7 @@ module pk_voq_credit
   logic        [  GEN_W-1:0] c3_gen;
   logic                      c3_flushed_in;
   logic                      c3_mark_in;
-  logic                      c3_done;
+  logic        [FLUSH_W-1:0] c3_done;
   logic                      c3_rsv;
   logic        [  DEV_W-1:0] c3_dev;
   logic        [ PORT_W-1:0] c3_port;
@@ -750,7 +752,7 @@ module pk_voq_credit
     c4_base.gen       <= c3_gen;
     c4_base.flushed   <= c3_flushed;
     c4_base.mark      <= c3_mark;
-    c4_base.done      <= c3_done ^ (c3_kind == VOQ_OP_FLUSH);
+    c4_base.done      <= c3_done + FLUSH_W'(c3_kind == VOQ_OP_FLUSH);
     c4_keep           <= c3_bal - ONE_CREDIT;
     c4_synced         <= c3_synced;
     c4_flush_req      <= c3_flush_req;
@@ -825,7 +827,7 @@ module pk_voq_credit
   assign o_cfwd_voq = {c6_voq, c5_voq, c4_voq, c3_voq};
   assign o_cfwd_deq = {c6_word.deq, c5_word.deq, c4_word.deq, PKTS_W'(0)};
   assign o_cfwd_bal = {c6_word.bal, c5_word.bal, c4_word.bal, BAL_W'(0)};
-  assign o_cfwd_done = {c6_word.done, c5_word.done, c4_word.done, 1'b0};
+  assign o_cfwd_done = {c6_word.done, c5_word.done, c4_word.done, FLUSH_W'(0)};
   assign o_cfwd_gen = {c6_word.gen, c5_word.gen, c4_word.gen, GEN_W'(0)};
 
   always_ff @(posedge i_clk) begin

@@ -29,6 +29,11 @@ module tb_pk_voq;
   localparam int WRAP_BACKLOG = 3;
   localparam int WRAP_HOLD = 8;
 
+  // Two flushes on the way at once: one VOQ of device 5
+  localparam int FLUSH_DEV = WRAP_DEV + 1;
+  localparam int FLUSH_PORT = 5;
+  localparam int FLUSH_TC = 3;
+
   // ---------------------------------------------------------------------------
   // Clock, reset and the unit
   // ---------------------------------------------------------------------------
@@ -223,17 +228,18 @@ module tb_pk_voq;
   // Buffer model
   // ---------------------------------------------------------------------------
 
-  // Descriptors queue as in pk_buf, and bursts wait for the stimulus to
-  // dequeue and report them
-  int     buf_lengths[$];
+  // Descriptors queue per VOQ as in pk_buf, and bursts wait for the
+  // stimulus to dequeue and report them
+  int     buf_lengths[int][$];
   burst_t bursts     [$];
   int     descs;
   int     credits_in;
   int     done_events;
+  int     flush_reports;
 
   always @(posedge clk) begin
     if (rst_n && desc_valid) begin
-      buf_lengths.push_back(int'(desc.length));
+      buf_lengths[int'(desc.voq)].push_back(int'(desc.length));
       descs++;
     end
     if (rst_n && burst_valid) begin
@@ -244,6 +250,9 @@ module tb_pk_voq;
     end
     if (rst_n && elig_valid && elig.burst_done) begin
       done_events++;
+    end
+    if (rst_n && u_dut.u_credit.o_flush_done) begin
+      flush_reports++;
     end
   end
 
@@ -335,25 +344,27 @@ module tb_pk_voq;
   endtask
 
   // Dequeue and report as pk_buf does: a burst pops whole packets while its
-  // balance is positive, a flush pops them all. A burst report returns once
-  // the credit side has decided it.
+  // balance is positive, a flush pops them all. Returns once the credit side
+  // has decided the report.
   task automatic report_burst(burst_t taken, output int packets, output int cost);
+    int voq;
     int balance;
     int bytes;
     int earlier;
+    voq     = int'(taken.voq);
     balance = int'(taken.balance);
     packets = 0;
     bytes   = 0;
     cost    = 0;
-    while ((buf_lengths.size() != 0) && (taken.flush || (balance > 0))) begin
+    while ((buf_lengths[voq].size() != 0) && (taken.flush || (balance > 0))) begin
       int length;
-      length = buf_lengths.pop_front();
+      length = buf_lengths[voq].pop_front();
       packets++;
       bytes += length;
       cost += length + int'(PKT_OVERHEAD_RESET);
       balance -= length + int'(PKT_OVERHEAD_RESET);
     end
-    earlier = done_events;
+    earlier = taken.flush ? flush_reports : done_events;
     @(negedge clk);
     rpt_valid   = 1'b1;
     rpt         = '0;
@@ -361,12 +372,42 @@ module tb_pk_voq;
     rpt.packets = 16'(packets);
     rpt.bytes   = BYTES_W'(bytes);
     rpt.cost    = BYTES_W'(cost);
-    rpt.empty   = (buf_lengths.size() == 0);
+    rpt.empty   = (buf_lengths[voq].size() == 0);
     rpt.flush   = taken.flush;
     @(negedge clk);
     rpt_valid = 1'b0;
-    if (!taken.flush) begin
+    if (taken.flush) begin
+      do @(posedge clk); while (flush_reports == earlier);
+    end else begin
       do @(posedge clk); while (done_events == earlier);
+    end
+  endtask
+
+  // One register flush, which returns the flush handed to the buffer
+  task automatic request_flush(int voq, output burst_t taken);
+    @(negedge clk);
+    cmd.flush_valid = 1'b1;
+    cmd.flush_voq   = VOQ_W'(voq);
+    @(negedge clk);
+    cmd.flush_valid = 1'b0;
+    while (bursts.size() == 0) @(posedge clk);
+    taken = bursts.pop_front();
+  endtask
+
+  // One credit, which returns once the credit side has decided it
+  task automatic credit_one(int dev, int port, int tc, int unsigned count);
+    int earlier;
+    earlier = credits_in;
+    drive_credit(dev, port, tc, count, 1'b0);
+    send_idle();
+    do @(posedge clk); while (credits_in == earlier);
+  endtask
+
+  task automatic check_burst(string when, burst_t taken, int balance);
+    if (taken.flush || (taken.balance != balance)) begin
+      errors++;
+      $display("ERROR: %s: burst with flush %0d and balance %0d, model balance %0d", when,
+               taken.flush, int'(taken.balance), balance);
     end
   endtask
 
@@ -430,6 +471,7 @@ module tb_pk_voq;
     descs               = 0;
     credits_in          = 0;
     done_events         = 0;
+    flush_reports       = 0;
     tbl_valid           = 1'b0;
     tbl_req             = '0;
     msg_in_valid        = 1'b0;
@@ -574,7 +616,7 @@ module tb_pk_voq;
       int     packets;
       int     cost;
       int     earlier;
-      while (buf_lengths.size() < WRAP_BACKLOG) begin
+      while (buf_lengths[voq].size() < WRAP_BACKLOG) begin
         enqueue_one(voq, WRAP_LENGTH);
       end
       earlier = credits_in;
@@ -588,7 +630,7 @@ module tb_pk_voq;
         request_burst(voq, taken);
         if (taken.balance != ((wrap_balance > 0) ? wrap_balance : 0)) begin
           errors++;
-          $display("ERROR: credit %0d: burst balance %0d, model %0d", credit, taken.balance,
+          $display("ERROR: credit %0d: burst balance %0d, model %0d", credit, int'(taken.balance),
                    wrap_balance);
         end
         report_burst(taken, packets, cost);
@@ -608,6 +650,68 @@ module tb_pk_voq;
       errors++;
       $display("ERROR: no packet dequeued in %0d credits after the count wrapped",
                WRAP_CREDITS - COUNT_MOD + 1);
+    end
+
+    // Two flushes of one VOQ on the way at once. Every burst handed over
+    // while either is on the way takes no credit, whichever report arrives
+    // first, and credit flows again once both have returned theirs. The
+    // buffer serves the flushes and bursts in the order handed over.
+    voq = voq_of(FLUSH_DEV, FLUSH_PORT, FLUSH_TC);
+    table_write(TBL_MAP, FLUSH_DEV * EGR_PORTS + FLUSH_PORT,
+                32'h8000 | 32'(FLUSH_DEV * TEST_PORTS + FLUSH_PORT));
+    table_write(TBL_VOQ_ATTR, FLUSH_DEV * TEST_PORTS + FLUSH_PORT,
+                {19'd0, 5'(FLUSH_PORT), 1'b0, 7'(FLUSH_DEV)});
+    begin
+      burst_t first_flush;
+      burst_t second_flush;
+      burst_t held_burst;
+      burst_t later_burst;
+      burst_t taken;
+      int     packets;
+      int     cost;
+
+      repeat (4) enqueue_one(voq, 1000);
+      request_flush(voq, first_flush);
+      request_flush(voq, second_flush);
+      if (!first_flush.flush || !second_flush.flush) begin
+        errors++;
+        $display("ERROR: flush requests of VOQ %0d handed over as bursts", voq);
+      end
+
+      // Both on the way
+      credit_one(FLUSH_DEV, FLUSH_PORT, FLUSH_TC, 1);
+      request_burst(voq, held_burst);
+      check_burst("burst behind two flushes", held_burst, 0);
+
+      // The first report returns the balance, the second flush is on the way
+      report_burst(first_flush, packets, cost);
+      repeat (2) enqueue_one(voq, 1100);
+      credit_one(FLUSH_DEV, FLUSH_PORT, FLUSH_TC, 2);
+      request_burst(voq, later_burst);
+      check_burst("burst behind the second flush", later_burst, 0);
+      report_burst(second_flush, packets, cost);
+
+      // Packets that arrive after the flushes stay for later credit
+      repeat (2) enqueue_one(voq, 1100);
+      report_burst(held_burst, packets, cost);
+      report_burst(later_burst, packets, cost);
+      check_totals("after two flushes", voq, 0, 2 * CREDIT, 0, 2 * CREDIT, 2);
+      if (returned_seen[voq] != 2 * CREDIT) begin
+        errors++;
+        $display("ERROR: VOQ %0d returned %0d bytes after two flushes, model %0d", voq,
+                 returned_seen[voq], 2 * CREDIT);
+      end
+
+      credit_one(FLUSH_DEV, FLUSH_PORT, FLUSH_TC, 3);
+      request_burst(voq, taken);
+      check_burst("burst after both flush reports", taken, CREDIT);
+      report_burst(taken, packets, cost);
+      if (packets != 2) begin
+        errors++;
+        $display("ERROR: VOQ %0d dequeued %0d packets after both flush reports, model 2", voq,
+                 packets);
+      end
+      check_totals("credit after two flushes", voq, CREDIT - cost, 3 * CREDIT, cost, 2 * CREDIT, 3);
     end
     if (errors == 0) begin
       $display("PASS pk_voq seed %0d: %0d settles, %0d returns, %0d owed, %0d packets after wrap",
