@@ -360,7 +360,7 @@ operation pipeline when it is due. One whose device was reset since it arrived i
 dropped, and so is one that finds the queue full, because the next probe round asks
 again. At most HOLDERS VOQs are probed in a round, and a settle waits one round, so
 two rounds of settles fit. With ``settle_wait`` zero there are no probes, and every
-settle is dropped.
+settle is dropped. The queue also keeps a fence at the latest peer reset (section 7).
 
 4.4 Bitmaps
 -----------
@@ -433,6 +433,7 @@ operation table            32,768 x 58      4,096 x 58       RAM          one wo
 arrival table and copy     32,768 x 46, 2   4,096 x 46, 2    RAM          one word per VOQ
 holder queue               256 x 16         64 x 13          RAM (FIFO)   2 x HOLDERS, section 4.3
 settle queue               256 x 76         64 x 73          RAM (FIFO)   two probe rounds of HOLDERS settles
+settle fence               128 + 3 x 9      16 + 3 x 7       flops        a bit per device, queue and fence counts
 bitmaps, two copies        256 x 128        256 x 16         RAM          one word per (port, class)
 DWRR deficits              32 x 136         32 x 136         RAM          one word per port
 class pointers             32 x 3           32 x 3           flops        read in D2 to find the next active class
@@ -478,7 +479,8 @@ settle of a device reset since it arrived            dropped, counted
 two setups of one reserved flow in successive        the second sees the first (forwarded)
 cycles
 setup and release in one cycle                       the request goes first, the walker waits
-peer reset of a device already being walked          walked again after the current walk
+peer reset of a device already being walked          walked again after the current walk,
+                                                     blocked until that walk ends
 peer reset and a credit for that device in flight    cancelled in E7, unless it commits in the
                                                      cycle after the pulse
 ===================================================  ==========================================
@@ -495,9 +497,24 @@ per (port, class). Each step clears bit *d* of the bitmap word, writes off the
 outstanding of VOQ (port, class, *d*), sets its count to zero and, in the first
 ``BUILD.rsv_flows`` steps, releases flow *step* if its source is *d*. A step takes at
 least one cycle and more when the operation pipeline is busy. The block ends with the
-walk. Flow-status messages wait while the walker uses the bitmap port. A settle
-takes the generation of its device when it enters the message queue, so one that
-arrived before the reset pulse is dropped even if it leaves the queue after it.
+last walk due for *d*. Flow-status messages wait while the walker uses the bitmap
+port. A settle takes the generation of its device when it enters the message queue,
+so one that arrived before the reset pulse is dropped even if it leaves the queue
+after it.
+
+A device may be reset again before its walk has ended, while the walk waits for
+the table clear after reset (section 2), during its eight-cycle wait or during its
+steps. The new pulse sets its pending bit again, and the device is walked once more
+after the current walk. The last step of a walk lifts the block only when the
+device is not pending, so the block lasts from the first pulse to the end of the
+last walk due, and every credit of the new session is issued after the last
+write-off. Two pulses restore the generation bit, so a settle queued before both
+would match it again. The settle queue therefore keeps a fence at the latest pulse
+(the count of settles queued up to it) and marks each device reset while the fence
+stands. Until every settle ahead of the fence has left the queue, a settle of a
+marked device is dropped. Because the fence moves to each new pulse, this can also
+drop a settle of the new session of a device marked earlier, and its VOQ is then
+probed again in the next round.
 
 8 Verification
 ==============
@@ -539,6 +556,11 @@ reserved      a flow at a quarter of the port rate against an        1,523 credi
 probe_order   two sources on unlimited ports, probe rounds of 64     1,166 probes and 3,876 credits in
               cycles and the credit output ready a quarter of the    40,000 cycles, every count in order
               time: every probe and credit carries the VOQ's count
+double_reset  one source reset twice before the first reset is       448 credits to the restarted
+              handled, during the table clear after reset, during    source, counts from zero, totals
+              the walk with a settle of the old session queued, and  and charges equal to the model
+              with probe rounds of 64 cycles; the restarted source
+              takes credits at once
 ============  =====================================================  ====================================
 
 Each test also checks, at every credit, that the model's occupancy plus the charge of
@@ -548,11 +570,13 @@ model's buffer is within its threshold and size.
 9 Synthesis
 ===========
 
-The unit was synthesized on the current RTL with ``make synth UNIT=pk_egr_sched
-PROFILE=reduced`` and ``make synth UNIT=pk_egr_sched PROFILE=full`` and timed at the
-slow corner with ideal clocks and no wire load. The following table gives the results.
-The deepest path is the deepest of the ten worst register groups after repair. Layout
-was not run.
+The unit was synthesized with ``make synth UNIT=pk_egr_sched PROFILE=reduced`` and
+``make synth UNIT=pk_egr_sched PROFILE=full`` and timed at the slow corner with ideal
+clocks and no wire load. The following table gives the results. The deepest path is
+the deepest of the ten worst register groups after repair. Layout was not run. The
+settle fence of section 7 is not in these runs. It adds a flop per device and three
+counters of 7 (reduced) or 9 (full) bits, and its check sits beside the reset
+generation check of the settle at the queue head.
 
 =========================  ==========  ==========
 Figure                     Reduced     Full

@@ -351,6 +351,10 @@ module pk_egr_sched
   // its source sent before it has arrived or is lost. A settle of a device
   // reset since its arrival is dropped, and one that finds the queue full is
   // dropped too, because the next probe round asks again.
+  //
+  // Two resets of one device bring its generation bit back, so the queue
+  // also keeps a fence at the latest reset. A queued settle ahead of the
+  // fence whose device was reset while the fence stood is dropped as well.
   logic [     STAMP_W-1:0] now_r;
   logic [     STAMP_W-1:0] settle_wait_r;
   logic                    settle_push;
@@ -361,6 +365,7 @@ module pk_egr_sched
   logic                    settle_old;
   logic                    settle_pop;
   logic                    settle_refused;
+  logic                    settle_head_fenced;
   logic [$clog2(SETTLE_DEPTH+1)-1:0] settle_count;
 
   always_ff @(posedge i_clk) begin
@@ -392,7 +397,7 @@ module pk_egr_sched
   );
 
   assign settle_old   = (generation_r[settle_head.key[SRC_W-1:0]] != settle_head.generation) ||
-                        reset_block_r[settle_head.key[SRC_W-1:0]];
+                        reset_block_r[settle_head.key[SRC_W-1:0]] || settle_head_fenced;
   assign settle_valid = settle_due_r && !settle_old;
   assign settle_pop   = settle_due_r && (settle_old || settle_ready);
 
@@ -514,9 +519,11 @@ module pk_egr_sched
             walk_acct_done_r <= 1'b0;
             walk_rsv_done_r  <= 1'b0;
             walk_step_r      <= walk_step_r + 1'b1;
+            // A device reset again during its walk stays blocked until the
+            // walk that is still due for it has ended
             if (walk_step_r == QID_W'(QUEUES - 1)) begin
               walk_state_r                         <= WALK_IDLE;
-              reset_block_r[walk_dev_r[SRC_W-1:0]] <= 1'b0;
+              reset_block_r[walk_dev_r[SRC_W-1:0]] <= reset_pending_r[walk_dev_r[SRC_W-1:0]];
             end
           end else begin
             walk_b_done_r    <= 1'b1;
@@ -532,6 +539,45 @@ module pk_egr_sched
         reset_pending_r[i_peer_reset_dev[SRC_W-1:0]] <= 1'b1;
         reset_block_r[i_peer_reset_dev[SRC_W-1:0]]   <= 1'b1;
         generation_r[i_peer_reset_dev[SRC_W-1:0]]    <= !generation_r[i_peer_reset_dev[SRC_W-1:0]];
+      end
+    end
+  end
+
+  // Settle fence
+  localparam int unsigned FENCE_W = $clog2(SETTLE_DEPTH) + 1;
+
+  logic [FENCE_W-1:0] settle_pushed_r;
+  logic [FENCE_W-1:0] settle_popped_r;
+  logic [FENCE_W-1:0] settle_pushed_nxt;
+  logic [FENCE_W-1:0] settle_popped_nxt;
+  logic [FENCE_W-1:0] settle_fence_r;
+  logic               settle_fence_on_r;
+  logic [DEVICES-1:0] settle_fenced_r;
+
+  assign settle_pushed_nxt  = settle_pushed_r + FENCE_W'(settle_push && settle_push_ready);
+  assign settle_popped_nxt  = settle_popped_r + FENCE_W'(settle_pop);
+  assign settle_head_fenced = settle_fence_on_r && settle_fenced_r[settle_head.key[SRC_W-1:0]];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      settle_pushed_r   <= '0;
+      settle_popped_r   <= '0;
+      settle_fence_r    <= '0;
+      settle_fence_on_r <= 1'b0;
+      settle_fenced_r   <= '0;
+    end else begin
+      settle_pushed_r <= settle_pushed_nxt;
+      settle_popped_r <= settle_popped_nxt;
+      if (reset_known) begin
+        settle_fence_r    <= settle_pushed_nxt;
+        settle_fence_on_r <= (settle_pushed_nxt != settle_popped_nxt);
+        if (!settle_fence_on_r) begin
+          settle_fenced_r <= '0;
+        end
+        settle_fenced_r[i_peer_reset_dev[SRC_W-1:0]] <= 1'b1;
+      end else if (settle_fence_on_r && (settle_popped_nxt == settle_fence_r)) begin
+        settle_fence_on_r <= 1'b0;
+        settle_fenced_r   <= '0;
       end
     end
   end

@@ -500,7 +500,7 @@ module tb_pk_egr_sched;
   // Test control
   // ---------------------------------------------------------------------------
 
-  task automatic reset_all();
+  task automatic reset_all(bit wait_clear = 1'b1);
     model_on         = 1'b0;
     rst_n            = 1'b0;
     cfg              = '0;
@@ -572,7 +572,11 @@ module tb_pk_egr_sched;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     // The debt table is cleared once per reset, one entry per cycle
-    repeat (VOQS + 16) @(posedge clk);
+    if (wait_clear) begin
+      repeat (VOQS + 16) @(posedge clk);
+    end else begin
+      @(posedge clk);
+    end
     model_on = 1'b1;
   endtask
 
@@ -1080,6 +1084,153 @@ module tb_pk_egr_sched;
     report("pk_egr_sched_reserved", "reserved rate not kept");
   endtask
 
+  // A source that resets stops at once. Its messages and packets still on
+  // the way reach the unit first, then the reset pulse follows.
+  task automatic peer_reset(int src);
+    bit busy;
+    dead[src] = 1'b1;
+    do begin
+      @(posedge clk);
+      busy = msg_valid && (int'(msg.peer) == src);
+      foreach (msg_q[index]) begin
+        if (int'(msg_q[index].msg.peer) == src) begin
+          busy = 1'b1;
+        end
+      end
+      foreach (arrival_q[index]) begin
+        if (arrival_q[index].src == src) begin
+          busy = 1'b1;
+        end
+      end
+    end while (busy);
+    peer_reset_dev   <= DEV_W'(src);
+    peer_reset_valid <= 1'b1;
+    @(posedge clk);
+    peer_reset_valid <= 1'b0;
+  endtask
+
+  // The restarted source begins a new session with nothing held, and what
+  // its old session had outstanding is written off
+  function automatic void restart_source(int src);
+    foreach (used_list[index]) begin
+      int k;
+      int port;
+      int tc;
+      k    = used_list[index];
+      port = k / (CLASSES * DEVS);
+      tc   = (k / DEVS) % CLASSES;
+      if (k % DEVS == src) begin
+        tb_written_off += voq[port][tc][src].issued - voq[port][tc][src].consumed -
+                          voq[port][tc][src].returned;
+        tb_lost -= voq[port][tc][src].lost;
+        voq[port][tc][src].issued   = 0;
+        voq[port][tc][src].consumed = 0;
+        voq[port][tc][src].returned = 0;
+        voq[port][tc][src].bal      = 0;
+        voq[port][tc][src].on       = 1'b0;
+        voq[port][tc][src].count    = 0;
+        voq[port][tc][src].lost     = 0;
+      end
+    end
+    dead[src] = 1'b0;
+  endfunction
+
+  // A settle of the old session, as a source sends it after one credit and
+  // a largest packet
+  task automatic send_old_settle(int port, int tc, int src);
+    peer_msg_t m;
+    m                              = '0;
+    m.peer                         = DEV_W'(src);
+    m.msg.msg_type                 = MSG_CREDIT_SETTLE;
+    m.msg.port                     = PORT_W'(port);
+    m.msg.tc                       = TC_W'(tc);
+    {m.msg.reserved_tc, m.msg.tag} = CREDIT_COUNT_W'(1);
+    m.msg.arg                      = 32'(CREDIT - WORST);
+    send_later(m);
+  endtask
+
+  // Two resets of one source, the second before the unit has handled the
+  // first: both during the table clear after reset, then the second during
+  // the walk of the first while a settle of the old session waits in the
+  // unit, then again with probe rounds short enough to fall in the walks.
+  // The restarted source takes credits at once. Its counts start from zero,
+  // nothing it takes is written off or settled, and no charge goes below
+  // zero.
+  task automatic test_double_reset(longint cycles);
+    localparam int VICTIM = 6;
+    bit     ok;
+    longint got;
+    reset_all(1'b0);
+    ctl_delay         = 20;
+    fab_delay         = 60;
+    refresh_interval  = 64;
+    return_idle       = 300;
+    cfg.port_rate[0]  = 16'h8000;
+    cfg.port_rate[13] = 16'h8000;
+    drain_rate[0]     = 32'h9000;
+    drain_rate[13]    = 32'h9000;
+    use_voq(13, 7, VICTIM, -1, 0, 2);
+    use_voq(0, 1, VICTIM, -1, 0, 2);
+    use_voq(0, 3, VICTIM, 0, 0, 2);
+    use_voq(13, 7, 3, -1, 0, 2);
+    use_voq(13, 0, 9, -1, 0, 2);
+    use_voq(0, 1, 11, -1, 0, 2);
+    dead[VICTIM] = 1'b1;
+
+    // Both resets during the table clear
+    run(300);
+    peer_reset(VICTIM);
+    run(1200);
+    peer_reset(VICTIM);
+    if (dut.init_done) begin
+      error("second reset after the table clear");
+    end
+    restart_source(VICTIM);
+    run(cycles / 3);
+
+    // The second reset during the walk of the first, with a settle of the
+    // old session queued. The restarted source then takes a few credits on
+    // the settled VOQ before the settle is due.
+    send_old_settle(0, 3, VICTIM);
+    peer_reset(VICTIM);
+    run(40);
+    if (int'(dut.walk_state_r) == 0 || int'(dut.walk_dev_r) != VICTIM) begin
+      error("second reset outside the walk of the first");
+    end
+    peer_reset(VICTIM);
+    restart_source(VICTIM);
+    voq[0][3][VICTIM].backlog = 5000;
+    run(cycles / 3);
+
+    // Probe rounds shorter than the walks
+    cfg.settle_wait = 16'd64;
+    run(2000);
+    peer_reset(VICTIM);
+    run(20);
+    peer_reset(VICTIM);
+    restart_source(VICTIM);
+    run(cycles / 3);
+
+    foreach (used_list[index]) begin
+      int k;
+      k = used_list[index];
+      voq[k/(CLASSES*DEVS)][(k/DEVS)%CLASSES][k%DEVS].backlog = 0;
+    end
+    settle(400000, ok);
+    if (!ok) begin
+      error("traffic did not settle");
+    end
+    converge(50000);
+    check_accounts("double_reset");
+    got = (voq[13][7][VICTIM].issued + voq[0][1][VICTIM].issued) / CREDIT;
+    if (got == 0) begin
+      error("the restarted source took no credit");
+    end
+    $display("double reset: %0d credits to the restarted source, %0d bytes written off, %0d probes",
+             got, tb_written_off, tb_probes);
+    report("pk_egr_sched_double_reset", "credit of the new session written off");
+  endtask
+
   // Probes every few hundred cycles to sources that take credits about as
   // fast as the port decides, while the credit output is held back most of
   // the time. Credits of a probed VOQ then commit after its probe and leave
@@ -1169,6 +1320,9 @@ module tb_pk_egr_sched;
     end
     if (only == "all" || only == "probe_order") begin
       test_probe_order(40000);
+    end
+    if (only == "all" || only == "double_reset") begin
+      test_double_reset(40000);
     end
     if (errors == 0) begin
       $display("PASS pk_egr_sched seed=%0d", seed);
