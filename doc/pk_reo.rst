@@ -344,6 +344,7 @@ Event                                          Action                          C
 =============================================  ==============================  =================
 Source not synchronized                        cell dropped at the input       ``drop_unsynced``
 Epoch differs from ``i_rx_epoch``              cell dropped at the input       ``drop_epoch``
+Peer reset while the cell waits at the input   cell dropped, slots freed       ``drop_epoch``
 Sequence outside the window of 2^13            cell dropped, slots freed       ``drop_window``
 Duplicate left behind the release point        cell freed by the walker        ``drop_window``
 Loss timeout                                   partial and skipped packets     ``loss_drop[tc]``
@@ -355,6 +356,14 @@ pops every cell of every list, frees the cell of an unfinished beat, sends a dro
 beat for an open packet and writes fresh context and stream records, so the source
 restarts at sequence 0 and its first packet header. Cells of that source wait at the
 input until the last of its contexts is clean.
+
+A cell that waits in the header skid was checked against the epoch of the cycle in
+which it was taken. When its source resets while it waits, the cell is marked and
+leaves the skid through the slot free port, counted as a stale epoch, because it
+belongs to the session that ended. A second reset of a source whose flush has not
+finished therefore never lets a cell of the session in between reach the contexts
+of the new one. The pending flush of the first reset serves the second as well,
+because no cell of the source has entered a context since the first pulse.
 
 7 Statistics
 ============
@@ -437,19 +446,22 @@ full build, each on two seeds from random initial state, and ``basic``, ``loss``
 (``PK_MACRO_MODELS``). The following table gives the tests and their results
 (reduced build, seed 1).
 
-==============  =========================================================  ==================================
-Test            Case                                                       Result
-==============  =========================================================  ==================================
-``basic``       12 contexts on 3 sources with loopback, 30 % backpressure  300 packets, pass
-``loss``        one lost cell holding ends and starts of several packets   492 delivered, 8 lost, pass
-``loss_first``  the same with the first cell of the context lost           395 delivered, 5 lost, pass
-``link_fail``   eight lost cells on one link, about every fourth sequence  recovered in 1,635 cycles, pass
-``scatter``     24 contexts on 4 sources, 1 % of cells lost on every link  2,295 delivered, 105 lost, pass
-``wrap``        over 2^14 cells on one context with 600-cycle skew         3,000 packets, pass
-``drops``       stale epoch, unsynchronized and out-of-window cells        counted exactly, pass
-``throughput``  one context, 8 to 9 KiB packets, no backpressure           0.911 beats per cycle, pass
-``reset``       peer reset under traffic, new epoch traffic after it       flushed, new traffic exact, pass
-==============  =========================================================  ==================================
+===============  =========================================================  ==================================
+Test             Case                                                       Result
+===============  =========================================================  ==================================
+``basic``        12 contexts on 3 sources with loopback, 30 % backpressure  300 packets, pass
+``loss``         one lost cell holding ends and starts of several packets   492 delivered, 8 lost, pass
+``loss_first``   the same with the first cell of the context lost           395 delivered, 5 lost, pass
+``link_fail``    eight lost cells on one link, about every fourth sequence  recovered in 1,635 cycles, pass
+``scatter``      24 contexts on 4 sources, 1 % of cells lost on every link  2,295 delivered, 105 lost, pass
+``wrap``         over 2^14 cells on one context with 600-cycle skew         3,000 packets, pass
+``drops``        stale epoch, unsynchronized and out-of-window cells        counted exactly, pass
+``throughput``   one context, 8 to 9 KiB packets, no backpressure           0.911 beats per cycle, pass
+``reset``        peer reset under traffic, new epoch traffic after it       flushed, new traffic exact, pass
+``reset_twice``  second peer reset while the flush of the first waits on a  waiting cells dropped, new traffic
+                 stalled egress and cells of the session between wait at    exact, pass
+                 the input
+===============  =========================================================  ==================================
 
 On the full build ``link_fail`` recovers in 1,712 cycles. With the immediate expiry
 of section 5 removed (``store_late`` tied low), the reduced build recovers only after
@@ -461,7 +473,8 @@ of section 5 removed (``store_late`` tied low), the reduced build recovers only 
 ``make synth UNIT=pk_reo PROFILE=reduced`` synthesizes the unit and times the
 netlist at the slow corner. The following table gives the figures of the current
 RTL and of the RTL before the turn entries, the write history and the context flags
-were reduced.
+were reduced. The current figures do not include the flag that marks a cell held in
+the header skid across a peer reset (section 6), one flop per skid entry.
 
 =========================  ===============  ===============
 Figure                     Current RTL      Previous RTL

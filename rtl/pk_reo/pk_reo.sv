@@ -143,6 +143,7 @@ module pk_reo
     cell_ref_t         location;
     logic              unsynced;
     logic              stale;
+    logic              outdated;
   } arrival_t;
 
   // verilator lint_off UNUSEDSIGNAL
@@ -178,6 +179,7 @@ module pk_reo
   assign in_arrival.location           = alloc_cell;
   assign in_arrival.unsynced           = !in_synced;
   assign in_arrival.stale              = in_stale;
+  assign in_arrival.outdated           = 1'b0;
 
   logic                   a0_valid_r;
   arrival_t               a0_r;
@@ -187,6 +189,11 @@ module pk_reo
   logic [DEV_INDEX_W-1:0] a0_dev;
   logic                   a0_busy;
   logic                   a0_drop;
+  logic                   a0_release;
+  logic                   drop_valid;
+  logic                   a0_reset_hit;
+  logic                   spare_reset_hit;
+  arrival_t               spare_marked;
   logic                   a0_store;
   logic                   a0_advance;
   logic                   a0_free;
@@ -200,8 +207,10 @@ module pk_reo
 
   assign a0_dev     = a0_r.src_dev[DEV_INDEX_W-1:0];
   assign a0_busy    = flush_pending_r[a0_dev] || busy_dev;
-  assign a0_drop    = a0_valid_r && (a0_r.unsynced || a0_r.stale);
-  assign a0_store   = a0_valid_r && !a0_r.unsynced && !a0_r.stale && !a0_busy && arrival_ready;
+  assign a0_release = a0_valid_r && a0_r.outdated && !drop_valid;
+  assign a0_drop    = (a0_valid_r && (a0_r.unsynced || a0_r.stale)) || a0_release;
+  assign a0_store   = a0_valid_r && !a0_r.unsynced && !a0_r.stale && !a0_r.outdated && !a0_busy &&
+                      arrival_ready;
   assign a0_advance = a0_drop || a0_store;
   assign a0_free    = !a0_valid_r || a0_advance;
 
@@ -223,16 +232,36 @@ module pk_reo
     end
   end
 
+  // A held cell whose peer resets while it waits was taken on the old
+  // epoch. It already holds its slots, so it is marked and leaves through
+  // the slot free port, counted as a stale epoch, instead of reaching the
+  // context of the new session after the flush.
+  assign a0_reset_hit    = peer_reset_r && (a0_dev == peer_reset_dev_r) &&
+                           !a0_r.unsynced && !a0_r.stale;
+  assign spare_reset_hit = peer_reset_r && (spare_r.src_dev[DEV_INDEX_W-1:0] == peer_reset_dev_r) &&
+                           !spare_r.unsynced && !spare_r.stale;
+
+  always_comb begin
+    spare_marked = spare_r;
+    if (spare_reset_hit) begin
+      spare_marked.outdated = 1'b1;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (a0_free) begin
       if (spare_valid_r) begin
-        a0_r <= spare_r;
+        a0_r <= spare_marked;
       end else if (in_take) begin
         a0_r <= in_arrival;
       end
+    end else if (a0_reset_hit) begin
+      a0_r.outdated <= 1'b1;
     end
     if (in_take && !a0_free) begin
       spare_r <= in_arrival;
+    end else begin
+      spare_r <= spare_marked;
     end
   end
 
@@ -254,7 +283,6 @@ module pk_reo
   logic              rd_valid;
   logic [SLOT_W-1:0] rd_slot;
   logic [BEAT_W-1:0] rd_data;
-  logic              drop_valid;
   cell_ref_t         drop_cell;
   logic              parse_free_valid;
   // verilator lint_off UNUSEDSIGNAL
@@ -277,8 +305,8 @@ module pk_reo
     .i_rd_valid   (rd_valid),
     .i_rd_slot    (rd_slot),
     .o_rd_data    (rd_data),
-    .i_free_valid (drop_valid || parse_free_valid),
-    .i_free_cell  (drop_valid ? drop_cell : parse_free.location),
+    .i_free_valid (drop_valid || a0_release || parse_free_valid),
+    .i_free_cell  (drop_valid ? drop_cell : a0_release ? a0_r.location : parse_free.location),
     .o_free_slots (o_free_slots)
   );
 
@@ -345,7 +373,7 @@ module pk_reo
     .i_clk                 (i_clk),
     .i_rst_n               (i_rst_n),
     .i_now                 (now),
-    .i_arrival_valid       (a0_valid_r && !a0_r.unsynced && !a0_r.stale && !a0_busy),
+    .i_arrival_valid       (a0_valid_r && !a0_r.unsynced && !a0_r.stale && !a0_r.outdated && !a0_busy),
     .o_arrival_ready       (arrival_ready),
     .i_arrival_ctx         (a0_ctx),
     .i_arrival_list        (a0_list),
@@ -551,7 +579,7 @@ module pk_reo
     .o_run          (run),
     .o_run_data     (run_data),
     .o_free_valid   (parse_free_valid),
-    .i_free_ready   (!drop_valid),
+    .i_free_ready   (!drop_valid && !a0_release),
     .o_free         (parse_free),
     .o_str_wr_valid (str_wr_valid),
     .o_str_wr_ctx   (str_wr_ctx),
@@ -610,7 +638,7 @@ module pk_reo
     end else begin
       stats_r               <= '0;
       stats_r.drop_window   <= (window_pending_r != '0);
-      stats_r.drop_epoch    <= a0_drop && a0_r.stale;
+      stats_r.drop_epoch    <= a0_drop && (a0_r.stale || a0_r.outdated);
       stats_r.drop_unsynced <= a0_drop && a0_r.unsynced;
       stats_r.loss_drop     <= loss_drop;
       stats_r.pkt_released  <= pkt_released;

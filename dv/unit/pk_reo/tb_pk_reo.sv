@@ -911,6 +911,55 @@ module tb_pk_reo
     finish_test("reset");
   endtask
 
+  // A peer resets, the flush of its contexts waits behind a release that the
+  // stalled egress holds, and cells of its next session wait at the input.
+  // The peer then resets again. The waiting cells belong to the session that
+  // ended, so they are dropped and their slots freed, and the traffic of the
+  // third session is exact.
+  task automatic test_reset_twice();
+    context_c first;
+    context_c second;
+    int       epoch;
+    max_skew      = 300;
+    rate_permille = 450;
+    ready_percent = 70;
+    first  = add_context(5, 0, 80, 1, 5000, 3);
+    second = add_context(5, 6, 80, 1, 5000, 3);
+    generating = 1'b1;
+    repeat (3000) @(posedge clk);
+    ready_percent = 0;
+    repeat (200) @(posedge clk);
+
+    @(negedge clk);
+    epoch            = (int'(rx_epoch[5]) + 1) % 4;
+    rx_epoch[5]      = EPOCH_W'(epoch);
+    peer_reset_valid = 1'b1;
+    peer_reset_dev   = DEV_W'(5);
+    restart(first, epoch, 20, cycle + 50);
+    restart(second, epoch, 20, cycle + 50);
+    @(negedge clk);
+    peer_reset_valid = 1'b0;
+    repeat (400) @(posedge clk);
+    if (!dut.flush_pending_r[5] || !dut.a0_valid_r || (int'(dut.a0_r.src_dev) != 5)) begin
+      fail("no cell of the second session waits behind the flush");
+    end
+
+    @(negedge clk);
+    epoch            = (epoch + 1) % 4;
+    rx_epoch[5]      = EPOCH_W'(epoch);
+    peer_reset_valid = 1'b1;
+    restart(first, epoch, 60, cycle + 600);
+    restart(second, epoch, 60, cycle + 600);
+    @(negedge clk);
+    peer_reset_valid = 1'b0;
+    ready_percent    = 70;
+    epoch_expected   = -1;
+    wait_done("reset_twice", 100);
+    $display("  two peer resets: %0d stale cells dropped at the input, %0d cells flushed",
+             epoch_counted, reset_counted);
+    finish_test("reset_twice");
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
@@ -958,6 +1007,7 @@ module tb_pk_reo
       "drops":      test_drops();
       "throughput": test_throughput();
       "reset":      test_reset();
+      "reset_twice": test_reset_twice();
       default: begin
         $display("FAIL %s: unknown test", name);
         errors++;
