@@ -10,7 +10,7 @@ first beat, decides admission once per packet, and hands the beats of admitted
 packets to pk_buf. When pk_buf reports the page chain of a finished packet, the unit
 sends the enqueue request to pk_voq. Refused packets are consumed at full rate and
 never reach the buffer. The unit owns the mapping table, the per-VOQ admitted page
-counts, the reserved minimums and the multicast replica-count copy.
+counts, the reserved minimums and a copy of the multicast group table.
 
 The unit accepts one beat per cycle and one packet start per cycle. ``o_tready`` is
 low from the first clock edge of reset, during the table clear that follows reset
@@ -67,7 +67,7 @@ following table gives the lookup stages.
 =====  ==========================================================================
 Stage  Work
 =====  ==========================================================================
-C0     beat registered, beat index counted, mapping and group-count reads issued
+C0     beat registered, beat index counted, mapping and group reads issued
 C1     byte count of ``tkeep``, first half
 C2     mapping data gives the VOQ, admitted-count and released-copy reads issued
 C3     reserved-slot match, packet length, forwarding matches for the count
@@ -90,8 +90,8 @@ Each side has its own one-read one-write table. Admission reads a copy of the
 released totals, which may lag by a few cycles and so can only overstate the pages
 held.
 
-At the end of each admitted packet a record (VOQ or group, length, source port,
-descriptor need) is queued. ``i_buf_wr_done`` completes the oldest record with the
+At the end of each admitted packet a record (VOQ, length, source port, descriptor
+need and, for multicast, the member list base) is queued. ``i_buf_wr_done`` completes the oldest record with the
 first page and page count, and the completed request waits in the enqueue FIFO
 for ``i_enq_ready``. Up to 32 packets may be between acceptance and enqueue. A new
 packet start waits while 32 are outstanding.
@@ -181,8 +181,11 @@ so a request is answered three or four cycles after it starts:
 A multicast packet is admitted when its group has replicas, the class's multicast
 pages are below both ``mc_page_limit`` and the class's dynamic threshold, the class's
 multicast descriptors plus the replica count stay within ``mc_desc_limit``, and the
-descriptors are available (section 4.4). The replica count comes from this unit's
-copy of the group count, written together with pk_voq's group table. A group
+descriptors are available (section 4.4). The replica count and the member list
+base come from one read of this unit's copy of the group table at the first beat,
+and the base travels in the enqueue request beside the count. pk_voq replicates
+from that base, so a packet whose first and last beats fall on either side of an
+``MC_GROUP`` write goes to exactly the list whose count admission charged. A group
 number at or above ``BUILD.mc_groups`` counts as an empty group. Multicast pages are
 counted per class and released when the last replica is read.
 
@@ -234,8 +237,9 @@ Table          Address      Word                                 Storage
 ``VOQ_MIN``    VOQ          write [14:0] minimum pages, 0        flop slots
                             releases; read and write answer
                             [14:0] minimum
-``MC_GROUP``   group        [26:16] replica count, written       one-read one-write RAM,
-                            only; pk_voq answers                 groups x 11 bits
+``MC_GROUP``   group        [13:0] member list base, [26:16]     one-read one-write RAM,
+                            replica count, written only; pk_voq  groups x 25 bits
+                            answers
 =============  ===========  ===================================  =================================
 
 A ``MAP`` read borrows the lookup read port in a cycle with no beat in C0, which the
@@ -293,7 +297,9 @@ performed when the clear ends, so its answer may come up to that many cycles lat
 - pk_voq issues an accepted request's descriptors without queueing more than one
   group beyond the 32 held back.
 - For a multicast request ``o_enq.refs`` carries the replica count that admission
-  charged, and ``o_enq.voq`` carries the class in bits [2:0].
+  charged, ``o_enq.base`` the member list base read with it, and ``o_enq.voq`` the
+  class in bits [2:0]. pk_voq replicates to member entries ``base`` to
+  ``base + refs - 1`` and does not read its own group table for the request.
 
 10 Assertions
 =============
@@ -319,11 +325,11 @@ Beat RAM               8 x 1,024             acceptance to decision (6), read   
 Output stage           3 x 1,024             RAM read to pop (3), credit         flops (pipeline and
                                              returned in the pop cycle           skid)
 Decision FIFO          8 x 5                 as the beat RAM                     flops, 40 bits
-Packet records         32 x 88               packets between acceptance and      macros
+Packet records         32 x 90               packets between acceptance and      macros
                                              ``i_buf_wr_done``
-Enqueue requests       32 x 87               as the packet records               macros
+Enqueue requests       32 x 89               as the packet records               macros
 ``MAP``                512 / 4,096 x 11      system ports                        macros
-Group counts           256 / 4,096 x 11      groups                              macros
+Group entries          256 / 4,096 x 25      groups                              macros
 Admitted totals        1,024 / 8,192 x 15    VOQs                                macros
 Released totals        1,024 / 8,192 x 15    VOQs                                macros
 Released copy          1,024 / 8,192 x 15    VOQs                                macros

@@ -95,6 +95,7 @@ module pk_ing_rx_adm
   localparam int unsigned SYS_AW = $clog2(SYSPORTS);
   localparam int unsigned DEV_AW = $clog2(DEVICES);
   localparam int unsigned GROUP_AW = $clog2(GROUPS);
+  localparam int unsigned GROUP_W = MC_REFS_W + MC_MEMBER_W;
   localparam int unsigned CNT_W = PAGE_W + 1;
   localparam int unsigned MAP_W = 1 + VOQ_PORT_W;
   localparam int unsigned MAX_PKT_BEATS = MAX_PKT_BYTES / BEAT_BYTES;
@@ -109,10 +110,9 @@ module pk_ing_rx_adm
 
   // Sideband kept after the mapping lookup
   typedef struct packed {
-    logic [PORT_W-1:0]     src_port;
-    logic [MC_GROUP_W-1:0] mc_group;
-    logic                  mc;
-    logic [TC_W-1:0]       tc;
+    logic [PORT_W-1:0] src_port;
+    logic              mc;
+    logic [TC_W-1:0]   tc;
   } user_t;
 
   // Picks a candidate with gates rather than a multiplexer. Synthesis merges
@@ -146,12 +146,14 @@ module pk_ing_rx_adm
   logic [   SYS_AW-1:0] map_rd_addr;
   logic [    MAP_W-1:0] map_rd_data;
 
-  logic                 group_wr_en;
-  logic [ GROUP_AW-1:0] group_wr_addr;
-  logic [MC_REFS_W-1:0] group_wr_data;
-  logic [MC_REFS_W-1:0] group_rd_data;
-  logic [MC_REFS_W-1:0] group_count_in;
-  logic [ GROUP_AW-1:0] c0_group_addr;
+  logic                   group_wr_en;
+  logic [   GROUP_AW-1:0] group_wr_addr;
+  logic [    GROUP_W-1:0] group_wr_data;
+  logic [    GROUP_W-1:0] group_rd_data;
+  logic [  MC_REFS_W-1:0] group_count_in;
+  logic [  MC_REFS_W-1:0] group_rd_count;
+  logic [MC_MEMBER_W-1:0] group_rd_base;
+  logic [   GROUP_AW-1:0] c0_group_addr;
 
   logic                 adm_wr_en;
   logic [   VOQ_AW-1:0] adm_wr_addr;
@@ -174,7 +176,7 @@ module pk_ing_rx_adm
     map_wr_data   = {i_tbl_wdata[15], i_tbl_wdata[VOQ_PORT_W-1:0]};
     group_wr_en   = i_group_wr;
     group_wr_addr = i_tbl_addr[GROUP_AW-1:0];
-    group_wr_data = group_count_in;
+    group_wr_data = {group_count_in, i_tbl_wdata[MC_MEMBER_W-1:0]};
     copy_wr_en    = i_copy_wr_en;
     copy_wr_addr  = i_copy_wr_addr;
     copy_wr_data  = i_copy_wr_data;
@@ -204,10 +206,11 @@ module pk_ing_rx_adm
     .o_rd_data(map_rd_data)
   );
 
-  // The group counts sit on macros in every build, where flops would cost
-  // more than the macro
+  // The group entries sit on macros in every build, where flops would cost
+  // more than the macro. Count and base are read together at the first
+  // beat, so that a packet taken around a group write uses one list.
   pk_ram_1r1w #(
-    .WIDTH       (MC_REFS_W),
+    .WIDTH       (GROUP_W),
     .DEPTH       (GROUPS),
     .FORCE_MACROS(1'b1)
   ) u_group (
@@ -334,6 +337,7 @@ module pk_ing_rx_adm
   logic                       c2_mapped;
   logic  [    VOQ_W-1:0]      c2_voq;
   logic  [MC_REFS_W-1:0]      c2_count;
+  logic  [MC_MEMBER_W-1:0]    c2_base;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -354,7 +358,6 @@ module pk_ing_rx_adm
     c1_last <= c0_last;
     c1_user <= '{
       src_port: c0_user.src_port,
-      mc_group: c0_user.mc_group,
       mc: c0_user.mc,
       tc: c0_user.tc
     };
@@ -387,7 +390,9 @@ module pk_ing_rx_adm
   assign c2_mapped = c2_dev_ok && map_rd_data[MAP_W-1]
                   && ({1'b0, map_rd_data[VOQ_PORT_W-1:0]} < (VOQ_PORT_W + 1)'(VOQ_PORTS));
   assign c2_voq = {map_rd_data[VOQ_PORT_W-1:0], c2_user.tc};
-  assign c2_count = c2_group_ok ? group_rd_data : '0;
+  assign {group_rd_count, group_rd_base} = group_rd_data;
+  assign c2_count = c2_group_ok ? group_rd_count : '0;
+  assign c2_base  = group_rd_base;
 
   assign adm_rd_en = c2_valid && c2_sop;
   assign adm_rd_addr = c2_voq[VOQ_AW-1:0];
@@ -411,6 +416,7 @@ module pk_ing_rx_adm
   logic                     c3_mapped;
   logic     [    VOQ_W-1:0] c3_voq;
   logic     [MC_REFS_W-1:0] c3_count;
+  logic   [MC_MEMBER_W-1:0] c3_base;
   logic     [    SLOTS-1:0] c3_slot;
   logic     [          2:0] c3_fwd;
   logic                     c3_rel_hit;
@@ -441,6 +447,7 @@ module pk_ing_rx_adm
     c3_mapped <= c2_mapped;
     c3_voq    <= c2_voq;
     c3_count  <= c2_count;
+    c3_base   <= c2_base;
   end
 
   // Released totals written while the copy is read, newest kept
@@ -473,6 +480,7 @@ module pk_ing_rx_adm
   logic                        c4_mapped;
   logic        [    VOQ_W-1:0] c4_voq;
   logic        [MC_REFS_W-1:0] c4_count;
+  logic      [MC_MEMBER_W-1:0] c4_base;
   logic        [    SLOTS-1:0] c4_slot;
   logic        [    CNT_W-1:0] c4_slot_min;
   logic        [          2:0] c4_fwd;
@@ -502,6 +510,7 @@ module pk_ing_rx_adm
     c4_mapped   <= c3_mapped;
     c4_voq      <= c3_voq;
     c4_count    <= c3_count;
+    c4_base     <= c3_base;
     c4_slot     <= c3_slot & ~i_slot_changed;
     c4_fwd      <= c3_fwd;
     if (i_copy_wr_en && (i_copy_wr_addr == c3_voq[VOQ_AW-1:0])) begin
@@ -561,6 +570,7 @@ module pk_ing_rx_adm
   logic                                     c5_mapped;
   logic        [     VOQ_W-1:0]             c5_voq;
   logic        [ MC_REFS_W-1:0]             c5_count;
+  logic        [MC_MEMBER_W-1:0]            c5_base;
   logic        [    OWED_W-1:0]             c5_count_m1;
   logic        [   CLASSES-1:0]             c5_class;
   logic                                     c5_at_limit;
@@ -582,9 +592,9 @@ module pk_ing_rx_adm
   logic                                     pkt_trunc_r;
   logic        [   CLASSES-1:0]             pkt_class_r;
   logic        [ MC_REFS_W-1:0]             pkt_count_r;
+  logic        [MC_MEMBER_W-1:0]            pkt_base_r;
   logic        [     SLOTS-1:0]             pkt_slot_r;
   logic        [     VOQ_W-1:0]             pkt_voq_r;
-  logic        [MC_GROUP_W-1:0]             pkt_group_r;
   logic        [    PORT_W-1:0]             pkt_src_r;
 
   // Latest counts of the current unicast VOQ. The held pages take a release
@@ -638,6 +648,7 @@ module pk_ing_rx_adm
     c5_mapped <= c4_mapped;
     c5_voq <= c4_voq;
     c5_count <= c4_count;
+    c5_base <= c4_base;
     c5_count_m1 <= OWED_W'(c4_count) - 1'b1;
     c5_class <= CLASSES'(1'b1) << c4_user.tc;
     c5_at_limit <= (c4_idx == IDX_W'(MAX_PKT_BEATS - 1)) && !c4_last;
@@ -908,8 +919,8 @@ module pk_ing_rx_adm
     if (sop) begin
       pkt_class_r <= c5_class;
       pkt_count_r <= c5_count;
+      pkt_base_r  <= c5_base;
       pkt_voq_r   <= c5_user.mc ? {VOQ_PORT_W'(0), c5_user.tc} : c5_voq;
-      pkt_group_r <= c5_user.mc_group;
       pkt_src_r   <= c5_user.src_port;
     end
   end
@@ -947,16 +958,16 @@ module pk_ing_rx_adm
     if (sop) begin
       o_rec.mc       <= c5_user.mc;
       o_rec.voq      <= c5_user.mc ? {VOQ_PORT_W'(0), c5_user.tc} : c5_voq;
-      o_rec.group    <= c5_user.mc_group;
       o_rec.src_port <= c5_user.src_port;
       o_rec.refs     <= need;
+      o_rec.base     <= c5_base;
       o_rec_need     <= need;
     end else begin
       o_rec.mc       <= pkt_mc_r;
       o_rec.voq      <= pkt_voq_r;
-      o_rec.group    <= pkt_group_r;
       o_rec.src_port <= pkt_src_r;
       o_rec.refs     <= pkt_mc_r ? pkt_count_r : MC_REFS_W'(1);
+      o_rec.base     <= pkt_base_r;
       o_rec_need     <= pkt_mc_r ? pkt_count_r : MC_REFS_W'(1);
     end
     o_rec.first_page <= '0;

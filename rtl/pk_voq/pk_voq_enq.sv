@@ -244,15 +244,10 @@ module pk_voq_enq
   // Sequencer: one enqueue or one replica per cycle
   // ---------------------------------------------------------------------------
 
-  // A multicast request reads its group base, then walks the member list and
-  // emits one replica per cycle. Its replica count was fixed at admission
-  // and travels with the request.
-  typedef enum logic [1:0] {
-    SEQ_EMIT,
-    SEQ_WAIT,
-    SEQ_BASE
-  } seq_state_e;
-
+  // A multicast request walks the member list and emits one replica per
+  // cycle. Its replica count and member base were read together at
+  // admission and travel with the request, so the group table here serves
+  // only software reads.
   typedef struct packed {
     logic                   mc;
     logic [VOQ_W-1:0]       voq;
@@ -265,7 +260,6 @@ module pk_voq_enq
   } op_t;
 
   logic                         q_valid_r;
-  seq_state_e                   q_state_r;
   op_t                          q_req_r;
   op_t                          q_req_in;
   logic       [  MC_REFS_W-1:0] q_count_r;
@@ -294,7 +288,7 @@ module pk_voq_enq
   op_t                          q2_resolved;
 
   assign q_last         = !q_req_r.mc || (q_index_r == q_count_r - 1'b1);
-  assign q_emit         = q_valid_r && (q_state_r == SEQ_EMIT) && gate && !tbl_rd_r;
+  assign q_emit         = q_valid_r && gate && !tbl_rd_r;
   assign q_done         = q_emit && q_last;
 
   assign o_enq_ready    = !i_init_valid && !tbl_rd_r && (!q_valid_r || q_done);
@@ -302,15 +296,14 @@ module pk_voq_enq
 
   // Table reads borrow the group and member ports for one cycle
   assign member_sum     = q_base_r + MC_MEMBER_W'(q_index_r);
-  assign group_rd_en    = take || tbl_rd_r;
-  assign group_rd_addr  = tbl_rd_r ? i_tbl_addr[GROUP_AW-1:0] : i_enq.group[GROUP_AW-1:0];
+  assign group_rd_en    = tbl_rd_r;
+  assign group_rd_addr  = i_tbl_addr[GROUP_AW-1:0];
   assign member_rd_en   = q_emit || tbl_rd_r;
   assign member_rd_addr = tbl_rd_r ? i_tbl_addr[MEMBER_AW-1:0] : member_sum[MEMBER_AW-1:0];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       q_valid_r <= 1'b0;
-      q_state_r <= SEQ_EMIT;
       q_index_r <= '0;
       tbl_rd_r  <= 1'b0;
     end else begin
@@ -324,19 +317,12 @@ module pk_voq_enq
         q_index_r <= q_index_r + 1'b1;
       end
 
-      unique case (q_state_r)
-        SEQ_EMIT: q_state_r <= SEQ_EMIT;
-        SEQ_WAIT: q_state_r <= SEQ_BASE;
-        SEQ_BASE: q_state_r <= SEQ_EMIT;
-      endcase
-
       if (q_done) begin
         q_valid_r <= 1'b0;
       end
       if (take) begin
         q_valid_r <= 1'b1;
         q_index_r <= '0;
-        q_state_r <= i_enq.mc ? SEQ_WAIT : SEQ_EMIT;
       end
     end
   end
@@ -345,16 +331,14 @@ module pk_voq_enq
     if (take) begin
       q_req_r   <= q_req_in;
       q_count_r <= i_enq.refs;
-    end
-    if (q_state_r == SEQ_BASE) begin
-      q_base_r <= group_rd_data[MC_MEMBER_W-1:0];
+      q_base_r  <= i_enq.base;
     end
     tbl_group_r  <= i_group_rd;
     q1_tbl_group <= tbl_group_r;
     q2_tbl_group <= q1_tbl_group;
   end
 
-  // The group is read at once, so it is not kept
+  // Request fields kept for the replicas
   always_comb begin
     q_req_in            = '0;
     q_req_in.mc         = i_enq.mc;

@@ -311,12 +311,12 @@ package pk_pkg;
   typedef struct packed {
     logic                   mc;
     logic [VOQ_W-1:0]       voq;
-    logic [MC_GROUP_W-1:0]  group;
     logic [PORT_W-1:0]      src_port;
     logic [PAGE_W-1:0]      first_page;
     logic [LEN_W-1:0]       length;
     logic [PKT_PAGES_W-1:0] pages;
     logic [MC_REFS_W-1:0]   refs;           // replicas charged at admission, 1 unicast
+    logic [MC_MEMBER_W-1:0] base;           // member list base, read with refs
   } enq_req_t;
 
   // pk_voq to pk_buf, one descriptor per unicast packet or multicast replica
