@@ -92,13 +92,14 @@ message has not left yet (section 5.3).
 ==============
 
 A sequencer takes one request per cycle. A unicast request becomes one enqueue
-operation. A multicast request reads its group's member base, then emits one
-replica per cycle for entries base to base + count - 1 of the member list, each to
-VOQ (member port, class). The replica count is the one pk_ing_rx admitted with,
-carried in ``enq.refs``. The sequencer takes no request while replicas are
-emitted, for two cycles per multicast request while the base is read, and whenever
-the descriptor or event FIFO could not take every operation already in the
-pipeline. A request that arrives then waits in the input skid, and ``o_enq_ready``
+operation. A multicast request emits one replica per cycle for entries base to
+base + count - 1 of the member list, each to VOQ (member port, class). The base
+(``enq.base``) and the replica count (``enq.refs``) come from one read of
+pk_ing_rx's group copy at the packet's first beat, so a packet taken around an
+``MC_GROUP`` write goes to every member of one list. pk_voq's group table only
+answers table reads. The sequencer takes no request while replicas are emitted,
+and whenever the descriptor or event FIFO could not take every operation already
+in the pipeline. A request that arrives then waits in the input skid, and ``o_enq_ready``
 is low until the sequencer takes it.
 
 Each operation passes four stages. E0 reads the enqueued totals, the copy of the
