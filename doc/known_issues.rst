@@ -226,6 +226,15 @@ their own benches and that no test yet shows.
 - Packets that a device accepts toward a peer before that peer's Sync after its core
   reset are dropped there as cells of an unsynchronized peer and counted per cell,
   not per packet.
+- Peer reset and messages already committed: a credit or probe that pk_egr_sched
+  commits before a peer-reset pulse of its device and that leaves pk_ctl after it
+  carries the new epoch, so the restarted source, whose count starts at zero,
+  takes it as that many credits. Found by reading pk_egr_sched and pk_ctl; no test
+  shows it, and the decision belongs at pk_ctl's epoch stamp.
+- A Setup that pk_egr_sched accepts while the peer-reset walk of its source
+  device runs is released by that walk, because the walk releases every reserved
+  flow of the device. A flow-status ON of the new session taken before the walk
+  reaches its VOQ is cleared too, and comes back only with the status walker.
 - pk_reo serves expired contexts lowest index first, so a high-index context can wait
   behind lower ones when many expire together.
 - Own-port isolation when the other device loses every link (``link_loss_all``) was
