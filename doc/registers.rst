@@ -67,7 +67,11 @@ Offset   Name                       Bits      Reset        Function
 0x0100   ``PORT_RATE0..31``         [15:0]    0x5355       credit rate per egress port in bytes per
                                                            cycle, 8.8 fixed point, stride 4
 0x0180   ``PAUSE_THRESHOLD0..31``   [20:0]    262144       pause threshold per egress port in bytes,
-                                                           stride 4
+                                                           stride 4. In the reduced profile the reset
+                                                           value is the whole egress buffer and gives
+                                                           no isolation between ports: for isolation
+                                                           each port's threshold must be at most its
+                                                           share of the buffer.
 =======  =========================  ========  ===========  ==============================================
 
 3 Commands and tables
