@@ -143,7 +143,8 @@ the shared free pages cannot cover the increase, and a minimum for a VOQ that ha
 none is refused when every reserved-flow slot is in use. A minimum of zero and a
 smaller minimum are always kept. After a refused write, ``TBL_RDATA`` [14:0] holds
 the minimum still in force, so software can retry with a smaller value or after
-releasing another minimum.
+releasing another minimum. After a kept write it holds the new minimum, with bit 31
+set when that minimum is not zero. A read answers [14:0] alone.
 
 The interrupt causes are setup done (bit 0), setup refused or timed out (1), link
 down (2), frame CRC error (3), loss-timeout drop (4) and egress overflow (5).

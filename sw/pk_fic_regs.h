@@ -200,9 +200,8 @@
 #define PK_VOQ_ATTR_PORT_SHIFT      8u
 #define PK_VOQ_ATTR_PORT_MASK       0x00001F00u
 
-/* VOQ_MIN, entry = VOQ; a write of 0 pages releases, a read gives bit 31 */
+/* VOQ_MIN, entry = VOQ; a write of 0 pages releases */
 #define PK_VOQ_MIN_PAGES_MASK       0x00007FFFu
-#define PK_VOQ_MIN_IN_EFFECT        0x80000000u
 
 /* MC_GROUP, entry = group */
 #define PK_MC_GROUP_BASE_MASK       0x00003FFFu
