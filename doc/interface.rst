@@ -483,28 +483,43 @@ destination system port and class are delivered in the order they were accepted.
 A delivered packet carries the bytes it was accepted with, the class it was sent
 with, and its source system port.
 
-A VOQ is (destination VOQ port, class). Each VOQ port names one destination device
-and egress port in ``VOQ_ATTR``, and two VOQ ports must not name the same pair,
-because the destination keeps one flow status and one credit count per source
-device, egress port and class. A VOQ sends only against credit. A credit is
-2 KiB, and a packet costs its length plus the per-packet overhead register
-(20 bytes at reset). A VOQ may send while its balance is positive, so one packet may
-take the balance negative.
+A VOQ is (destination VOQ port, class), and its number in ``FLUSH``, ``SETUP_VOQ``
+and the entries of ``VOQ_MIN`` and ``VOQ_STATE`` is VOQ port x 8 + class. Each VOQ
+port names one destination device and egress port in ``VOQ_ATTR``, and two VOQ ports
+must not name the same pair, because the destination keeps one flow status and one
+credit count per source device, egress port and class. The rule holds for every VOQ
+port, also one that no ``MAP`` or ``MC_MEMBER`` entry names, because at each full
+sync with the named device the VOQ port's VOQs send their flow status (OFF while
+empty). ``VOQ_ATTR`` resets every VOQ port to device 0, port 0, so software writes
+each unused VOQ port with a pair that no used VOQ port names. Unused VOQ ports may
+share one such pair.
+
+A ``VOQ_ATTR`` entry is read at every enqueue, burst and credit-side operation of
+its VOQ port, and no rewrite is safe while the VOQ port holds packets or credit.
+Software therefore first stops the traffic to the VOQ port, flushes its eight VOQs
+and waits until ``VOQ_STATE`` shows each of them empty, with no positive balance
+and no owed bytes (words 1, 2 and 6), before it writes the entry.
+
+A VOQ sends only against credit. A credit is 2 KiB, and a packet costs its length
+plus the per-packet overhead register (20 bytes at reset). A VOQ may send while its
+balance is positive, so one packet may take the balance negative.
 
 Credit is conserved per VOQ: credits issued equal credits consumed plus credits
-returned plus credits outstanding. Consumed covers packets that reached the egress
-buffer and, through settles (section 6.1), packets and credit returns lost on the
-way. A peer reset writes off what was outstanding toward the reset device. At the
-end of a test in which every source has gone idle, the destination's counters
-satisfy
+returned plus credits outstanding. A packet is consumed when its first beat reaches
+the egress buffer, also when the buffer refuses it (``EGR_DROP_OVERFLOW``) or the
+loss timeout aborts it after that beat (``EGR_PKT_ABORTED``). Settles (section 6.1)
+retire packets none of whose beats reached the egress buffer, and credit returns
+lost on the way. A peer reset writes off what was outstanding toward the reset
+device. At the end of a test in which every source has gone idle, the destination's
+counters satisfy
 
   issued = consumed + settled + returned + written off + outstanding,
 
 where outstanding is the sum of the balances the sources still hold. Software reads
 issued (``SCHED_CREDIT_ISSUED`` x 2,048), settled (``SCHED_SETTLED_BYTES``) and the
-message counts of returns and settles. Consumed is the sum of packet costs of the
-egress packet counters, and the balances are read through the ``VOQ_STATE`` table
-of each source.
+message counts of returns and settles. Consumed is the sum of the costs of the
+packets whose first beat reached the egress buffer, and the balances are read
+through the ``VOQ_STATE`` table of each source.
 
 7.2 Drops
 ---------

@@ -82,7 +82,8 @@ The following table lists the command, table and status registers.
 =======  =======================  ========  ===========  ==============================================
 Offset   Name                     Bits      Reset        Function
 =======  =======================  ========  ===========  ==============================================
-0x0200   ``FLUSH``                [12:0]    0            write a VOQ number to flush that VOQ, WO
+0x0200   ``FLUSH``                [12:0]    0            write a VOQ number, VOQ port x 8 + class, to
+                                                         flush that VOQ, WO
 0x0210   ``SETUP_VOQ``            [12:0]    0            VOQ of a guaranteed-flow request
 0x0214   ``SETUP_PEER``           [12:0]    0            destination of the request: [6:0] device,
                                                          [12:8] egress port
