@@ -133,10 +133,12 @@ Bits       Field                    Meaning
 =========  =======================  ===================================================
 
 Ports are served round-robin among ports with a packet queued and ``i_egr_xoff``
-low, and within a port the highest non-empty class goes first. A packet starts in
-the first cycle in which ``o_egr_tvalid`` is high with its first beat, and a packet
-that has started always completes. Once ``o_egr_tvalid`` is high the beat stays
-until it is taken.
+low, and within a port the highest non-empty class goes first. Both rules apply when
+a packet is chosen from its queue, which is up to 14 packets ahead of the stream, so
+a packet queued later, of any port and class, can start behind up to 14 packets
+chosen before it. A packet starts in the first cycle in which ``o_egr_tvalid`` is
+high with its first beat, and a packet that has started always completes. Once
+``o_egr_tvalid`` is high the beat stays until it is taken.
 
 ``i_egr_xoff[p]`` is sampled at every rising edge of ``i_clk``. Let E be an edge at
 which it is sampled high, and count the cycles from E, the cycle that begins at E
@@ -249,7 +251,11 @@ payload bytes field tells where the padding starts.
 
 Sequence numbers count the cells of a context from 0 and wrap at 2^14. The packet
 index counts the packet headers of a context from 0 and wraps at 2^16. Both restart
-when the two devices synchronize. The following table gives the packet header.
+when the two devices synchronize. Cells of one context may take different links,
+but each link must deliver the cells of a context in the order they were sent on
+it. A cell that arrives behind a later cell of its context on the same link is
+handled as lost: the loss timeout skips it, and it is then dropped and counted out
+of window (``REO_DROP_WINDOW``). The following table gives the packet header.
 
 ==========  ========  ================  ==================================================
 Bytes       Bits      Field             Meaning
@@ -274,7 +280,9 @@ Bytes       Field             Meaning
 ==========  ================  =========================================================
 0           type              0x03
 1           words             1
-2           source device     the sender's device id, its announcement on the link
+2           source device     the sender's ``DEV_ID``. A fabric element, which has no
+                              device id, sends 127. A device ignores the field in
+                              the frames it receives.
 3           flags             zero
 4           data returned     cumulative data-cell buffers freed for the other side
 5           data sent         cumulative data cells sent on this link
@@ -557,8 +565,11 @@ kept, so an admitted packet never runs out of pages.
 While ``i_rst_n`` is low no port accepts a transfer: ``o_ing_tready``,
 ``o_egr_tvalid`` and every ``o_tx_valid`` are low, received link words are ignored,
 and APB accesses complete with ``o_pslverr`` high and no effect. A core reset alone
-clears all traffic state, tables, configuration and counters. The device then
-synchronizes with every enabled peer before it sends data or flow status to it.
+clears all traffic state, tables, configuration and counters. It also clears the
+link counts of section 5.4, which the far end keeps, so every link must be down at
+both ends while the core is in reset. The counts of both ends then restart when the
+link comes up. The device then synchronizes with every enabled peer before it sends
+data or flow status to it.
 An APB reset alone leaves the core running with its configuration. An APB access
 that the APB reset interrupts has no effect on the core. The first access after
 either reset ends completes normally.
