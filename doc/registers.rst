@@ -50,7 +50,7 @@ Offset   Name                       Bits      Reset        Function
 0x003C   ``RTT_INTERVAL``           [15:0]    2048         credit round-trip interval in cycles
 0x0040   ``REO_QUOTA``              [15:0]    2048         bytes a reorder context releases per turn
 0x0044   ``MESH_PEER``              [22:0]    0            mesh peer device of group 0 [6:0], 1 [14:8],
-                                                           2 [22:16]
+                                                           2 [22:16]; bits 7 and 15 read zero
 0x0048   ``ALPHA``                  [31:0]    0x22222222   admission exponent of class c at [4c+3:4c]
 0x004C   ``SETTLE_WAIT``            [15:0]    8192         cycles a credit settle waits before it is
                                                            applied, 0 turns probes and settles off
@@ -86,7 +86,7 @@ Offset   Name                     Bits      Reset        Function
                                                          flush that VOQ, WO
 0x0210   ``SETUP_VOQ``            [12:0]    0            VOQ of a guaranteed-flow request
 0x0214   ``SETUP_PEER``           [12:0]    0            destination of the request: [6:0] device,
-                                                         [12:8] egress port
+                                                         [12:8] egress port; bit 7 reads zero
 0x0218   ``SETUP_RATE``           [15:0]    0            rate, bytes per cycle, 8.8 fixed point
 0x021C   ``SETUP_MIN``            [14:0]    0            buffer minimum in pages
 0x0220   ``SETUP_CMD``            [8:0]     0            [5:0] flow, [8] 1 release, 0 setup, WO
