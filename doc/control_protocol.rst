@@ -412,10 +412,13 @@ table gives the rules.
      - Length
      - Reason
    * - guard time
-     - register, above twice the largest control-cell delay and above the
-       largest data-cell lifetime
-     - late retries and crossed requests of an exchange arrive within it,
-       and a cell of an old session is gone before the next full sync
+     - register, above twice the largest control-cell delay, above the
+       largest data-cell lifetime and above the peer-reset walks of
+       pk_egr_sched, up to 2,570 cycles for each peer reset at one time
+     - late retries and crossed requests of an exchange arrive within it, a
+       cell of an old session is gone before the next full sync, and a
+       draining setup entry keeps its flow number until the walk has
+       released the peer's flows
    * - hold-off
      - twice the guard time after core reset
      - every message of the previous boot, and every answer to it, is gone,
@@ -437,6 +440,12 @@ table gives the rules.
      - free
      - no safety rule depends on them. Retries must continue while the state
        lasts.
+
+The walk of a device is eight cycles and then 256 steps, one per egress port and
+class, of one to ten cycles each. A flow status from the device that reaches
+pk_egr_sched during the walk, before the walk reaches its port and class, is
+cleared by the walk, whatever the guard time. An ON lost this way is sent again by the source's status
+walker within one round of ``BUILD.voqs`` x ``STATUS_INTERVAL`` cycles.
 
 5. Model checking
 =================

@@ -45,7 +45,10 @@ Offset   Name                       Bits      Reset        Function
 0x0028   ``REACH_AGE``              [15:0]    4096         cycles before a silent link ages out
 0x002C   ``LOSS_TIMEOUT``           [15:0]    1200         reorder loss timeout in cycles
 0x0030   ``LOSS_TICK``              [15:0]    200          reorder age tick in cycles
-0x0034   ``SYNC_GUARD``             [15:0]    8192         sync guard time in cycles
+0x0034   ``SYNC_GUARD``             [15:0]    8192         sync guard time in cycles, above twice the
+                                                           largest control-cell delay, the largest
+                                                           data-cell lifetime and the peer-reset walks
+                                                           (control protocol, section 4)
 0x0038   ``SETUP_TIMEOUT``          [15:0]    16384        guaranteed-flow setup timeout in cycles
 0x003C   ``RTT_INTERVAL``           [15:0]    2048         credit round-trip interval in cycles
 0x0040   ``REO_QUOTA``              [15:0]    2048         bytes a reorder context releases per turn
