@@ -246,9 +246,9 @@ before the group queue does, and the input waits until a slot is released.
 
 In the fabric build the table (pk_ftx_reach) holds one bit per device and link in
 flops. A reachability update from pk_frx rewrites one link's whole column in one
-cycle, so a lookup sees either the old or the new column. A link ages out when it
-has not announced for ``cfg.reach_age`` cycles (0 disables aging), and its column is
-cleared when the link goes down. The mesh build routes by ``cfg.mesh_peer`` and
+cycle, so a lookup sees either the old or the new column. A link ages out, and its
+column is cleared, when it has not announced for ``cfg.reach_age`` cycles (0
+disables aging). The mesh build routes by ``cfg.mesh_peer`` and
 keeps the table only for the register window.
 
 The table is reached through ``TBL_REACH``. The following table gives the word
@@ -265,6 +265,12 @@ l x 4 + k (k < 4)    [31:0]       reachability of devices 32k to 32k+31 on link 
 Devices and links beyond the build read as zero and ignore writes. A write answers
 with the written word's old contents. A table write and an announcement for the
 same link in one cycle both land, the table write last.
+
+While a link is down and its pin is clear, its column is cleared in every cycle, so
+it reads zero and a table write to it is gone in the next cycle. The pin word is
+read and written in every link state. A pinned column keeps its bits and takes
+table writes while the link is down, and is used again once the link is live, but
+a link that is down carries no cell.
 
 5 Link transmitter
 ==================
