@@ -54,9 +54,20 @@ A destination identifies a guaranteed flow by (source device, tag). Port and
 class identify the VOQ and are not used for matching.
 
 A message that the receiving state does not expect is dropped and counted as
-a protocol error. The tables in sections 2 and 3 mark these cases. With the
-timer rules of section 4 they cannot occur, so every test requires the
-counter to stay at zero.
+a protocol error (``CTL_PROTOCOL_ERROR``). The tables in sections 2 and 3 mark
+these cases, and with the timer rules of section 4 they cannot occur. Control
+traffic from a peer whose ``PEER_ENABLE`` bit is clear, or that is not
+synchronized, is dropped without being counted, Sync messages included. Checks
+that do not depend on the peer's state are counted whatever the peer: a control
+cell whose destination is not the own ``DEV_ID`` or whose source device or
+message count is out of range counts once, and so does a message of unknown type
+or a Sync message that names the own id as its source.
+
+After a core reset ``DEV_ID`` is 0 until software writes it, and a peer keeps
+sending in its old session until the Sync request reaches it. Its control cells
+to the old id are therefore counted until ``DEV_ID`` is written. Every test
+requires the counter to stay at zero, apart from counts taken between a core
+reset and the write of ``DEV_ID``.
 
 2. Guaranteed-flow setup
 ========================

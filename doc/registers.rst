@@ -213,7 +213,11 @@ Offset   Name                         Event
 0x10BC   ``CTL_SETUP_TIMEOUT``        guaranteed-flow setup timed out
 0x10C0   ``CTL_SYNC_DONE``            peer synchronization completed
 0x10C4   ``CTL_PROTOCOL_ERROR``       control message or cell that the protocol does
-                                      not expect
+                                      not expect; traffic of a peer that is not
+                                      enabled or not synchronized counts only for a
+                                      malformed cell, a cell to another device id, a
+                                      message of unknown type or a Sync message from
+                                      the own id (control protocol, section 1)
 0x10C8   ``CTL_NO_ROUTE``             control cell dropped with no usable link
 0x10CC   ``CTL_PEER_LOST``            peer declared lost
 0x10D0   ``EGR_PKT_SENT``             packet sent on the egress stream
