@@ -110,7 +110,24 @@ Offset   Name                     Bits      Reset        Function
 
 A write to ``FLUSH`` of a VOQ that the build does not have (at or above 1,024 in the
 reduced profile, 8,192 in the full profile) completes with ``o_pslverr`` and no
-effect. A write to ``SETUP_CMD`` sends the request made of ``SETUP_VOQ``,
+effect.
+
+A flush discards the packets queued in its VOQ, and not yet taken by a burst, when
+it reaches the dequeue engine of the ingress buffer, and every packet that joins
+the VOQ after that until the flush finds the VOQ empty. The flush reaches the
+engine behind every burst and flush already handed to it. With these paths idle it
+arrives 11 core cycles after the write is performed, no later than 5 cycles after
+the write completes. A packet joins its VOQ at the earliest 24 cycles after its last beat is
+taken, later when the enqueue path is busy. With both paths idle, a packet of an
+otherwise empty VOQ whose last beat is taken less than 13 cycles before the write
+is performed is therefore sent. The flush discards at most one packet per cycle,
+and once the engine's 16-entry packet queue is full no faster than the reader frees
+the chains (two cycles per page). While it works through a backlog it therefore
+also discards packets taken after the write has completed, as long as they join
+the VOQ before it is empty. To discard a known set of packets, software stops the
+traffic to the VOQ before the write.
+
+A write to ``SETUP_CMD`` sends the request made of ``SETUP_VOQ``,
 ``SETUP_PEER``, ``SETUP_RATE``, ``SETUP_MIN`` and the flow and release bits of the
 written value. The egress port names the port at the destination device that the
 reserved flow leaves on, and it need not match the port bits of ``SETUP_VOQ``.
