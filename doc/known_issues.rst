@@ -80,8 +80,12 @@ Fairness (1:2:4:8 within 3 %)               the scheduler unit test meets it wit
 Reserved-flow latency                       two devices load a port 2:1 (full) or 1.4:1 (reduced), not 4:1.
                                             At the full profile a 200 Gb/s reserved flow reached 2,199 cycles
                                             against 439 + 1,200 (``make perf``).
-Isolation (under 1 %)                       met at 150 Gb/s per device with one egress port blocked (largest
-                                            change 0.80 %, ``perf_isolation``). At 200 Gb/s per device the
+Isolation (under 1 %)                       met at 150 Gb/s per device with one of five egress ports blocked
+                                            and each port's ``PAUSE_THRESHOLD`` a fifth of the egress buffer
+                                            (largest change 0.80 %, ``perf_isolation``). At the reset
+                                            threshold, the whole reduced egress buffer, one port in xoff slows
+                                            every other port by far more than 1 % in the reduced profile; no
+                                            make target measures that case. At 200 Gb/s per device the
                                             other ports rise by 15 % at the full profile, because the device
                                             delivers about 377 Gb/s of the 400 offered.
 Single reorder context at 400 Gb/s          560 Gb/s (0.91 beats per cycle) in the pk_reo unit test

@@ -104,7 +104,7 @@ not built. Each figure names the make target that measured it.
 | Throughput, two devices through the loopback, reduced profile | 237.9 Gb/s at 64 B, 299.2 at 128 B, 372.1 at 256 B, 397.7 at 1,500 B, 400.1 at 9,216 B, 401.0 for a random mix (target 400, missed below 9,216 B) | `make test-top` (`perf_tput`) |
 | 129 and 146 bytes | 217.8 and 236.6 Gb/s, against host-bus limits of 357.6 and 398.4 | `make test-top` (`perf_tput`) |
 | One reorder context | 399.9 Gb/s at 1,500 B, 198.8 Gb/s at 64 B | `make test-top` (`perf_context`) |
-| Isolation, one of five egress ports blocked, 150 Gb/s per device, each port's `PAUSE_THRESHOLD` a fifth of the egress buffer (52,428 bytes) | largest change of another port 0.80 % from zero state, 0.23 % from random state (target under 1 %, met with these thresholds). At the reset threshold, the whole reduced egress buffer, one port in xoff cuts every other port by 81 to 92 % (four ports, one class, 64-byte packets, 150 Gb/s offered), and with each threshold a quarter of the buffer the change is at most 0.14 % | `make test-top` (`perf_isolation`) |
+| Isolation, one of five egress ports blocked, 150 Gb/s per device, each port's `PAUSE_THRESHOLD` a fifth of the egress buffer (52,428 bytes) | largest change of another port 0.80 % from zero state, 0.23 % from random state (target under 1 %, met with these thresholds). At the reset threshold, the whole reduced egress buffer, the reduced profile gives no isolation (known issues); no make target measures that case | `make test-top` (`perf_isolation`) |
 | Peer reset beside a healthy pair, three devices, 40 Gb/s each way between the pair | the pair's rates change by -0.11 to +0.61 % through the third device's reset (target under 1 %, met); at 60 Gb/s each way -5.0 % (missed, listed) | `make test-top` (`peer_reset_rate`, `three.list`) |
 | Fairness, eight sources at 1:2:4:8 | port carries about 363 Gb/s; classes 0 and 1 get 71 to 80 % of their share (target 3 %, missed) | `make test-top` (`perf_fairness`) |
 | Reserved flow of 80 Gb/s under 1.4:1 load | within 540 cycles against 328 + 1,200, but the port is not overloaded | `make test-top` (`perf_reserved`) |
