@@ -5,10 +5,21 @@
 # ASAP7 time unit is the picosecond. The flow reads the first clk_period below
 # as the synthesis target.
 set clk_period  1667
-set pclk_period 10000
+set pclk_period 1667
 
 # Port budgets as a fraction of the clock period
 set io_max_pct 0.20
+
+# Clock tree and jitter allowance until layout builds the tree. The setup
+# share is 10 % of the period, the part of a stage that is not logic or setup.
+set setup_uncertainty 167
+set hold_uncertainty  30
+set clock_slew        40
+
+# Ports are driven by a small buffer and load a few standard inputs (four
+# BUFx2 inputs of about 0.5 fF each)
+set drive_cell  BUFx2_ASAP7_75t_R
+set output_load 2.0
 
 # Clock-to-output of the driving flop at the fast corner, and the hold time
 # taken for the receiving flop
@@ -29,12 +40,25 @@ set has_apb [expr {[llength [get_ports -quiet i_pclk]] > 0}]
 if {$has_apb} {
   create_clock -name apb_clock -period $pclk_period [get_ports i_pclk]
 
-  # The APB side reaches the core only through the pk_sync request and
-  # acknowledge flops and the pk_cdc_req data word. That word is held stable
-  # for the synchronizer latency before the destination samples it, so no
-  # path between the clocks needs single-cycle timing.
-  set_clock_groups -asynchronous -group core_clock -group apb_clock
+  # The clocks are asynchronous. A crossing path ends only at a synchronizer
+  # input or at a register that samples the pk_cdc_req data word, which its
+  # source loads together with the request toggle and the destination reads
+  # after the synchronizer, at least STAGES + 1 of its cycles later. Each
+  # crossing path is therefore bounded to one destination period, clock
+  # latency excluded, which keeps the word settled before it is read and the
+  # synchronizer inputs within one cycle of skew. Hold between unrelated
+  # edges has no meaning, so it is not checked across the clocks.
+  set_max_delay $pclk_period -ignore_clock_latency \
+    -from [get_clocks core_clock] -to [get_clocks apb_clock]
+  set_max_delay $clk_period -ignore_clock_latency \
+    -from [get_clocks apb_clock] -to [get_clocks core_clock]
+  set_false_path -hold -from [get_clocks core_clock] -to [get_clocks apb_clock]
+  set_false_path -hold -from [get_clocks apb_clock] -to [get_clocks core_clock]
 }
+
+set_clock_uncertainty -setup $setup_uncertainty [all_clocks]
+set_clock_uncertainty -hold  $hold_uncertainty  [all_clocks]
+set_clock_transition $clock_slew [all_clocks]
 
 # -----------------------------------------------------------------------------
 # Port delays
@@ -74,3 +98,10 @@ if {$has_apb} {
   set_output_delay -max $apb_io_max -clock apb_clock [get_ports $apb_outputs]
   set_output_delay -min $output_min -clock apb_clock [get_ports $apb_outputs]
 }
+
+# -----------------------------------------------------------------------------
+# Drive and load
+# -----------------------------------------------------------------------------
+
+set_driving_cell -lib_cell $drive_cell -pin Y [all_inputs -no_clocks]
+set_load $output_load [all_outputs]
