@@ -563,6 +563,31 @@ Test                    Stimulus and checks                                     
                         seen on the fabric. ``BUF_PKT_FLUSHED`` equals the
                         missing packets of those VOQs, no other VOQ loses a
                         packet, and the credit invariant holds.
+``credit_wrap``         one VOQ of device 1 toward its own port at              interface specification,     passes
+                        ``PORT_RATE`` 0xFFFF takes 9,216-byte packets at 400    sections 6.3 and 7.1
+                        Gb/s until the scheduler has issued 5,120 credits to
+                        it (about 130,000 cycles), so its credit count wraps
+                        past 4,096. In every 4,000-cycle window after the
+                        wrap ``SCHED_CREDIT_ISSUED`` must rise, the port must
+                        deliver at least 85 % of its bytes per window before
+                        the wrap, and the balance must stay above minus one
+                        largest packet cost. Every packet is delivered in
+                        order, and once idle the VOQ's count (``VOQ_STATE``
+                        word 7) equals ``SCHED_CREDIT_ISSUED`` and its
+                        credited total over 2,048, both modulo 4,096.
+``flush_twice``         24 rounds on one VOQ of device 1 toward its own port    corner case: a VOQ flush     passes
+                        at ``PORT_RATE`` 0x0600, which takes a packet of 44 to  while credits are
+                        3,000 bytes every 30 to 300 cycles and 30 more at the   outstanding; pk_voq
+                        start of each round, while both devices send 300 Gb/s   document, section 7;
+                        to their other own ports. Each round writes ``FLUSH``   pk_egr_sched document,
+                        for the VOQ twice, 0 to 400 cycles apart, after a       section 3.2
+                        random wait. From 1,000 to 3,000 cycles after each
+                        pair ``SCHED_CREDIT_ISSUED`` must rise and every port
+                        of device 1 in use must deliver. A last fill that is
+                        not flushed must arrive whole, the missing packets
+                        of the VOQ lie between ``BUF_PKT_FLUSHED`` and that
+                        count plus the admission refusals, and the credit
+                        identity holds. The test runs in the mesh list too.
 ``setup_port``          a reserved flow whose VOQ port differs in its low five  interface specification,     passes from both
                         bits from its egress port, with the egress port         section 6; control protocol  states
                         written to ``SETUP_PEER`` [12:8]. The Setup must name   section 2
@@ -706,6 +731,9 @@ Test                  Stimulus and checks                                     Co
                       an access in the first cycle after it, then             reset under traffic
                       configuration and Sync again, and every pair must
                       deliver within 8,000 cycles of the restart
+``flush_twice``       as in the fabric list (section 4), on seeds 75 and 79   corner case: a VOQ flush     passes
+                                                                              while credits are
+                                                                              outstanding
 ====================  ======================================================  ===========================  ======================
 
 4.2 Three-device build

@@ -2,7 +2,7 @@
 // tb_tests_mesh.svh : tests of the reduced mesh build
 // =============================================================================
 
-class tb_mesh_tests extends tb_features;
+class tb_mesh_tests extends tb_credit;
   localparam int R_STATUS_INTERVAL = 'h0018;
 
   function new(virtual tb_ctl_if #(.DEVS(TB_DEVS)) ctl_if, virtual tb_apb_if apb0, virtual tb_apb_if apb1);
