@@ -45,7 +45,7 @@ ELAB_SCRIPT = read_slang -DSYNTHESIS -f syn/asap7/macro_models.f -f rtl/pk_fic_$
   hierarchy -top pk_fic; proc; flatten; opt_clean; check -assert; \
   select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr
 
-.PHONY: all ci lint elab test test-units test-top perf mutants mutants-ci model synth clean
+.PHONY: all ci lint elab test test-units test-top perf mutants mutants-ci model synth pnr clean
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix unit-,$(UNIT_TBS))
 
 all: ci
@@ -111,6 +111,10 @@ PROFILE ?= reduced
 
 synth:
 	@$(MAKE) --no-print-directory -C syn synth UNIT=$(UNIT) PROFILE=$(PROFILE)
+
+# Layout of one unit at the reduced profile, not in CI
+pnr:
+	@$(MAKE) --no-print-directory -C syn pnr UNIT=$(UNIT) PROFILE=reduced
 
 clean:
 	rm -rf $(OUT)

@@ -17,7 +17,7 @@ FLOW = $(MAKE) --no-print-directory -C $(FLOW_HOME) \
   DESIGN_CONFIG=$(CURDIR)/config.mk WORK_HOME=$(WORK) FLOW_VARIANT=$(VARIANT) \
   UNIT=$(UNIT) PROFILE=$(PROFILE) TOPOLOGY=$(TOPOLOGY)
 
-.PHONY: synth synth-locked timing check-setup clean
+.PHONY: synth synth-locked timing pnr pnr-locked check-setup clean
 
 # One synthesis at a time on the machine, with its virtual memory capped, so
 # that a large unit fails alone instead of exhausting the machine
@@ -30,6 +30,17 @@ synth: check-setup
 synth-locked:
 	ulimit -v $(SYNTH_MEMORY_KB) && $(FLOW) synth
 	@$(MAKE) --no-print-directory timing
+
+# Layout of one unit through detailed route, with the same lock. Placement
+# and routing need more memory than synthesis (about 18 GB for 60,000 cells).
+PNR_MEMORY_KB ?= 22000000
+
+pnr: check-setup
+	@test "$(UNIT)" != pk_fic || { echo "make pnr takes one unit, UNIT=<unit>"; exit 1; }
+	flock $(SYNTH_LOCK) $(MAKE) --no-print-directory pnr-locked
+
+pnr-locked:
+	ulimit -v $(PNR_MEMORY_KB) && $(FLOW) route
 
 # Timing of the netlist that synth left, without running synthesis again
 timing:

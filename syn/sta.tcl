@@ -136,6 +136,35 @@ proc worst_paths {} {
     -endpoint_path_count 1 -unique_paths_to_endpoint -sort_by_slack]
 }
 
+# Endpoints and worst slack for each pair of clocks. A crossing that the
+# constraints leave untimed shows as zero endpoints.
+proc clock_pair_row {from to} {
+  set count 0
+  set wns   "none"
+  foreach path_end [find_timing_paths -path_delay max -from [get_clocks $from] \
+                      -to [get_clocks $to] -group_path_count 1000000 \
+                      -endpoint_path_count 1] {
+    incr count
+    set slack [get_property $path_end slack]
+    if {$wns eq "none" || $slack < $wns} {
+      set wns $slack
+    }
+  }
+  if {$wns ne "none"} {
+    set wns [format %.1f $wns]
+  }
+  return [format "%-24s %6d endpoints, WNS %s ps" "$from to $to" $count $wns]
+}
+
+set clock_pairs {}
+if {[llength [all_clocks]] > 1} {
+  foreach from [all_clocks] {
+    foreach to [all_clocks] {
+      lappend clock_pairs [list [get_name $from] [get_name $to]]
+    }
+  }
+}
+
 set clocks [lmap clock [all_clocks] {
   format {%s %g ps} [get_name $clock] [get_property $clock period]
 }]
@@ -143,7 +172,7 @@ set clocks [lmap clock [all_clocks] {
 set out [open $summary w]
 puts $out "Design            $top ($::env(PK_VARIANT))"
 puts $out "Target            make synth"
-puts $out "Corner            WC (ASAP7 SS libraries), ideal clocks, no wire load"
+puts $out "Corner            WC (ASAP7 SS libraries), ideal clocks with uncertainty, no wire load"
 puts $out "Clocks            [join $clocks {, }]"
 puts $out "Memory limit      $::env(PK_MEMORY_LIMIT) bits"
 puts $out "Cells             $cells"
@@ -163,6 +192,9 @@ repair_design -pre_placement
 lassign [setup_summary] repaired_wns repaired_failing
 puts $out "Repaired WNS      $repaired_wns ps"
 puts $out "Repaired failing  $repaired_failing endpoints"
+foreach pair $clock_pairs {
+  puts $out "Clock pair        [clock_pair_row {*}$pair]"
+}
 puts $out ""
 
 puts $out "After electrical repair\n"
@@ -172,6 +204,14 @@ puts $out $netlist_tables
 close $out
 
 report_tns -max >> $summary
+foreach pair $clock_pairs {
+  lassign $pair from to
+  if {$from eq $to} {
+    continue
+  }
+  report_checks -path_delay max -from [get_clocks $from] -to [get_clocks $to] \
+    -fields {fanout slew cap net} -digits 1 >> $summary
+}
 report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 \
   -unique_paths_to_endpoint -sort_by_slack -fields {fanout slew cap net} \
   -digits 1 >> $summary
