@@ -94,14 +94,21 @@ Single reorder context at 400 Gb/s          560 Gb/s (0.91 beats per cycle) in t
                                             (``perf_context``)
 Three-card mesh bandwidth (design review    not measured. Four links per peer carry 199.7 Gb/s against the
 B7)                                         216.7 Gb/s needed at 9,216 bytes.
-Unit cells, about 60,000 at the reduced     missed by pk_reo (81,918 after a second attempt); every other unit
-profile                                     is within it (``make synth``, timing document section 4)
-200 ps slack after repair at both           missed by pk_reo at the full profile (-14.2, a path of 25 levels
-profiles                                    from the link-table read into the walker). Every other unit meets
-                                            it, the smallest margin +218.5 (pk_voq, full) (``make synth``,
-                                            timing document section 4)
+Unit cells, about 60,000 at the reduced     missed by pk_reo (81,656); every other unit is within it
+profile                                     (``make synth``, timing document section 4)
+200 ps slack after repair at both           missed by pk_reo at the reduced profile with the present
+profiles                                    constraints (+48.8, 17 levels from the context pipeline's owner
+                                            stage into the slot free list), and at the full profile with the
+                                            earlier constraints (-14.2, 25 levels from the link-table read
+                                            into the walker). pk_regs meets it with the present constraints
+                                            (+738.8, APB clock at 600 MHz). The other units were measured
+                                            only with the earlier constraints, which had no clock uncertainty,
+                                            so their margins (smallest +218.5, pk_voq, full) are about 167 ps
+                                            too high (``make synth``, timing document section 4)
 ``pk_fic`` synthesized as a whole           not run, because pk_reo is over the unit cell target
-Layout (``make pnr``)                       not run
+Layout (``make pnr``)                       not run. ``make pnr UNIT=<unit>`` lays out one unit at the reduced
+                                            profile through detailed route, an hour or more per unit, so
+                                            routing, hold and the fast corner are not measured.
 CI wall time, about ten minutes             missed: ``make ci`` took 1,637 s on 8 cores in a clean clone
                                             (``.ci/run``). The run needs about 12,000 s of processor time, of
                                             which the four top-level mutant rows, each rebuilding the two-device

@@ -6,27 +6,54 @@ Pukaki-FIC Timing
 ========
 
 Pukaki-FIC runs its whole datapath on the core clock ``i_clk`` at 600 MHz on
-ASAP7. The APB port has its own clock ``i_pclk``, and the only paths between the
-two clocks are the request and acknowledge crossings of pk_regs. The following
+ASAP7. The APB port has its own clock ``i_pclk``, which the specification allows
+to run at any rate up to that of ``i_clk`` (interface specification, section 8).
+The only paths between the two clocks are the crossings of pk_regs. The following
 table gives the clocks as ``syn/constraint.sdc`` declares them.
 
 ==============  ========  ===========  =========  =============================================
 Clock           Port      Period       Frequency  Basis
 ==============  ========  ===========  =========  =============================================
 ``core_clock``  i_clk     1,667 ps     600 MHz    requirement for the ASAP7 reference flow
-``apb_clock``   i_pclk    10,000 ps    100 MHz    APB rate of the register reference
+``apb_clock``   i_pclk    1,667 ps     600 MHz    fastest ``i_pclk`` the specification allows
 ==============  ========  ===========  =========  =============================================
 
-A stage is designed to hold one 32-bit add and its muxing at the slow corner
-(about 1.1 ns), so the period leaves about 0.5 ns for selection, setup and
-clock uncertainty. The clock is never relaxed to make a unit pass. A path that
-fails is fixed in the RTL.
+A stage is designed to hold one 32-bit add and its muxing at the slow corner. The
+following table gives the budget of one period.
+
+==================================  =========
+Part of the period                  Budget
+==================================  =========
+32-bit add                          1,100 ps
+Selection, clock-to-output, setup   400 ps
+Clock uncertainty (setup)           167 ps
+==================================  =========
+
+The clock is never relaxed to make a unit pass. A path that fails is fixed in the
+RTL.
 
 2 Constraints
 =============
 
-2.1 Port delays
----------------
+2.1 Clocks
+----------
+
+Until layout builds the clock trees, each clock is ideal, with the uncertainty and
+slew in the following table. The setup uncertainty is the share of the period
+budget above, and it applies to every path within one clock. The hold uncertainty
+and the slew are assumptions for a clock tree on ASAP7 and serve layout, because
+``make synth`` times setup only.
+
+==========================  ==========  ==============================================
+Value                       Setting     Applies to
+==========================  ==========  ==============================================
+Setup uncertainty           167 ps      both clocks
+Hold uncertainty            30 ps       both clocks
+Clock slew at the flops     40 ps       both clocks, ideal
+==========================  ==========  ==============================================
+
+2.2 Ports
+---------
 
 Every port other than the clocks carries a maximum and a minimum delay against
 its own clock. The host, the PCS and the neighbouring units are assumed to
@@ -41,33 +68,46 @@ Ports                                        Clock         Maximum      Minimum
 ===========================================  ============  ===========  ===========
 core inputs (all but the APB inputs)         core_clock    333 ps       30 ps
 core outputs, ``o_irq`` included             core_clock    333 ps       0 ps
-``i_presetn``, ``i_psel`` to ``i_pprot``     apb_clock     2,000 ps     30 ps
-``o_prdata``, ``o_pready``, ``o_pslverr``    apb_clock     2,000 ps     0 ps
+``i_presetn``, ``i_psel`` to ``i_pprot``     apb_clock     333 ps       30 ps
+``o_prdata``, ``o_pready``, ``o_pslverr``    apb_clock     333 ps       0 ps
 ===========================================  ============  ===========  ===========
 
-The same file serves ``pk_fic`` and every unit. Only ``pk_fic`` and pk_regs have
-the APB clock, so every port of the other units is a core port. At unit level the port delays are an estimate,
-because a path between units is timed in full only when ``pk_fic`` is
-synthesized.
+Every input other than a clock is driven by an ASAP7 ``BUFx2_ASAP7_75t_R``, and
+every output drives 2.0 fF, about four standard cell inputs.
 
-2.2 Exceptions
+The same file serves ``pk_fic`` and every unit. Only ``pk_fic`` and pk_regs have
+the APB clock, so every port of the other units is a core port. At unit level the
+port delays are an estimate, because a path between units is timed in full only
+when ``pk_fic`` is synthesized.
+
+2.3 Exceptions
 --------------
 
-The constraints contain exactly one timing exception. The following table gives
-it with its reason.
+The clocks are asynchronous. Each pk_cdc_req loads its data word in the same
+source cycle as its request toggle, and the destination reads the word only after
+the toggle has passed its synchronizer, at least three destination cycles later.
+The word must therefore settle within that latency, and the bits that enter the
+synchronizers must arrive within one cycle of each other. The following table
+gives the exceptions with their reasons.
 
-=====================================  ================================================================
-Exception                              Reason
-=====================================  ================================================================
-``set_clock_groups -asynchronous``     The APB side reaches the core only through the pk_sync
-between core_clock and apb_clock       request and acknowledge flops and the data word of pk_cdc_req.
-                                       That word is held stable for the synchronizer latency before
-                                       the destination samples it, so no path between the clocks needs
-                                       single-cycle timing.
-=====================================  ================================================================
+=============================================  ================================================================
+Exception                                      Reason
+=============================================  ================================================================
+``set_max_delay 1667 -ignore_clock_latency``   Bounds every path from core_clock to apb_clock to one
+from core_clock to apb_clock                   destination period, clock latency excluded, which keeps the
+                                               response word and the synchronizer inputs within the
+                                               synchronizer latency. OpenSTA has no ``-datapath_only``, and
+                                               this is its equivalent.
+``set_max_delay 1667 -ignore_clock_latency``   The same bound from apb_clock to core_clock, for the request
+from apb_clock to core_clock                   word and the synchronizer inputs of the core side.
+``set_false_path -hold``                       A hold check between edges of unrelated clocks has no meaning.
+between the clocks, both ways                  The synchronizers take the metastability, and the data word
+                                               is read only after them.
+=============================================  ================================================================
 
-There is no false path, multicycle path or delay override. The reset input
-``i_rst_n`` is timed like any other input.
+There is no other false path, multicycle path or delay override. The reset input
+``i_rst_n`` is timed like any other input. The clock pairs of the summary
+(section 3) show the crossing paths with their bound.
 
 3 Measurement
 =============
@@ -75,7 +115,8 @@ There is no false path, multicycle path or delay override. The reset input
 ``make synth UNIT=<unit> PROFILE=<reduced|full>`` runs the OpenROAD flow up to
 ``1_synth`` with the slang front end, then times the netlist at the slow corner
 (WC, ASAP7 SS libraries at 0.63 V and 100 C) with ideal clocks and no wire
-load. A unit is built with its default ``BUILD``. The target defines
+load, with the uncertainty, drive and load of section 2. A unit is built with its
+default ``BUILD``. The target defines
 ``PK_UNIT_PROFILE_FULL`` for the full profile, which makes that default the full
 fabric build, and checks that the default is the fabric build of the profile asked
 for. The RAM wrappers choose ASAP7 macros, which stay black
@@ -90,6 +131,9 @@ synthesized. The second follows gain-based buffering and sizing by
 the missing buffer trees from the figure. A path that still fails after repair is too deep,
 and is handed to the unit's designer. Neither figure includes wire delay, so a
 unit with less than about 200 ps of slack after repair is at risk in layout.
+Where a design has both clocks, the summary also gives the endpoints and the
+worst slack after repair for each pair of clocks, and the worst crossing path of
+each direction in full.
 
 The target takes a lock in the build folder, so one synthesis runs at a time on a
 machine, and caps its virtual memory at 16 GB (``SYNTH_MEMORY_KB``), so that a large
@@ -104,11 +148,51 @@ flow's limit, which each summary states.
 
 Every figure below was measured by ``make synth UNIT=<unit> PROFILE=<profile>`` on the
 fabric build. Cells count the standard cells and macros of the synthesized netlist,
-flops the flip-flops among them, and area is the netlist area with the macros. Slack
-is the worst setup slack in picoseconds at the slow corner, as synthesized and after
-repair. The cell target applies to the reduced profile (about 60,000, so that layout
-can take each unit alone on one machine), and the slack target is 200 ps after repair
-at both profiles. The following table gives the reduced profile.
+flops the flip-flops among them. Slack is the worst setup slack in picoseconds at the
+slow corner, as synthesized and after repair. The cell target applies to the reduced
+profile (about 60,000, so that layout can take each unit alone on one machine), and
+the slack target is 200 ps after repair at both profiles.
+
+4.1 Present constraints
+-----------------------
+
+The following table gives the units measured with the constraints of section 2 at
+the reduced profile, with the commit of the RTL they were built from.
+
+==============  =======  =======  ======  ======  ==========  ==========  ==============================
+Unit            Commit   Cells    Flops   Macros  Slack       Slack       Worst path after repair
+                                                  (netlist)   (repaired)
+==============  =======  =======  ======  ======  ==========  ==========  ==============================
+pk_regs         1d4a11b  30,297   5,075   0       +787.6      +738.8      core request state into the
+                                                                          configuration words, 8 levels
+pk_reo          25641c9  81,656   11,138  106     -258.5      +48.8       context pipeline's owner stage
+                                                                          into the slot free list, 17
+                                                                          levels
+==============  =======  =======  ======  ======  ==========  ==========  ==============================
+
+The following table gives pk_regs by pair of clocks after repair. Every path within
+the APB clock is timed at 1,667 ps, and every crossing path is timed against the
+bound of section 2.3.
+
+=============================  =========  ========  =============================================
+Launch to capture              Endpoints  Slack     Worst path
+=============================  =========  ========  =============================================
+core_clock to core_clock       6,994      +738.8    request state into the configuration words
+apb_clock to apb_clock         205        +901.7
+apb_clock to core_clock        61         +1,310.4  request data word into the core side's
+                                                    decode, 7 levels
+core_clock to apb_clock        39         +1,484.2
+=============================  =========  ========  =============================================
+
+4.2 Earlier constraints
+-----------------------
+
+The figures of this section were measured before the constraints of section 2,
+with the APB clock at 10,000 ps, the two clocks in asynchronous clock groups, and
+no clock uncertainty, slew, input drive or output load. Because the setup
+uncertainty alone takes 167 ps of every path within a clock, a unit's slack under
+the present constraints is expected to be about that much smaller. The following
+table gives the reduced profile.
 
 ==============  =======  ======  ======  ===========  ==========  ==========  ==========================
 Unit            Cells    Flops   Macros  Area (um2)   Slack       Slack       Remark
@@ -151,8 +235,9 @@ pk_regs         40,753   6,783   0       5,715.2      +988.1      +911.7
 ==============  =======  ======  ======  ===========  ==========  ==========  ==========================
 
 The pk_ctl figures predate the change that keeps the epochs across a peer-loss
-declaration, which removed two assignments. Every other figure is of the unit's
-present RTL. Moving storage into macros took the reduced units from about 2.9 million
+declaration, which removed two assignments. The figures of pk_ing_rx, pk_voq,
+pk_reo and pk_egr_sched predate later changes to their RTL, among them the member
+list base added to the enqueue request between pk_ing_rx and pk_voq. Moving storage into macros took the reduced units from about 2.9 million
 cells to about 0.63 million. The following table lists the register groups whose worst
 path after repair has more than 20 logic levels.
 
@@ -173,7 +258,7 @@ Large negative slack as synthesized comes from unbuffered fanout of one register
 to many macro pins or flops (for example the table-clear flags), which repair
 buffers. Neither figure includes wire delay.
 
-4.1 Misses
+4.3 Misses
 ----------
 
 The following table lists the units that miss a target, with the reason the
@@ -182,7 +267,7 @@ designers give. Each is also in the known-issues list.
 ==============  ====================================================================
 Unit            Reason
 ==============  ====================================================================
-pk_reo          81,918 cells at the reduced profile after a second attempt (93,398
+pk_reo          81,656 cells at the reduced profile after a second attempt (93,398
                 before it). The aligner takes about 27,000 cells, of which the
                 1,024-bit rotation is about 17,000, because each two-way select maps
                 to about 2.4 cells per bit. The read side takes about 12,000, the
@@ -195,7 +280,11 @@ pk_reo          81,918 cells at the reduced profile after a second attempt (93,3
                 201,219 cells and misses the clock by 14.2 ps after repair, on the
                 path from the link-table read data into the walker's delta (25
                 levels), with the loss search reaching the parser inputs in 21
-                levels.
+                levels, both with the earlier constraints. With the present
+                constraints the reduced profile keeps 48.8 ps after repair, short of
+                the 200 ps target, on the path from the context pipeline's owner
+                stage into the slot free list (17 levels), and the walker's delta
+                has +76.5 (21 levels).
 ==============  ====================================================================
 
 5 Not run
@@ -208,6 +297,12 @@ Item                                Reason
 ==================================  ==============================================================
 ``pk_fic``, reduced and full        not run, because pk_reo is not yet within the unit cell target
 Mesh build                          reached only through ``pk_fic``
+Present constraints, other units    not yet run at the reduced profile. Their figures in
+                                    section 4.2 predate the constraints of section 2.
+Present constraints, full profile   not run
 Hold and the fast corner            need clock trees, so they belong to layout
-Layout (``make pnr``)               not run
+Layout (``make pnr``)               not run. ``make pnr UNIT=<unit>`` lays out one unit at the
+                                    reduced profile with the stock OpenROAD flow, from the same
+                                    configuration and constraints, through detailed route. A
+                                    unit takes an hour or more and most of the machine's memory.
 ==================================  ==============================================================

@@ -136,8 +136,8 @@ proc worst_paths {} {
     -endpoint_path_count 1 -unique_paths_to_endpoint -sort_by_slack]
 }
 
-# Endpoints and worst slack for each pair of clocks. A crossing that the
-# constraints leave untimed shows as zero endpoints.
+# Endpoints and worst slack for each pair of clocks, which shows that the
+# crossing paths are timed
 proc clock_pair_row {from to} {
   set count 0
   set wns   "none"

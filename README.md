@@ -86,6 +86,7 @@ ccache, through which the Verilator builds of `make ci` compile.
 | `make perf` | the target measurements at the full profile (not in CI, about half an hour to build) |
 | `make model` | the rumur models in `dv/model/` (not in CI, needs the Debian package rumur) |
 | `make synth UNIT=<unit>` | OpenROAD synthesis and timing of one unit at 600 MHz (not in CI), results in `doc/timing.rst` |
+| `make pnr UNIT=<unit>` | OpenROAD layout of one unit at the reduced profile through detailed route (not in CI, not yet run) |
 
 ## Measured results
 
@@ -110,8 +111,9 @@ not built. Each figure names the make target that measured it.
 | Reserved flow of 80 Gb/s under 1.4:1 load | within 540 cycles against 328 + 1,200, but the port is not overloaded | `make test-top` (`perf_reserved`) |
 | Throughput across the fabric, full profile | 239 to 386 Gb/s from 64 to 9,216 B, measured before the admission fix | `make perf` |
 | Protocol models | pk_setup 34,844 states, pk_sync 670,001 states, no error | `make model` |
-| Units at 600 MHz, reduced profile | 627,806 cells in all; every unit has at least 200 ps of slack after repair (smallest +225.0); eleven units within about 60,000 cells, pk_reo (81,918) over | `make synth`, `doc/timing.rst` |
-| Units at 600 MHz, full profile | every unit but pk_reo has at least 200 ps of slack after repair (smallest +218.5); pk_reo misses by 14.2 ps (201,219 cells) | `make synth`, `doc/timing.rst` |
+| Units at 600 MHz, reduced profile, present constraints (APB clock at 600 MHz, 167 ps clock uncertainty, input drive, output load) | slack after repair +738.8 for pk_regs, +48.8 for pk_reo (target 200 ps, missed by pk_reo, 81,656 cells); the other units not yet measured | `make synth`, `doc/timing.rst` |
+| Units at 600 MHz, reduced profile, earlier constraints (no clock uncertainty) | 627,806 cells in all; every unit has at least 200 ps of slack after repair (smallest +225.0); eleven units within about 60,000 cells, pk_reo over | `make synth`, `doc/timing.rst` |
+| Units at 600 MHz, full profile, earlier constraints | every unit but pk_reo has at least 200 ps of slack after repair (smallest +218.5); pk_reo misses by 14.2 ps (201,219 cells) | `make synth`, `doc/timing.rst` |
 | Two devices on the ASAP7 macro models | `main_random` passes with every RAM wrapper on the macro models | `make test-top` (`macros.list`) |
 | Mutants in CI | 13 rows of the library, pk_buf, pk_ing_rx and pk_seg: 11 killed, 1 waived, 1 listed survivor | `make mutants-ci` |
 | CI wall time | 1,637 s for `make ci` on 8 cores in a clean clone (aim ten minutes, missed) | `.ci/run` |
@@ -131,8 +133,10 @@ review. The main ones are these:
   when links are lost), and four mutant rows survive waiting for tests. When a peer
   is declared lost, packets in flight to it are neither delivered nor counted.
 - Synthesis (`make synth`): pk_reo is over 60,000 cells at the reduced profile and
-  misses the clock by 14.2 ps at the full profile, and the whole pk_fic has not been
-  synthesized.
+  keeps only 48.8 ps of slack after repair there, against the 200 ps target. It
+  misses the clock by 14.2 ps at the full profile, measured with the earlier
+  constraints. The whole pk_fic has not been synthesized, and layout (`make pnr`)
+  has not been run.
 
 ## Documents
 
