@@ -96,15 +96,17 @@ Three-card mesh bandwidth (design review    not measured. Four links per peer ca
 B7)                                         216.7 Gb/s needed at 9,216 bytes.
 Unit cells, about 60,000 at the reduced     missed by pk_reo (81,656); every other unit is within it
 profile                                     (``make synth``, timing document section 4)
-200 ps slack after repair at both           missed by pk_reo at the reduced profile with the present
-profiles                                    constraints (+48.8, 17 levels from the context pipeline's owner
-                                            stage into the slot free list), and at the full profile with the
-                                            earlier constraints (-14.2, 25 levels from the link-table read
-                                            into the walker). pk_regs meets it with the present constraints
-                                            (+738.8, APB clock at 600 MHz). The other units were measured
-                                            only with the earlier constraints, which had no clock uncertainty,
-                                            so their margins (smallest +218.5, pk_voq, full) are about 167 ps
-                                            too high (``make synth``, timing document section 4)
+200 ps slack after repair at both           missed at the reduced profile with the present constraints by
+profiles                                    pk_reo (+48.8, 17 levels from the context pipeline's owner stage
+                                            into the slot free list) and pk_egr_sched (+167.7, 19 levels from
+                                            the accounting hit stage into the arrived-count RAM), and by pk_reo
+                                            at the full profile with the earlier constraints (-14.2, 25 levels
+                                            from the link-table read into the walker). pk_regs meets it with
+                                            the present constraints (+738.8, APB clock at 600 MHz). The other
+                                            units were measured only with the earlier constraints, which had
+                                            no clock uncertainty, so their margins (smallest +218.5, pk_voq,
+                                            full) are about 167 ps too high (``make synth``, timing document
+                                            section 4)
 ``pk_fic`` synthesized as a whole           not run, because pk_reo is over the unit cell target
 Layout (``make pnr``)                       not run. ``make pnr UNIT=<unit>`` lays out one unit at the reduced
                                             profile through detailed route, an hour or more per unit, so

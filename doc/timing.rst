@@ -168,6 +168,9 @@ pk_regs         1d4a11b  30,297   5,075   0       +787.6      +738.8      core r
 pk_reo          25641c9  81,656   11,138  106     -258.5      +48.8       context pipeline's owner stage
                                                                           into the slot free list, 17
                                                                           levels
+pk_egr_sched    3a9f383  51,699   8,469   108     -1,776.9    +167.7      accounting hit stage into the
+                                                                          arrived-count RAM write data,
+                                                                          19 levels
 ==============  =======  =======  ======  ======  ==========  ==========  ==============================
 
 The following table gives pk_regs by pair of clocks after repair. Every path within
@@ -261,8 +264,9 @@ buffers. Neither figure includes wire delay.
 4.3 Misses
 ----------
 
-The following table lists the units that miss a target, with the reason the
-designers give. Each is also in the known-issues list.
+The following table lists the units that miss a target, with the failing path and
+the reason the designers give where there is one. Each is also in the known-issues
+list.
 
 ==============  ====================================================================
 Unit            Reason
@@ -285,6 +289,11 @@ pk_reo          81,656 cells at the reduced profile after a second attempt (93,3
                 the 200 ps target, on the path from the context pipeline's owner
                 stage into the slot free list (17 levels), and the walker's delta
                 has +76.5 (21 levels).
+pk_egr_sched    167.7 ps after repair at the reduced profile with the present
+                constraints, short of the 200 ps target, on the path from the
+                accounting hit stage into the write data of the arrived-count RAMs
+                (19 levels). The next register groups are the accounting state
+                (+187.5, 20 levels) and the occupancy octet sum (+194.1, 20 levels).
 ==============  ====================================================================
 
 5 Not run
