@@ -5,10 +5,13 @@ Pukaki-FIC Known Issues
 1 Failing tests
 ===============
 
-A test listed here stays in the suite. It runs in ``make test`` and is reported as
-``XFAIL`` with its reason, so it does not stop the run. The same reasons stand in
-``dv/tb/tests.list``, ``dv/tb/mesh.list`` and ``dv/mutants/known.tsv``. The following
-table lists the tests that fail on the design as it stands.
+A test listed here stays in the suite. It runs in ``make test``, and its list entry
+gives a fixed text of the message that the test prints for the failure. A run that
+fails with that message is reported as ``XFAIL`` with its reason, so it does not stop
+the run. Any other failure of the same run, a crash or a time-out included, is reported
+as ``FAIL``. The same reasons stand in ``dv/tb/tests.list``, ``dv/tb/mesh.list``,
+``dv/tb/three.list`` and ``dv/mutants/known.tsv``. The following table lists the tests
+that fail on the design as it stands.
 
 =========================  ==========================================================================
 Test                       Reason
@@ -98,11 +101,14 @@ Unit cells, about 60,000 at the reduced     missed by pk_reo (81,656); every oth
 profile                                     (``make synth``, timing document section 4)
 200 ps slack after repair at both           missed at the reduced profile with the present constraints by
 profiles                                    pk_reo (+48.8, 17 levels from the context pipeline's owner stage
-                                            into the slot free list) and pk_egr_sched (+167.7, 19 levels from
-                                            the accounting hit stage into the arrived-count RAM), and by pk_reo
+                                            into the slot free list), pk_egr_sched (+167.7, 19 levels from
+                                            the accounting hit stage into the arrived-count RAM) and pk_voq
+                                            (+165.4, 17 levels from the configuration input into the report
+                                            queue, +189.8 between registers), and by pk_reo
                                             at the full profile with the earlier constraints (-14.2, 25 levels
-                                            from the link-table read into the walker). pk_regs meets it with
-                                            the present constraints (+738.8, APB clock at 600 MHz). The other
+                                            from the link-table read into the walker). pk_regs (+738.8, APB
+                                            clock at 600 MHz) and pk_ing_sched (+392.5) meet it with the
+                                            present constraints. The other
                                             units were measured only with the earlier constraints, which had
                                             no clock uncertainty, so their margins (smallest +218.5, pk_voq,
                                             full) are about 167 ps too high (``make synth``, timing document

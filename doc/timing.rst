@@ -171,6 +171,10 @@ pk_reo          25641c9  81,656   11,138  106     -258.5      +48.8       contex
 pk_egr_sched    3a9f383  51,699   8,469   108     -1,776.9    +167.7      accounting hit stage into the
                                                                           arrived-count RAM write data,
                                                                           19 levels
+pk_ing_sched    28d4e9e  51,319   8,422   0       +498.2      +392.5      issued VOQ into the queued
+                                                                          flags, 14 levels
+pk_voq          a85cf2d  47,378   8,331   91      -193.7      +165.4      configuration input into the
+                                                                          report queue, 17 levels
 ==============  =======  =======  ======  ======  ==========  ==========  ==============================
 
 The following table gives pk_regs by pair of clocks after repair. Every path within
@@ -294,6 +298,13 @@ pk_egr_sched    167.7 ps after repair at the reduced profile with the present
                 accounting hit stage into the write data of the arrived-count RAMs
                 (19 levels). The next register groups are the accounting state
                 (+187.5, 20 levels) and the occupancy octet sum (+194.1, 20 levels).
+pk_voq          165.4 ps after repair at the reduced profile with the present
+                constraints, short of the 200 ps target, on the path from the
+                configuration input port into the credit-in report queue (17
+                levels), which at unit level carries the estimated port budget of
+                section 2.2. The worst path between registers runs from credit
+                stage C4 into the write data of the credit table (+189.8, 19
+                levels).
 ==============  ====================================================================
 
 5 Not run
