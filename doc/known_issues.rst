@@ -26,6 +26,14 @@ Test                       Reason
 ``reset_core_one`` seed    Device 1's own ports receive nothing in 2 of 9 windows of 2,000 cycles
 35 (``+own_progress``)     while device 2 is in core reset and hold-off before its Sync, although
                            device 1's ingress takes every beat. The cause has not been analysed.
+``peer_reboot_clear``      At the reset ``STATUS_INTERVAL`` device 1 delivers nothing from device 2
+seed 65                    for 6,000 cycles after device 1 reboots. Device 1 takes the Sync ack of
+                           device 2 while its own credit scheduler still clears its tables after
+                           the reboot, and the walk for that pulse runs after the clear. The
+                           trace shows flow status ON from device 2 for the new session arriving
+                           during the clear and no credit for those VOQs until device 2's status
+                           walker sends ON again, one VOQ every 64 cycles (65,536 cycles a round).
+                           With ``STATUS_INTERVAL`` 1 the test passes.
 ``peer_reset_rate`` seed   With three devices at 60 Gb/s each way between devices 1 and 2, the 1 to
 53                         2 rate changes by -5.0 % during device 3's reset from zero state (-6.6 %
                            from random state), and packets are lost to the loss timeout with no
@@ -102,9 +110,10 @@ profile                                     (``make synth``, timing document sec
 200 ps slack after repair at both           missed at the reduced profile with the present constraints by
 profiles                                    pk_reo (+48.8, 17 levels from the context pipeline's owner stage
                                             into the slot free list), pk_egr_sched (+167.7, 19 levels from
-                                            the accounting hit stage into the arrived-count RAM) and pk_voq
+                                            the accounting hit stage into the arrived-count RAM), pk_voq
                                             (+165.4, 17 levels from the configuration input into the report
-                                            queue, +189.8 between registers), and by pk_reo
+                                            queue, +189.8 between registers) and pk_egr_tx (+154.9, 17 levels
+                                            on the queue occupancy level), and by pk_reo
                                             at the full profile with the earlier constraints (-14.2, 25 levels
                                             from the link-table read into the walker). pk_regs (+738.8, APB
                                             clock at 600 MHz) and pk_ing_sched (+392.5) meet it with the

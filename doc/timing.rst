@@ -175,6 +175,8 @@ pk_ing_sched    28d4e9e  51,319   8,422   0       +498.2      +392.5      issued
                                                                           flags, 14 levels
 pk_voq          a85cf2d  47,378   8,331   91      -193.7      +165.4      configuration input into the
                                                                           report queue, 17 levels
+pk_egr_tx       a85cf2d  52,184   8,216   237     -243.7      +154.9      queue occupancy level into
+                                                                          itself, 17 levels
 ==============  =======  =======  ======  ======  ==========  ==========  ==============================
 
 The following table gives pk_regs by pair of clocks after repair. Every path within
@@ -305,6 +307,10 @@ pk_voq          165.4 ps after repair at the reduced profile with the present
                 section 2.2. The worst path between registers runs from credit
                 stage C4 into the write data of the credit table (+189.8, 19
                 levels).
+pk_egr_tx       154.9 ps after repair at the reduced profile with the present
+                constraints, short of the 200 ps target, on the update of the queue
+                occupancy level (17 levels), with the level into the queue stage
+                next (+186.9, 17 levels).
 ==============  ====================================================================
 
 5 Not run

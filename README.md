@@ -111,7 +111,7 @@ not built. Each figure names the make target that measured it.
 | Reserved flow of 80 Gb/s under 1.4:1 load | within 540 cycles against 328 + 1,200, but the port is not overloaded | `make test-top` (`perf_reserved`) |
 | Throughput across the fabric, full profile | 239 to 386 Gb/s from 64 to 9,216 B, measured before the admission fix | `make perf` |
 | Protocol models | pk_setup 34,844 states, pk_sync 670,001 states, no error | `make model` |
-| Units at 600 MHz, reduced profile, present constraints (APB clock at 600 MHz, 167 ps clock uncertainty, input drive, output load) | slack after repair +738.8 for pk_regs, +48.8 for pk_reo (81,656 cells), +167.7 for pk_egr_sched, +392.5 for pk_ing_sched, +165.4 for pk_voq (target 200 ps, missed by pk_reo, pk_egr_sched and pk_voq); the other units not yet measured | `make synth`, `doc/timing.rst` |
+| Units at 600 MHz, reduced profile, present constraints (APB clock at 600 MHz, 167 ps clock uncertainty, input drive, output load) | slack after repair +738.8 for pk_regs, +48.8 for pk_reo (81,656 cells), +167.7 for pk_egr_sched, +392.5 for pk_ing_sched, +165.4 for pk_voq, +154.9 for pk_egr_tx (target 200 ps, missed by pk_reo, pk_egr_sched, pk_voq and pk_egr_tx); the other units not yet measured | `make synth`, `doc/timing.rst` |
 | Units at 600 MHz, reduced profile, earlier constraints (no clock uncertainty) | 627,806 cells in all; every unit has at least 200 ps of slack after repair (smallest +225.0); eleven units within about 60,000 cells, pk_reo over | `make synth`, `doc/timing.rst` |
 | Units at 600 MHz, full profile, earlier constraints | every unit but pk_reo has at least 200 ps of slack after repair (smallest +218.5); pk_reo misses by 14.2 ps (201,219 cells) | `make synth`, `doc/timing.rst` |
 | Two devices on the ASAP7 macro models | `main_random` passes with every RAM wrapper on the macro models | `make test-top` (`macros.list`) |
