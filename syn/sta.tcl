@@ -187,7 +187,10 @@ puts $out "Netlist failing   $netlist_failing endpoints"
 
 # Synthesis leaves single gates driving large loads, which placement buffers.
 # Gain-based buffering before timing separates logic depth from those missing
-# buffer trees.
+# buffer trees. Ports are buffered first, as the flow does before placement,
+# because the input drive of the constraints would otherwise carry a whole
+# fanout.
+buffer_ports
 repair_design -pre_placement
 lassign [setup_summary] repaired_wns repaired_failing
 puts $out "Repaired WNS      $repaired_wns ps"
