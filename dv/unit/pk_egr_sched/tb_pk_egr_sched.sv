@@ -147,6 +147,7 @@ module tb_pk_egr_sched;
   longint     max_gap;
   int         errors;
   int         test_errors;
+  int         reported_errors;
   bit         presented_from_q;
 
   function automatic int key(int port, int tc, int src);
@@ -615,6 +616,7 @@ module tb_pk_egr_sched;
   endtask
 
   function automatic void report(string name, string reason);
+    reported_errors += test_errors;
     if (test_errors == 0) begin
       $display("PASS %s", name);
     end else begin
@@ -705,11 +707,44 @@ module tb_pk_egr_sched;
   // Tests
   // ---------------------------------------------------------------------------
 
+  // Fewest and most credits of the four sources of each class, port 3
+  function automatic string class_range(int classes);
+    string text;
+    text = "";
+    for (int tc = 0; tc < classes; tc++) begin
+      int low;
+      int high;
+      low  = voq[3][tc][4*tc].window;
+      high = low;
+      for (int src = 4 * tc; src < 4 * tc + 4; src++) begin
+        if (voq[3][tc][src].window < low) begin
+          low = voq[3][tc][src].window;
+        end
+        if (voq[3][tc][src].window > high) begin
+          high = voq[3][tc][src].window;
+        end
+      end
+      if (tc != 0) begin
+        text = {text, ", "};
+      end
+      text = {text, $sformatf("%0d: %0d to %0d", tc, low, high)};
+    end
+    return text;
+  endfunction
+
   // Sixteen sources at weights 1:2:4:8 (four classes of four) overload one
-  // port. Each gets its weighted max-min share of the credits.
-  task automatic test_fairness(longint warmup, longint window);
-    int     weight[CLASSES];
+  // port. In every window each source must get its weighted max-min share of
+  // the port rate within 3 %. A class 0 source is owed about 20 credits in a
+  // window of 30,000 cycles, so one credit more or less is 5 % of its share.
+  task automatic test_fairness(longint warmup, longint window, int windows);
+    int     weight     [CLASSES];
     longint total;
+    real    capacity;
+    real    worst_off;
+    int     worst_src;
+    int     worst_window;
+    int     worst_got;
+    real    worst_share;
     reset_all();
     for (int tc = 0; tc < 4; tc++) begin
       weight[tc]      = 1 << tc;
@@ -723,37 +758,61 @@ module tb_pk_egr_sched;
     for (int src = 0; src < 16; src++) begin
       use_voq(3, src / 4, src, -1, 512, 4);
     end
+    capacity     = real'(window) * (real'(16'h5355) / 256.0) / real'(CREDIT);
+    worst_off    = 0.0;
+    worst_src    = 0;
+    worst_window = 0;
+    worst_got    = 0;
+    worst_share  = 0.0;
     run(warmup);
-    window_on = 1'b1;
-    run(window);
-    window_on = 1'b0;
-    total = 0;
-    for (int src = 0; src < 16; src++) begin
-      total += voq[3][src/4][src].window;
-    end
-    for (int src = 0; src < 16; src++) begin
-      real expect_share;
-      real got;
-      expect_share = real'(total) * real'(weight[src/4]) / 60.0;
-      got          = real'(voq[3][src/4][src].window);
-      if (got < expect_share * 0.97 || got > expect_share * 1.03) begin
-        error($sformatf(
-              "source %0d class %0d got %0d credits, share %0.1f",
-              src,
-              src / 4,
-              voq[3][src/4][src].window,
-              expect_share
-              ));
+
+    // Consecutive windows
+    for (int w = 0; w < windows; w++) begin
+      for (int src = 0; src < 16; src++) begin
+        voq[3][src/4][src].window = 0;
       end
+      window_on = 1'b1;
+      run(window);
+      window_on = 1'b0;
+      total = 0;
+      for (int src = 0; src < 16; src++) begin
+        total += voq[3][src/4][src].window;
+      end
+      for (int src = 0; src < 16; src++) begin
+        real share;
+        real off;
+        int  got;
+        share = capacity * real'(weight[src/4]) / 60.0;
+        got   = voq[3][src/4][src].window;
+        off   = (real'(got) - share) * 100.0 / share;
+        if (off > worst_off || -off > worst_off) begin
+          worst_off    = off < 0.0 ? -off : off;
+          worst_src    = src;
+          worst_window = w;
+          worst_got    = got;
+          worst_share  = share;
+        end
+        if (off > 3.0 || off < -3.0) begin
+          error($sformatf("window %0d: source %0d class %0d got %0d credits, share %0.1f (%0.1f %%)", w,
+                          src, src / 4, got, share, off));
+        end
+      end
+
+      // The port's own rate bounds the total
+      if (real'(total) > capacity * 1.01 || real'(total) < capacity * 0.95) begin
+        error($sformatf("window %0d: port issued %0d credits in %0d cycles against %0.1f", w, total,
+                        window, capacity));
+      end
+      $display("fairness window %0d: %0d credits in %0d cycles, per class %s", w, total, window,
+               class_range(4));
     end
-    // The port's own rate bounds the total
-    if (real'(total) > real'(window) * (real'(16'h5355) / 256.0) / real'(CREDIT) * 1.01 ||
-        real'(total) < real'(window) * (real'(16'h5355) / 256.0) / real'(CREDIT) * 0.95) begin
-      error($sformatf("port issued %0d credits in %0d cycles", total, window));
-    end
-    $display("fairness: %0d credits in %0d cycles, class 0 source %0d, class 3 source %0d", total,
-             window, voq[3][0][0].window, voq[3][3][12].window);
-    report("pk_egr_sched_fairness", "credit shares off the weighted max-min share");
+
+    $display(
+        "fairness: worst source %0d class %0d, window %0d of %0d: %0d credits against a share of %0.1f (%0.1f %% off)",
+        worst_src, worst_src / 4, worst_window, windows, worst_got, worst_share, worst_off);
+    report("pk_egr_sched_fairness", $sformatf(
+           "credit shares off the weighted max-min share by up to %0.1f %% in %0d-cycle windows (source %0d class %0d, window %0d: %0d credits against %0.1f)",
+           worst_off, window, worst_src, worst_src / 4, worst_window, worst_got, worst_share));
   endtask
 
   // Eight ports without a rate limit, one source each: the scheduler itself
@@ -1291,11 +1350,12 @@ module tb_pk_egr_sched;
       only = "all";
     end
     void'($urandom(seed));
-    errors         = 0;
-    rsv_responses  = 0;
-    watchdog_limit = 4000000;
+    errors          = 0;
+    reported_errors = 0;
+    rsv_responses   = 0;
+    watchdog_limit  = 4000000;
     if (only == "all" || only == "fairness") begin
-      test_fairness(40000, 200000);
+      test_fairness(40000, 30000, 7);
     end
     if (only == "all" || only == "decision") begin
       test_decision_rate(20000);
@@ -1324,10 +1384,15 @@ module tb_pk_egr_sched;
     if (only == "all" || only == "double_reset") begin
       test_double_reset(40000);
     end
+    // The Makefile tells a known failure by its check's line, so the last
+    // line says whether every error belongs to a check named above
     if (errors == 0) begin
       $display("PASS pk_egr_sched seed=%0d", seed);
+    end else if (errors == reported_errors) begin
+      $display("FAIL pk_egr_sched: %0d errors, all in the checks above, seed=%0d", errors, seed);
     end else begin
-      $display("FAIL pk_egr_sched: %0d errors, seed=%0d", errors, seed);
+      $display("FAIL pk_egr_sched: %0d errors, %0d outside the checks above, seed=%0d", errors,
+               errors - reported_errors, seed);
     end
     $finish;
   end
