@@ -255,19 +255,44 @@ class tb_perf extends tb_features;
   // a warm-up. Every VOQ that holds credit is charged a largest packet at the
   // destination, so more VOQs would need more egress buffer than the reduced
   // profile has.
+  //
+  // With +uniform the traffic is all-to-all instead. Each device sends in
+  // turn over every port and class of its destination, 256 VOQs, with every
+  // register at its reset value. +to_all sends to both devices, so each
+  // device's egress takes half its traffic from the peer.
   task test_perf_tput();
     int lens[$];
     bit own;
+    bit all;
+    bit uniform;
+    string route;
     arg_lens(lens);
     own = $test$plusargs("to_own");
-    perf_bring_up(arg_int("ports", 4));
-    for (int d = 0; d < TB_DEVS; d++) share_egress_buffer(d, arg_int("shares", 2));
+    uniform = $test$plusargs("uniform");
+    all = uniform && $test$plusargs("to_all");
+    route = all ? "to both devices" : own ? "own ports" : "to the peer";
+    if (uniform) route = {"all-to-all ", route};
+    perf_bring_up(uniform ? TB_PORTS : arg_int("ports", 4));
+    if (!uniform) for (int d = 0; d < TB_DEVS; d++) share_egress_buffer(d, arg_int("shares", 2));
     for (int d = 0; d < TB_DEVS; d++) begin
       int dests[$];
-      ports_of(own ? d : 1 - d, dests);
+      int classes[$];
+      if (uniform) begin
+        for (int tc = 0; tc < 8; tc++)
+          for (int p = 0; p < TB_PORTS; p++)
+            for (int e = 0; e < TB_DEVS; e++) begin
+              if (!all && (e == d) != own) continue;
+              dests.push_back(sysport(e, p));
+              classes.push_back(tc);
+            end
+      end else ports_of(own ? d : 1 - d, dests);
       paced(d, TARGET_GBPS, dests, 0, lens[0]);
       ing[d].cfg.tc_max = arg_int("classes", 4) - 1;
+      if (uniform) ing[d].cfg.dest_tc = classes;
     end
+    if (uniform)
+      tb_log::info($sformatf("%s: %0d VOQs per destination device, registers at reset (PAUSE_THRESHOLD %0d bytes)",
+                             route, 8 * TB_PORTS, pkm_dpi_reg(0, R_PAUSE_THRESHOLD)));
     foreach (lens[i]) begin
       rate_tally_t ing_from[TB_DEVS];
       rate_tally_t egr_from[TB_DEVS];
@@ -289,13 +314,13 @@ class tb_perf extends tb_features;
         if (lens[i] != 0 && bus_limit(lens[i]) < real'(TARGET_GBPS))
           limit = $sformatf(", host-bus limit %0.1f Gb/s", bus_limit(lens[i]));
         tb_log::info($sformatf("RATE throughput %s %s device %0d: ingress %0.1f Gb/s, egress %0.1f Gb/s over %0d cycles (target %0d%s)",
-                               len_name(lens[i]), own ? "own ports" : "to the peer", dev_id[d],
+                               len_name(lens[i]), route, dev_id[d],
                                tally_rate(ing_from[d], ing_to), tally_rate(egr_from[d], egr_to), window, TARGET_GBPS,
                                limit));
         if (!meets_target(ing_from[d], ing_to) || !meets_target(egr_from[d], egr_to))
-          miss($sformatf("%s at device %0d: ingress %0.1f Gb/s and egress %0.1f Gb/s, below %0d Gb/s%s",
-                         len_name(lens[i]), dev_id[d], tally_rate(ing_from[d], ing_to), tally_rate(egr_from[d], egr_to),
-                         TARGET_GBPS, limit));
+          miss($sformatf("%s%s at device %0d: ingress %0.1f Gb/s and egress %0.1f Gb/s, below %0d Gb/s%s",
+                         len_name(lens[i]), uniform ? {" ", route} : "", dev_id[d], tally_rate(ing_from[d], ing_to),
+                         tally_rate(egr_from[d], egr_to), TARGET_GBPS, limit));
       end
     end
     stop_traffic();
