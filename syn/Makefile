@@ -45,6 +45,7 @@ pnr-locked:
 # Timing of the netlist that synth left, without running synthesis again
 timing:
 	PK_LIBS="$$($(FLOW) -s print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
+	PK_DONT_USE="$$($(FLOW) -s print-DONT_USE_CELLS | sed -n 's/^DONT_USE_CELLS: //p')" \
 	PK_DB=$(RESULTS)/1_synth.odb \
 	PK_SDC=$(CURDIR)/constraint.sdc \
 	PK_TOP=$(UNIT) \

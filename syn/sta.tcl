@@ -10,6 +10,7 @@ foreach lib $::env(PK_LIBS) {
   read_liberty $lib
 }
 read_sdc $::env(PK_SDC)
+set_dont_use $::env(PK_DONT_USE)
 
 # -----------------------------------------------------------------------------
 # Path measures
