@@ -126,9 +126,11 @@ both corners. The summary goes to
 
 Synthesis leaves single gates driving hundreds of loads, which placement
 buffers, so the target gives two figures. The first is the netlist as
-synthesized. The second follows gain-based buffering and sizing by
-``repair_design -pre_placement``, which changes no logic function and removes
-the missing buffer trees from the figure. A path that still fails after repair is too deep,
+synthesized. The second follows the port buffers that the flow inserts before
+placement (``buffer_ports``) and gain-based buffering and sizing by
+``repair_design -pre_placement``, both without the platform's dont-use cells.
+They change no logic function and together remove the missing buffer
+trees from the figure. A path that still fails after repair is too deep,
 and is handed to the unit's designer. Neither figure includes wire delay, so a
 unit with less than about 200 ps of slack after repair is at risk in layout.
 Where a design has both clocks, the summary also gives the endpoints and the
@@ -156,27 +158,41 @@ the slack target is 200 ps after repair at both profiles.
 4.1 Present constraints
 -----------------------
 
-The following table gives the units measured with the constraints of section 2 at
-the reduced profile, with the commit of the RTL they were built from.
+The following table gives every unit measured with the constraints of section 2 at
+the reduced profile. The commit is the head of the tree when each run started. No
+commit between the first and the last of them changed the RTL, so every unit was
+built from the same RTL. Every unit meets 600 MHz after repair, and five miss the
+200 ps target (section 4.3).
 
 ==============  =======  =======  ======  ======  ==========  ==========  ==============================
 Unit            Commit   Cells    Flops   Macros  Slack       Slack       Worst path after repair
                                                   (netlist)   (repaired)
 ==============  =======  =======  ======  ======  ==========  ==========  ==============================
-pk_regs         1d4a11b  30,297   5,075   0       +787.6      +738.8      core request state into the
-                                                                          configuration words, 8 levels
-pk_reo          25641c9  81,656   11,138  106     -258.5      +48.8       context pipeline's owner stage
-                                                                          into the slot free list, 17
-                                                                          levels
-pk_egr_sched    3a9f383  51,699   8,469   108     -1,776.9    +167.7      accounting hit stage into the
-                                                                          arrived-count RAM write data,
-                                                                          19 levels
-pk_ing_sched    28d4e9e  51,319   8,422   0       +498.2      +392.5      issued VOQ into the queued
-                                                                          flags, 14 levels
-pk_voq          a85cf2d  47,378   8,331   91      -193.7      +165.4      configuration input into the
+pk_ing_rx       d2c7fe1  45,570   8,280   57      +337.1      +378.2      admission slot delta into the
+                                                                          pool count, 14 levels
+pk_buf          05d4c77  49,844   7,625   268     -299.4      +216.8      burst input into the dequeue
+                                                                          burst info, 14 levels
+pk_voq          a85cf2d  47,378   8,331   91      -193.7      +149.7      configuration input into the
                                                                           report queue, 17 levels
-pk_egr_tx       a85cf2d  52,184   8,216   237     -243.7      +154.9      queue occupancy level into
+pk_ing_sched    28d4e9e  51,319   8,422   0       +498.2      +356.3      issued VOQ into the parking
+                                                                          list, 13 levels
+pk_seg          05d4c77  57,784   9,434   1       +566.3      +454.3      stage 1 beat register into the
+                                                                          header close, 12 levels
+pk_ftx          05d4c77  54,210   10,570  49      +8.9        +146.9      configuration register into
+                                                                          the link's TX data, 19 levels
+pk_frx          05d4c77  57,774   14,909  104     -691.6      +256.4      cell ready input into the
+                                                                          rotation base, 13 levels
+pk_reo          25641c9  81,656   11,138  106     -258.5      +18.3       link-table read data into the
+                                                                          walker's delta, 21 levels
+pk_egr_tx       a85cf2d  52,184   8,216   237     -243.7      +154.7      queue occupancy level into
                                                                           itself, 17 levels
+pk_egr_sched    3a9f383  51,699   8,469   108     -1,776.9    +93.4       accounting shift stage into
+                                                                          its next state, 20 levels
+pk_ctl          05d4c77  41,836   7,263   2       +420.3      +342.8      core reset input to the
+                                                                          control valid output, 1 level
+pk_regs         1d4a11b  30,297   5,075   0       +787.6      +704.1      statistics counter increment,
+                                                                          10 levels
+total                    621,551
 ==============  =======  =======  ======  ======  ==========  ==========  ==============================
 
 The following table gives pk_regs by pair of clocks after repair. Every path within
@@ -186,11 +202,10 @@ bound of section 2.3.
 =============================  =========  ========  =============================================
 Launch to capture              Endpoints  Slack     Worst path
 =============================  =========  ========  =============================================
-core_clock to core_clock       6,994      +738.8    request state into the configuration words
-apb_clock to apb_clock         205        +901.7
-apb_clock to core_clock        61         +1,310.4  request data word into the core side's
-                                                    decode, 7 levels
-core_clock to apb_clock        39         +1,484.2
+core_clock to core_clock       6,994      +704.1    statistics counter increment
+apb_clock to apb_clock         205        +894.9    ``i_penable`` into the APB request register
+apb_clock to core_clock        61         +1,311.4  request data word into the core side's decode
+core_clock to apb_clock        39         +1,481.8  core up flag into its APB synchronizer
 =============================  =========  ========  =============================================
 
 4.2 Earlier constraints
@@ -198,10 +213,10 @@ core_clock to apb_clock        39         +1,484.2
 
 The figures of this section were measured before the constraints of section 2,
 with the APB clock at 10,000 ps, the two clocks in asynchronous clock groups, and
-no clock uncertainty, slew, input drive or output load. Because the setup
-uncertainty alone takes 167 ps of every path within a clock, a unit's slack under
-the present constraints is expected to be about that much smaller. The following
-table gives the reduced profile.
+no clock uncertainty, slew, input drive or output load. Their repair neither
+buffered the ports nor kept out the dont-use cells. At the reduced profile the
+figures of section 4.1 replace them. The full profile has been measured only with
+the earlier constraints. The following table gives the reduced profile.
 
 ==============  =======  ======  ======  ===========  ==========  ==========  ==========================
 Unit            Cells    Flops   Macros  Area (um2)   Slack       Slack       Remark
@@ -271,11 +286,11 @@ buffers. Neither figure includes wire delay.
 ----------
 
 The following table lists the units that miss a target, with the failing path and
-the reason the designers give where there is one. Each is also in the known-issues
-list.
+the reason the designers give where there is one. Figures are after repair. Each is
+also in the known-issues list.
 
 ==============  ====================================================================
-Unit            Reason
+Unit            Path and reason
 ==============  ====================================================================
 pk_reo          81,656 cells at the reduced profile after a second attempt (93,398
                 before it). The aligner takes about 27,000 cells, of which the
@@ -286,31 +301,29 @@ pk_reo          81,656 cells at the reduced profile after a second attempt (93,3
                 8,000 and the walker about 7,000. The turn entries and the write
                 history stay in flops because several ports update them in one
                 cycle. Moving them into 1R1W RAMs with a bypass and a cheaper
-                rotation are the next steps. At the full profile the unit has
-                201,219 cells and misses the clock by 14.2 ps after repair, on the
-                path from the link-table read data into the walker's delta (25
-                levels), with the loss search reaching the parser inputs in 21
-                levels, both with the earlier constraints. With the present
-                constraints the reduced profile keeps 48.8 ps after repair, short of
-                the 200 ps target, on the path from the context pipeline's owner
-                stage into the slot free list (17 levels), and the walker's delta
-                has +76.5 (21 levels).
-pk_egr_sched    167.7 ps after repair at the reduced profile with the present
-                constraints, short of the 200 ps target, on the path from the
-                accounting hit stage into the write data of the arrived-count RAMs
-                (19 levels). The next register groups are the accounting state
-                (+187.5, 20 levels) and the occupancy octet sum (+194.1, 20 levels).
-pk_voq          165.4 ps after repair at the reduced profile with the present
-                constraints, short of the 200 ps target, on the path from the
-                configuration input port into the credit-in report queue (17
-                levels), which at unit level carries the estimated port budget of
-                section 2.2. The worst path between registers runs from credit
-                stage C4 into the write data of the credit table (+189.8, 19
+                rotation are the next steps. With the present constraints the
+                reduced profile keeps 18.3 ps of slack, short of the 200 ps target,
+                on the path from the link-table read data into the walker's delta
+                (21 levels), with the context pipeline's owner stage into the slot
+                free list next (+74.6, 20 levels). At the full profile, with the
+                earlier constraints, the unit has 201,219 cells and misses the clock
+                by 14.2 ps on the same walker path (25 levels).
+pk_egr_sched    93.4 ps at the reduced profile, on the accounting shift stage into
+                its next state (20 levels), with the reserved-flow rate selection
+                into the token count (+131.3, 19 levels) and the occupancy octet
+                sum (+131.7, 20 levels) next.
+pk_ftx          146.9 ps at the reduced profile, from the configuration register
+                into the link's TX data output (19 levels), which at unit level
+                carries the estimated port budget of section 2.2. The link credit
+                into the same output has +242.4.
+pk_voq          149.7 ps at the reduced profile, from the configuration input into
+                the credit-in report queue (17 levels), also under the estimated
+                port budget. The worst path between registers runs from credit
+                stage C4 into the write data of the credit table (+159.1, 19
                 levels).
-pk_egr_tx       154.9 ps after repair at the reduced profile with the present
-                constraints, short of the 200 ps target, on the update of the queue
+pk_egr_tx       154.7 ps at the reduced profile, on the update of the queue
                 occupancy level (17 levels), with the level into the queue stage
-                next (+186.9, 17 levels).
+                next (+163.7, 17 levels).
 ==============  ====================================================================
 
 5 Not run
@@ -323,9 +336,8 @@ Item                                Reason
 ==================================  ==============================================================
 ``pk_fic``, reduced and full        not run, because pk_reo is not yet within the unit cell target
 Mesh build                          reached only through ``pk_fic``
-Present constraints, other units    not yet run at the reduced profile. Their figures in
-                                    section 4.2 predate the constraints of section 2.
-Present constraints, full profile   not run
+Present constraints, full profile   not run. The figures of section 4.2 predate the constraints
+                                    of section 2.
 Hold and the fast corner            need clock trees, so they belong to layout
 Layout (``make pnr``)               not run. ``make pnr UNIT=<unit>`` lays out one unit at the
                                     reduced profile with the stock OpenROAD flow, from the same
