@@ -38,16 +38,25 @@ seed 65                    for 6,000 cycles after device 1 reboots. Device 1 tak
 53                         2 rate changes by -5.0 % during device 3's reset from zero state (-6.6 %
                            from random state), and packets are lost to the loss timeout with no
                            fault injected (section 5, three devices).
-``mesh_link_fail``         In the reduced mesh build a device's own-port traffic stalls while one
-                           link of the group is down, and in one seed one admitted packet is
-                           neither delivered nor counted. The stall comes from the egress device
+``mesh_link_fail`` seeds   In the reduced mesh build device 2's own-port traffic stalls while one
+5 and 7                    link of the group is down. The stall comes from the egress device
                            check, which stays full (850 to 990 of 852 pages charged while the
                            egress buffer is nearly empty), while the source round robin of each
-                           port and class starts at device 1 and so favours it. The lost packet
-                           was not seen again in 65 runs of other seeds, and since the
-                           fabric-element model accepts overtaken credits the test passes from both
-                           initial states on its own seed. It stays listed until the cause of the
-                           lost packet is found.
+                           port and class starts at device 1 and so favours it. Seeds 1 to 20
+                           and 43 were run from both initial states on the mesh build (``make -C
+                           dv/tb build-mesh``). Seeds 5 and 7 show the stall from both states and
+                           are listed, seeds 8, 9 and 20 show it in one state or only after the
+                           link returns, and seed 43 passes and is listed as a plain run. Seed
+                           12 fails from both states because its link went down with no cell on
+                           the wire, which the test requires of its own stimulus. One admitted
+                           packet was once found neither delivered nor counted, and none of
+                           these 42 runs shows it, so that failure is in no run of the lists and
+                           its cause is not found.
+``perf_tput`` seed 53      From zero state device 2's ``VOQ_CREDIT_IN`` ends one below the credits
+(``make perf``)            that the fabric model delivered to it (4,213 against 4,214), and this
+                           end check fails before the rate miss that the entry names, so ``make
+                           perf`` reports the run as ``FAIL``. From random state the run fails
+                           with the listed rate miss. The cause has not been analysed.
 ``perf_tput`` seed 41      Egress through the loopback reaches 237.9 Gb/s of 400 at 64 bytes (65:
                            241.0, 101: 288.8, 128: 299.2, 256: 372.1, 257: 289.4, 1,500: 397.7,
                            9,216: 400.1, mix: 401.0) with the ingress at 400 (section 2).

@@ -154,11 +154,20 @@ the longest tests first, so that a long run does not start last. Each run
 prints one line, ``PASS <test> seed=<n>`` or ``FAIL <test> seed=<n>:
 <reason>``, and the random-state runs carry ``/rinit`` after the test name. A
 simulator that stops without either line is reported as ``FAIL`` with its exit
-status. An entry marked ``xfail:`` is a known issue. It is still run and
-reported as ``XFAIL`` with its reason, and does not change the exit status. The
-command exits non-zero if any run fails, if a simulator does not build, or if
-the C model self-test fails. The wall time of every run is kept in
-``times.txt`` in its log folder. One run is started by hand as
+status. A known issue is listed as ``<test> <seeds> <plusargs> xfail
+"<text>": <reason>``, where ``<text>`` is a fixed piece of the message that the
+test itself prints in its ``FAIL`` line for that failure. A failure with two
+possible messages is given two quoted texts. The run is reported as ``XFAIL``
+with its reason, and does not change the exit status, only when its ``FAIL``
+line contains one of the texts. Every other failure of the run is a ``FAIL``,
+and so are the lines that the run script makes itself for a crash, a time-out,
+a missing result line or a non-zero exit status. A simulator assertion or
+``%Error`` in the log takes the place of the test's message, so it is a known
+issue only when a text names it. A known issue that passes is reported as
+``XPASS``, and an ``xfail`` entry without a quoted text is an error of the list
+that fails the run. The command exits non-zero if any run fails, if a
+simulator does not build, or if the C model self-test fails. The wall time of
+every run is kept in ``times.txt`` in its log folder. One run is started by hand as
 ``build/tb/rtl/Vtb_top +test=<name> +seed=<n>``, with ``+verbose`` for a trace
 and ``+scale=<percent>`` to change the packet counts.
 
@@ -182,8 +191,10 @@ packet into its own cells, sprays them and reassembles them, with no
 end-to-end credits, admission or control cells. Only in this build does
 ``+no_credit_check`` leave out the credit invariant, which the behavioural
 device cannot meet. It then injects nine faults
-into that device, and every one of them must be caught. The following table
-lists the faults and the check that catches each.
+into that device, and every one of them must be caught by its own check. The
+entries of ``dv/tb/selftest_faults.list`` are known issues whose texts come from
+that check's message, so a fault caught by another check, or not at all, fails.
+The following table lists the faults and the check that catches each.
 
 ====================  ==============================================================
 Fault                 Caught by
@@ -718,9 +729,9 @@ Test                  Stimulus and checks                                     Co
                       loopback, 1 % to unmapped ports, egress backpressure
                       and random xoff, skews up to 600 cycles. Every pair
                       of devices, the loopback included, must deliver.
-``mesh_link_fail``    one random link of the group fails for 1,000 to 3,000   corner case: a link failing  fails, known issue
-                      cycles under traffic both ways. A cell must have been   with cells in flight
-                      on the wire, every pair must deliver while the link
+``mesh_link_fail``    one random link of the group fails for 1,000 to 3,000   corner case: a link failing  passes on seed 43,
+                      cycles under traffic both ways. A cell must have been   with cells in flight         fails on seeds 5 and
+                      on the wire, every pair must deliver while the link                                  7, known issue
                       is down, and the link must carry cells again within
                       4,000 cycles of its return. One packet on every
                       context then exposes a loss at the tail.

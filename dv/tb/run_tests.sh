@@ -10,7 +10,7 @@ set -u
 # -----------------------------------------------------------------------------
 
 if [ "${1:-}" = --one ]; then
-  IFS='|' read -r name seed init reason extra < <(sed -n "$3p" "$2")
+  IFS='|' read -r name seed init extra texts reason < <(sed -n "$3p" "$2")
   label=$name${tag:+/$tag}
   args="+test=$name +seed=$seed $extra"
   if [ "$init" = rand ]; then
@@ -20,6 +20,7 @@ if [ "${1:-}" = --one ]; then
     args="$args +verilator+rand+reset+0"
   fi
   log=$logs/${name}_${seed}_${init}.log
+  message=""
   if [ ! -x "$bin" ]; then
     line="FAIL $label seed=$seed: testbench did not build (log $build_log)"
   else
@@ -28,6 +29,7 @@ if [ "${1:-}" = --one ]; then
     rc=$?
     printf '%s\t%s\t%s\n' "$((SECONDS - start))" "$label" "$seed" >> "$logs/times.txt"
     line=$(grep -E '^(PASS|FAIL) ' "$log" | tail -n 1)
+    alarm=$(grep -m1 -E '%Error|%Fatal|Assertion failed' "$log" | cut -c1-200)
     if [ -z "$line" ]; then
       why=$(grep -m1 -E '%Error|Assertion|ERROR' "$log" | cut -c1-200)
       if [ $rc -eq 124 ]; then
@@ -38,6 +40,13 @@ if [ "${1:-}" = --one ]; then
       line="FAIL $name seed=$seed: $why"
     elif [ $rc -ne 0 ] && [[ "$line" == PASS* ]]; then
       line="FAIL $name seed=$seed: simulator exited with status $rc after PASS"
+    elif [ -n "$alarm" ]; then
+      line="FAIL $name seed=$seed: $alarm (the run printed ${line%%:*})"
+      message=$alarm
+    elif [ $rc -ne 0 ]; then
+      line="$line, simulator exited with status $rc"
+    elif [[ "$line" == FAIL* ]]; then
+      message=${line#*: }
     fi
     line=${line/ $name / $label }
     case "$line" in
@@ -45,10 +54,24 @@ if [ "${1:-}" = --one ]; then
       *) line="$line (log $log)" ;;
     esac
   fi
+
+  # A known issue holds only when the failure message contains one of its
+  # texts. Lines made here for a crash, a time-out or an exit status never do.
   if [ -n "$reason" ]; then
+    known=0
+    rest=$texts
+    while [[ "$rest" =~ \"([^\"]+)\"(.*) ]]; do
+      rest=${BASH_REMATCH[2]}
+      [ -n "$message" ] && [[ "$message" == *"${BASH_REMATCH[1]}"* ]] && known=1
+    done
     case "$line" in
       PASS*) line="XPASS${line#PASS} known issue no longer seen: $reason" ;;
-      FAIL*) line="XFAIL${line#FAIL} [known issue: $reason]" ;;
+      FAIL*)
+        if [ $known -eq 1 ]; then
+          line="XFAIL${line#FAIL} [known issue: $reason]"
+        else
+          line="$line [not the known issue $texts]"
+        fi ;;
     esac
   fi
   echo "$line"
@@ -75,14 +98,27 @@ runs=$logs/runs.txt
 # Each listed test runs once from the default state and once from random
 # state, or only from the states named in TB_INITS
 inits=${TB_INITS:-zero rand}
+list_errors=0
+number=0
 while read -r name seeds; do
+  number=$((number + 1))
   case "$name" in ''|'#'*) continue ;; esac
+
+  # Known issue: xfail "<text>" ["<text>"]: <reason>
+  texts=""
   reason=""
-  if [[ "$seeds" == *xfail:* ]]; then
-    reason=${seeds#*xfail:}
-    reason=${reason# }
-    seeds=${seeds%%xfail:*}
+  if [[ " $seeds" =~ \ xfail[\ :\"] ]]; then
+    known=${seeds#*xfail}
+    seeds=${seeds%%xfail*}
+    if [[ "$known" =~ ^((\ *\"[^\"]+\")+)\ *:\ *(.+)$ ]]; then
+      texts=${BASH_REMATCH[1]# }
+      reason=${BASH_REMATCH[3]}
+    else
+      echo "FAIL $(basename "$list") line $number: $name xfail without a quoted text and a reason"
+      list_errors=$((list_errors + 1))
+    fi
   fi
+
   extra=""
   list_seeds=""
   for token in $seeds; do
@@ -93,7 +129,7 @@ while read -r name seeds; do
   done
   for seed in $list_seeds; do
     for init in $inits; do
-      printf '%s|%s|%s|%s|%s\n' "$name" "$seed" "$init" "$reason" "$extra" >> "$runs"
+      printf '%s|%s|%s|%s|%s|%s\n' "$name" "$seed" "$init" "$extra" "$texts" "$reason" >> "$runs"
     done
   done
 done < "$list"
@@ -128,7 +164,7 @@ results=$logs/results.txt
 make --no-print-directory -s -k $slots -f "$logs/runs.mk" | tee "$results"
 
 passed=$(grep -c '^PASS ' "$results")
-failed=$(grep -c '^FAIL ' "$results")
+failed=$(($(grep -c '^FAIL ' "$results") + list_errors))
 xfailed=$(grep -c '^XFAIL ' "$results")
 xpassed=$(grep -c '^XPASS ' "$results")
 runs_seen=$(grep -c -E '^(X?PASS|X?FAIL) ' "$results")
