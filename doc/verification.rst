@@ -707,6 +707,30 @@ Test                    Stimulus and checks                                     
                         are all refused while the minimum holds the shared
                         pool, the reserved VOQ takes its six, and after the
                         release six more are all admitted.
+``peer_reboot_clear``   ``SYNC_GUARD`` 800, two ports in use and no skew.       interface specification,     passes with
+                        Device 2 takes a core reset under traffic and its       section 6.4; control         ``STATUS_INTERVAL`` 1;
+                        first Sync ack before its 4,096-cycle table clear       protocol section 3.1;        seeds 65 and 108 fail
+                        ends. Device 1 then reboots, timed so that its Sync     pk_egr_sched document,       (known issues)
+                        request reaches device 2 ``+second_at`` cycles from     section 7
+                        the end of the clear (-300, 4, 60 and 250, the last
+                        with the roles swapped), and device 2 answers with a
+                        full sync in the clear, the wait of its walk, the walk
+                        or its last step. Device 2 sends only to device 1, and
+                        these entries set ``STATUS_INTERVAL`` to 1. Afterwards
+                        both devices must issue credit and every pair must
+                        deliver within 6,000 cycles, every packet accepted
+                        after the second sync must arrive, and the credit
+                        checks and the design assertions must hold. Seed 65
+                        runs at the reset ``STATUS_INTERVAL``, and seed 108
+                        draws its timing at random.
+``peer_reboot_walk``    device 1 takes a core reset, and a second one of 600    pk_egr_sched document,       passes
+                        cycles ``+second_after`` cycles after its Sync request  section 7; control protocol
+                        reaches device 2 (60, and 0 with ``PEER_LOSS_TICK`` 1   section 3.5
+                        instead of 16 at device 2). Device 2 answers the
+                        request with a full sync and declares device 1 lost
+                        while its walk of the first pulse runs. It must
+                        declare exactly once, the pair must synchronize again,
+                        and the checks of ``peer_reboot_clear`` apply.
 ======================  ======================================================  ===========================  ======================
 
 

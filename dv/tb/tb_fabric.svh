@@ -331,6 +331,20 @@ class fabric_model extends pkt_sink;
         if (src == sb.dev_id[a] && dst == sb.dev_id[b]) streams[k].restart((epochs >> 2) & 3);
         if (src == sb.dev_id[b] && dst == sb.dev_id[a]) streams[k].restart(epochs & 3);
       end
+    // A new session restarts the pair's sequence numbers. A stream whose
+    // last cell came in an earlier session with the epoch that the new one
+    // repeats (an answerer counts from 0 again after a core reset) sees no
+    // epoch change, so it restarts here.
+    foreach (streams[k]) begin
+      int src;
+      int dst;
+      src = k >> 10;
+      dst = (k >> 3) & 'h7F;
+      if (src == sb.dev_id[a] && dst == sb.dev_id[b] && streams[k].epoch == ((epochs >> 2) & 3))
+        streams[k].restart((epochs >> 2) & 3);
+      if (src == sb.dev_id[b] && dst == sb.dev_id[a] && streams[k].epoch == (epochs & 3))
+        streams[k].restart(epochs & 3);
+    end
     // Ended session, whose outstanding credit is written off
     if (ack_seen[a][b]) begin
       write_off_bound[a][b] += msg_arg[a][b][MSG_CREDIT] * TB_CREDIT -
