@@ -869,6 +869,10 @@ Test                 Stimulus and measurement                                   
                      random mix from 64 to 9,216 bytes). Ingress and egress
                      rate of each device over ``+window`` cycles. For 129 to
                      146 bytes the host-bus limit is printed beside the target.
+                     With ``+uniform`` the traffic is all-to-all: each device
+                     sends in turn over every port and class of the other
+                     device (``+to_own``: its own, ``+to_all``: both), 256
+                     VOQs a destination, with every register at reset.
 ``perf_context``     device 1 sends at 400 Gb/s to one port and class, one VOQ    one reorder context
                      and one reorder context, then four single packets on the     at 400 Gb/s
                      idle VOQ, which admission must take
@@ -976,6 +980,36 @@ whose credit count was older than that of a credit the scheduler sent before it
 for the same VOQ, which the interface specification, section 6.1, rules out. The
 scheduler now sends such a probe after the credit (pk_egr_sched unit test
 ``probe_order``); the full-profile runs have not been repeated.
+
+The following table gives the all-to-all figures of ``perf_tput`` with
+``+uniform`` on the present design, 256 VOQs a destination device with every
+register at reset. The reduced profile was measured through the loopback
+(``tests.list`` seeds 47 and 48) and to both devices (seed 49) over 6,000-cycle
+windows, and the full profile across the fabric (``perf.list`` seeds 62 and 63),
+through the loopback (seed 67) and to both devices (seed 66) over 10,000-cycle
+windows. Each figure is the egress of the lower device of the two. The runs from
+random initial state gave the same figures as those from zero state, and no cell
+was dropped in the fabric in any of them. At the reduced profile the ingress buffer
+fills, and admission drops the excess, with every drop counted.
+
+==========================  ======================  ======================  =============================
+Size                        Reduced, loopback       Full, across fabric     Full, loopback
+==========================  ======================  ======================  =============================
+64 / 65 bytes               23.1 / 8.9 Gb/s         195.5 / 196.3 Gb/s      214.0 Gb/s at 64 bytes
+101 / 128 bytes             20.9 / 26.7 Gb/s        239.6 / 253.3 Gb/s      not run
+129 / 146 bytes             27.5 / 31.0 Gb/s        195.4 / 213.0 Gb/s      192.7 / 220.1 Gb/s
+256 / 257 bytes             53.0 / 45.7 Gb/s        288.9 / 243.7 Gb/s      314.3 Gb/s at 256 bytes
+1,500 / 9,216 bytes         75.0 / 343.7 Gb/s       333.7 / 402.7 Gb/s      311.7 / 400.0 Gb/s
+random mix                  101.8 Gb/s              304.5 Gb/s              not run
+==========================  ======================  ======================  =============================
+
+Sent to both devices, the reduced profile carries 5.9, 7.8, 25.6 and 6.0 Gb/s at
+64, 256, 1,500 and 9,216 bytes, with half the traffic on four links of 199.7
+Gb/s, and the full profile 87.9, 228.0, 266.5 and 400.3 Gb/s. Every size misses
+400 Gb/s except 9,216 bytes at the full profile. The egress device check of the
+scheduler lets only a few VOQs hold a credit at once, about twelve in the reduced
+buffer (pk_egr_sched document, section 3.2), and an idle VOQ keeps its credit for
+``RTT_INTERVAL``, so the rate is set by that check rather than by the port rates.
 
 5.4 Reference-model peer devices
 --------------------------------
