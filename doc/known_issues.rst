@@ -78,6 +78,17 @@ seed 108                   sync falls short by 1,437 bytes, the cost of one pack
 ``perf_fairness``          The port carries about 363 Gb/s, not 400, under 1.4:1 load, so the class
                            0 and 1 sources get 16.0 and 32.1 Gb/s against shares of 22.5 and 40 to
                            45 Gb/s, while the classes 2 and 3 come within 3.6 %.
+``perf_tput`` seeds 47     All-to-all traffic over 256 VOQs a device at reset values reaches 23.1
+and 48                     Gb/s at 64 bytes through the loopback (65: 8.9, 101: 20.9, 128: 26.7,
+                           129: 27.5, 146: 31.0, 256: 53.0, 257: 45.7, 1,500: 75.0, 9,216: 343.7,
+                           mix: 101.8, each the lower device of the two), limited by the egress
+                           device check (section 2).
+``perf_tput`` seed 49      All-to-all traffic to both devices reaches 5.9 Gb/s at 64 bytes (256:
+                           7.8, 1,500: 25.6, 9,216: 6.0), limited by the egress device check, with
+                           half of it crossing four links of 199.7 Gb/s.
+pk_egr_sched ``fairness``  In each of seven consecutive windows of 30,000 cycles the class 0 sources
+                           get 20 or 21 credits against a share of 20.3, up to 3.2 % over. The
+                           unit's Makefile lists the check as a known failure (section 2).
 =========================  ==========================================================================
 
 2 Targets not met
@@ -92,19 +103,42 @@ through each device's loopback, because four links carry only 199.7 Gb/s) and fr
 ==========================================  ==================================================================
 Target                                      State
 ==========================================  ==================================================================
-Throughput, 400 Gb/s, 64 to 9,216 bytes     missed: 237.9 Gb/s at 64 bytes up to 397.7 at 1,500 bytes
-                                            (``perf_tput``, ``make test-top``, section 1). pk_reo's parser
-                                            takes about 1.6 steps per 64-byte packet (one per header and
-                                            one per slot a packet continues into), so it releases about 0.6
-                                            packets per cycle, and the credit loop follows that rate.
+Throughput, 400 Gb/s, 64 to 9,216 bytes,    missed. With every port and class of the destination in use (256
+uniform all-to-all                          VOQs a device) at reset values, the egress of the lower device
+                                            carries 195.5 Gb/s at 64 bytes, 253.3 at 128, 288.9 at 256, 333.7
+                                            at 1,500 and 304.5 for a random mix across the fabric at the full
+                                            profile, and meets the target only at 9,216 bytes with 402.7
+                                            (``perf_tput`` seeds 62 and 63, ``make perf``). Sent to both
+                                            devices it carries 87.9 Gb/s at 64 bytes (seed 66). Through the
+                                            loopback at the reduced profile it carries 23.1 Gb/s at 64 bytes
+                                            up to 343.7 at 9,216 (seeds 47 and 48, ``make test-top``, section
+                                            1). The egress device check (pk_egr_sched document, section 3.2)
+                                            lets only a few VOQs hold a credit at once, about twelve in the
+                                            reduced buffer, and an idle VOQ keeps its credit for
+                                            ``RTT_INTERVAL``, so traffic spread over 256 VOQs is held by that
+                                            check rather than by the port rates. No cell was dropped in the
+                                            fabric in these runs.
+Throughput over 16 VOQs                     missed below 9,216 bytes with four ports and four classes and
+                                            the pause thresholds raised: 237.9 Gb/s at 64 bytes up to 397.7
+                                            at 1,500 bytes (``perf_tput`` seed 41, ``make test-top``).
+                                            pk_reo's parser takes about 1.6 steps per 64-byte packet (one
+                                            per header and one per slot a packet continues into), so it
+                                            releases about 0.6 packets per cycle, and the credit loop
+                                            follows that rate.
 129- to 146-byte packets at 400 Gb/s        cannot be met on a 1,024-bit bus, which takes each packet in two
-                                            beats (357.6 and 398.4 Gb/s at most). Measured: 217.8 and 236.6
-                                            Gb/s.
-Fairness (1:2:4:8 within 3 %)               the scheduler unit test meets it with sixteen sources over
-                                            200,000 cycles (``make -C dv/unit/pk_egr_sched``). At the top
-                                            level two devices give eight sources, and the port carries
-                                            385.7 Gb/s at the full profile (``make perf``), so the shares
-                                            miss by 1.9 to 4.9 %.
+                                            beats (357.6 and 398.4 Gb/s at most). Measured over 16 VOQs:
+                                            217.8 and 236.6 Gb/s. All-to-all across the fabric at the full
+                                            profile: 195.4 and 213.0 Gb/s (``make perf``).
+Fairness (1:2:4:8 within 3 % over 30,000-   missed in the scheduler unit test. Sixteen sources overload one
+cycle windows)                              port, and in each of seven consecutive 30,000-cycle windows the
+                                            class 0 sources get 20 or 21 credits against a share of 20.3,
+                                            up to 3.2 % over, while the classes 1 to 3 stay within 3 %
+                                            (``make -C dv/unit/pk_egr_sched``). A class 0 source is owed
+                                            about 20 credits of 2 KiB in a window, so one credit is 5 % of
+                                            its share. At the top level two devices give eight sources, and
+                                            the port carries 385.7 Gb/s at the full profile over one
+                                            30,000-cycle window (``make perf``), so the shares miss by 1.9
+                                            to 4.9 %.
 Reserved-flow latency                       two devices load a port 2:1 (full) or 1.4:1 (reduced), not 4:1.
                                             At the full profile a 200 Gb/s reserved flow reached 2,199 cycles
                                             against 439 + 1,200 (``make perf``).
@@ -125,20 +159,15 @@ B7)                                         216.7 Gb/s needed at 9,216 bytes.
 Unit cells, about 60,000 at the reduced     missed by pk_reo (81,656); every other unit is within it
 profile                                     (``make synth``, timing document section 4)
 200 ps slack after repair at both           missed at the reduced profile with the present constraints by
-profiles                                    pk_reo (+48.8, 17 levels from the context pipeline's owner stage
-                                            into the slot free list), pk_egr_sched (+167.7, 19 levels from
-                                            the accounting hit stage into the arrived-count RAM), pk_voq
-                                            (+165.4, 17 levels from the configuration input into the report
-                                            queue, +189.8 between registers) and pk_egr_tx (+154.9, 17 levels
-                                            on the queue occupancy level), and by pk_reo
-                                            at the full profile with the earlier constraints (-14.2, 25 levels
-                                            from the link-table read into the walker). pk_regs (+738.8, APB
-                                            clock at 600 MHz) and pk_ing_sched (+392.5) meet it with the
-                                            present constraints. The other
-                                            units were measured only with the earlier constraints, which had
-                                            no clock uncertainty, so their margins (smallest +218.5, pk_voq,
-                                            full) are about 167 ps too high (``make synth``, timing document
-                                            section 4)
+profiles                                    pk_reo (+18.3, 21 levels from the link-table read into the
+                                            walker's delta), pk_egr_sched (+93.4, 20 levels in the accounting
+                                            shift stage), pk_ftx (+146.9, 19 levels from the configuration
+                                            register to the TX data output), pk_voq (+149.7, 17 levels from the
+                                            configuration input, +159.1 between registers) and pk_egr_tx
+                                            (+154.7, 17 levels on the queue occupancy level). Every unit meets
+                                            600 MHz. At the full profile, measured only with the earlier
+                                            constraints, pk_reo misses the clock (-14.2, 25 levels on the same
+                                            walker path) (``make synth``, timing document section 4)
 ``pk_fic`` synthesized as a whole           not run, because pk_reo is over the unit cell target
 Layout (``make pnr``)                       not run. ``make pnr UNIT=<unit>`` lays out one unit at the reduced
                                             profile through detailed route, an hour or more per unit, so

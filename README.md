@@ -101,18 +101,19 @@ not built. Each figure names the make target that measured it.
 | Egress buffer, one queue of 64- and 128-byte packets | 2,000 packets in 2,000 cycles | `make -C dv/unit/pk_egr_tx` |
 | Egress xoff | at most 6 packets start after xoff, the last by the seventh cycle | `make -C dv/unit/pk_egr_tx` |
 | Credit scheduler, one port at reset values | 4,069 credits in 100,000 cycles against 4,068.9 at the port rate | `make -C dv/unit/pk_egr_sched` |
-| Credit scheduler, 16 sources at 1:2:4:8 | every source within 3 % of its share over 200,000 cycles | `make -C dv/unit/pk_egr_sched` |
-| Throughput, two devices through the loopback, reduced profile | 237.9 Gb/s at 64 B, 299.2 at 128 B, 372.1 at 256 B, 397.7 at 1,500 B, 400.1 at 9,216 B, 401.0 for a random mix (target 400, missed below 9,216 B) | `make test-top` (`perf_tput`) |
-| 129 and 146 bytes | 217.8 and 236.6 Gb/s, against host-bus limits of 357.6 and 398.4 | `make test-top` (`perf_tput`) |
+| Credit scheduler, 16 sources at 1:2:4:8, seven windows of 30,000 cycles | class 0 sources get 20 or 21 credits against a share of 20.3, worst +3.2 % (target 3 %, missed, listed) | `make -C dv/unit/pk_egr_sched` |
+| Throughput, all-to-all over 256 VOQs a device at reset values, through the loopback, reduced profile | 23.1 Gb/s at 64 B, 26.7 at 128 B, 53.0 at 256 B, 75.0 at 1,500 B, 343.7 at 9,216 B, 101.8 for a random mix, the lower device of the two (target 400, missed) | `make test-top` (`perf_tput` seeds 47 and 48) |
+| Throughput over 16 VOQs (four ports, four classes, raised thresholds), through the loopback, reduced profile | 237.9 Gb/s at 64 B, 299.2 at 128 B, 372.1 at 256 B, 397.7 at 1,500 B, 400.1 at 9,216 B, 401.0 for a random mix | `make test-top` (`perf_tput` seed 41) |
+| 129 and 146 bytes over 16 VOQs | 217.8 and 236.6 Gb/s, against host-bus limits of 357.6 and 398.4 | `make test-top` (`perf_tput` seed 42) |
 | One reorder context | 399.9 Gb/s at 1,500 B, 198.8 Gb/s at 64 B | `make test-top` (`perf_context`) |
 | Isolation, one of five egress ports blocked, 150 Gb/s per device, each port's `PAUSE_THRESHOLD` a fifth of the egress buffer (52,428 bytes) | largest change of another port 0.80 % from zero state, 0.23 % from random state (target under 1 %, met with these thresholds). At the reset threshold, the whole reduced egress buffer, the reduced profile gives no isolation (known issues); no make target measures that case | `make test-top` (`perf_isolation`) |
 | Peer reset beside a healthy pair, three devices, 40 Gb/s each way between the pair | the pair's rates change by -0.11 to +0.61 % through the third device's reset (target under 1 %, met); at 60 Gb/s each way -5.0 % (missed, listed) | `make test-top` (`peer_reset_rate`, `three.list`) |
-| Fairness, eight sources at 1:2:4:8 | port carries about 363 Gb/s; classes 0 and 1 get 71 to 80 % of their share (target 3 %, missed) | `make test-top` (`perf_fairness`) |
+| Fairness, eight sources at 1:2:4:8, one 30,000-cycle window | port carries about 363 Gb/s; classes 0 and 1 get 71 to 80 % of their share (target 3 %, missed) | `make test-top` (`perf_fairness`) |
 | Reserved flow of 80 Gb/s under 1.4:1 load | within 540 cycles against 328 + 1,200, but the port is not overloaded | `make test-top` (`perf_reserved`) |
-| Throughput across the fabric, full profile | 239 to 386 Gb/s from 64 to 9,216 B, measured before the admission fix | `make perf` |
+| Throughput, all-to-all over 256 VOQs a device at reset values, across the fabric, full profile | 195.5 Gb/s at 64 B, 253.3 at 128 B, 288.9 at 256 B, 333.7 at 1,500 B, 402.7 at 9,216 B, 304.5 for a random mix, the lower device of the two (target 400, met at 9,216 B only) | `make perf` (`perf_tput` seeds 62 and 63) |
+| Throughput over 16 VOQs across the fabric, full profile | 239 to 386 Gb/s from 64 to 9,216 B, measured before the admission fix | `make perf` (`perf_tput` seeds 51 to 53) |
 | Protocol models | pk_setup 34,844 states, pk_sync 670,001 states, no error | `make model` |
-| Units at 600 MHz, reduced profile, present constraints (APB clock at 600 MHz, 167 ps clock uncertainty, input drive, output load) | slack after repair +738.8 for pk_regs, +48.8 for pk_reo (81,656 cells), +167.7 for pk_egr_sched, +392.5 for pk_ing_sched, +165.4 for pk_voq, +154.9 for pk_egr_tx (target 200 ps, missed by pk_reo, pk_egr_sched, pk_voq and pk_egr_tx); the other units not yet measured | `make synth`, `doc/timing.rst` |
-| Units at 600 MHz, reduced profile, earlier constraints (no clock uncertainty) | 627,806 cells in all; every unit has at least 200 ps of slack after repair (smallest +225.0); eleven units within about 60,000 cells, pk_reo over | `make synth`, `doc/timing.rst` |
+| Units at 600 MHz, reduced profile, present constraints (APB clock at 600 MHz, 167 ps clock uncertainty, input drive, output load) | 621,551 cells in all; every unit meets 600 MHz after repair; pk_reo (+18.3), pk_egr_sched (+93.4), pk_ftx (+146.9), pk_voq (+149.7) and pk_egr_tx (+154.7) miss the 200 ps target; eleven units within about 60,000 cells, pk_reo (81,656) over | `make synth`, `doc/timing.rst` |
 | Units at 600 MHz, full profile, earlier constraints | every unit but pk_reo has at least 200 ps of slack after repair (smallest +218.5); pk_reo misses by 14.2 ps (201,219 cells) | `make synth`, `doc/timing.rst` |
 | Two devices on the ASAP7 macro models | `main_random` passes with every RAM wrapper on the macro models | `make test-top` (`macros.list`) |
 | Mutants in CI | 13 rows of the library, pk_buf, pk_ing_rx and pk_seg: 11 killed, 1 waived, 1 listed survivor | `make mutants-ci` |
@@ -124,19 +125,23 @@ not built. Each figure names the make target that measured it.
 features not yet shown, the surviving mutants, and the weaknesses found in design and
 review. The main ones are these:
 
-- The throughput target is missed below 9,216 bytes (237.9 Gb/s at 64 bytes):
-  pk_reo's parser releases about 0.6 packets per cycle at 64 bytes, and the credit
-  loop follows its rate. Fairness and reserved-flow latency are measured with two
-  devices only, which cannot load a port 4:1, and the reference-model peer devices
-  are not built.
+- The throughput target is missed under all-to-all traffic. Spread over 256 VOQs a
+  device at reset values, the egress carries 195.5 Gb/s at 64 bytes across the
+  fabric at the full profile and 23.1 Gb/s through the loopback at the reduced one,
+  because the egress device check lets only a few VOQs hold a credit at once. Over
+  16 VOQs pk_reo's parser limits 64 bytes to 237.9 Gb/s. In 30,000-cycle windows the
+  scheduler unit test gives a class 0 source 21 credits against a share of 20.3 in
+  some windows (+3.2 %), so the fairness target is missed. Fairness and
+  reserved-flow latency are measured at the top level with two devices only, which
+  cannot load a port 4:1, and the reference-model peer devices are not built.
 - `link_loss_all` and the mesh test `mesh_link_fail` fail (own-port traffic changes
   when links are lost), and four mutant rows survive waiting for tests. When a peer
   is declared lost, packets in flight to it are neither delivered nor counted.
-- Synthesis (`make synth`): pk_reo is over 60,000 cells at the reduced profile and
-  keeps only 48.8 ps of slack after repair there, against the 200 ps target. It
-  misses the clock by 14.2 ps at the full profile, measured with the earlier
-  constraints. The whole pk_fic has not been synthesized, and layout (`make pnr`)
-  has not been run.
+- Synthesis (`make synth`): with the present constraints five units keep less
+  than the 200 ps target after repair at the reduced profile, pk_reo least
+  (+18.3), and pk_reo is over 60,000 cells. pk_reo misses the clock by 14.2 ps at
+  the full profile, measured with the earlier constraints. The whole pk_fic has
+  not been synthesized, and layout (`make pnr`) has not been run.
 
 ## Documents
 
