@@ -10,7 +10,8 @@ gives a fixed text of the message that the test prints for the failure. A run th
 fails with that message is reported as ``XFAIL`` with its reason, so it does not stop
 the run. Any other failure of the same run, a crash or a time-out included, is reported
 as ``FAIL``. The same reasons stand in ``dv/tb/tests.list``, ``dv/tb/mesh.list``,
-``dv/tb/three.list`` and ``dv/mutants/known.tsv``. The following table lists the tests
+``dv/tb/three.list``, ``dv/tb/perf.list``, ``dv/mutants/known.tsv`` and, for the
+scheduler's fairness check, ``dv/unit/pk_egr_sched/Makefile``. The following table lists the tests
 that fail on the design as it stands.
 
 =========================  ==========================================================================

@@ -531,8 +531,9 @@ the tests and what the reduced build measured with seed 1.
 ============  =====================================================  ====================================
 Test          Check                                                  Measured
 ============  =====================================================  ====================================
-fairness      16 sources, classes weighted 1:2:4:8, one port: each   8,119 credits in 200,000 cycles
-              within 3 % of its weighted max-min share               (8,138 at the port rate)
+fairness      16 sources, classes weighted 1:2:4:8, one port: each   class 0 sources 20 or 21 credits
+              within 3 % of its weighted max-min share in each of    against 20.3, up to +3.2 % (known
+              seven 30,000-cycle windows                             failure); classes 1 to 3 within 3 %
 decision      8 ports without rate limit: at least one credit        7,620 credits in 20,000 cycles,
               every 16 cycles, no gap over 16 cycles                 longest gap 7 cycles
 line_rate     one source of 64-byte packets at the reset rate,       4,069 credits in 100,000 cycles
