@@ -636,6 +636,21 @@ Test                    Stimulus and checks                                     
                         write reach the new list, and a packet of the window
                         that reaches no list needs a refusal counted
                         meanwhile.
+``mc_switch``           a group of device 1 switched twelve times by single     interface specification,     passes
+                        ``MC_GROUP`` writes between list A of three members     section 4.3
+                        and list B of four, each written once into its own
+                        member entries and followed by a trap entry whose VOQ
+                        port is in neither list. Multicast of 44 to 300 bytes
+                        in one class every few cycles, with three-beat packets
+                        and idle beats around each write so that one straddles
+                        it, and unicast from device 2. Every packet of a
+                        window from 1,000 cycles before the write to 100 after
+                        reaches all of one list and nothing of the other, no
+                        trap port receives anything, a packet begun after the
+                        write reaches the new list, and a packet that reaches
+                        no list needs a refusal in its window. Each write
+                        waits until a packet taken after the one before has
+                        been delivered.
 ``mc_flush``            two member ports of device 2 in xoff while multicast    corner case: a VOQ flush     passes
                         to a group of four piles up, then the VOQ of one of     with other replicas of its
                         them flushed. ``BUF_PKT_FLUSHED`` equals the missing    pages pending

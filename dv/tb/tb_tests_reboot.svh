@@ -1,5 +1,5 @@
 // =============================================================================
-// tb_tests_reboot.svh : peer reboot during the credit scheduler's clear
+// tb_tests_reboot.svh : peer reboot and multicast group switch tests
 // =============================================================================
 
 class tb_reboot extends tb_credit;
@@ -14,6 +14,11 @@ class tb_reboot extends tb_credit;
   localparam int REBOOT_WINDOW        = 6000;   // delivery window after the event
   localparam int REBOOT_LOSS_TICK     = 16;     // peer-loss tick for a declaration within one walk
   localparam int REBOOT_LOSS_HOLD     = 600;    // second reset, well past 8 loss ticks
+  localparam int SWITCH_GROUP         = 77;
+  localparam int SWITCH_CLASS         = 5;
+  localparam int SWITCH_COUNT         = 12;     // group entry writes, half each way
+  localparam int SWITCH_LEAD          = 1000;   // window opened before the write
+  localparam int SWITCH_TAIL          = 100;    // window kept open after the write
 
   // Sync exchanges of the pair as the fabric sees them: acks that start a
   // session, and requests as they start toward each device
@@ -44,6 +49,7 @@ class tb_reboot extends tb_credit;
     case (name)
       "peer_reboot_clear": test_peer_reboot_clear();
       "peer_reboot_walk":  test_peer_reboot_walk();
+      "mc_switch":         test_mc_switch();
       default:             super.run_feature(name, found);
     endcase
   endtask
@@ -417,4 +423,171 @@ class tb_reboot extends tb_credit;
     check_flowing("after the peer's second reset");
     finish_reboot();
   endtask
+  // ---------------------------------------------------------------------------
+  // Multicast group switched between lists of different lengths
+  // ---------------------------------------------------------------------------
+
+  // A packet to the group taken after the write may have had a replica
+  // delivered
+  function bit taken_and_delivered(int uid_floor);
+    foreach (sb.mc_src[uid])
+      if (uid > uid_floor && sb.mc_src[uid] == 0 && !sb.by_uid.exists(uid)) return 1;
+    return 0;
+  endfunction
+
+  // A group of device 1 switches by single MC_GROUP writes between list A
+  // (three members) and list B (four members), both written once into
+  // member entries that the other does not use. Multicast packets of 44 to
+  // 300 bytes in one class go to the group every few cycles, and around each
+  // write a three-beat packet straddles it. Each packet must reach every
+  // member of one list and nothing of the other. The entry after each list
+  // holds a trap VOQ port that is in neither list, which no packet may
+  // reach.
+  task test_mc_switch();
+    int lists[2][$];
+    int traps[2];
+    int entries[2];
+    int bases[2];
+    int pool[$];
+    int peer_pool[$];
+    int window_uids[SWITCH_COUNT][$];
+    int written_uid[SWITCH_COUNT];
+    int refused[SWITCH_COUNT];
+    int next_base;
+    bring_up(8, 300);
+    backpressure(1000, 0, 0);
+    mc_limits(0, 600, 900);
+    reg_write(0, R_ALPHA, 'h2202_2222);
+
+    // One member of each list on device 2, the rest on device 1, so the four
+    // links carry one replica stream
+    foreach (ports[i]) pool.push_back(voq_port_of[0][sysport(0, ports[i])]);
+    foreach (ports[i]) peer_pool.push_back(voq_port_of[0][sysport(1, ports[i])]);
+    pool.shuffle();
+    peer_pool.shuffle();
+    lists[0] = '{pool[0], pool[1], peer_pool[0]};
+    lists[1] = '{pool[2], pool[3], pool[4], peer_pool[1]};
+    traps[0] = pool[5];
+    traps[1] = peer_pool[2];
+
+    // List, then its trap entry
+    next_base = rng.range(0, 200);
+    for (int v = 0; v < 2; v++) begin
+      bases[v] = next_base;
+      foreach (lists[v][i]) tbl_write(0, TBL_MC_MEMBER, bases[v] + i, lists[v][i]);
+      tbl_write(0, TBL_MC_MEMBER, bases[v] + lists[v].size(), traps[v]);
+      entries[v] = (lists[v].size() << 16) | bases[v];
+      next_base = bases[v] + lists[v].size() + 1 + rng.range(0, 50);
+      tb_log::info($sformatf("list %s: entries %0d to %0d, VOQ ports%s, trap in entry %0d, VOQ port%s",
+                             v == 0 ? "A" : "B", bases[v], bases[v] + lists[v].size() - 1, port_list(lists[v]),
+                             bases[v] + lists[v].size(), port_list('{traps[v]})));
+    end
+    tbl_write(0, TBL_MC_GROUP, SWITCH_GROUP, entries[0]);
+
+    // Multicast from device 1, unicast from device 2
+    traffic(0, -1, 1, 1);
+    ing[0].cfg.mc_groups = '{SWITCH_GROUP};
+    ing[0].cfg.mc_permille = 1000;
+    ing[0].cfg.tc_min = SWITCH_CLASS;
+    ing[0].cfg.tc_max = SWITCH_CLASS;
+    ing[0].cfg.len_mode = LEN_RANGE;
+    ing[0].cfg.len_min = 44;
+    ing[0].cfg.len_max = 300;
+    ing[0].cfg.gap_permille = 1000;
+    ing[0].cfg.gap_max = 20;
+    traffic(1, -1, 1, 1);
+    ing[1].cfg.tc_min = 0;
+    ing[1].cfg.tc_max = 1;
+    ing[1].cfg.len_mode = LEN_RANGE;
+    ing[1].cfg.len_min = 64;
+    ing[1].cfg.len_max = 600;
+    ing[1].cfg.gap_permille = 1000;
+    ing[1].cfg.gap_max = 60;
+    wait_cycles(2000);
+
+    for (int k = 0; k < SWITCH_COUNT; k++) begin
+      int from;
+      int to;
+      int uid_floor;
+      int refused_then;
+      int refused_now;
+      longint deadline;
+      from = k % 2;
+      to = 1 - from;
+
+      // A packet taken before the write may be replicated after it, so the
+      // window opens well before
+      refusals(0, refused_then);
+      sb.alt_src = 0;
+      sb.alt_group = SWITCH_GROUP;
+      sb.alt_entry[0] = entries[from];
+      sb.alt_entry[1] = entries[to];
+      sb.alt_uids.delete();
+      sb.alt_window = 1;
+      wait_cycles(SWITCH_LEAD);
+
+      // Three-beat packets with idle cycles between their beats and none
+      // between packets, so the write ends inside one of them
+      ing[0].cfg.len_min = 257;
+      ing[0].cfg.gap_permille = 0;
+      ing[0].cfg.bubble_permille = 600;
+      tbl_write(0, TBL_MC_GROUP, SWITCH_GROUP, entries[to]);
+      written_uid[k] = sb.next_uid;
+      ing[0].cfg.len_min = 44;
+      ing[0].cfg.gap_permille = 1000;
+      ing[0].cfg.bubble_permille = 30;
+      wait_cycles(SWITCH_TAIL);
+      sb.alt_window = 0;
+      window_uids[k] = sb.alt_uids;
+      sb.alt_uids.delete();
+      uid_floor = sb.next_uid;
+
+      // The next write waits for a packet taken after this one
+      deadline = cycle + 20000;
+      while (!taken_and_delivered(uid_floor) && cycle < deadline) wait_cycles(16);
+      if (!taken_and_delivered(uid_floor))
+        tb_log::error($sformatf("no packet to group %0d taken after switch %0d was delivered within 20,000 cycles",
+                                SWITCH_GROUP, k));
+      refusals(0, refused_now);
+      refused[k] = refused_now - refused_then;
+    end
+
+    for (int d = 0; d < TB_DEVS; d++) ing[d].cfg.remaining = 0;
+    wait_drivers_idle();
+    drain();
+
+    // Each packet of a window went whole to one list
+    for (int k = 0; k < SWITCH_COUNT; k++) begin
+      int old_list;
+      int new_list;
+      int neither;
+      sb.alt_uids = window_uids[k];
+      sb.check_alt(old_list, new_list, neither);
+      tb_log::info($sformatf("switch %0d (%s to %s): %0d packets of the window to the old list, %0d to the new, %0d to neither, %0d refused",
+                             k, k % 2 == 0 ? "A" : "B", k % 2 == 0 ? "B" : "A", old_list, new_list, neither,
+                             refused[k]));
+      if (neither > refused[k])
+        tb_log::error($sformatf("%0d packets of switch %0d reached no member, and device 1 refused %0d at admission meanwhile",
+                                neither, k, refused[k]));
+
+      // A packet whose first beat came after the write goes to the new list
+      foreach (window_uids[k][i])
+        if (window_uids[k][i] > written_uid[k] && sb.alt_got[window_uids[k][i]][0] != 0)
+          tb_log::error($sformatf("packet %0d to group %0d began after switch %0d had completed and reached the old list",
+                                  window_uids[k][i], SWITCH_GROUP, k));
+    end
+    sb.alt_uids.delete();
+    end_of_test();
+    check_protocol_errors();
+  endtask
+
+  // VOQ ports of device 1 with the device and port each leads to
+  function string port_list(int voq_ports[$]);
+    string text;
+    text = "";
+    foreach (voq_ports[i])
+      foreach (voq_port_of[0][sp])
+        if (voq_port_of[0][sp] == voq_ports[i]) text = {text, $sformatf(" %0d (%0d.%0d)", voq_ports[i], sp >> 5, sp & 'h1F)};
+    return text;
+  endfunction
 endclass
