@@ -703,6 +703,22 @@ module tb_pk_egr_sched;
     end
   endtask
 
+  // Stops every used VOQ, lets the traffic drain and compares the accounts
+  task automatic drain_and_check(string name, string settle_text, longint converge_limit);
+    bit ok;
+    foreach (used_list[index]) begin
+      int k;
+      k = used_list[index];
+      voq[k/(CLASSES*DEVS)][(k/DEVS)%CLASSES][k%DEVS].backlog = 0;
+    end
+    settle(400000, ok);
+    if (!ok) begin
+      error(settle_text);
+    end
+    converge(converge_limit);
+    check_accounts(name);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Tests
   // ---------------------------------------------------------------------------
@@ -917,7 +933,6 @@ module tb_pk_egr_sched;
   // Random traffic on four ports with returns, credit backpressure and a
   // peer reset, then the credit invariant against the model.
   task automatic test_accounting(longint cycles);
-    bit     ok;
     int     victim;
     longint reset_at;
     reset_all();
@@ -992,17 +1007,7 @@ module tb_pk_egr_sched;
         dead[victim] = 1'b0;
       end
     end
-    foreach (used_list[index]) begin
-      int k;
-      k = used_list[index];
-      voq[k/(CLASSES*DEVS)][(k/DEVS)%CLASSES][k%DEVS].backlog = 0;
-    end
-    settle(400000, ok);
-    if (!ok) begin
-      error("traffic did not settle");
-    end
-    converge(50000);
-    check_accounts("accounting");
+    drain_and_check("accounting", "traffic did not settle", 50000);
     $display("accounting: issued %0d consumed %0d returned %0d written off %0d bytes", tb_issued,
              tb_consumed, tb_returned, tb_written_off);
     report("pk_egr_sched_accounting", "credit invariant broken");
@@ -1013,7 +1018,6 @@ module tb_pk_egr_sched;
   // is settled exactly, lost credits reach their sources through the counts,
   // and no charge is left over.
   task automatic test_loss(longint cycles);
-    bit ok;
     reset_all();
     cfg.page_factor  = 9'h004;
     return_idle      = 300;
@@ -1044,17 +1048,7 @@ module tb_pk_egr_sched;
     lose_data_pct   = 0;
     lose_credit_pct = 0;
     lose_msg_pct    = 0;
-    foreach (used_list[index]) begin
-      int k;
-      k = used_list[index];
-      voq[k/(CLASSES*DEVS)][(k/DEVS)%CLASSES][k%DEVS].backlog = 0;
-    end
-    settle(400000, ok);
-    if (!ok) begin
-      error("traffic did not settle after the losses");
-    end
-    converge(100000);
-    check_accounts("loss");
+    drain_and_check("loss", "traffic did not settle after the losses", 100000);
     $display("loss: %0d bytes lost, %0d settled, %0d probes, %0d settles sent", tb_lost,
              dut.u_account.settled_bytes_r, tb_probes, tb_settles);
     if (tb_lost == 0) begin
@@ -1217,7 +1211,6 @@ module tb_pk_egr_sched;
   // zero.
   task automatic test_double_reset(longint cycles);
     localparam int VICTIM = 6;
-    bit     ok;
     longint got;
     reset_all(1'b0);
     ctl_delay         = 20;
@@ -1270,17 +1263,7 @@ module tb_pk_egr_sched;
     restart_source(VICTIM);
     run(cycles / 3);
 
-    foreach (used_list[index]) begin
-      int k;
-      k = used_list[index];
-      voq[k/(CLASSES*DEVS)][(k/DEVS)%CLASSES][k%DEVS].backlog = 0;
-    end
-    settle(400000, ok);
-    if (!ok) begin
-      error("traffic did not settle");
-    end
-    converge(50000);
-    check_accounts("double_reset");
+    drain_and_check("double_reset", "traffic did not settle", 50000);
     got = (voq[13][7][VICTIM].issued + voq[0][1][VICTIM].issued) / CREDIT;
     if (got == 0) begin
       error("the restarted source took no credit");
