@@ -800,28 +800,46 @@ it. Every device is configured, checked and reset as in the two-device
 tests, the fabric model and the scoreboard follow all three, and the end
 checks of section 3.2 cover every pair.
 
-The following table lists the test.
+The following table lists the tests.
 
-====================  ======================================================  ===========================  ======================
-Test                  Stimulus and checks                                     Covers                       Status
-====================  ======================================================  ===========================  ======================
-``peer_reset_rate``   devices 1 and 2 exchange paced traffic at               requirements, isolation      passes at 40 Gb/s
-                      ``+peer_rate`` (40 Gb/s by default) each way over two   through a peer reset;        (seeds 51 and 52, both
-                      ports, and device 3 sends half that rate to each of     interface specification,     states, changes -0.11
-                      them and receives the same from each, in class 2 with   section 6.4                  to +0.61 %); fails at
-                      lengths of 64, 1,500, 300, 700 and 129 bytes in turn.                                60 Gb/s (seed 53)
-                      Device 3 then takes a core reset and comes back
-                      through Sync. The 1-to-2 and 2-to-1 rates are measured
-                      at the egress between packet ends, in a window of
-                      40,000 cycles before the reset (``+window``), one from
-                      the reset to 20,000 cycles after the Sync (``+tail``),
-                      which covers the peer-reset pass, and one of 40,000
-                      cycles after that. Each must differ from the window
-                      before by less than 1 %, the window before must carry
-                      at least 97 % of the offered rate, and every packet
-                      between 1 and 2 accepted from the window before on
-                      must be delivered.
-====================  ======================================================  ===========================  ======================
+======================  ======================================================  ===========================  ======================
+Test                    Stimulus and checks                                     Covers                       Status
+======================  ======================================================  ===========================  ======================
+``peer_reset_rate``     devices 1 and 2 exchange paced traffic at               requirements, isolation      passes at 40 Gb/s
+                        ``+peer_rate`` (40 Gb/s by default) each way over two   through a peer reset;        (seeds 51 and 52, both
+                        ports, and device 3 sends half that rate to each of     interface specification,     states, changes -0.11
+                        them and receives the same from each, in class 2 with   section 6.4                  to +0.61 %); fails at
+                        lengths of 64, 1,500, 300, 700 and 129 bytes in turn.                                60 Gb/s (seed 53)
+                        Device 3 then takes a core reset and comes back
+                        through Sync. The 1-to-2 and 2-to-1 rates are measured
+                        at the egress between packet ends, in a window of
+                        40,000 cycles before the reset (``+window``), one from
+                        the reset to 20,000 cycles after the Sync (``+tail``),
+                        which covers the peer-reset pass, and one of 40,000
+                        cycles after that. Each must differ from the window
+                        before by less than 1 %, the window before must carry
+                        at least 97 % of the offered rate, and every packet
+                        between 1 and 2 accepted from the window before on
+                        must be delivered.
+``reach_partial_rate``  the fabric elements of every link but one (random,      requirements, isolation;     fails (seeds 61 to 63,
+                        ``+reach_link``) leave device 2 out of their            pk_ftx document, section     both states, -35.7 to
+                        announcements and have no route to it, and announce     3.3                          -39.2 %), known issue;
+                        device 3 on all four. Device 1 sends 1,500-byte                                      passes with device 2
+                        packets of class 0 or 1 at random to four ports of                                   on every link at 80
+                        device 3 at 100 Gb/s (``+rate``), and after a window                                 Gb/s (seed 64, -0.11
+                        alone the same load to four ports of device 2 in turn                                and +0.03 %)
+                        with them. In each phase device 3's rate from device 1
+                        is measured at its egress between packet ends over
+                        40,000 cycles (``+window``) after 6,000 (``+settle``),
+                        and must not fall by 1 % or more. The window alone
+                        must carry 97 % of the offer, device 1's ingress must
+                        take every beat, device 3 must be offered the same
+                        packet count within one in both windows, device 2 must
+                        get 45 to 101 % of the 46.4 Gb/s that one link
+                        carries, and every packet to device 3 must arrive.
+                        With ``+reach_link=-1`` device 2 is announced on every
+                        link and must carry its offer.
+======================  ======================================================  ===========================  ======================
 
 Windows of 20,000 cycles gave changes of up to 0.96 % on a run that passes with
 40,000-cycle windows (seed 51 from random state), so the list uses 40,000. Packets
@@ -829,6 +847,11 @@ that devices 1 and 2 accept toward device 3 before its Sync may leave on the old
 session's credit and be dropped at device 3 as cells of an unsynchronized source,
 which are counted per cell. They join the reset allowance of the drop balance, as
 in ``peer_reset_ctx`` (140 to 144 packets in the passing runs).
+
+In ``reach_partial_rate`` the packets take two classes, so the eight VOQs toward
+device 3 stay within the dozen or so that the reduced egress buffer lets hold credit
+at once and device 3's rate alone is steady from window to window. The figures in
+its row were measured by ``make -C dv/tb run-three``.
 
 5 Target measurements
 =====================

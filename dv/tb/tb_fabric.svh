@@ -61,6 +61,9 @@ class fabric_model extends pkt_sink;
   longint       reach_changed[TB_LINKS];
   bit           reach_dirty[TB_LINKS];
   int           reach_period = 1024;
+  // A plane that hides a device leaves it out of its announcements and has
+  // no route to it, so the device is reachable over its other links only
+  bit           hidden[TB_DEVS][TB_LINKS];
 
   // Stream checkers
   ctx_stream    streams[int];
@@ -200,6 +203,7 @@ class fabric_model extends pkt_sink;
         rx_data[d][l] = '0;
         corrupt_to_dev[d][l] = 0;
         drop_ctrl[d][l] = 0;
+        hidden[d][l] = 0;
       end
       for (int t = 0; t < 16; t++) begin
         drop_msg[d][t] = 0;
@@ -513,7 +517,7 @@ class fabric_model extends pkt_sink;
 
   function int output_of(int l, int dst_id);
     for (int d = 0; d < TB_DEVS; d++)
-      if (up[d][l] && ep[d][l].peer_id_fresh && ep[d][l].peer_id == dst_id) return d;
+      if (up[d][l] && !hidden[d][l] && ep[d][l].peer_id_fresh && ep[d][l].peer_id == dst_id) return d;
     return -1;
   endfunction
 
@@ -843,7 +847,7 @@ class fabric_model extends pkt_sink;
     bit [127:0] bitmap;
     bitmap = '0;
     for (int d = 0; d < TB_DEVS; d++)
-      if (up[d][l] && ep[d][l].peer_id_fresh) bitmap[ep[d][l].peer_id] = 1'b1;
+      if (up[d][l] && !hidden[d][l] && ep[d][l].peer_id_fresh) bitmap[ep[d][l].peer_id] = 1'b1;
     if (bitmap == reach_sent[l] && !reach_dirty[l] && now - reach_last[l] < longint'(reach_period)) return;
     if (bitmap != reach_sent[l]) reach_changed[l] = now;
     reach_sent[l] = bitmap;

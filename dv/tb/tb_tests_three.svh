@@ -1,9 +1,11 @@
 // =============================================================================
-// tb_tests_three.svh : three-device peer reset tests
+// tb_tests_three.svh : three-device peer reset and reachability tests
 // =============================================================================
 
 class tb_three extends tb_gaps;
   localparam int RATE_TOLERANCE  = 10;   // permille of the window before the reset
+  localparam int PACKET_HEADER   = 8;    // bytes ahead of each packet in the cell stream
+  localparam int CELL_BYTES      = 256;
 
   function new(virtual tb_ctl_if #(.DEVS(TB_DEVS)) ctl_if, virtual tb_apb_if apb0, virtual tb_apb_if apb1);
     super.new(ctl_if, apb0, apb1);
@@ -13,6 +15,7 @@ class tb_three extends tb_gaps;
     found = 1;
     case (name)
       "peer_reset_rate": test_peer_reset_rate();
+      "reach_partial_rate": test_reach_partial_rate();
       default:           super.run_feature(name, found);
     endcase
   endtask
@@ -187,6 +190,144 @@ class tb_three extends tb_gaps;
     if (sb.strict_missed != 0)
       miss($sformatf("%0d packets between devices 1 and 2, accepted from the window before the reset on, were not delivered",
                      sb.strict_missed));
+    check_protocol_errors();
+    finish_misses();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Device reachable over one link beside one reachable over all
+  // ---------------------------------------------------------------------------
+
+  // Line rate that one link carries for a stream of packets of len bytes in
+  // full cells, credit frames left out
+  function real link_carry(int len);
+    real link_gbps;
+    real wire_bytes;
+    link_gbps = 16.0 * real'(fe.rate_num) / real'(fe.rate_den) * 4.8;
+    wire_bytes = real'(len + PACKET_HEADER) * real'(CELL_BYTES) / real'(TB_CELL_PAYLOAD);
+    return link_gbps * real'(len + LINE_OVERHEAD) / wire_bytes;
+  endfunction
+
+  // The fabric elements announce device 2 on one link only (+reach_link,
+  // random by default) and device 3 on every link. Device 1 sends paced
+  // packets of random classes to four ports of device 3, and once a window
+  // has measured that rate alone, the same load to four ports of device 2
+  // in turn with them. Device 3's rate from device 1, measured at its
+  // egress between packet ends after +settle cycles, must stay within 1 %
+  // of its rate alone, device 1's ingress must take every beat in both
+  // windows so that device 3 is offered the same load, and device 2 must
+  // get at least half of what its one link carries. Every packet to device
+  // 3 must arrive. With +reach_link=-1 device 2 is announced on every link
+  // and must carry its offered rate instead.
+  task test_reach_partial_rate();
+    int rate;
+    int len;
+    int classes;
+    int span;
+    int settle;
+    int reach_link;
+    int x_ports[$];
+    int y_ports[$];
+    int both[$];
+    int refused[3];
+    longint offered[2];
+    longint stall[2];
+    rate_tally_t y_from;
+    rate_tally_t x_from;
+    real y_rate[2];
+    real x_rate;
+    real carry;
+    real change;
+
+    // Two classes keep device 3's eight VOQs within the dozen or so that the
+    // reduced egress buffer lets hold credit at once. With all eight classes
+    // its rate alone wanders by several percent from window to window.
+    rate = arg_int("rate", 100);
+    len = arg_int("len", 1500);
+    classes = arg_int("classes", 2);
+    span = arg_int("window", 40000);
+    settle = arg_int("settle", 6000);
+    skew = arg_int("skew", 64);
+    reach_link = arg_int("reach_link", rng.range(0, TB_LINKS - 1));
+    if (reach_link >= 0) for (int l = 0; l < TB_LINKS; l++) fe.hidden[1][l] = l != reach_link;
+    perf_bring_up(4);
+    for (int d = 0; d < TB_DEVS; d++) share_egress_buffer(d, ports.size());
+    ports_of(1, x_ports);
+    ports_of(2, y_ports);
+    foreach (ports[i]) begin
+      both.push_back(y_ports[i]);
+      both.push_back(x_ports[i]);
+    end
+    tb_log::info($sformatf("device 2 announced on %s, device 3 on all %0d links, %0d-byte packets in classes 0 to %0d",
+                           reach_link >= 0 ? $sformatf("link %0d only", reach_link) : "every link", TB_LINKS, len,
+                           classes - 1));
+
+    // Device 3 alone
+    paced(0, rate, y_ports, 0, len);
+    ing[0].cfg.tc_max = classes - 1;
+    sb.strict_tally = 1;
+    sb.strict_from[0][2] = cycle;
+    wait_cycles(settle);
+    refusals(0, refused[0]);
+    y_from = pair_tally(0, 2);
+    offered[0] = sb.pair_packets[0][2];
+    watch_start(0, span);
+    wait_cycles(span);
+    y_rate[0] = tally_rate(y_from, pair_tally(0, 2));
+    offered[0] = sb.pair_packets[0][2] - offered[0];
+    stall[0] = watch_longest;
+    refusals(0, refused[1]);
+
+    // Device 2 loaded beside it, each destination at the same rate in turn
+    paced(0, 2 * rate, both, 0, len);
+    ing[0].cfg.tc_max = classes - 1;
+    wait_cycles(settle);
+    y_from = pair_tally(0, 2);
+    x_from = pair_tally(0, 1);
+    offered[1] = sb.pair_packets[0][2];
+    watch_start(0, span);
+    wait_cycles(span);
+    y_rate[1] = tally_rate(y_from, pair_tally(0, 2));
+    x_rate = tally_rate(x_from, pair_tally(0, 1));
+    offered[1] = sb.pair_packets[0][2] - offered[1];
+    stall[1] = watch_longest;
+    refusals(0, refused[2]);
+    watch_dev = -1;
+
+    carry = link_carry(len);
+    change = y_rate[0] > 0.0 ? (y_rate[1] - y_rate[0]) * 100.0 / y_rate[0] : -100.0;
+    tb_log::info($sformatf("RATE reach 1->3 alone: %0.3f Gb/s, %0d packets offered in %0d cycles, longest ingress refusal %0d cycles",
+                           y_rate[0], offered[0], span, stall[0]));
+    tb_log::info($sformatf("RATE reach 1->3 with device 2 loaded: %0.3f Gb/s (%0.2f %%), %0d packets offered, longest ingress refusal %0d cycles",
+                           y_rate[1], change, offered[1], stall[1]));
+    tb_log::info($sformatf("RATE reach 1->2: %0.3f Gb/s of %0d offered, one link carries %0.3f", x_rate, rate,
+                           carry));
+    tb_log::info($sformatf("device 1 refused %0d packets at admission in the window alone and %0d from then to the end of the second window",
+                           refused[1] - refused[0], refused[2] - refused[1]));
+
+    if (change <= -real'(RATE_TOLERANCE) / 10.0)
+      miss($sformatf("device 3 received %0.3f Gb/s from device 1 with device 2 loaded against %0.3f Gb/s alone (%0.2f %%), device 2 %0.3f Gb/s",
+                     y_rate[1], y_rate[0], change, x_rate));
+    if (y_rate[0] < real'(rate) * 0.97)
+      miss($sformatf("device 3 received %0.3f Gb/s alone of the %0d offered, so the build does not carry the load",
+                     y_rate[0], rate));
+    if (stall[0] != 0 || stall[1] != 0)
+      miss($sformatf("device 1's ingress refused beats for up to %0d and %0d cycles in the two windows, so the offered load was not constant",
+                     stall[0], stall[1]));
+    if (offered[1] < offered[0] - 1 || offered[1] > offered[0] + 1)
+      miss($sformatf("device 3 was offered %0d packets alone and %0d with device 2 loaded", offered[0], offered[1]));
+    if (reach_link >= 0 && (x_rate < 0.45 * carry || x_rate > 1.01 * carry))
+      miss($sformatf("device 2 received %0.3f Gb/s over its one link, which carries %0.3f", x_rate, carry));
+    if (reach_link < 0 && x_rate < real'(rate) * 0.97)
+      miss($sformatf("device 2 received %0.3f Gb/s over every link of the %0d offered", x_rate, rate));
+
+    sb.strict_from[0][2] = 64'h7FFF_FFFF_FFFF_FFFF;
+    stop_traffic();
+    drain();
+    end_of_test();
+    tb_log::info($sformatf("packets from device 1 to device 3 not delivered: %0d", sb.strict_missed));
+    if (sb.strict_missed != 0)
+      miss($sformatf("%0d packets from device 1 to device 3 were not delivered", sb.strict_missed));
     check_protocol_errors();
     finish_misses();
   endtask
