@@ -47,6 +47,16 @@ seed 108                   sync falls short by 1,437 bytes, the cost of one pack
 53                         2 rate changes by -5.0 % during device 3's reset from zero state (-6.6 %
                            from random state), and packets are lost to the loss timeout with no
                            fault injected (section 5, three devices).
+``reach_partial_rate``     With device 2 announced on one fabric link only and device 3 on all four,
+seeds 61 to 63             device 3's rate from device 1 falls from 99.8 to 100.2 Gb/s alone to 60.9
+                           to 64.2 Gb/s (-35.7 to -39.2 %) once device 1 also sends 100 Gb/s to
+                           device 2, although device 1's ingress takes every beat. Device 2 gets 36.3
+                           to 37.4 Gb/s of the 46.4 Gb/s that its link carries, and device 1 refuses
+                           157 to 171 packets to device 3 at admission. With device 2 announced on
+                           every link and 80 Gb/s to each device, device 3's rate changes by -0.11
+                           and +0.03 %. The side queues of pk_ftx (pk_ftx document, section 3.3)
+                           should keep device 3's rate. The cause has not been analysed. Figures from
+                           ``make -C dv/tb run-three``.
 ``mesh_link_fail`` seeds   In the reduced mesh build device 2's own-port traffic stalls while one
 5 and 7                    link of the group is down. The stall comes from the egress device
                            check, which stays full (850 to 990 of 852 pages charged while the
