@@ -57,6 +57,19 @@ seeds 61 to 63             device 3's rate from device 1 falls from 99.8 to 100.
                            and +0.03 %. The side queues of pk_ftx (pk_ftx document, section 3.3)
                            should keep device 3's rate. The cause has not been analysed. Figures from
                            ``make -C dv/tb run-three``.
+``reach_stall_link``       With device 2 announced on two fabric links and device 3 on all four,
+seeds 72, 74 and 75        the fabric element of one of device 2's links returns no data credit for
+                           30,000 cycles. Device 3 keeps its rate from device 1 (-0.54 to +0.06 %),
+                           but device 1 goes on giving device 2's cells to the stalled link's side
+                           queue, so 1 to 19 packets that it accepts toward device 2 from 2,000
+                           cycles into the stall on are lost to the loss timeout (4 to 22 in all),
+                           and device 2 gets 14.5 to 18.8 Gb/s of the 20 offered over its other
+                           link, which has credit and spare rate. The placement of pk_ftx (pk_ftx
+                           document, section 3.1) takes any side queue of the device with room once
+                           none holds 8 cells or fewer, and the stalled link's queue does not drain,
+                           so a burst that lifts the other queue above 8 can add cells to it. This
+                           cause is read from the document and not traced. Without the stall (seed
+                           78) every packet arrives. Figures from ``make -C dv/tb run-three``.
 ``mesh_link_fail`` seeds   In the reduced mesh build device 2's own-port traffic stalls while one
 5 and 7                    link of the group is down. The stall comes from the egress device
                            check, which stays full (850 to 990 of 852 pages charged while the

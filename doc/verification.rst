@@ -839,6 +839,40 @@ Test                    Stimulus and checks                                     
                         carries, and every packet to device 3 must arrive.
                         With ``+reach_link=-1`` device 2 is announced on every
                         link and must carry its offer.
+``reach_shared_link``   the fabric elements of every link but one (random,      requirements, isolation;     passes (seeds 71 to
+                        ``+reach_link``) leave devices 2 and 3 out of their     pk_ftx document, section     73, both states);
+                        announcements and routes. Device 1 offers each of them  3.3; pk_ing_sched document,  passes with both
+                        60 % (``+share``) of the 46.4 Gb/s that the link        section 1                    devices on every link
+                        carries for 1,500-byte packets, in classes 0 and 1 at                                (seed 77)
+                        random, to one port of device 2 and four of device 3
+                        (``+ports2``, ``+ports3``). After 40,000 cycles
+                        (``+settle``) each rate from device 1 is measured at
+                        the egress between packet ends over 40,000 cycles
+                        (``+window``) as a part of the link. The scheduler
+                        serves destination ports in turn, so device 3, whose
+                        ports ask for less than an equal part, must get 97 %
+                        of its offer and device 2 97 % of the rest. Together
+                        they must get 80 % of the link and no more than it
+                        carries, and each must receive packets in every 5,000
+                        cycles (``+slice``). With ``+reach_link=-1`` both are
+                        on every link and must get 97 % of their offers.
+``reach_stall_link``    the fabric elements announce device 2 on two links      requirements, isolation;     fails (seeds 72, 74
+                        (random, ``+reach_link``, ``+other_link``) and device   pk_ftx document, sections    and 75, both states,
+                        3 on all four. Device 1 sends 1,500-byte packets of     3.1 and 3.2                  1 to 19 packets to
+                        class 0 or 1 at 100 Gb/s to four ports of device 3                                   device 2 lost), known
+                        (``+rate``) and at 20 Gb/s to four ports of device 2                                 issue; passes without
+                        (``+rate2``). After a window of 30,000 cycles the                                    the stall (seed 78)
+                        fabric element of one of device 2's links frees no
+                        data buffer for 30,000 cycles (``+stall``), so device
+                        1 has no data credit on it, and a second window runs
+                        from 2,000 cycles into the stall (``+lead``) to its
+                        end. Device 3's rate must change by less than 1 %,
+                        the window before must carry 97 % of both offers,
+                        device 2 must get 97 % of its offer over its other
+                        link, every packet to device 3 must arrive, and so
+                        must every packet to device 2 accepted from 2,000
+                        cycles into the stall on. ``+no_stall`` measures the
+                        same windows with no stall.
 ======================  ======================================================  ===========================  ======================
 
 Windows of 20,000 cycles gave changes of up to 0.96 % on a run that passes with
@@ -852,6 +886,23 @@ In ``reach_partial_rate`` the packets take two classes, so the eight VOQs toward
 device 3 stay within the dozen or so that the reduced egress buffer lets hold credit
 at once and device 3's rate alone is steady from window to window. The figures in
 its row were measured by ``make -C dv/tb run-three``.
+
+In ``reach_shared_link`` device 3's ports ask for less than an equal part of the
+link, and they get their offer only once their VOQs hold a full turn. After 6,000
+cycles of settling device 3 received 95.1 to 98.0 % of its offer in the next 40,000
+cycles, and after 40,000 cycles 98.3 to 101.5 %, so the test settles for 40,000
+cycles. No packet toward device 3 was refused or lost, and device 1 refused 57 to 68
+packets toward device 2 in the window. The parts are in bytes, which holds while the
+bursts of both devices are alike. With 700-byte packets to two ports of device 2 and
+9,000-byte packets to three of device 3 (seed 79, not listed), device 3 got 99.1 and
+99.3 % of its offer and device 2 35.9 and 36.2 % of the link against a part of 38.2
+and 38.4 %. A burst may overrun its balance by one packet (pk_voq document, section
+1), which favours the longer packets.
+
+``reach_stall_link`` raises the fabric model's wait at a sequence gap
+(``stream_gap_wait``, 2,000 cycles otherwise) above the stall, because the cells
+held on the stalled link reach the fabric only after it. The figures in both rows
+were measured by ``make -C dv/tb run-three``.
 
 5 Target measurements
 =====================

@@ -65,8 +65,11 @@ class fabric_model extends pkt_sink;
   // no route to it, so the device is reachable over its other links only
   bit           hidden[TB_DEVS][TB_LINKS];
 
-  // Stream checkers
+  // Stream checkers. A stream skips a gap after stream_gap_wait cycles. A
+  // test that holds cells back longer than that raises it, because a cell
+  // that comes after its gap was skipped is reported as reordered.
   ctx_stream    streams[int];
+  int           stream_gap_wait = 2000;
 
   // Fault hooks
   int           corrupt_to_dev[TB_DEVS][TB_LINKS];   // next data cells toward the device
@@ -672,8 +675,10 @@ class fabric_model extends pkt_sink;
   function ctx_stream stream_of(int src, int dst, int tc);
     int key;
     key = (src << 10) | (dst << 3) | tc;
-    if (!streams.exists(key))
+    if (!streams.exists(key)) begin
       streams[key] = new($sformatf("context %0d->%0d tc %0d", src, dst, tc), src, dst, tc, this, 0);
+      streams[key].gap_wait = stream_gap_wait;
+    end
     return streams[key];
   endfunction
 

@@ -16,6 +16,8 @@ class tb_three extends tb_gaps;
     case (name)
       "peer_reset_rate": test_peer_reset_rate();
       "reach_partial_rate": test_reach_partial_rate();
+      "reach_shared_link": test_reach_shared_link();
+      "reach_stall_link":  test_reach_stall_link();
       default:           super.run_feature(name, found);
     endcase
   endtask
@@ -328,6 +330,399 @@ class tb_three extends tb_gaps;
     tb_log::info($sformatf("packets from device 1 to device 3 not delivered: %0d", sb.strict_missed));
     if (sb.strict_missed != 0)
       miss($sformatf("%0d packets from device 1 to device 3 were not delivered", sb.strict_missed));
+    check_protocol_errors();
+    finish_misses();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Devices that share their links
+  // ---------------------------------------------------------------------------
+
+  // Paced traffic from device 1 to several devices at once, each with its
+  // own packet length, number of ports and rate in Gb/s. One turn holds
+  // whole packets of every device in proportion to its rate, interleaved,
+  // and walks each device's ports in order. Each device's rate after the
+  // rounding to whole packets is returned in offered.
+  function void offer_split(int targets[$], int lens[$], int nports[$], real rates[$], int classes,
+                            output real offered[$]);
+    int counts[$];
+    int sent[$];
+    int dests[$];
+    int sizes[$];
+    real unit;
+    real total_bytes;
+    real total;
+
+    // Packets per port and turn, one for the device that needs the fewest
+    unit = 0.0;
+    foreach (targets[k]) begin
+      real per_port;
+      per_port = rates[k] / real'(lens[k] + LINE_OVERHEAD) / real'(nports[k]);
+      if (unit == 0.0 || per_port < unit) unit = per_port;
+    end
+    foreach (targets[k]) begin
+      int n;
+      n = int'(rates[k] / real'(lens[k] + LINE_OVERHEAD) / real'(nports[k]) / unit);
+      counts.push_back(nports[k] * (n < 1 ? 1 : n));
+      sent.push_back(0);
+    end
+
+    // Each slot goes to the device furthest behind its share of the turn
+    forever begin
+      int pick;
+      real behind;
+      pick = -1;
+      behind = 2.0;
+      foreach (targets[k]) begin
+        real done;
+        if (sent[k] == counts[k]) continue;
+        done = real'(sent[k]) / real'(counts[k]);
+        if (done < behind) begin
+          behind = done;
+          pick = k;
+        end
+      end
+      if (pick < 0) break;
+      dests.push_back(sysport(targets[pick], ports[sent[pick] % nports[pick]]));
+      sizes.push_back(lens[pick]);
+      sent[pick]++;
+    end
+
+    // The pace keeps the rates' sum, split by the bytes of the turn
+    total = 0.0;
+    total_bytes = 0.0;
+    foreach (targets[k]) begin
+      total += rates[k];
+      total_bytes += real'(counts[k] * (lens[k] + LINE_OVERHEAD));
+    end
+    paced(0, 0, dests, 0, lens[0]);
+    ing[0].cfg.pace_num = int'(5.0 * total);
+    ing[0].cfg.tc_max = classes - 1;
+    ing[0].cfg.len_mode = LEN_CYCLE;
+    ing[0].cfg.len_cycle = sizes;
+    ing[0].cfg.len_next = 0;
+    offered.delete();
+    foreach (targets[k]) begin
+      offered.push_back(real'(ing[0].cfg.pace_num) / 5.0 * real'(counts[k] * (lens[k] + LINE_OVERHEAD)) / total_bytes);
+      tb_log::info($sformatf("offer to device %0d: %0d packets of %0d bytes a turn over %0d ports, %0.3f Gb/s",
+                             dev_id[targets[k]], counts[k], lens[k], nports[k], offered[k]));
+    end
+  endfunction
+
+  // Split of a capacity when its destination ports are served in turn: a
+  // port that asks for less than an equal part gets what it asks, and the
+  // others split the rest equally. Demands and capacity share one unit.
+  function void port_shares(real demand[$], int nports[$], real capacity, output real shares[$]);
+    real left;
+    int ports_left;
+    bit done[$];
+    shares.delete();
+    left = capacity;
+    ports_left = 0;
+    foreach (demand[k]) begin
+      shares.push_back(0.0);
+      done.push_back(0);
+      ports_left += nports[k];
+    end
+
+    // Smallest demand per port first
+    forever begin
+      int pick;
+      pick = -1;
+      foreach (demand[k])
+        if (!done[k] && (pick < 0 || demand[k] / real'(nports[k]) < demand[pick] / real'(nports[pick]))) pick = k;
+      if (pick < 0) break;
+      if (demand[pick] / real'(nports[pick]) <= left / real'(ports_left)) shares[pick] = demand[pick];
+      else shares[pick] = left * real'(nports[pick]) / real'(ports_left);
+      left -= shares[pick];
+      ports_left -= nports[pick];
+      done[pick] = 1;
+    end
+  endfunction
+
+  // The fabric elements announce devices 2 and 3 on one link only
+  // (+reach_link, random by default). Device 1 offers each of them a share
+  // (+share, percent) of what that link carries for its packets, with the
+  // lengths +len2 and +len3 over +ports2 and +ports3 ports, in classes 0 and
+  // 1 at random. After +settle cycles each device's rate from device 1 is
+  // measured at its egress between packet ends over +window cycles, as a
+  // part of what the link carries for its packets. The scheduler serves the
+  // destination ports in turn, so the two rates together are split as
+  // port_shares gives, and each device must receive 97 % of its part. A
+  // port that asks for less than an equal part gets it only once its VOQ
+  // holds enough for a full turn, so the settle time covers that backlog
+  // building up. The parts are in bytes, which turns give only while the
+  // bursts match: a burst may overrun its balance by one packet, so with
+  // +len2 and +len3 apart the longer packets take more than their part. Both
+  // together must get 80 % of the link and no more than it carries, and
+  // each device must receive packets in every +slice cycles of the window.
+  // Admission may refuse packets, and every packet it takes must arrive.
+  // With +reach_link=-1 both devices are announced on every link and must
+  // receive 97 % of their offers.
+  task test_reach_shared_link();
+    int targets[$];
+    int lens[$];
+    int nports[$];
+    real asked[$];
+    real offers[$];
+    real demands[$];
+    real shares[$];
+    int share;
+    int classes;
+    int span;
+    int settle;
+    int slice;
+    int reach_link;
+    int links;
+    int refused[2];
+    int starved;
+    int starved_dev;
+    longint starved_at;
+    rate_tally_t from[2];
+    rate_tally_t last[2];
+    real rates[2];
+    real fractions[2];
+    real carry[2];
+    real capacity;
+    real wanted;
+    real used;
+
+    lens = '{arg_int("len2", 1500), arg_int("len3", 1500)};
+    nports = '{arg_int("ports2", 1), arg_int("ports3", 4)};
+    share = arg_int("share", 60);
+    classes = arg_int("classes", 2);
+    span = arg_int("window", 40000);
+    settle = arg_int("settle", 40000);
+    slice = arg_int("slice", 5000);
+    skew = arg_int("skew", 64);
+    reach_link = arg_int("reach_link", rng.range(0, TB_LINKS - 1));
+    links = reach_link >= 0 ? 1 : TB_LINKS;
+    if (reach_link >= 0)
+      for (int l = 0; l < TB_LINKS; l++) begin
+        fe.hidden[1][l] = l != reach_link;
+        fe.hidden[2][l] = l != reach_link;
+      end
+    perf_bring_up(4);
+    for (int d = 0; d < TB_DEVS; d++) share_egress_buffer(d, ports.size());
+    targets = '{1, 2};
+    foreach (targets[k]) begin
+      carry[k] = link_carry(lens[k]);
+      asked.push_back(carry[k] * real'(share) / 100.0);
+    end
+    tb_log::info($sformatf("devices 2 and 3 announced on %s, one link carries %0.3f and %0.3f Gb/s of their packets",
+                           reach_link >= 0 ? $sformatf("link %0d only", reach_link) : "every link", carry[0],
+                           carry[1]));
+
+    // Both devices loaded from the start
+    offer_split(targets, lens, nports, asked, classes, offers);
+    wait_cycles(settle);
+    refusals(0, refused[0]);
+    foreach (targets[k]) begin
+      from[k] = pair_tally(0, targets[k]);
+      last[k] = from[k];
+    end
+
+    // Window in slices, none of which may pass a device by
+    starved = 0;
+    starved_dev = -1;
+    starved_at = 0;
+    for (int s = 0; s < span / slice; s++) begin
+      wait_cycles(slice);
+      foreach (targets[k]) begin
+        rate_tally_t now_tally;
+        now_tally = pair_tally(0, targets[k]);
+        if (now_tally.packets == last[k].packets) begin
+          starved++;
+          if (starved_dev < 0) begin
+            starved_dev = targets[k];
+            starved_at = cycle;
+          end
+        end
+        last[k] = now_tally;
+      end
+    end
+    refusals(0, refused[1]);
+
+    // Parts of one link: a saturated link is split as the scheduler serves
+    // the ports, otherwise every device must get its offer
+    capacity = 100.0 * real'(links);
+    wanted = 0.0;
+    used = 0.0;
+    foreach (targets[k]) begin
+      rates[k] = tally_rate(from[k], last[k]);
+      fractions[k] = rates[k] * 100.0 / carry[k];
+      demands.push_back(offers[k] * 100.0 / carry[k]);
+      wanted += demands[k];
+      used += fractions[k];
+    end
+    port_shares(demands, nports, wanted > capacity ? used : wanted, shares);
+    foreach (targets[k])
+      tb_log::info($sformatf("RATE shared link 1->%0d: %0.3f Gb/s of %0.3f offered, %0.2f %% of one link for %0d-byte packets (%0.3f Gb/s), its part %0.2f %%, %0d packets over %0d ports",
+                             dev_id[targets[k]], rates[k], offers[k], fractions[k], lens[k], carry[k], shares[k],
+                             last[k].packets - from[k].packets, nports[k]));
+    tb_log::info($sformatf("device 1 refused %0d packets at admission in the window", refused[1] - refused[0]));
+
+    foreach (targets[k])
+      if (fractions[k] < 0.97 * shares[k])
+        miss($sformatf("device %0d received %0.3f Gb/s from device 1, %0.2f %% of one link against its part of %0.2f %% of the %0.2f %% that devices 2 and 3 got together over %s",
+                       dev_id[targets[k]], rates[k], fractions[k], shares[k], used,
+                       reach_link >= 0 ? $sformatf("link %0d", reach_link) : "every link"));
+    if (wanted > capacity && used < 0.8 * capacity)
+      miss($sformatf("devices 2 and 3 received %0.3f and %0.3f Gb/s from device 1 over link %0d, together %0.2f %% of what it carries",
+                     rates[0], rates[1], reach_link, used));
+    if (used > 1.01 * capacity)
+      miss($sformatf("devices 2 and 3 received %0.3f and %0.3f Gb/s, more than their links carry (%0.2f %% of one link)",
+                     rates[0], rates[1], used));
+    if (starved != 0)
+      miss($sformatf("device %0d received nothing from device 1 in the %0d-cycle slice ending at cycle %0d (%0d such slices of both devices), device 2 %0.3f and device 3 %0.3f Gb/s over the window",
+                     dev_id[starved_dev], slice, starved_at, starved, rates[0], rates[1]));
+
+    stop_traffic();
+    drain();
+    end_of_test();
+    tb_log::info($sformatf("packets from device 1 not delivered: %0d to device 2 and %0d to device 3",
+                           sb.missed_pair[0][1], sb.missed_pair[0][2]));
+    check_protocol_errors();
+    finish_misses();
+  endtask
+
+  // Device 3 is announced on every link and device 2 on two (+reach_link
+  // and +other_link, random by default). Device 1 sends paced +len-byte
+  // packets in classes 0 and 1 at +rate Gb/s to four ports of device 3 and
+  // at +rate2 Gb/s to four ports of device 2. After +settle cycles a window
+  // of +window cycles measures both rates. The fabric element of the first
+  // of device 2's links then frees no data buffer of any device for +stall
+  // cycles, so device 1 runs out of data credit on that link, and a second
+  // window measures from +lead cycles into the stall to its end. Device 3's
+  // rate must stay within 1 % of the window before, and every packet to
+  // device 3 must arrive. Device 2 must receive 97 % of its offer in the
+  // second window over its other link, and every packet that device 1
+  // accepts toward it from +lead cycles into the stall on must arrive.
+  // Cells to device 2 given to the stalled link before then may be dropped
+  // by the loss timeout, and the end checks count each packet to device 2
+  // as delivered or dropped. With +no_stall the link is never held and the
+  // same windows are measured.
+  task test_reach_stall_link();
+    int rate;
+    int rate2;
+    int len;
+    int classes;
+    int span;
+    int settle;
+    int stall;
+    int lead;
+    int stall_link;
+    int other_link;
+    bit no_stall;
+    int targets[$];
+    int lens[$];
+    int nports[$];
+    real asked[$];
+    real offers[$];
+    int refused[3];
+    longint held[2];
+    rate_tally_t from[2];
+    real base_rate[2];
+    real stall_rate[2];
+    real change;
+    longint losses;
+    longint missed_late;
+    string second;
+
+    rate = arg_int("rate", 100);
+    rate2 = arg_int("rate2", 20);
+    len = arg_int("len", 1500);
+    classes = arg_int("classes", 2);
+    span = arg_int("window", 30000);
+    settle = arg_int("settle", 6000);
+    stall = arg_int("stall", 30000);
+    lead = arg_int("lead", 2000);
+    skew = arg_int("skew", 64);
+    no_stall = $test$plusargs("no_stall");
+    second = no_stall ? "in the second window, no stall of" : "while no data credit came back on";
+    stall_link = arg_int("reach_link", rng.range(0, TB_LINKS - 1));
+    other_link = arg_int("other_link", (stall_link + rng.range(1, TB_LINKS - 1)) % TB_LINKS);
+    for (int l = 0; l < TB_LINKS; l++) fe.hidden[1][l] = l != stall_link && l != other_link;
+
+    // The cells held on the stalled link reach the fabric after the stall,
+    // and its stream checkers take them in order there
+    if (!no_stall) begin
+      fe.stream_gap_wait = stall + 10000;
+      faults = 1;
+    end
+    perf_bring_up(4);
+    for (int d = 0; d < TB_DEVS; d++) share_egress_buffer(d, ports.size());
+    tb_log::info($sformatf("device 2 announced on links %0d and %0d, device 3 on all %0d, link %0d %s",
+                           other_link, stall_link, TB_LINKS, stall_link,
+                           no_stall ? "never stalls" : $sformatf("stalls for %0d cycles", stall)));
+
+    targets = '{1, 2};
+    lens = '{len, len};
+    nports = '{4, 4};
+    asked = '{real'(rate2), real'(rate)};
+    offer_split(targets, lens, nports, asked, classes, offers);
+    sb.strict_tally = 1;
+    sb.strict_from[0][2] = cycle;
+    wait_cycles(settle);
+
+    // Before
+    refusals(0, refused[0]);
+    foreach (targets[k]) from[k] = pair_tally(0, targets[k]);
+    watch_start(0, span);
+    wait_cycles(span);
+    foreach (targets[k]) base_rate[k] = tally_rate(from[k], pair_tally(0, targets[k]));
+    held[0] = watch_longest;
+    refusals(0, refused[1]);
+
+    // During: no data buffer freed on the stalled plane
+    if (!no_stall) for (int d = 0; d < TB_DEVS; d++) fe.free_hold_until[d][stall_link] = cycle + longint'(stall);
+    wait_cycles(lead);
+    sb.strict_from[0][1] = cycle;
+    foreach (targets[k]) from[k] = pair_tally(0, targets[k]);
+    watch_start(0, stall - lead);
+    wait_cycles(stall - lead);
+    foreach (targets[k]) stall_rate[k] = tally_rate(from[k], pair_tally(0, targets[k]));
+    held[1] = watch_longest;
+    refusals(0, refused[2]);
+    watch_dev = -1;
+    sb.strict_from[0][1] = 64'h7FFF_FFFF_FFFF_FFFF;
+    sb.strict_from[0][2] = 64'h7FFF_FFFF_FFFF_FFFF;
+
+    change = base_rate[1] > 0.0 ? (stall_rate[1] - base_rate[1]) * 100.0 / base_rate[1] : -100.0;
+    tb_log::info($sformatf("RATE stall 1->3 before: %0.3f Gb/s, %s link %0d: %0.3f Gb/s (%0.2f %%)",
+                           base_rate[1], second, stall_link, stall_rate[1], change));
+    tb_log::info($sformatf("RATE stall 1->2 before: %0.3f Gb/s, %s link %0d: %0.3f Gb/s over link %0d, %0.3f offered",
+                           base_rate[0], second, stall_link, stall_rate[0], other_link, offers[0]));
+    tb_log::info($sformatf("device 1 refused %0d and %0d packets at admission and held a beat for up to %0d and %0d cycles in the two windows",
+                           refused[1] - refused[0], refused[2] - refused[1], held[0], held[1]));
+
+    if (change >= real'(RATE_TOLERANCE) / 10.0 || change <= -real'(RATE_TOLERANCE) / 10.0)
+      miss($sformatf("device 3 received %0.3f Gb/s from device 1 %s link %0d against %0.3f Gb/s before (%0.2f %%), device 2 %0.3f Gb/s during and %0.3f before",
+                     stall_rate[1], second, stall_link, base_rate[1], change, stall_rate[0], base_rate[0]));
+    if (base_rate[1] < offers[1] * 0.97 || base_rate[0] < offers[0] * 0.97)
+      miss($sformatf("before the stall device 3 received %0.3f of %0.3f Gb/s and device 2 %0.3f of %0.3f, so the build does not carry the load",
+                     base_rate[1], offers[1], base_rate[0], offers[0]));
+
+    stop_traffic();
+    drain();
+
+    // The held cells are lost like cells lost on the way, so their charge
+    // is retired by probes and settles before the counters are compared
+    if (!no_stall) wait_cycles(TB_SETTLE_BOUND);
+    end_of_test();
+    losses = loss_drops(1);
+    missed_late = sb.strict_missed - sb.missed_pair[0][2];
+    tb_log::info($sformatf("device 2 counted %0d packets to the loss timeout and %0d cells out of window, device 3 %0d and %0d; packets from device 1 not delivered: %0d to device 2 (%0d accepted from %0d cycles into the stall on) and %0d to device 3",
+                           losses, cnt(1, C_REO_DROP_WINDOW), loss_drops(2), cnt(2, C_REO_DROP_WINDOW),
+                           sb.missed_pair[0][1], missed_late, lead, sb.missed_pair[0][2]));
+    if (missed_late != 0)
+      miss($sformatf("of the packets that device 1 accepted toward device 2 from %0d cycles into the stall of link %0d on, %0d were not delivered, although link %0d had data credit (device 2 counted %0d packets to the loss timeout)",
+                     lead, stall_link, missed_late, other_link, losses));
+    if (stall_rate[0] < offers[0] * 0.97)
+      miss($sformatf("device 2 received %0.3f Gb/s from device 1 over link %0d %s link %0d, %0.3f offered, device 3 %0.3f Gb/s during and %0.3f before",
+                     stall_rate[0], other_link, second, stall_link, offers[0], stall_rate[1], base_rate[1]));
+    if (sb.missed_pair[0][2] != 0)
+      miss($sformatf("%0d packets from device 1 to device 3 were not delivered", sb.missed_pair[0][2]));
     check_protocol_errors();
     finish_misses();
   endtask
