@@ -156,6 +156,20 @@ A10   Both devices declare each other lost and             minor     a declarati
       old messages out                                               ack was lost put the requester ahead, or after three
                                                                      lost acks wrap them, which the hold-off and guard
                                                                      time cover (control protocol, section 3.5)
+A11   A packet dequeued toward a peer just before a        serious   pk_voq tags each burst with its device's              top-level ``peer_reboot_clear`` seed 108; pk_buf
+      full sync crosses the fabric after it with the                 generation, pk_buf stops a burst of an older          ``peer_reset``; pk_seg ``discard`` and
+      new epoch and is delivered in the new session,                 generation at the reset, and pk_seg discards          ``open_cell``; pk_voq generation case
+      whose balance it never charged                                 beats of an older generation, empties a cell
+                                                                     that holds bytes of the reset device and counts
+                                                                     the packets in ``SEG_PKT_DISCARDED``
+A12   A flow status or Setup of a peer's new session that  serious   session marks: a word per device with a mark per      pk_egr_sched ``new_session``; pk_ctl
+      pk_egr_sched takes while the peer-reset walk of                port and class, set by each flow status taken after   ``setup_at_ack`` and ``status_at_loss``; top-level
+      that device waits for the table clear after reset,             the device's latest reset, and a current-session      ``peer_reboot_clear`` seed 65
+      or before the walk reaches its entry, is cleared by            flag per reserved flow; a walk keeps what they mark.
+      the walk, so the session gets no credit until the              pk_ctl drains the destination's entries before it
+      status walker sends ON again (65,536 cycles a                  looks up a message after a pulse, and holds a loss
+      round) and loses its reserved flow                             pulse until the peer's queued messages have reached
+                                                                     pk_egr_sched and the destination
 ====  ===================================================  ========  ====================================================  ===================================================
 
 The protocol models found further faults, which the control protocol document lists

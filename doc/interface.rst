@@ -171,7 +171,7 @@ destination ports, because replicas on two VOQs keep no order between them.
 Multicast is admitted against the per-class limits ``MC_PAGE_LIMIT`` and
 ``MC_DESC_LIMIT``, which are zero after reset, so software must set them before it
 sends multicast. One multicast packet counts once in ``ING_PKT_ACCEPTED`` and once
-per replica in ``BUF_PKT_DEQUEUED`` and ``BUF_PKT_FLUSHED``.
+per replica in ``BUF_PKT_DEQUEUED``, ``BUF_PKT_FLUSHED`` and ``SEG_PKT_DISCARDED``.
 
 A group in use is changed by writing the new member list into ``MC_MEMBER``
 entries that the old list does not use and then writing the ``MC_GROUP`` entry
@@ -467,6 +467,11 @@ for every VOQ whose destination is that peer.
   It is spent, returned or held, and is never written off.
 - A burst started before the full sync and reported after it does not charge the
   new balance. Its cost is added to both the consumed and the credited total.
+  It dequeues no packet after the full sync, and every packet it dequeued that
+  is not wholly packed into cells by then is discarded before segmentation and
+  counted in ``SEG_PKT_DISCARDED``, so no packet of the old session crosses the
+  fabric in the new one. The same holds at every other peer reset: the taking
+  of a Sync ack and a peer-loss declaration.
 - Enqueues, bursts and credits to every device continue without a pause. A pass
   over all VOQs completes within eight cycles per VOQ (8,192 cycles in the
   reduced profile, 65,536 in the full profile), and bursts to other devices lose
@@ -552,7 +557,14 @@ Link down                                   TX FIFO cells discarded          ``F
 Spray head cell with no usable link         cell discarded                   ``FTX_NO_ROUTE``
 Egress buffer full                          packet dropped                   ``EGR_DROP_OVERFLOW``
 VOQ flush                                   queued packets discarded         ``BUF_PKT_FLUSHED``
+Destination reset after the buffer read    packet discarded before its      ``SEG_PKT_DISCARDED``
+                                            cells are built
 ==========================================  ===============================  =======================
+
+A packet discarded at segmentation may have sent its first cells before the reset
+of its destination. Those cells carry the old session's epoch and are dropped at
+the destination, where they count per cell (``REO_DROP_UNSYNCED`` or
+``REO_DROP_EPOCH``). The packet itself counts once, in ``SEG_PKT_DISCARDED``.
 
 Admission decides once per packet at its first beat. A packet is admitted when its
 VOQ's page count is below the VOQ's reserved minimum, or below the free shared pages

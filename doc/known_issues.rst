@@ -35,14 +35,6 @@ seed 65                    for 6,000 cycles after device 1 reboots. Device 1 tak
                            during the clear and no credit for those VOQs until device 2's status
                            walker sends ON again, one VOQ every 64 cycles (65,536 cycles a round).
                            With ``STATUS_INTERVAL`` 1 the test passes.
-``peer_reboot_clear``      The credit identity of devices 2 and 1 in the session after the full
-seed 108                   sync falls short by 1,437 bytes, the cost of one packet. Device 2
-                           accepted it toward device 1 before it answered the Sync request, its
-                           cells cross the fabric 50 cycles after the ack with the new session's
-                           epoch, and device 1 delivers it. The new balance is not charged for a
-                           burst started before the full sync (interface specification, section
-                           6.4), while the check counts every packet that crosses the fabric in
-                           a session against that session's credit.
 ``peer_reset_rate`` seed   With three devices at 60 Gb/s each way between devices 1 and 2, the 1 to
 53                         2 rate changes by -5.0 % during device 3's reset from zero state (-6.6 %
                            from random state), and packets are lost to the loss timeout with no

@@ -36,11 +36,15 @@ Port                       Dir  Type               Function
 ``i_desc_valid/o_ready``   in   handshake          descriptors from pk_voq
 ``i_desc``                 in   ``desc_enq_t``     one per packet or replica
 ``i_burst_valid/o_ready``  in   handshake          bursts and flushes from pk_voq
-``i_burst``                in   ``burst_t``        VOQ, signed balance, destination, flush
+``i_burst``                in   ``burst_t``        VOQ, signed balance, destination, flush,
+                                                   destination's generation
 ``o_rpt_valid``            out  valid only         one per burst, in burst order
 ``o_rpt``                  out  ``burst_rpt_t``    packets, bytes, cost, empty, flush
 ``o_seg_valid/i_ready``    out  handshake          beats to pk_seg
-``o_seg``                  out  ``seg_beat_t``     packet bytes from byte 0, one beat per cycle
+``o_seg``                  out  ``seg_beat_t``     packet bytes from byte 0, one beat per cycle,
+                                                   with the generation of the packet's burst
+``i_peer_reset_valid``     in   pulse              a peer device has reset
+``i_peer_reset_dev``       in   device id          device of the reset
 ``o_stats``                out  ``buf_stats_t``    one pulse per popped or flushed descriptor
 =========================  ===  =================  ============================================
 
@@ -141,7 +145,29 @@ cycles later, with ``empty`` set when the list held no further element.
 ``packets`` is 16 bits, so a burst's balance must stay below 65,535 minimum
 packet costs.
 
-5.2 Pop pipeline
+5.2 Peer resets
+---------------
+
+The engine keeps a 3-bit generation per device in flops, cleared at reset and
+advanced by every ``i_peer_reset_valid`` for the device, the same count as
+pk_voq's. A burst carries its device's generation as pk_voq read it
+(``burst.gen``). One cycle after its acceptance the burst's tag is compared
+with the engine's generation of its device, and from then on a reset of the
+device marks the burst wherever it waits: in the acceptance stages, in a slot or
+as the active burst. A marked burst pops nothing. A reset therefore stops the
+active burst of its device from the cycle after the pulse on, and a burst
+accepted after the reset but tagged before it takes no packet. The stopped
+burst finishes in its next cycle and reports what it popped, so the VOQ's
+totals in pk_voq count those packets as dequeued. The packets left on the VOQ
+wait for the peer-reset flush or for a burst of the new generation. Flushes are
+never marked.
+
+A packet carries its burst's tag through the reader to ``o_seg.gen``. Packets
+popped before the reset are read and freed as usual and are discarded by pk_seg,
+which keeps the same generations (pk_seg document, section 6). The last packet
+popped by a stopped burst carries no ``burst_end``.
+
+5.3 Pop pipeline
 ----------------
 
 The following table gives the pop stages.
@@ -180,7 +206,7 @@ along a four-stage delay line. A page is freed two cycles after its last read
 is issued.
 
 The output queue writes each returned beat with its metadata into a 6-entry
-RAM of 1,070 bits and reads the beats back in order. A word read from the RAM
+RAM of 1,073 bits and reads the beats back in order. A word read from the RAM
 is taken in the next cycle into the output register that drives ``o_seg``,
 or into a spare register while the output register waits. The two registers
 cover the two-cycle loop from a RAM read to the pop that frees the next read.
@@ -315,16 +341,17 @@ Dequeue counts, heads         VOQs x 11 / 15 (two),        VOQs                 
 Replica count, readers        pages x 11 (each)            pages                             macros
 started
 Descriptor free list          descriptors x 10 / 14        descriptors                       macros
-Burst slots                   4 x 172 / 4 x 199            accept to first pop (4 cycles),   flops
+Burst slots                   4 x 176 / 4 x 203            accept to first pop (4 cycles),   flops
                                                            every slot follows every view
                                                            write
-Packet queue                  16 x 63 / 16 x 67            pop to release (7 cycles), and    macros
+Packet queue                  16 x 66 / 16 x 70            pop to release (7 cycles), and    macros
                                                            a reader held by its credit
-Read metadata delay line      4 x 46                       read decision to data (4 cycles)  flops, 184 bits
-Output queue RAM              6 x 1,070                    eight credits less the two of     macros
+Read metadata delay line      4 x 49                       read decision to data (4 cycles)  flops, 196 bits
+Output queue RAM              6 x 1,073                    eight credits less the two of     macros
                                                            the output stage
-Output stage                  2 x 1,070                    RAM read to pop (2 cycles)        flops
+Output stage                  2 x 1,073                    RAM read to pop (2 cycles)        flops
 Abort drain page list         36 x 10 / 36 x 14            pages of a maximum packet         flops, 360 bits
+Device generations            16 x 3 / 128 x 3             devices                           flops
 ============================  ===========================  ================================  ==============
 
 The burst slots stay in flops because every slot compares its VOQ with every
@@ -358,6 +385,11 @@ Reader frees and abort drain                  The reader takes the free port fir
 Page write and read in one bank               The read goes first, the write waits in the skid
                                               (section 8).
 Page read in the cycle its write is taken     Allowed. The write is made in that cycle (section 8).
+Peer reset and a pop of its device in one     The pop is made with the old tag. No pop of that burst
+cycle                                         follows (section 5.2).
+Peer reset while a burst of the device waits  The burst takes no packet and reports zero packets.
+Two resets of one device close together       Each advances the generation, a marked burst stays
+                                              marked.
 ============================================  ==========================================================
 
 The first replica of a chain, the one with ``set_refs``, must be enqueued
@@ -377,7 +409,11 @@ and checks:
 - per-VOQ order, and that each popped descriptor is the next of its VOQ
 - each report's packet, byte and cost totals and its stop rule against the
   balance
-- ``burst_end`` on the last packet of each burst
+- ``burst_end`` on the last packet of each burst, except the last packet of a
+  burst stopped by a peer reset
+- the generation of every beat against its burst's tag, and that a burst
+  takes no packet enqueued after a reset of its device, nor any packet when
+  the device reset before the burst was accepted
 - ``o_page_rel`` pages on exactly the last replica of each chain
 - the return of every page and descriptor once all traffic has drained
 
@@ -398,6 +434,11 @@ Test              Stimulus
                   with no idle cycle
 ``reset``         reset in mid-traffic, a write in the first cycle after it,
                   then traffic again
+``peer_reset``    a peer reset while a long burst of the device runs and the
+                  device's new packets arrive, one while four bursts of the
+                  device wait behind a held output and a fifth is offered,
+                  then random traffic over four devices with a reset in about
+                  one cycle in 100
 ================  ============================================================
 
 The design's own assertions check page conservation (free pages plus pages
@@ -428,6 +469,12 @@ reduced, macros     ``race``          12     random         pass, 7,831 packets
 reduced, macros     ``rate_one_voq``  13     random         pass, 256 packets in 256 cycles
 reduced, macros     ``rate_bursts``   14     random         pass, 192 packets in 140 bursts,
                                                             no idle cycle
+reduced             ``peer_reset``    15     random         pass, 962 packets, 3,348 bursts,
+                                                            224 peer resets
+reduced             ``peer_reset``    16     zero           pass, 1,025 packets, 2,898 bursts,
+                                                            181 peer resets
+full                ``peer_reset``    17     random         pass, 433 packets, 1,849 bursts,
+                                                            54 peer resets
 ==================  ================  =====  =============  ===================================
 
 ``make`` in ``dv/unit/pk_page_mem`` runs the page memory alone at 256 and 1,024

@@ -150,8 +150,10 @@ Every statistics field is a one-cycle pulse, so every counter sees at most one e
 per cycle, and events of different counters never share an adder. The events are
 registered on entry, and each counter adds one in the next cycle, so an event is
 counted two cycles after its pulse and no event is lost when all of them fire in
-the same cycle. Counters wrap at 2^32 and clear on core reset. A counter read
-returns the count of the execute cycle.
+the same cycle. Two fields carry an amount instead of a pulse, the settled bytes
+of pk_egr_sched and the packets that pk_seg discarded, and their counters
+(``SCHED_SETTLED_BYTES``, ``SEG_PKT_DISCARDED``) add it. Counters wrap at 2^32 and
+clear on core reset. A counter read returns the count of the execute cycle.
 
 Per-link counters exist for the links of the build. The words of the other links
 read zero. The following counters are added to the register map for statistics

@@ -12,6 +12,9 @@ into cells of up to 236 payload bytes. A packet, and a packet header, may stradd
 two cells. The cell and packet header formats are those of the Pukaki-FIC
 Interface Specification, section 5.
 
+Beats of a packet that was dequeued toward a device before the device's last
+peer reset are discarded and never reach a cell (section 6).
+
 A cell is closed when its payload is full, or when the burst ends and the beat that
 follows it is not the first beat of a burst of the same context. "Follows at once"
 means that this beat is already in the input register when the burst's last beat is
@@ -31,7 +34,8 @@ source device      ``cfg.dev_id``
 destination        ``dst_dev`` of the beats
 class              ``tc`` of the beats
 sequence           per context, 0 after reset or a peer reset, modulo 2^14
-epoch              ``i_tx_epoch[dst_dev]`` when the cell's last chunk is packed
+epoch              ``i_tx_epoch[dst_dev]`` one cycle before the cell's last chunk
+                   is packed
 first offset       payload offset of the first packet header that starts in the
                    cell, ``NO_FIRST_HEADER`` if none starts
 packet index       per-context index of that header, or of the next header to
@@ -54,13 +58,15 @@ Port                       Dir  Type                     Use
 =========================  ===  =======================  =========================================
 ``i_cfg``                  in   ``regs_cfg_t``           ``dev_id``
 ``i_beat_valid/ready``     in   handshake                one beat per cycle from pk_buf
-``i_beat``                 in   ``seg_beat_t``           bytes from byte 0, context on every beat
+``i_beat``                 in   ``seg_beat_t``           bytes from byte 0, context and generation
+                                                        on every beat
 ``o_cell_valid/ready``     out  handshake                one whole cell per cycle to pk_ftx
 ``o_cell``                 out  ``cell_t``               cell, word 0 at bits [127:0]
 ``i_tx_epoch``             in   per device, 2 bits       epoch stamped on cells to each device
 ``i_peer_reset_valid``     in   pulse                    restart the contexts of one device
 ``i_peer_reset_dev``       in   device id                device of the restart
-``o_stats``                out  ``seg_stats_t``          ``cell_sent`` per cell handed over
+``o_stats``                out  ``seg_stats_t``          ``cell_sent`` per cell handed over,
+                                                        ``pkt_discarded`` packets discarded
 =========================  ===  =======================  =========================================
 
 Every beat except a packet's last carries 128 bytes, and ``burst_end`` is set only
@@ -107,10 +113,12 @@ Array                            Full               Reduced         Depth set by
 Context state, ``pk_ram_1r1w``   1,024 x 30 bits    128 x 30 bits   one entry per context
 Known-context flags, flops       1,024 bits         128 bits        one per context, cleared by
                                                                     device at once
-Beat registers, flops            3 x 1,074 bits     3 x 1,074 bits  skid, S0 and P1 stages
+Beat registers, flops            3 x 1,077 bits     3 x 1,077 bits  skid, S0 and P1 stages
 Rotated chunk, flops             1,888 bits         1,888 bits      P2 stage
 Open cell, flops                 1,888 bits         1,888 bits      the cell being filled
 Output cell, flops               2,060 bits         2,060 bits      output register
+Generations, flops               128 x 3 bits       16 x 3 bits     one per device
+Epochs, flops                    128 x 2 bits       16 x 2 bits     one per device
 ===============================  =================  ==============  ==============================
 
 The table is mapped to a macro in both profiles through the wrapper's
@@ -140,11 +148,55 @@ last two writes and takes the newer of a matching write over the table data.
 
 A peer reset clears the known flags of the device's eight contexts and drops the
 matching kept writes, so the next read of those contexts yields zero. When a peer
-reset and a write of the same device meet in one cycle, the reset wins. Cells that
-are already past P1 keep the numbers they were given, so the reset is meant for a
-device with no traffic in flight, which pk_voq ensures by its flush.
+reset and a write of the same device meet in one cycle, the reset wins, and the
+beat committed in that cycle keeps the numbers it was given. Cells that are already
+past P1 keep their numbers too. They hold only bytes of the old session (section 6).
 
-6 Synthesis
+6 Peer resets
+=============
+
+The unit keeps a 3-bit generation per device in flops, cleared at reset and
+advanced by every ``i_peer_reset_valid`` for the device, the same count as pk_voq
+and pk_buf keep. Every beat carries the generation of its burst (``gen``), taken
+by pk_voq when the burst started. The epochs are registered inside the unit, so
+that the epoch of a device changes in the cycle after its reset pulse, together
+with its generation and the restart of its contexts. A beat committed in the
+cycle of the pulse belongs wholly to the old session, and every beat committed
+later to the new one.
+
+A beat is stale when its tag differs from its device's generation as it enters
+S0, or when its device resets while the beat waits in S0 or P1. A stale beat is
+dropped at P1 instead of being packed: it writes no state, places no chunk and
+emits no cell.
+
+The open cell may hold bytes of the device at its reset: ends of whole packets
+and the start of a packet whose later beats are stale. Closing it then would give
+old bytes the new epoch and sequence. The cell is emptied instead, in the next
+cycle in which the pipeline advances, and P1 waits meanwhile as it waits for a
+second cell. No beat of another context, device or generation is therefore packed
+behind bytes of a reset device, and the first cell of each context of the device
+after the reset starts with a packet header at offset zero.
+
+A packet counts once in ``pkt_discarded`` when any of its bytes is discarded:
+at its first dropped beat, or, when it ends in an emptied cell, as the cell is
+emptied. The beats of a packet arrive together and a tag only grows older, so
+every beat after the first dropped one is dropped too. An open cell holds at most
+27 packet ends, a 1-byte tail spilled from the cell before it and 26 packets of 1
+byte with their headers, so the field is 5 bits wide. The counter is
+``SEG_PKT_DISCARDED``.
+
+The tag aliases when a device resets eight times between the pop of a packet in
+pk_buf and its beats' entry into S0, or between pk_voq's start of a burst and
+pk_buf's check of its tag. Once a device has reset, every stage marks its beats
+and bursts, so only these windows matter. Resets of one peer are at least one
+guard time apart even when this device answers repeated full syncs whose acks
+are lost (control protocol, section 3.5), so eight of them take about seven guard
+times (57,344 cycles at the reset ``SYNC_GUARD``). pk_buf pops nothing for a reset
+device after the pulse, and the packets it has popped drain at the output rate.
+The windows approach that length only when pk_ftx holds pk_seg that long, which a
+link that stays up but returns no buffers would do.
+
+7 Synthesis
 ===========
 
 The following table gives the figures of ``make synth UNIT=pk_seg PROFILE=reduced``
@@ -161,7 +213,7 @@ reduced    57,734      9,434    1       +741.5       +616.7
 full       63,462      10,336   8       +276.4       +492.9
 =========  ==========  =======  ======  ===========  ==========
 
-7 Verification
+8 Verification
 ==============
 
 The link unit testbench (dv/unit/pk_link) drives random bursts of 1 to 9,216 byte
@@ -172,3 +224,21 @@ instance takes 1,000 single-packet bursts of 101 bytes and 1,000 of 128 bytes
 back to back and must emit 1,000 cells each with no input stall. Back-to-back
 bursts of one context must give only full cells but the last. The ``peer_reset``
 test checks that the sequence and packet index restart at zero.
+
+The unit testbench ``dv/unit/pk_seg`` drives one segmenter with bursts of 1 to
+9,216 byte packets to three devices and resets the devices under traffic, at
+random times, while the output is held, twice for one device within three cycles
+and for two devices in consecutive cycles. Its model keeps one byte stream per
+device and generation, checks each cell against the stream of the session its
+epoch names, and at the end requires every byte of each current session to have
+been sent and ``pkt_discarded`` to sum to the packets of older sessions that never
+left whole. The ``open_cell`` test sends bursts of small packets so that the open
+cell holds whole packets at the reset. ``make`` there runs both tests from zero and
+from random initial flops. The following table gives the results.
+
+=============  =============  =======  ================================================
+Test           Initial flops  Resets   Result
+=============  =============  =======  ================================================
+``discard``    zero, random   429      pass, 6,110 packets discarded, 348 sessions
+``open_cell``  zero, random   200      pass, 2,388 packets discarded, 201 sessions
+=============  =============  =======  ================================================

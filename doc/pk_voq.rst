@@ -277,7 +277,11 @@ session that the peer has restarted from being spent. Both counts are kept modul
 32, which exceeds the 16 reports that can be outstanding plus the flush reports in
 the credit stages, so several flushes of one VOQ can be on the way at once. Each
 burst and flush handed over is tagged, in a 16-entry queue, with its device's
-generation at that time, and its report takes the tag.
+generation at that time, and its report takes the tag. The same generation goes
+to pk_buf in ``burst.gen``. pk_buf and pk_seg keep their own count of each
+device's resets, so a burst that a reset overtakes pops nothing after the reset
+and its packets that have not left pk_seg are discarded (pk_buf document,
+section 5.2).
 
 A flush (``i_cmd.flush_valid``) is sent as a burst with ``flush`` set, after every burst
 already handed over. Its report returns the balance and sends the flow status

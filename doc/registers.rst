@@ -213,6 +213,10 @@ Offset   Name                         Event
 0x1040   ``SCHED_BURST``              dequeue burst started
 0x1044   ``SCHED_PARKED``             destination parked
 0x1050   ``SEG_CELL_SENT``            data cell built
+0x1054   ``SEG_PKT_DISCARDED``        packet discarded at segmentation because its
+                                      destination device was reset (peer reset at a
+                                      Sync ack, at a full sync or at a peer-loss
+                                      declaration) after it left the buffer
 0x1060   ``FTX_NO_ROUTE``             spray head cell with no usable link
 0x1070   ``REO_DROP_WINDOW``          cell out of window
 0x1074   ``REO_DROP_EPOCH``           cell with a stale epoch

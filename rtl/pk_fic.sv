@@ -310,6 +310,8 @@ module pk_fic
     .o_seg_valid         (seg_beat_valid),
     .i_seg_ready         (seg_beat_ready),
     .o_seg               (seg_beat),
+    .i_peer_reset_valid  (peer_reset_valid),
+    .i_peer_reset_dev    (peer_reset_dev),
     .o_stats             (buf_stats)
   );
 

@@ -245,6 +245,7 @@
 #define PK_CNT_SCHED_BURST            0x1040u
 #define PK_CNT_SCHED_PARKED           0x1044u
 #define PK_CNT_SEG_CELL_SENT          0x1050u
+#define PK_CNT_SEG_PKT_DISCARDED      0x1054u
 #define PK_CNT_FTX_NO_ROUTE           0x1060u
 #define PK_CNT_REO_DROP_WINDOW        0x1070u
 #define PK_CNT_REO_DROP_EPOCH         0x1074u

@@ -88,7 +88,7 @@ static const reg_desc_t reg_map[] = {
   {0x1020, 2,  ACC_RO_STATUS, 0xFFFFFFFFu, 0},             // BUF_*
   {0x1030, 4,  ACC_RO_STATUS, 0xFFFFFFFFu, 0},             // VOQ_*
   {0x1040, 2,  ACC_RO_STATUS, 0xFFFFFFFFu, 0},             // SCHED_BURST, SCHED_PARKED
-  {0x1050, 1,  ACC_RO_STATUS, 0xFFFFFFFFu, 0},             // SEG_CELL_SENT
+  {0x1050, 2,  ACC_RO_STATUS, 0xFFFFFFFFu, 0},             // SEG_CELL_SENT, SEG_PKT_DISCARDED
   {0x1060, 1,  ACC_RO_STATUS, 0xFFFFFFFFu, 0},             // FTX_NO_ROUTE
   {0x1070, 4,  ACC_RO_STATUS, 0xFFFFFFFFu, 0},             // REO_DROP_*, REO_PKT_RELEASED
   {0x1080, 8,  ACC_RO_STATUS, 0xFFFFFFFFu, 0},             // REO_LOSS_DROP0..7

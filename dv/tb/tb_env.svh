@@ -53,6 +53,7 @@ localparam int C_VOQ_STATUS_OFF      = 'h103C;
 localparam int C_SCHED_BURST         = 'h1040;
 localparam int C_SCHED_PARKED        = 'h1044;
 localparam int C_SEG_CELL_SENT       = 'h1050;
+localparam int C_SEG_PKT_DISCARDED   = 'h1054;
 localparam int C_FTX_NO_ROUTE        = 'h1060;
 localparam int C_REO_DROP_WINDOW     = 'h1070;
 localparam int C_REO_DROP_EPOCH      = 'h1074;
@@ -69,6 +70,7 @@ localparam int C_CTL_SETUP_REFUSED   = 'h10B8;
 localparam int C_CTL_SETUP_TIMEOUT   = 'h10BC;
 localparam int C_CTL_SYNC_DONE       = 'h10C0;
 localparam int C_CTL_NO_ROUTE        = 'h10C8;
+localparam int C_CTL_PEER_LOST       = 'h10CC;
 localparam int C_EGR_PKT_SENT        = 'h10D0;
 localparam int C_EGR_DROP_OVERFLOW   = 'h10D4;
 localparam int C_SCHED_SETTLED_BYTES = 'h10E4;
@@ -688,6 +690,7 @@ class tb_env;
     addrs.push_back(C_SCHED_BURST);
     addrs.push_back(C_SCHED_PARKED);
     addrs.push_back(C_SEG_CELL_SENT);
+    addrs.push_back(C_SEG_PKT_DISCARDED);
     addrs.push_back(C_FTX_NO_ROUTE);
     for (int a = C_REO_DROP_WINDOW; a <= C_REO_PKT_RELEASED; a += 4) addrs.push_back(a);
     for (int c = 0; c < 8; c++) addrs.push_back(C_REO_LOSS_DROP + 4 * c);
@@ -698,6 +701,8 @@ class tb_env;
     addrs.push_back(C_SCHED_SETTLED_BYTES);
     for (int a = C_CTL_CELL_SENT; a <= C_CTL_SYNC_DONE; a += 4) addrs.push_back(a);
     addrs.push_back(C_CTL_NO_ROUTE);
+    addrs.push_back(C_CTL_PEER_LOST);
+    for (int w = 0; w < 4; w++) addrs.push_back(R_PEER_SYNCED + 4 * w);
     addrs.push_back(C_EGR_PKT_SENT);
     addrs.push_back(C_EGR_DROP_OVERFLOW);
     for (int l = 0; l < TB_LINKS; l++) begin
@@ -763,6 +768,7 @@ class tb_env;
     report();
     fe.final_check();
     check_delivery();
+    check_seg_discards();
     check_devices();
     check_links();
 `ifdef TB_DUT
@@ -823,9 +829,13 @@ class tb_env;
       end
       admitted += cnt(d, C_ING_PKT_ACCEPTED) - cnt(d, C_BUF_PKT_FLUSHED) + extra_lo;
       admitted_more += extra_hi - extra_lo;
-      accounted += longint'(sb.delivered[d]) + loss_drops(d) + cnt(d, C_EGR_DROP_OVERFLOW);
+      // Packets discarded at segmentation were dequeued toward a peer that
+      // reset before they left, so they count where they were admitted
+      accounted += longint'(sb.delivered[d]) + loss_drops(d) + cnt(d, C_EGR_DROP_OVERFLOW) +
+                   cnt(d, C_SEG_PKT_DISCARDED);
       counted += cnt(d, C_ING_DROP_ADMISSION) + cnt(d, C_ING_DROP_NO_DESC) + cnt(d, C_ING_DROP_OVERSIZE) +
-                 cnt(d, C_BUF_PKT_FLUSHED) + loss_drops(d) + cnt(d, C_EGR_DROP_OVERFLOW);
+                 cnt(d, C_BUF_PKT_FLUSHED) + loss_drops(d) + cnt(d, C_EGR_DROP_OVERFLOW) +
+                 cnt(d, C_SEG_PKT_DISCARDED);
     end
     accounted -= sb.exposed_delivered;
     diff = admitted - accounted;
@@ -834,6 +844,51 @@ class tb_env;
                               diff, undelivered, counted, -sb.slack_lo, sb.slack_hi));
     tb_log::info($sformatf("delivery: %0d delivered, %0d undelivered, %0d counted drops, %0d seen on the fabric",
                            total_delivered(), undelivered, counted, sb.wire_matched));
+  endfunction
+
+  // Packets discarded at segmentation. Each peer reset at a device beyond
+  // the first Sync with each peer can discard at most the packets popped
+  // toward that peer and not yet wholly packed: 16 in the buffer's packet
+  // queue, the one being read, 8 beats read ahead, the segmenter's skid,
+  // input and packing stages, and 27 that end in its open cell. Before the
+  // first Sync with a peer no burst toward it has balance. A peer had its
+  // first Sync if it is synchronized at the end or was declared lost. Every
+  // discarded packet is one that never crossed the fabric whole.
+  localparam int SEG_DISCARD_PER_RESET = 16 + 1 + 8 + 3 + 27;
+
+  function int first_syncs(int d);
+    int n;
+    n = 0;
+    for (int e = 0; e < TB_DEVS; e++) begin
+      longint words;
+      if (e == d) continue;
+      words = cnt(d, R_PEER_SYNCED + 4 * (dev_id[e] / 32));
+      if (((words >> (dev_id[e] % 32)) & 1) != 0 || fe.declared[d][e] != 0) n++;
+    end
+    return n;
+  endfunction
+
+  function void check_seg_discards();
+    for (int d = 0; d < TB_DEVS; d++) begin
+      string  dev;
+      longint resets;
+      longint bound;
+      longint off_wire;
+      dev = $sformatf("device %0d", dev_id[d]);
+      resets = cnt(d, C_CTL_SYNC_DONE) - first_syncs(d);
+      if (resets < 0) resets = 0;
+      resets += cnt(d, C_CTL_PEER_LOST);
+      bound = SEG_DISCARD_PER_RESET * resets;
+      off_wire = 0;
+      foreach (sb.missed_off_wire[d][v]) off_wire += sb.missed_off_wire[d][v];
+      if (off_wire < bound) bound = off_wire;
+      if (cnt(d, C_SEG_PKT_DISCARDED) != 0)
+        tb_log::info($sformatf("%s: SEG_PKT_DISCARDED %0d after %0d peer resets, %0d packets never whole on the fabric",
+                               dev, cnt(d, C_SEG_PKT_DISCARDED), resets, off_wire));
+      if (cnt(d, C_SEG_PKT_DISCARDED) > bound)
+        tb_log::error($sformatf("%s SEG_PKT_DISCARDED is %0d, expected at most %0d (%0d peer resets beyond the first Syncs, %0d packets never whole on the fabric)",
+                                dev, cnt(d, C_SEG_PKT_DISCARDED), bound, resets, off_wire));
+    end
   endfunction
 
   function longint total_delivered();

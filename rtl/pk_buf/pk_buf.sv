@@ -42,6 +42,10 @@ module pk_buf
   input  logic      i_seg_ready,
   output seg_beat_t o_seg,
 
+  // Peer resets from pk_ctl
+  input logic             i_peer_reset_valid,
+  input logic [DEV_W-1:0] i_peer_reset_dev,
+
   output buf_stats_t o_stats
 );
 
@@ -175,6 +179,7 @@ module pk_buf
   logic                               pkt_burst_end;
   logic [      DEV_W-1:0]             pkt_dst_dev;
   logic [     PORT_W-1:0]             pkt_dst_port;
+  logic [  VOQ_GEN_W-1:0]             pkt_gen;
   logic                               pkt_release;
 
   // Reference counts
@@ -419,7 +424,10 @@ module pk_buf
     .o_pkt_burst_end    (pkt_burst_end),
     .o_pkt_dst_dev      (pkt_dst_dev),
     .o_pkt_dst_port     (pkt_dst_port),
-    .i_pkt_release      (pkt_release)
+    .o_pkt_gen          (pkt_gen),
+    .i_pkt_release      (pkt_release),
+    .i_peer_reset_valid (i_peer_reset_valid),
+    .i_peer_reset_dev   (i_peer_reset_dev)
   );
 
   pk_ram_1r1w #(
@@ -481,6 +489,7 @@ module pk_buf
     .i_pkt_burst_end         (pkt_burst_end),
     .i_pkt_dst_dev           (pkt_dst_dev),
     .i_pkt_dst_port          (pkt_dst_port),
+    .i_pkt_gen               (pkt_gen),
     .o_pkt_release           (pkt_release),
     .o_refs_rd_en            (refs_rd_en),
     .o_refs_rd_page          (refs_rd_page),

@@ -10,6 +10,7 @@ module pk_buf_deq
   localparam int unsigned VOQS        = BUILD.voqs,
   localparam int unsigned DESCS       = BUILD.descriptors,
   localparam int unsigned PAGES       = BUILD.buf_pages,
+  localparam int unsigned DEVICES     = BUILD.devices,
   localparam int unsigned VOQ_ADDR_W  = $clog2(VOQS),
   localparam int unsigned DESC_ADDR_W = $clog2(DESCS),
   localparam int unsigned PAGE_ADDR_W = $clog2(PAGES),
@@ -70,7 +71,12 @@ module pk_buf_deq
   output logic                o_pkt_burst_end,
   output logic [   DEV_W-1:0] o_pkt_dst_dev,
   output logic [  PORT_W-1:0] o_pkt_dst_port,
-  input  logic                i_pkt_release
+  output logic [VOQ_GEN_W-1:0] o_pkt_gen,
+  input  logic                i_pkt_release,
+
+  // Peer resets
+  input logic             i_peer_reset_valid,
+  input logic [DEV_W-1:0] i_peer_reset_dev
 );
 
   // Bursts accepted ahead of the active one. Four cover the path from the
@@ -79,6 +85,7 @@ module pk_buf_deq
   localparam int unsigned NEXT_W     = $clog2(NEXT_DEPTH + 1);
   localparam int unsigned PQ_W       = $clog2(PQ_DEPTH + 1);
   localparam int unsigned RPT_PKTS_W = 16;
+  localparam int unsigned DEV_AW     = $clog2(DEVICES);
 
   // ---------------------------------------------------------------------------
   // Local types
@@ -123,6 +130,8 @@ module pk_buf_deq
     logic                  flush;
     logic [DEV_W-1:0]      dst_dev;
     logic [PORT_W-1:0]     dst_port;
+    logic [VOQ_GEN_W-1:0]  gen;
+    logic                  stale;     // destination reset since the burst started
   } info_t;
 
   // Every write to view state in one cycle
@@ -163,6 +172,7 @@ module pk_buf_deq
     logic                  flush;
     logic [DEV_W-1:0]      dst_dev;
     logic [PORT_W-1:0]     dst_port;
+    logic [VOQ_GEN_W-1:0]  gen;
   } op_t;
 
   // ---------------------------------------------------------------------------
@@ -273,6 +283,37 @@ module pk_buf_deq
   end
 
   // ---------------------------------------------------------------------------
+  // Peer generations
+  // ---------------------------------------------------------------------------
+
+  // The same count as pk_voq's, so a burst's tag equals its device's
+  // generation here until the device's next reset
+  logic                              peer_reset;
+  logic [DEVICES-1:0][VOQ_GEN_W-1:0] gen_r;
+
+  assign peer_reset = i_peer_reset_valid && ({1'b0, i_peer_reset_dev} < (DEV_W + 1)'(DEVICES));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      gen_r <= '0;
+    end else if (peer_reset) begin
+      gen_r[i_peer_reset_dev[DEV_AW-1:0]] <= gen_r[i_peer_reset_dev[DEV_AW-1:0]] + 1'b1;
+    end
+  end
+
+  // A burst of a device reset in this cycle pops nothing from the next one.
+  // Flushes pop on, since their packets produce no beats.
+  function automatic info_t mark_reset(info_t info);
+    info_t result;
+    result = info;
+    if (peer_reset && !info.flush
+        && (info.dst_dev[DEV_AW-1:0] == i_peer_reset_dev[DEV_AW-1:0])) begin
+      result.stale = 1'b1;
+    end
+    return result;
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Burst accept and view fetch
   // ---------------------------------------------------------------------------
 
@@ -300,6 +341,8 @@ module pk_buf_deq
     accept_info.flush = i_burst.flush;
     accept_info.dst_dev = i_burst.dst_dev;
     accept_info.dst_port = i_burst.dst_port;
+    accept_info.gen = i_burst.gen;
+    accept_info.stale = 1'b0;
 
     stored_view.deq = i_view_deq_rd_data;
     stored_view.head[0] = head_t'(i_view_head_rd_data[0]);
@@ -321,12 +364,23 @@ module pk_buf_deq
     end
   end
 
+  // The tag is checked once, one cycle after the accept, when the
+  // generations hold every reset up to the accept. Later resets mark it.
+  info_t bl1_checked;
+
+  always_comb begin
+    bl1_checked = mark_reset(bl1_info_r);
+    if (!bl1_info_r.flush && (bl1_info_r.gen != gen_r[bl1_info_r.dst_dev[DEV_AW-1:0]])) begin
+      bl1_checked.stale = 1'b1;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     bl1_info_r <= accept_info;
     bl1_held_r <= hold_events(
         hold_events('0, accept_info.voq, late_events), accept_info.voq, events
     );
-    bl2_info_r <= bl1_info_r;
+    bl2_info_r <= bl1_checked;
     bl2_held_r <= hold_events(bl1_held_r, bl1_info_r.voq, events);
   end
 
@@ -355,7 +409,7 @@ module pk_buf_deq
       if (load) begin
         if (slot + 1 < NEXT_DEPTH) begin
           slot_valid_nxt[slot] = slot_valid_r[slot+1];
-          slot_info_nxt[slot]  = slot_info_r[slot+1];
+          slot_info_nxt[slot]  = mark_reset(slot_info_r[slot+1]);
           slot_view_nxt[slot]  = slot_view_upd[slot+1];
         end else begin
           slot_valid_nxt[slot] = 1'b0;
@@ -364,7 +418,7 @@ module pk_buf_deq
         end
       end else begin
         slot_valid_nxt[slot] = slot_valid_r[slot];
-        slot_info_nxt[slot]  = slot_info_r[slot];
+        slot_info_nxt[slot]  = mark_reset(slot_info_r[slot]);
         slot_view_nxt[slot]  = slot_view_upd[slot];
       end
     end
@@ -374,7 +428,7 @@ module pk_buf_deq
       for (int unsigned slot = 0; slot < NEXT_DEPTH; slot++) begin
         if (insert_index == NEXT_W'(slot)) begin
           slot_valid_nxt[slot] = 1'b1;
-          slot_info_nxt[slot]  = bl2_info_r;
+          slot_info_nxt[slot]  = mark_reset(bl2_info_r);
           slot_view_nxt[slot]  = fetched_view;
         end
       end
@@ -443,7 +497,7 @@ module pk_buf_deq
     bal_after_held = act_info_r.bal_m1 - $signed((BAL_W + 1)'(held_link.cost));
     bal_after      = ret_hit[sub] ? bal_after_ret : bal_after_held;
 
-    balance_ok     = act_info_r.flush || !act_info_r.bal_m1[BAL_W];
+    balance_ok     = !act_info_r.stale && (act_info_r.flush || !act_info_r.bal_m1[BAL_W]);
     pop            = active_r && exists && balance_ok && (pq_slots_r != '0);
 
     list_hit       = i_list_wr_valid && (i_list_wr_voq == act_info_r.voq);
@@ -494,10 +548,10 @@ module pk_buf_deq
 
   always_ff @(posedge i_clk) begin
     if (load) begin
-      act_info_r <= slot_info_r[0];
+      act_info_r <= mark_reset(slot_info_r[0]);
       act_view_r <= carry ? view_upd : slot_view_upd[0];
     end else begin
-      act_info_r <= info_upd;
+      act_info_r <= mark_reset(info_upd);
       act_view_r <= view_upd;
     end
   end
@@ -525,6 +579,7 @@ module pk_buf_deq
     a_op.flush          = act_info_r.flush;
     a_op.dst_dev        = act_info_r.dst_dev;
     a_op.dst_port       = act_info_r.dst_port;
+    a_op.gen            = act_info_r.gen;
   end
 
   // The link of element m + 2 is in the table read of stage A if it was
@@ -599,6 +654,7 @@ module pk_buf_deq
   assign o_pkt_burst_end = c_r.finish;
   assign o_pkt_dst_dev   = c_r.dst_dev;
   assign o_pkt_dst_port  = c_r.dst_port;
+  assign o_pkt_gen       = c_r.gen;
 
   // ---------------------------------------------------------------------------
   // Burst reports
@@ -732,6 +788,11 @@ module pk_buf_deq
     (int'(pq_slots_r) <= int'(PQ_DEPTH)) && (slot_count_r <= NEXT_W'(NEXT_DEPTH)) &&
     (slot_count_r <= pending_r))
   else $error("pk_buf_deq: queue accounting out of range");
+
+  a_pop_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (pop && !act_info_r.flush) |-> (act_info_r.gen == gen_r[act_info_r.dst_dev[DEV_AW-1:0]]))
+  else $error("pk_buf_deq: VOQ %0d popped for a device reset since its burst started", act_info_r.voq);
 
   a_burst_voq_in_build :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -24,6 +24,7 @@ module pk_buf_rd
   input  logic                i_pkt_burst_end,
   input  logic [   DEV_W-1:0] i_pkt_dst_dev,
   input  logic [  PORT_W-1:0] i_pkt_dst_port,
+  input  logic [VOQ_GEN_W-1:0] i_pkt_gen,
   output logic                o_pkt_release,
 
   // Reference count tables
@@ -100,6 +101,7 @@ module pk_buf_rd
     logic                 burst_end;
     logic [DEV_W-1:0]     dst_dev;
     logic [PORT_W-1:0]    dst_port;
+    logic [VOQ_GEN_W-1:0] gen;
     logic                 taken_held;
     logic [MC_REFS_W-1:0] taken;
   } ref_op_t;
@@ -118,6 +120,7 @@ module pk_buf_rd
     logic                   burst_end;
     logic [DEV_W-1:0]       dst_dev;
     logic [PORT_W-1:0]      dst_port;
+    logic [VOQ_GEN_W-1:0]   gen;
   } entry_t;
 
   typedef struct packed {
@@ -139,6 +142,7 @@ module pk_buf_rd
     logic [PORT_W-1:0]     src_port;
     logic [LEN_W-1:0]      length;
     logic                  mc;
+    logic [VOQ_GEN_W-1:0]  gen;
   } meta_t;
 
   localparam int unsigned ENTRY_W = $bits(entry_t);
@@ -174,6 +178,7 @@ module pk_buf_rd
     r0_op.burst_end = i_pkt_burst_end;
     r0_op.dst_dev   = i_pkt_dst_dev;
     r0_op.dst_port  = i_pkt_dst_port;
+    r0_op.gen       = i_pkt_gen;
     if (r3_count_write && (o_taken_wr_page == r0_op.record.first_page)) begin
       r0_op.taken_held = 1'b1;
       r0_op.taken      = r3_r.taken;
@@ -219,6 +224,7 @@ module pk_buf_rd
     r3_nxt.entry.burst_end  = r2_r.burst_end;
     r3_nxt.entry.dst_dev    = r2_r.dst_dev;
     r3_nxt.entry.dst_port   = r2_r.dst_port;
+    r3_nxt.entry.gen        = r2_r.gen;
     r3_nxt.taken_write      = r2_r.record.mc;
     r3_nxt.taken            = last_reader ? '0 : taken_next;
     r3_nxt.page_rel.mc      = r2_r.record.mc;
@@ -474,6 +480,7 @@ module pk_buf_rd
     issue_meta.src_port  = cur_r.src_port;
     issue_meta.length    = cur_r.length;
     issue_meta.mc        = cur_r.mc;
+    issue_meta.gen       = cur_r.gen;
   end
 
   // The beat's metadata follows its read at the fixed read delay
@@ -530,6 +537,7 @@ module pk_buf_rd
     o_seg.src_port  = out_meta.src_port;
     o_seg.length    = out_meta.length;
     o_seg.mc        = out_meta.mc;
+    o_seg.gen       = out_meta.gen;
   end
 
   // ---------------------------------------------------------------------------

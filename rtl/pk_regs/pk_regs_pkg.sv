@@ -138,6 +138,7 @@ package pk_regs_pkg;
   localparam reg_addr_t CNT_SCHED_BURST           = 16'h1040;
   localparam reg_addr_t CNT_SCHED_PARKED          = 16'h1044;
   localparam reg_addr_t CNT_SEG_CELL_SENT         = 16'h1050;
+  localparam reg_addr_t CNT_SEG_PKT_DISCARDED     = 16'h1054;
   localparam reg_addr_t CNT_FTX_NO_ROUTE          = 16'h1060;
   localparam reg_addr_t CNT_REO_DROP_WINDOW       = 16'h1070;
   localparam reg_addr_t CNT_REO_DROP_EPOCH        = 16'h1074;

@@ -52,7 +52,7 @@ module pk_regs_stats
                    || is_word(word_index, CNT_BUF_PKT_DEQUEUED, 2)
                    || is_word(word_index, CNT_VOQ_CREDIT_IN, 4)
                    || is_word(word_index, CNT_SCHED_BURST, 2)
-                   || is_word(word_index, CNT_SEG_CELL_SENT, 1)
+                   || is_word(word_index, CNT_SEG_CELL_SENT, 2)
                    || is_word(word_index, CNT_FTX_NO_ROUTE, 1)
                    || is_word(word_index, CNT_REO_DROP_WINDOW, 4)
                    || is_word(word_index, CNT_REO_LOSS_DROP, CLASSES)
@@ -78,10 +78,11 @@ module pk_regs_stats
 
   // Every field is a single-cycle pulse, so each counter sees at most one
   // event per cycle and events on different counters never collide. The
-  // settled-bytes counter is the one that adds an amount.
+  // settled-bytes and discarded-packet counters add an amount.
   logic [CNT_WORDS-1:0] events;
   logic [CNT_WORDS-1:0] events_r;
   logic [31:0]          settled_bytes_r;
+  logic [31:0]          seg_discarded_r;
 
   always_comb begin
     events = '0;
@@ -101,6 +102,7 @@ module pk_regs_stats
     events[cnt_word(CNT_SCHED_BURST)]           = i_ing_sched_stats.burst_started;
     events[cnt_word(CNT_SCHED_PARKED)]          = i_ing_sched_stats.dest_parked;
     events[cnt_word(CNT_SEG_CELL_SENT)]         = i_seg_stats.cell_sent;
+    events[cnt_word(CNT_SEG_PKT_DISCARDED)]     = i_seg_stats.pkt_discarded != '0;
     events[cnt_word(CNT_FTX_NO_ROUTE)]          = i_ftx_stats.no_route_discard;
     events[cnt_word(CNT_REO_DROP_WINDOW)]       = i_reo_stats.drop_window;
     events[cnt_word(CNT_REO_DROP_EPOCH)]        = i_reo_stats.drop_epoch;
@@ -142,9 +144,11 @@ module pk_regs_stats
     if (!i_rst_n) begin
       events_r        <= '0;
       settled_bytes_r <= '0;
+      seg_discarded_r <= '0;
     end else begin
       events_r        <= events;
       settled_bytes_r <= 32'(i_egr_sched_stats.settled_bytes);
+      seg_discarded_r <= 32'(i_seg_stats.pkt_discarded);
     end
   end
 
@@ -163,6 +167,8 @@ module pk_regs_stats
       for (int unsigned w = 0; w < CNT_WORDS; w++) begin
         if (w == cnt_word(CNT_SCHED_SETTLED_BYTES)) begin
           count_r[w] <= count_r[w] + settled_bytes_r;
+        end else if (w == cnt_word(CNT_SEG_PKT_DISCARDED)) begin
+          count_r[w] <= count_r[w] + seg_discarded_r;
         end else if (events_r[w]) begin
           count_r[w] <= count_r[w] + 32'd1;
         end

@@ -51,6 +51,7 @@ module pk_seg
   localparam int unsigned PAYLOAD_W   = 8 * CELL_MAX_PAYLOAD;
   localparam int unsigned CELL_PAD_W  = CELL_W - WORD_W - PAYLOAD_W;
   localparam int unsigned WORD_SHIFT  = $clog2(WORD_BYTES);
+  localparam int unsigned ENDS_W      = SEG_DISCARD_W;
 
   typedef struct packed {
     logic [SEQ_W-1:0]       seq;
@@ -73,6 +74,7 @@ module pk_seg
     logic [FILL_W-1:0]    fill;
     logic                 emit;
     logic                 emit_full;
+    logic                 clear;        // empty the open cell
     cell_hdr_t            hdr;
   } job_t;
 
@@ -125,8 +127,14 @@ module pk_seg
 
   logic       close_pending_r;
   cell_hdr_t  close_hdr_r;
+  logic       abandon_pending_r;
 
+  logic       s0_stale_r;
+  logic       p1_stale_r;
+
+  logic       p1_take;
   logic       p1_commit;
+  logic       p1_drop;
   logic       p1_free;
   logic       s0_to_p1;
   logic       s0_free;
@@ -140,8 +148,10 @@ module pk_seg
   seg_beat_t  skid_beat_r;
 
   assign advance        = !out_valid_r || i_cell_ready;
-  assign p1_commit      = advance && p1_valid_r && !close_pending_r;
-  assign p1_free        = !p1_valid_r || p1_commit;
+  assign p1_take        = advance && p1_valid_r && !close_pending_r && !abandon_pending_r;
+  assign p1_commit      = p1_take && !p1_stale_r;
+  assign p1_drop        = p1_take && p1_stale_r;
+  assign p1_free        = !p1_valid_r || p1_take;
   assign s0_to_p1       = advance && s0_valid_r && p1_free;
   assign s0_free        = !s0_valid_r || s0_to_p1;
 
@@ -169,6 +179,37 @@ module pk_seg
   end
 
   assign o_beat_ready = in_ready_r;
+
+  // ---------------------------------------------------------------------------
+  // Peer generations and epochs
+  // ---------------------------------------------------------------------------
+
+  // The generation of each device counts its resets as pk_voq and pk_buf
+  // do, so a beat whose tag differs was dequeued before the last reset of
+  // its device. The epochs are taken one cycle late, together with the
+  // generations: a beat committed in the cycle of the reset still belongs
+  // to the old session, and gets its old epoch and context numbers.
+  logic                              peer_reset;
+  logic [DEVICES-1:0][VOQ_GEN_W-1:0] gen_r;
+  logic [DEVICES-1:0][  EPOCH_W-1:0] tx_epoch_r;
+
+  assign peer_reset = i_peer_reset_valid && ({1'b0, i_peer_reset_dev} < (DEV_W + 1)'(DEVICES));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      gen_r      <= '0;
+      tx_epoch_r <= '0;
+    end else begin
+      tx_epoch_r <= i_tx_epoch;
+      if (peer_reset) begin
+        gen_r[i_peer_reset_dev[DEV_IDX_W-1:0]] <= gen_r[i_peer_reset_dev[DEV_IDX_W-1:0]] + 1'b1;
+      end
+    end
+  end
+
+  function automatic logic reset_hits(logic [DEV_IDX_W-1:0] dev);
+    return peer_reset && (dev == i_peer_reset_dev[DEV_IDX_W-1:0]);
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Context state table
@@ -235,10 +276,33 @@ module pk_seg
       if (s0_to_p1) begin
         p1_valid_r    <= 1'b1;
         p1_state_ok_r <= s0_state_ok_r || rd_to_s0;
-      end else if (p1_commit) begin
+      end else if (p1_take) begin
         p1_valid_r <= 1'b0;
       end else if (rd_to_p1) begin
         p1_state_ok_r <= 1'b1;
+      end
+    end
+  end
+
+  // Stale beats: the tag is compared as the beat enters S0, and a reset of
+  // its device while it waits marks it. A stale beat is dropped from P1
+  // without being packed.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s0_stale_r <= 1'b0;
+      p1_stale_r <= 1'b0;
+    end else begin
+      if (s0_enter) begin
+        s0_stale_r <= (s0_in.gen != gen_r[s0_in.dst_dev[DEV_IDX_W-1:0]])
+                      || reset_hits(s0_in.dst_dev[DEV_IDX_W-1:0]);
+      end else if (reset_hits(s0_beat_r.dst_dev[DEV_IDX_W-1:0])) begin
+        s0_stale_r <= 1'b1;
+      end
+
+      if (s0_to_p1) begin
+        p1_stale_r <= s0_stale_r || reset_hits(s0_beat_r.dst_dev[DEV_IDX_W-1:0]);
+      end else if (reset_hits(p1_beat_r.dst_dev[DEV_IDX_W-1:0])) begin
+        p1_stale_r <= 1'b1;
       end
     end
   end
@@ -340,7 +404,7 @@ module pk_seg
   assign next_same   = s0_valid_r && context_of(s0_beat_r.dst_dev, s0_beat_r.tc) == p1_ctx;
   assign close       = p1_beat_r.burst_end && !next_same;
   assign close_cell  = close && remain != '0;
-  assign epoch       = i_tx_epoch[p1_beat_r.dst_dev[DEV_IDX_W-1:0]];
+  assign epoch       = tx_epoch_r[p1_beat_r.dst_dev[DEV_IDX_W-1:0]];
 
   // A header always starts in the open cell, because the fill is below a
   // full payload when a chunk is placed
@@ -409,6 +473,39 @@ module pk_seg
     end
   end
 
+  // A reset of the device whose cell is open leaves old-session bytes in
+  // it. The cell is emptied without being sent, because closing it now
+  // would give it the new session's epoch and numbers.
+  logic                    abandon;
+  logic                    abandon_new;
+  logic [  CTX_IDX_W-1:0]  open_ctx_nxt;
+  logic [     FILL_W-1:0]  fill_nxt;
+  logic [     ENDS_W-1:0]  open_ends_r;
+  logic [     ENDS_W-1:0]  open_ends_nxt;
+
+  assign abandon = advance && abandon_pending_r;
+
+  always_comb begin
+    open_ctx_nxt  = open_ctx_r;
+    fill_nxt      = fill_r;
+    open_ends_nxt = open_ends_r;
+    if (p1_commit) begin
+      open_ctx_nxt = p1_ctx;
+      fill_nxt     = close ? '0 : remain;
+      if (close) begin
+        open_ends_nxt = '0;
+      end else if (full) begin
+        open_ends_nxt = ENDS_W'(p1_beat_r.eop && (remain != '0));
+      end else begin
+        open_ends_nxt = open_ends_r + ENDS_W'(p1_beat_r.eop);
+      end
+    end else if (abandon) begin
+      fill_nxt      = '0;
+      open_ends_nxt = '0;
+    end
+    abandon_new = reset_hits(open_ctx_nxt[CTX_IDX_W-1:TC_W]) && (fill_nxt != '0);
+  end
+
   // Open cell
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -417,17 +514,24 @@ module pk_seg
       open_first_r       <= '0;
       open_first_index_r <= '0;
       open_ctx_r         <= '0;
+      open_ends_r        <= '0;
       close_pending_r    <= 1'b0;
+      abandon_pending_r  <= 1'b0;
       recent_r[0]        <= '0;
       recent_r[1]        <= '0;
     end else begin
-      recent_r <= recent_nxt;
+      recent_r          <= recent_nxt;
+      open_ctx_r        <= open_ctx_nxt;
+      fill_r            <= fill_nxt;
+      open_ends_r       <= open_ends_nxt;
+      abandon_pending_r <= (abandon_pending_r && !advance) || abandon_new;
       if (advance && close_pending_r) begin
         close_pending_r <= 1'b0;
       end
+      if (abandon) begin
+        open_has_first_r <= 1'b0;
+      end
       if (p1_commit) begin
-        open_ctx_r      <= p1_ctx;
-        fill_r          <= close ? '0 : remain;
         close_pending_r <= full && close_cell;
         if (full || close) begin
           open_has_first_r <= 1'b0;
@@ -437,6 +541,29 @@ module pk_seg
           open_first_index_r <= p1_state.index;
         end
       end
+    end
+  end
+
+  // Discarded packets: a packet counts at its first dropped beat, and the
+  // packets that end in an emptied cell count when it is emptied. The beats
+  // of a packet arrive together and its tag only ages, so once one beat is
+  // dropped every later beat of the packet is dropped too.
+  logic                cut_r;
+  logic [ENDS_W-1:0]   discarded;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cut_r <= 1'b0;
+    end else if (p1_drop) begin
+      cut_r <= !p1_beat_r.eop;
+    end
+  end
+
+  always_comb begin
+    if (abandon) begin
+      discarded = open_ends_r;
+    end else begin
+      discarded = ENDS_W'(p1_drop && !cut_r);
     end
   end
 
@@ -485,6 +612,10 @@ module pk_seg
         p2_r.valid <= 1'b1;
         p2_r.emit  <= 1'b1;
         p2_r.hdr   <= close_hdr_r;
+      end else if (abandon_pending_r) begin
+        p2_r       <= '0;
+        p2_r.valid <= 1'b1;
+        p2_r.clear <= 1'b1;
       end else if (p1_commit) begin
         p2_r <= job;
       end else begin
@@ -511,7 +642,9 @@ module pk_seg
     end else if (advance) begin
       out_valid_r <= p2_r.valid && p2_r.emit;
       if (p2_r.valid) begin
-        if (!p2_r.emit) begin
+        if (p2_r.clear) begin
+          open_buf_r <= '0;
+        end else if (!p2_r.emit) begin
           open_buf_r <= merged;
         end else if (p2_r.emit_full) begin
           open_buf_r <= spill;
@@ -543,7 +676,8 @@ module pk_seg
     if (!i_rst_n) begin
       stats_r <= '0;
     end else begin
-      stats_r.cell_sent <= out_valid_r && i_cell_ready;
+      stats_r.cell_sent     <= out_valid_r && i_cell_ready;
+      stats_r.pkt_discarded <= discarded;
     end
   end
 
@@ -599,6 +733,21 @@ module pk_seg
   a_skid_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_take |-> !skid_valid_r)
   else $error("pk_seg: beat taken with the skid register full");
+
+  a_close_or_abandon :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(close_pending_r && abandon_pending_r))
+  else $error("pk_seg: cell close and abandon pending together");
+
+  a_commit_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    p1_commit |-> p1_beat_r.gen == gen_r[p1_beat_r.dst_dev[DEV_IDX_W-1:0]])
+  else $error("pk_seg: beat of an old generation packed");
+
+  // A one-byte tail spilled from the last cell, then packets of one byte
+  a_open_ends :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    32'(open_ends_r) <= 1 + (CELL_MAX_PAYLOAD - 1) / (PKT_HDR_BYTES + MIN_PKT_BYTES))
+  else $error("pk_seg: more packet ends than fit an open cell");
 
   a_no_wrap_open :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) p2_r.valid && !p2_r.emit_full |-> spill == '0)

@@ -113,6 +113,9 @@ package pk_pkg;
   localparam int unsigned OCC_W        = 21;
   localparam int unsigned APB_ADDR_W   = 16;
 
+  // Session generation of a peer device, advanced at each of its resets
+  localparam int unsigned VOQ_GEN_W    = 3;
+
   // ---------------------------------------------------------------------------
   // Datapath and format sizes
   // ---------------------------------------------------------------------------
@@ -343,6 +346,7 @@ package pk_pkg;
     logic [DEV_W-1:0]       dst_dev;
     logic [PORT_W-1:0]      dst_port;
     logic                   flush;
+    logic [VOQ_GEN_W-1:0]   gen;            // destination's generation at burst start
   } burst_t;
 
   // pk_buf to pk_voq, what a burst or flush took
@@ -377,6 +381,7 @@ package pk_pkg;
     logic [PORT_W-1:0]      src_port;
     logic [LEN_W-1:0]       length;
     logic                   mc;
+    logic [VOQ_GEN_W-1:0]   gen;            // tag of the packet's burst
   } seg_beat_t;
 
   // ---------------------------------------------------------------------------
@@ -613,9 +618,6 @@ package pk_pkg;
     VOQ_OP_PASS   = 3'd7
   } voq_op_e;
 
-  // Session generation of a peer device, advanced at each of its resets
-  localparam int unsigned VOQ_GEN_W = 3;
-
   typedef struct packed {
     voq_op_e                 kind;
     logic [VOQ_W-1:0]        voq;
@@ -633,8 +635,11 @@ package pk_pkg;
   } ing_sched_stats_t;
 
   // Section pk_seg
+  localparam int unsigned SEG_DISCARD_W = 5;
+
   typedef struct packed {
-    logic                    cell_sent;
+    logic                     cell_sent;
+    logic [SEG_DISCARD_W-1:0] pkt_discarded;  // packets discarded in this cycle
   } seg_stats_t;
 
   // Section pk_ftx

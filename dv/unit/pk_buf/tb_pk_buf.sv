@@ -56,6 +56,10 @@ module tb_pk_buf #(
     bit      end_expected;
     bit      end_seen_known;
     bit      end_seen;
+    bit      gen_expected_known;
+    int      gen_expected;
+    bit      gen_seen_known;
+    int      gen_seen;
   endclass
 
   // One burst handed to the engine
@@ -63,6 +67,8 @@ module tb_pk_buf #(
     int voq;
     int balance;
     bit flush;
+    int gen;
+    int accept_cycle;
   endclass
 
   // ---------------------------------------------------------------------------
@@ -92,6 +98,8 @@ module tb_pk_buf #(
   logic                    seg_valid;
   logic                    seg_ready;
   seg_beat_t               seg;
+  logic                    peer_reset_valid;
+  logic         [DEV_W-1:0] peer_reset_dev;
   buf_stats_t              stats;
 
   pk_buf #(
@@ -120,6 +128,8 @@ module tb_pk_buf #(
     .o_seg_valid     (seg_valid),
     .i_seg_ready     (seg_ready),
     .o_seg           (seg),
+    .i_peer_reset_valid(peer_reset_valid),
+    .i_peer_reset_dev  (peer_reset_dev),
     .o_stats         (stats)
   );
 
@@ -150,6 +160,17 @@ module tb_pk_buf #(
   int      next_packet_id;
 
   bit      reset_request;
+
+  // Peer resets: the generation of each device and the cycle of each of its
+  // resets, the reset with index g ending generation g
+  int      gen_model         [MAX_DEVICES];
+  int      pulse_cycles      [MAX_DEVICES] [$];
+  int      pulse_pct;
+  int      pulse_devices;
+  int      pulse_request;
+  int      pulses_sent;
+  int      stale_bursts;
+  int      cut_bursts;
 
   // Handshakes completing at the coming edge
   bit      wr_taken;
@@ -236,6 +257,10 @@ module tb_pk_buf #(
     return (int'(beat.dst_dev) * 32 + int'(beat.dst_port)) * CLASSES + int'(beat.tc);
   endfunction
 
+  function automatic int voq_dev(int voq);
+    return voq / (32 * CLASSES);
+  endfunction
+
   function automatic int backlog(int voq);
     return lists[voq].size() - claim_index[voq];
   endfunction
@@ -268,6 +293,12 @@ module tb_pk_buf #(
     stats_dequeued = 0;
     stats_flushed  = 0;
     descs_flushed  = 0;
+    for (int dev = 0; dev < MAX_DEVICES; dev++) begin
+      gen_model[dev] = 0;
+      pulse_cycles[dev].delete();
+    end
+    peer_reset_valid = 1'b0;
+    pulse_request    = -1;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -334,6 +365,19 @@ module tb_pk_buf #(
     end
   endfunction
 
+  function automatic void check_gen(entry_c entry);
+    if (entry.gen_expected_known && entry.gen_seen_known &&
+        (entry.gen_expected % (1 << VOQ_GEN_W) != entry.gen_seen)) begin
+      fail($sformatf(
+           "packet %0d on VOQ %0d: generation %0d, its burst had %0d",
+           entry.pkt.id,
+           entry.voq,
+           entry.gen_seen,
+           entry.gen_expected % (1 << VOQ_GEN_W)
+           ));
+    end
+  endfunction
+
   function automatic void check_beat(seg_beat_t beat);
     int      voq;
     packet_c pkt;
@@ -391,6 +435,12 @@ module tb_pk_buf #(
     if (!beat.eop && beat.burst_end) begin
       fail($sformatf("packet %0d: burst end before its last beat", pkt.id));
     end
+    if (out_entry.gen_seen_known && int'(beat.gen) != out_entry.gen_seen) begin
+      fail($sformatf("packet %0d: generation changed inside the packet", pkt.id));
+    end
+    out_entry.gen_seen_known = 1'b1;
+    out_entry.gen_seen       = int'(beat.gen);
+    check_gen(out_entry);
     out_beat_index++;
     beats_seen++;
     if (beat.eop) begin
@@ -414,6 +464,8 @@ module tb_pk_buf #(
     int     cost;
     int     count;
     entry_c entry;
+    int     ended;
+    bit     cut;
     if (bursts_sent.size() == 0) begin
       fail("report without a burst");
       return;
@@ -435,6 +487,24 @@ module tb_pk_buf #(
       fail($sformatf("VOQ %0d burst took %0d packets of %0d", voq, count, backlog(voq)));
       return;
     end
+    // A reset of the burst's device before its acceptance leaves it empty.
+    // One after the acceptance stops it, so it takes nothing enqueued since.
+    ended = 0;
+    cut   = 1'b0;
+    if (!sent.flush && pulse_cycles[voq_dev(voq)].size() > sent.gen) begin
+      ended = pulse_cycles[voq_dev(voq)][sent.gen];
+      cut   = 1'b1;
+      if (ended <= sent.accept_cycle) begin
+        stale_bursts++;
+        if (count != 0) begin
+          fail($sformatf(
+               "VOQ %0d burst of generation %0d took %0d packets, its device reset at cycle %0d before acceptance at %0d",
+               voq, sent.gen, count, ended, sent.accept_cycle));
+        end
+      end else begin
+        cut_bursts++;
+      end
+    end
     balance = sent.balance;
     bytes   = 0;
     cost    = 0;
@@ -443,9 +513,21 @@ module tb_pk_buf #(
       if (!sent.flush && balance <= 0) begin
         fail($sformatf("VOQ %0d burst went on with balance %0d", voq, balance));
       end
+      if (cut && entry.enq_cycle >= ended) begin
+        fail($sformatf(
+             "VOQ %0d burst of generation %0d took packet %0d enqueued at cycle %0d, after its device reset at %0d",
+             voq, sent.gen, entry.pkt.id, entry.enq_cycle, ended));
+      end
+      if (!sent.flush) begin
+        entry.gen_expected_known = 1'b1;
+        entry.gen_expected       = sent.gen;
+        check_gen(entry);
+      end
       entry.claimed            = 1'b1;
       entry.flushed            = sent.flush;
-      entry.end_expected_known = !sent.flush;
+      // A burst stopped by a reset ends without a burst end on its last
+      // packet, unless its balance ran out at that packet
+      entry.end_expected_known = !sent.flush && !(cut && index == count - 1);
       entry.end_expected       = (index == count - 1);
       if (sent.flush && entry.delivered) begin
         fail($sformatf("packet %0d flushed after delivery", entry.pkt.id));
@@ -466,7 +548,7 @@ module tb_pk_buf #(
            cost
            ));
     end
-    if (!report.empty && !sent.flush && balance > 0) begin
+    if (!report.empty && !sent.flush && balance > 0 && !cut) begin
       fail($sformatf("VOQ %0d burst stopped with balance %0d and packets left", voq, balance));
     end
     if (report.empty && (sent.flush || balance > 0) && claim_index[voq] < lists[voq].size() &&
@@ -527,6 +609,20 @@ module tb_pk_buf #(
     cycle++;
     rst_n = !reset_request;
     #1;
+
+    // Peer resets, one cycle each
+    peer_reset_valid = 1'b0;
+    if (pulse_request < 0 && pulse_pct > 0 && chance(pulse_pct)) begin
+      pulse_request = $urandom_range(pulse_devices - 1);
+    end
+    if (pulse_request >= 0 && rst_n) begin
+      peer_reset_valid = 1'b1;
+      peer_reset_dev   = DEV_W'(pulse_request);
+      pulse_cycles[pulse_request].push_back(cycle);
+      gen_model[pulse_request]++;
+      pulses_sent++;
+      pulse_request = -1;
+    end
 
     // Handshakes of the last edge end their valids
     if (desc_taken) begin
@@ -646,6 +742,8 @@ module tb_pk_buf #(
       burst.dst_dev  = DEV_W'(next.voq / (32 * CLASSES));
       burst.dst_port = PORT_W'((next.voq / CLASSES) % 32);
       burst.flush    = next.flush;
+      next.gen       = gen_model[voq_dev(next.voq)];
+      burst.gen      = VOQ_GEN_W'(next.gen);
       burst_valid    = 1'b1;
     end else if (!burst_valid && gen_bursts && !chance(burst_gap_pct)) begin
       burst_c next;
@@ -668,6 +766,8 @@ module tb_pk_buf #(
       burst.dst_dev  = DEV_W'(next.voq / (32 * CLASSES));
       burst.dst_port = PORT_W'((next.voq / CLASSES) % 32);
       burst.flush    = next.flush;
+      next.gen       = gen_model[voq_dev(next.voq)];
+      burst.gen      = VOQ_GEN_W'(next.gen);
       burst_valid    = 1'b1;
     end
 
@@ -698,6 +798,7 @@ module tb_pk_buf #(
       progress_cycle = cycle;
     end
     if (burst_take) begin
+      burst_queue[0].accept_cycle = cycle;
       bursts_sent.push_back(burst_queue.pop_front());
       burst_taken    = 1'b1;
       progress_cycle = cycle;
@@ -877,6 +978,8 @@ module tb_pk_buf #(
     voq_span        = 48;
     fixed_length    = 0;
     race_balance    = 1'b0;
+    pulse_pct       = 0;
+    pulse_devices   = 1;
   endfunction
 
   task automatic test_random(int cycles);
@@ -1066,6 +1169,122 @@ module tb_pk_buf #(
     final_checks();
   endtask
 
+  task automatic queue_burst(int voq, int balance);
+    burst_c next;
+    next         = new();
+    next.voq     = voq;
+    next.balance = balance;
+    next.flush   = 1'b0;
+    burst_queue.push_back(next);
+  endtask
+
+  // Peer resets under traffic. Directed first: a reset in the middle of a
+  // long burst, one while four bursts of the device wait in the engine,
+  // and one of another device. Then random resets of four devices.
+  task automatic test_peer_reset(int cycles);
+    int voqs[$];
+    int dev_voq;
+    int other_voq;
+    int waited;
+    int cut_before;
+    int stale_before;
+    int delivered_before;
+    dev_voq   = 1 * 32 * CLASSES + 3 * CLASSES + 2;
+    other_voq = 2 * 32 * CLASSES + 5 * CLASSES + 1;
+    voqs.push_back(dev_voq);
+    voqs.push_back(other_voq);
+    preload(voqs, 40, 300);
+    seg_stall_pct = 30;
+
+    // Mid-burst: the device resets once beats of the burst have come out
+    cut_before = cut_bursts;
+    delivered_before = packets_delivered;
+    queue_burst(dev_voq, 1 << 20);
+    queue_burst(other_voq, 1 << 20);
+    waited = 0;
+    while (packets_delivered < delivered_before + 3 && waited < 2000 && failures == 0) begin
+      step();
+      waited++;
+    end
+    pulse_request = 1;
+    // New packets for the device arrive after the reset and must wait for
+    // a burst of the new generation
+    preload(voqs, 4, 200);
+    run_cycles(400);
+    if (cut_bursts != cut_before + 1) begin
+      fail($sformatf("%0d bursts cut by the reset in mid-burst, expected 1", cut_bursts - cut_before));
+    end
+    if (backlog(dev_voq) == 0) begin
+      fail("the reset in mid-burst did not stop the burst");
+    end
+    if (backlog(other_voq) != 0) begin
+      fail($sformatf("the burst of another device left %0d packets", backlog(other_voq)));
+    end
+    queue_burst(dev_voq, 1 << 20);
+    run_cycles(600);
+    if (backlog(dev_voq) != 0) begin
+      fail($sformatf("a burst of the new generation left %0d packets", backlog(dev_voq)));
+    end
+
+    // Bursts waiting in the engine behind one that the held output stops:
+    // the device resets while four wait and one more is offered
+    voqs.delete();
+    voqs.push_back(dev_voq);
+    preload(voqs, 20, 100);
+    voqs.delete();
+    voqs.push_back(other_voq);
+    preload(voqs, 40, 100);
+    seg_stall_pct = 100;
+    stale_before  = stale_bursts;
+    cut_before    = cut_bursts;
+    queue_burst(other_voq, 1 << 20);
+    for (int index = 0; index < 6; index++) begin
+      queue_burst(dev_voq, 150);
+    end
+    run_cycles(100);
+    if (burst_queue.size() != 2) begin
+      fail($sformatf("%0d bursts not accepted behind a held output, expected 2", burst_queue.size()));
+    end
+    pulse_request = 1;
+    run_cycles(10);
+    seg_stall_pct = 0;
+    run_cycles(600);
+    if (stale_bursts - stale_before != 1 || cut_bursts - cut_before != 4) begin
+      fail($sformatf(
+           "%0d bursts emptied and %0d stopped by a reset while waiting, expected 1 and 4",
+           stale_bursts - stale_before,
+           cut_bursts - cut_before
+           ));
+    end
+    if (backlog(dev_voq) != 20 - 2) begin
+      fail($sformatf("VOQ %0d holds %0d packets after one burst of the new generation, expected 18",
+                     dev_voq, backlog(dev_voq)));
+    end
+    queue_burst(dev_voq, 1 << 20);
+    queue_burst(other_voq, 1 << 20);
+    run_cycles(600);
+
+    // Random resets of four devices under random traffic
+    defaults();
+    voq_span      = (VOQS < 4 * 32 * CLASSES) ? VOQS : 4 * 32 * CLASSES;
+    pulse_devices = 4;
+    pulse_pct     = 1;
+    gen_packets   = 1'b1;
+    gen_bursts    = 1'b1;
+    run_cycles(cycles);
+    pulse_pct = 0;
+    drain();
+    final_checks();
+    if (pulses_sent < 10 || stale_bursts == 0 || cut_bursts < 2) begin
+      fail($sformatf(
+           "weak stimulus: %0d resets, %0d bursts emptied, %0d cut",
+           pulses_sent,
+           stale_bursts,
+           cut_bursts
+           ));
+    end
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
@@ -1090,6 +1309,12 @@ module tb_pk_buf #(
 
     rst_n            = 1'b0;
     reset_request    = 1'b0;
+    peer_reset_valid = 1'b0;
+    peer_reset_dev   = '0;
+    pulse_request    = -1;
+    pulses_sent      = 0;
+    stale_bursts     = 0;
+    cut_bursts       = 0;
     cfg              = '0;
     cfg.pkt_overhead = 8'(OVERHEAD);
     seg_ready        = 1'b1;
@@ -1110,12 +1335,13 @@ module tb_pk_buf #(
       "rate_bursts":  test_rate_bursts();
       "race":         test_race(cycles);
       "reset":        test_reset(cycles / 2);
+      "peer_reset":   test_peer_reset(cycles);
       default:        fail($sformatf("unknown test %s", test));
     endcase
 
     if (failures == 0) begin
-      $display("PASS %s (%0d cycles, %0d packets, %0d descriptors, %0d bursts, %0d beats)", name,
-               cycle, packets_written, descs_enqueued, bursts_done, beats_seen);
+      $display("PASS %s (%0d cycles, %0d packets, %0d descriptors, %0d bursts, %0d beats, %0d peer resets)",
+               name, cycle, packets_written, descs_enqueued, bursts_done, beats_seen, pulses_sent);
     end else begin
       $display("FAIL %s: %s", name, first_failure);
     end

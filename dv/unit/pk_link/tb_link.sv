@@ -1450,6 +1450,8 @@ module tb_link;
     x_peer_reset_valid <= 1'b0;
     model_x.reset_device(DEV_W'(3));
     for (int k = 0; k < 40; k++) add_burst(x_beat_q, DEV_W'(3 + k % 2), TC_W'(k), $urandom_range(3, 1), 0);
+    // Packets dequeued after the reset carry the device's new generation
+    foreach (x_beat_q[k]) if (x_beat_q[k].dst_dev == DEV_W'(3)) x_beat_q[k].gen = VOQ_GEN_W'(1);
     while (x_beat_q.size() > 0 || x_beat_valid) @(posedge clk);
     run_cycles(20);
     if (model_x.pending_bytes() != 0) fail("bytes left unpacked");

@@ -237,13 +237,32 @@ module tb_pk_voq;
   int     done_events;
   int     flush_reports;
 
+  // Every burst carries its device's generation as it was when the burst
+  // path read it, at most four cycles before the handover
+  int     gen_model  [DEVS];
+  int     gen_changed[DEVS];
+  int     gen_tagged;
+
   always @(posedge clk) begin
     if (rst_n && desc_valid) begin
       buf_lengths[int'(desc.voq)].push_back(int'(desc.length));
       descs++;
     end
     if (rst_n && burst_valid) begin
+      int dev;
+      dev = int'(burst.dst_dev);
+      if ((int'(burst.gen) != gen_model[dev] % 8) &&
+          !((int'(burst.gen) == (gen_model[dev] + 7) % 8) && (cycle - gen_changed[dev] <= 4))) begin
+        errors++;
+        $display("ERROR: burst of VOQ %0d has generation %0d, device %0d is at %0d", burst.voq,
+                 burst.gen, dev, gen_model[dev] % 8);
+      end
+      if (burst.gen != '0) gen_tagged++;
       bursts.push_back(burst);
+    end
+    if (rst_n && peer_reset_valid) begin
+      gen_model[int'(peer_reset_dev)]++;
+      gen_changed[int'(peer_reset_dev)] = cycle;
     end
     if (rst_n && stats.credit_in) begin
       credits_in++;
@@ -485,6 +504,11 @@ module tb_pk_voq;
     settles             = 0;
     returns             = 0;
     owed                = 0;
+    gen_tagged = 0;
+    for (int d = 0; d < DEVS; d++) begin
+      gen_model[d]   = 0;
+      gen_changed[d] = 0;
+    end
     for (int v = 0; v < VOQS; v++) begin
       model_count[v]    = 0;
       model_balance[v]  = 0;
@@ -712,6 +736,34 @@ module tb_pk_voq;
                  packets);
       end
       check_totals("credit after two flushes", voq, CREDIT - cost, 3 * CREDIT, cost, 2 * CREDIT, 3);
+
+      // Bursts and flushes after two more resets of the device carry its
+      // new generation, and the reset of a device in the cycle of a burst
+      // request leaves the old one on that burst
+      for (int r = 0; r < 2; r++) begin
+        @(negedge clk);
+        peer_reset_valid = 1'b1;
+        peer_reset_dev   = DEV_W'(FLUSH_DEV);
+        @(negedge clk);
+        peer_reset_valid = 1'b0;
+      end
+      repeat (2) enqueue_one(voq, 700);
+      request_burst(voq, taken);
+      if (int'(taken.gen) != 2) begin
+        errors++;
+        $display("ERROR: burst after two resets has generation %0d, expected 2", taken.gen);
+      end
+      report_burst(taken, packets, cost);
+      request_flush(voq, taken);
+      if (int'(taken.gen) != 2) begin
+        errors++;
+        $display("ERROR: flush after two resets has generation %0d, expected 2", taken.gen);
+      end
+      report_burst(taken, packets, cost);
+      if (gen_tagged < 2) begin
+        errors++;
+        $display("ERROR: %0d bursts with a nonzero generation seen", gen_tagged);
+      end
     end
     if (errors == 0) begin
       $display("PASS pk_voq seed %0d: %0d settles, %0d returns, %0d owed, %0d packets after wrap",

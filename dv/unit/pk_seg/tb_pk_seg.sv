@@ -1,0 +1,374 @@
+// =============================================================================
+// tb_pk_seg.sv : segmenter under peer resets, old-session discard
+// =============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_pk_seg;
+  import pk_pkg::*;
+  import tb_seg_model_pkg::*;
+
+  localparam build_t           BUILD    = make_build(TOPO_FABRIC, PROFILE_REDUCED);
+  localparam int unsigned      DEVICES  = BUILD.devices;
+  localparam logic [DEV_W-1:0] OWN_DEV  = 7'd1;
+  localparam int               FIRST    = 2;
+  localparam int               COUNT    = 3;
+  localparam int               WATCHDOG = 20000;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and test control
+  // ---------------------------------------------------------------------------
+
+  logic            clk;
+  logic            rst_n;
+  longint unsigned cyc = 0;
+  string           test_name;
+  int              errors = 0;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  function automatic void fail(string reason);
+    if (errors < 10) begin
+      $display("ERROR %s: %s (cycle %0d)", test_name, reason, cyc);
+    end
+    errors++;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Device under test
+  // ---------------------------------------------------------------------------
+
+  regs_cfg_t                             cfg;
+  logic                                  beat_valid;
+  logic                                  beat_ready;
+  seg_beat_t                             beat;
+  logic                                  out_valid;
+  logic                                  out_ready;
+  cell_t                                 out_cell;
+  logic      [DEVICES-1:0][EPOCH_W-1:0]  epoch;
+  logic                                  reset_valid;
+  logic      [  DEV_W-1:0]               reset_dev;
+  seg_stats_t                            stats;
+
+  pk_seg #(
+    .BUILD(BUILD)
+  ) u_seg (
+    .i_clk             (clk),
+    .i_rst_n           (rst_n),
+    .i_cfg             (cfg),
+    .i_beat_valid      (beat_valid),
+    .o_beat_ready      (beat_ready),
+    .i_beat            (beat),
+    .o_cell_valid      (out_valid),
+    .i_cell_ready      (out_ready),
+    .o_cell            (out_cell),
+    .i_tx_epoch        (epoch),
+    .i_peer_reset_valid(reset_valid),
+    .i_peer_reset_dev  (reset_dev),
+    .o_stats           (stats)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Sessions
+  // ---------------------------------------------------------------------------
+
+  // One model per device and generation. The epoch of a device is its
+  // generation modulo four, so a cell's epoch names its session.
+  seg_model  sessions   [int];
+  int        gen        [DEVICES];
+  seg_beat_t beat_q     [$];
+  int        session_q  [$];
+  int        ready_pct  = 90;
+  longint    discarded  = 0;
+  int        resets     = 0;
+  int        resets_hit = 0;
+  longint    cells_checked = 0;
+
+  function automatic int session_key(int dev, int generation);
+    return dev * 4096 + generation;
+  endfunction
+
+  function automatic seg_model session(int dev, int generation);
+    int key;
+    key = session_key(dev, generation);
+    if (!sessions.exists(key)) sessions[key] = new($sformatf("device %0d generation %0d", dev, generation));
+    return sessions[key];
+  endfunction
+
+  function automatic int draw_length();
+    int pick;
+    pick = $urandom_range(99);
+    if (pick < 40) return $urandom_range(40, 1);
+    if (pick < 60) return $urandom_range(128, 41);
+    if (pick < 85) return $urandom_range(1000, 129);
+    return $urandom_range(MAX_PKT_BYTES, 1001);
+  endfunction
+
+  // One burst to one context, tagged with the device's generation now
+  function automatic void add_burst(int dev, int tc, int packets);
+    for (int p = 0; p < packets; p++) begin
+      int length;
+      int left;
+      length = draw_length();
+      left   = length;
+      while (left > 0) begin
+        seg_beat_t b;
+        b = '0;
+        for (int w = 0; w < BEAT_W / 32; w++) b.data[32*w+:32] = $urandom();
+        b.bytes     = BEAT_CNT_W'((left > BEAT_BYTES) ? BEAT_BYTES : left);
+        b.sop       = left == length;
+        b.eop       = left <= BEAT_BYTES;
+        b.burst_end = b.eop && p == packets - 1;
+        b.dst_dev   = DEV_W'(dev);
+        b.tc        = TC_W'(tc);
+        b.dst_port  = PORT_W'($urandom());
+        b.src_port  = PORT_W'($urandom());
+        b.length    = LEN_W'(length);
+        b.mc        = $urandom_range(7) == 0;
+        b.gen       = VOQ_GEN_W'(gen[dev]);
+        beat_q.push_back(b);
+        session_q.push_back(gen[dev]);
+        left -= BEAT_BYTES;
+      end
+    end
+  endfunction
+
+  // The tag has three bits, so a device resets at most six times while
+  // beats of one of its generations wait, as in the device, where the
+  // packets popped before a reset drain long before the next ones
+  function automatic bit may_reset(int dev);
+    foreach (session_q[k]) begin
+      if (int'(beat_q[k].dst_dev) == dev && session_q[k] + 6 <= gen[dev]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // A reset of a device in this cycle: its generation and epoch advance
+  // together, as pk_ctl moves the epoch with the reset pulse
+  task automatic peer_reset(int dev);
+    while (!may_reset(dev)) @(posedge clk);
+    for (int k = 0; k < session_q.size(); k++) begin
+      if (int'(beat_q[k].dst_dev) == dev) begin
+        resets_hit++;
+        break;
+      end
+    end
+    gen[dev]++;
+    resets++;
+    reset_valid <= 1'b1;
+    reset_dev   <= DEV_W'(dev);
+    epoch[dev]  <= EPOCH_W'(gen[dev]);
+    @(posedge clk);
+    reset_valid <= 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Drive and check
+  // ---------------------------------------------------------------------------
+
+  longint unsigned last_progress = 0;
+
+  always @(posedge clk) begin
+    cyc <= cyc + 1;
+    if (rst_n) begin
+      string reason;
+      if (beat_valid && beat_ready) begin
+        session(int'(beat.dst_dev), session_q[0]).add_beat(beat, OWN_DEV);
+        void'(beat_q.pop_front());
+        void'(session_q.pop_front());
+        last_progress = cyc;
+      end
+      if ((!beat_valid || beat_ready) && beat_q.size() > 0) begin
+        beat_valid <= 1'b1;
+        beat       <= beat_q[0];
+      end else if (!beat_valid || beat_ready) begin
+        beat_valid <= 1'b0;
+      end
+      if (out_valid && out_ready) begin
+        cell_hdr_t hdr;
+        int        dev;
+        int        owner;
+        hdr   = out_cell.data[WORD_W-1:0];
+        dev   = int'(hdr.dst_dev);
+        owner = -1;
+        for (int g = gen[dev]; g >= 0 && g + 4 > gen[dev]; g--) begin
+          if (EPOCH_W'(g) == hdr.epoch) begin
+            owner = g;
+            break;
+          end
+        end
+        if (owner < 0) begin
+          fail($sformatf("cell to device %0d with epoch %0d of no recent session", dev, hdr.epoch));
+        end else begin
+          reason = session(dev, owner).check_cell(out_cell, OWN_DEV, hdr.epoch);
+          if (reason != "") fail($sformatf("device %0d generation %0d: %s", dev, owner, reason));
+        end
+        last_progress = cyc;
+      end
+      out_ready <= $urandom_range(99) < ready_pct;
+      discarded  += longint'(stats.pkt_discarded);
+      if (cyc - last_progress > WATCHDOG && (beat_q.size() > 0 || beat_valid)) begin
+        fail("no progress");
+        last_progress = cyc;
+      end
+    end
+  end
+
+  task automatic run_cycles(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic drain();
+    while ((beat_q.size() > 0 || beat_valid) && errors == 0) @(posedge clk);
+    ready_pct = 100;
+    run_cycles(50);
+  endtask
+
+  // Packets of an old session that never left whole: those whose header is
+  // still in the stream, and the one cut inside when the stream left starts
+  // inside a packet
+  function automatic longint old_session_left(seg_model model);
+    longint n;
+    n = 0;
+    for (int c = 0; c < MODEL_CTXS; c++) begin
+      n += model.hdr_at[c].size();
+      if (model.stream[c].size() > 0 && (model.hdr_at[c].size() == 0 || model.hdr_at[c][0] != model.base[c])) n++;
+    end
+    return n;
+  endfunction
+
+  function automatic void final_checks();
+    longint expected;
+    expected = 0;
+    foreach (sessions[key]) begin
+      int dev;
+      int generation;
+      dev        = key / 4096;
+      generation = key % 4096;
+      if (generation == gen[dev]) begin
+        if (sessions[key].pending_bytes() != 0)
+          fail($sformatf("device %0d: %0d bytes of the current session not sent", dev,
+                         sessions[key].pending_bytes()));
+      end else begin
+        expected += old_session_left(sessions[key]);
+      end
+    end
+    cells_checked = 0;
+    foreach (sessions[key]) cells_checked += sessions[key].cells;
+    if (discarded != expected)
+      fail($sformatf("%0d packets counted as discarded, %0d of the old sessions never left whole", discarded,
+                     expected));
+    $display("INFO %s: %0d resets (%0d with beats of the device queued), %0d packets discarded, %0d sessions",
+             test_name, resets, resets_hit, discarded, sessions.size());
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------
+
+  // Traffic to three devices with resets at random times, some while the
+  // output is held, some two at once or in consecutive cycles
+  task automatic test_discard(int rounds);
+    for (int r = 0; r < rounds && errors == 0; r++) begin
+      int pick;
+      while (beat_q.size() > 400) @(posedge clk);
+      for (int k = 0; k < 6; k++) begin
+        add_burst(FIRST + $urandom_range(COUNT - 1), $urandom_range(CLASSES - 1), $urandom_range(8, 1));
+      end
+      ready_pct = ($urandom_range(3) == 0) ? 10 : 90;
+      run_cycles($urandom_range(120, 5));
+      pick = $urandom_range(9);
+      if (pick < 6) begin
+        peer_reset(FIRST + $urandom_range(COUNT - 1));
+      end else if (pick < 8) begin
+        int dev;
+        dev = FIRST + $urandom_range(COUNT - 1);
+        peer_reset(dev);
+        run_cycles($urandom_range(2));
+        peer_reset(dev);
+      end else begin
+        peer_reset(FIRST);
+        peer_reset(FIRST + 1);
+      end
+      run_cycles($urandom_range(60));
+    end
+    drain();
+    final_checks();
+  endtask
+
+  // Small packets of one context back to back, so the open cell holds
+  // whole packets when the device resets
+  task automatic test_open_cell(int rounds);
+    for (int r = 0; r < rounds && errors == 0; r++) begin
+      while (beat_q.size() > 200) @(posedge clk);
+      for (int k = 0; k < 4; k++) begin
+        int tc;
+        tc = $urandom_range(1);
+        for (int p = 0; p < 12; p++) begin
+          int length;
+          length = $urandom_range(20, 1);
+          for (int b = 0; b < 1; b++) begin
+            seg_beat_t x;
+            x           = '0;
+            x.data      = {BEAT_W / 32{$urandom()}};
+            x.bytes     = BEAT_CNT_W'(length);
+            x.sop       = 1'b1;
+            x.eop       = 1'b1;
+            x.burst_end = (p == 11);
+            x.dst_dev   = DEV_W'(FIRST);
+            x.tc        = TC_W'(tc);
+            x.length    = LEN_W'(length);
+            x.gen       = VOQ_GEN_W'(gen[FIRST]);
+            beat_q.push_back(x);
+            session_q.push_back(gen[FIRST]);
+          end
+        end
+        add_burst(FIRST + 1, 0, 2);
+      end
+      ready_pct = 90;
+      begin
+        int left;
+        left = $urandom_range(40);
+        while (beat_q.size() > left) @(posedge clk);
+      end
+      run_cycles($urandom_range(3));
+      peer_reset(FIRST);
+      run_cycles($urandom_range(40));
+    end
+    drain();
+    final_checks();
+    if (discarded < 2 * resets || cells_checked == 0)
+      fail($sformatf("weak stimulus: %0d packets discarded at %0d resets", discarded, resets));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "discard";
+    cfg         = '0;
+    cfg.dev_id  = OWN_DEV;
+    epoch       = '0;
+    beat_valid  = 1'b0;
+    beat        = '0;
+    out_ready  = 1'b1;
+    reset_valid = 1'b0;
+    reset_dev   = '0;
+    foreach (gen[d]) gen[d] = 0;
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (4) @(posedge clk);
+    case (test_name)
+      "discard":   test_discard(300);
+      "open_cell": test_open_cell(200);
+      default:     fail("unknown test");
+    endcase
+    if (errors == 0) $display("PASS %s", test_name);
+    else $display("FAIL %s: %0d errors", test_name, errors);
+    $finish;
+  end
+
+endmodule
