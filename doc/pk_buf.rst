@@ -487,31 +487,39 @@ pass.
 ============
 
 The following table gives the figures of ``make synth UNIT=pk_buf PROFILE=reduced``
-and ``PROFILE=full``, timed at the slow corner. Cells count standard cells and
+and ``make synth UNIT=pk_buf PROFILE=full``, timed at the slow corner. Cells count standard cells and
 macros. Slack is the worst setup slack in picoseconds, as synthesized and after
 ``repair_design``. Levels is the deepest of the ten worst register groups after
-repair. The previous figures are those of the design with a 1,027-bit skid on
-the write input, the full one taken on an intermediate version of it.
+repair. The reduced row was measured with the constraints of the timing document
+(section 2). The other rows predate those constraints and the peer generations of
+section 5.2, and were measured with the earlier constraints (timing document,
+section 4.2). The previous figures are those of the design with a 1,027-bit skid
+on the write input, the full one taken on an intermediate version of it.
 
 ==================  ========  ======  ======  ================  ================  ======
 Profile             Cells     Flops   Macros  Slack (netlist)   Slack (repaired)  Levels
 ==================  ========  ======  ======  ================  ================  ======
-reduced             49,844    7,625   268     -118.1            +558.2            14
+reduced             50,700    7,751   269     -324.1            +278.1            13
 full                159,404   8,507   1,889   -7,629.9          +547.1            15
 reduced, previous   64,709    8,650   268     -333.4            +530.3            12
 full, previous      169,578   9,532   1,889   -10,249.4         +446.6            15
 ==================  ========  ======  ======  ================  ================  ======
 
-The reduced profile meets the cell target of about 60,000, and both profiles
-keep more than 500 ps of slack after repair. Taking the write skid out saved its
+The reduced profile meets the cell target of about 60,000 and keeps 278.1 ps of
+slack after repair, above the 200 ps target. Taking the write skid out saved its
 1,027 flops with their load and output selects, and the one-hot output select of
 the page memory took that select from about 9,100 cells to about 2,600. At the
-reduced profile the worst paths after repair run from the pop decision
-(``u_deq.a_op``) into the active burst and the burst slots. The ready path from the read port
-through the allocator's bank choice into ``o_wr_ready`` is not among the ten worst
-register groups. The negative netlist slack is the unbuffered fanout of the read
-key, the never-used row counters and the offered bank into the addresses of the
-bank macros, and no endpoint fails after repair.
+reduced profile the worst path after repair runs from the balance of ``i_burst``
+through its decrement into the first acceptance stage (``u_deq.bl1_info_r``, 13
+levels), under the estimated port budget. The worst paths between registers
+(from +377.0 ps) run from the list write of the enqueue pipeline
+(``u_enq.o_list_wr_voq``) into the active burst, the pop decision
+(``u_deq.a_op``) and the burst slots. Neither the generation compare of the
+acceptance stage nor the ready path from the read port through the allocator's
+bank choice into ``o_wr_ready`` is among the ten worst register groups. The
+negative netlist slack is the unbuffered fanout of the read key, the never-used
+row counters and the offered bank into the addresses of the bank macros, and no
+endpoint fails after repair.
 
 The largest parts left at the reduced profile are the per-bank write selects of
 the page memory (about 9,400 cells), the reader's output queue with its two

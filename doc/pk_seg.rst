@@ -200,18 +200,26 @@ link that stays up but returns no buffers would do.
 ===========
 
 The following table gives the figures of ``make synth UNIT=pk_seg PROFILE=reduced``
-and ``PROFILE=full``. Slack is the worst setup slack at the slow corner after the
-repair step of the target. Both rows were measured while ``o_beat_ready`` and
-``o_cell_valid`` still passed a gate with ``i_rst_n``, and have not been measured
-since.
+and ``make synth UNIT=pk_seg PROFILE=full``, with the constraints of the timing
+document (section 2). Slack is the worst setup slack in picoseconds at the slow
+corner, as synthesized and after the repair step of the target.
 
 =========  ==========  =======  ======  ===========  ==========
 Profile    Cells       Flops    Macros  Slack        Slack
                                         (netlist)    (repaired)
 =========  ==========  =======  ======  ===========  ==========
-reduced    57,734      9,434    1       +741.5       +616.7
-full       63,462      10,336   8       +276.4       +492.9
+reduced    59,877      9,539    1       +591.8       +480.0
+full       69,143      11,004   8       +162.7       +298.1
 =========  ==========  =======  ======  ===========  ==========
+
+Both profiles meet the 200 ps target after repair. At the reduced profile the
+worst path runs from the P1 beat's class through the context number, the compare
+with the two recent writes and the sequence increment into the recent writes (11
+levels). At the full profile it runs from ``i_peer_reset_dev`` through the read and
+increment of the device's generation into ``gen_r`` (10 levels), under the
+estimated port budget. A path of the same kind as at the reduced profile follows
+there, from the P1 beat's device into the write data of the state RAM (+328.4 ps,
+12 levels).
 
 8 Verification
 ==============

@@ -159,10 +159,11 @@ the slack target is 200 ps after repair at both profiles.
 -----------------------
 
 The following table gives every unit measured with the constraints of section 2 at
-the reduced profile. The commit is the head of the tree when each run started. No
-commit between the first and the last of them changed the RTL, so every unit was
-built from the same RTL. Every unit meets 600 MHz after repair, and five miss the
-200 ps target (section 4.3).
+the reduced profile. The commit is the head of the tree when each run started. Since
+the earliest of them only 2d67766 changed the RTL, which hands each burst its
+device's generation in pk_voq, pk_buf and pk_seg. pk_buf and pk_seg were measured
+after it, and the pk_voq row predates it. Every unit meets 600 MHz after repair,
+and five miss the 200 ps target (section 4.3).
 
 ==============  =======  =======  ======  ======  ==========  ==========  ==============================
 Unit            Commit   Cells    Flops   Macros  Slack       Slack       Worst path after repair
@@ -170,14 +171,14 @@ Unit            Commit   Cells    Flops   Macros  Slack       Slack       Worst 
 ==============  =======  =======  ======  ======  ==========  ==========  ==============================
 pk_ing_rx       d2c7fe1  45,570   8,280   57      +337.1      +378.2      admission slot delta into the
                                                                           pool count, 14 levels
-pk_buf          05d4c77  49,844   7,625   268     -299.4      +216.8      burst input into the dequeue
-                                                                          burst info, 14 levels
+pk_buf          2d67766  50,700   7,751   269     -324.1      +278.1      burst input into the dequeue
+                                                                          burst info, 13 levels
 pk_voq          a85cf2d  47,378   8,331   91      -193.7      +149.7      configuration input into the
                                                                           report queue, 17 levels
 pk_ing_sched    28d4e9e  51,319   8,422   0       +498.2      +356.3      issued VOQ into the parking
                                                                           list, 13 levels
-pk_seg          05d4c77  57,784   9,434   1       +566.3      +454.3      stage 1 beat register into the
-                                                                          header close, 12 levels
+pk_seg          2d67766  59,877   9,539   1       +591.8      +480.0      stage 1 beat register into the
+                                                                          recent writes, 11 levels
 pk_ftx          05d4c77  54,210   10,570  49      +8.9        +146.9      configuration register into
                                                                           the link's TX data, 19 levels
 pk_frx          05d4c77  57,774   14,909  104     -691.6      +256.4      cell ready input into the
@@ -192,7 +193,7 @@ pk_ctl          05d4c77  41,836   7,263   2       +420.3      +342.8      core r
                                                                           control valid output, 1 level
 pk_regs         1d4a11b  30,297   5,075   0       +787.6      +704.1      statistics counter increment,
                                                                           10 levels
-total                    621,551
+total                    624,500
 ==============  =======  =======  ======  ======  ==========  ==========  ==============================
 
 The following table gives pk_regs by pair of clocks after repair. Every path within
@@ -208,6 +209,17 @@ apb_clock to core_clock        61         +1,311.4  request data word into the c
 core_clock to apb_clock        39         +1,481.8  core up flag into its APB synchronizer
 =============================  =========  ========  =============================================
 
+The following table gives the units measured with the same constraints at the full
+profile.
+
+==============  =======  =======  ======  ======  ==========  ==========  ==============================
+Unit            Commit   Cells    Flops   Macros  Slack       Slack       Worst path after repair
+                                                  (netlist)   (repaired)
+==============  =======  =======  ======  ======  ==========  ==========  ==============================
+pk_seg          2d67766  69,143   11,004  8       +162.7      +298.1      peer reset input into the
+                                                                          device generations, 10 levels
+==============  =======  =======  ======  ======  ==========  ==========  ==============================
+
 4.2 Earlier constraints
 -----------------------
 
@@ -215,8 +227,9 @@ The figures of this section were measured before the constraints of section 2,
 with the APB clock at 10,000 ps, the two clocks in asynchronous clock groups, and
 no clock uncertainty, slew, input drive or output load. Their repair neither
 buffered the ports nor kept out the dont-use cells. At the reduced profile the
-figures of section 4.1 replace them. The full profile has been measured only with
-the earlier constraints. The following table gives the reduced profile.
+figures of section 4.1 replace them. At the full profile they are the only figures
+of every unit but those of the full-profile table of section 4.1. The following
+table gives the reduced profile.
 
 ==============  =======  ======  ======  ===========  ==========  ==========  ==========================
 Unit            Cells    Flops   Macros  Area (um2)   Slack       Slack       Remark
@@ -259,9 +272,9 @@ pk_regs         40,753   6,783   0       5,715.2      +988.1      +911.7
 ==============  =======  ======  ======  ===========  ==========  ==========  ==========================
 
 The pk_ctl figures predate the change that keeps the epochs across a peer-loss
-declaration, which removed two assignments. The figures of pk_ing_rx, pk_voq,
-pk_reo and pk_egr_sched predate later changes to their RTL, among them the member
-list base added to the enqueue request between pk_ing_rx and pk_voq. Moving storage into macros took the reduced units from about 2.9 million
+declaration, which removed two assignments. The figures of pk_ing_rx, pk_buf,
+pk_voq, pk_seg, pk_reo and pk_egr_sched predate later changes to their RTL, among
+them the member list base added to the enqueue request between pk_ing_rx and pk_voq. Moving storage into macros took the reduced units from about 2.9 million
 cells to about 0.63 million. The following table lists the register groups whose worst
 path after repair has more than 20 logic levels.
 
@@ -336,8 +349,9 @@ Item                                Reason
 ==================================  ==============================================================
 ``pk_fic``, reduced and full        not run, because pk_reo is not yet within the unit cell target
 Mesh build                          reached only through ``pk_fic``
-Present constraints, full profile   not run. The figures of section 4.2 predate the constraints
-                                    of section 2.
+Present constraints, full profile   run only for the units of the full-profile table of section 4.1.
+                                    The other figures of section 4.2 predate the constraints of
+                                    section 2.
 Hold and the fast corner            need clock trees, so they belong to layout
 Layout (``make pnr``)               not run. ``make pnr UNIT=<unit>`` lays out one unit at the
                                     reduced profile with the stock OpenROAD flow, from the same
