@@ -35,6 +35,21 @@ seed 65                    for 6,000 cycles after device 1 reboots. Device 1 tak
                            during the clear and no credit for those VOQs until device 2's status
                            walker sends ON again, one VOQ every 64 cycles (65,536 cycles a round).
                            With ``STATUS_INTERVAL`` 1 the test passes.
+``peer_reboot_both`` at    Both devices take a core reset under traffic, 4 to 1,550 cycles apart with
+the reset                  ``SYNC_GUARD`` 800, and the pair synchronizes while both credit schedulers
+``STATUS_INTERVAL``        still clear their tables. At the reset ``STATUS_INTERVAL`` 13 to 97
+                           packets that one device accepted toward the other after the sync are still
+                           undelivered 8,300 to 22,200 cycles after traffic stopped, from both
+                           initial states, in the fabric and mesh builds. A trace of seed 253
+                           (``+apart=300``) shows 13 VOQs of device 1 whose flow status ON reached
+                           device 2 while device 2's walk of device 1 still waited for the table
+                           clear after device 2's core reset or had not yet reached them. None of
+                           them got credit until the end of the test, and every ON sent later did.
+                           Device 1's status walker sends ON again only within 65,536 cycles at the
+                           reset value. Every message of the session after the sync belongs to that
+                           session (interface specification, section 6.4, and control protocol,
+                           section 3.1). With ``STATUS_INTERVAL`` 1 every entry passes. Figures from
+                           ``make -C dv/tb run``.
 ``peer_reset_rate`` seed   With three devices at 60 Gb/s each way between devices 1 and 2, the 1 to
 53                         2 rate changes by -5.0 % during device 3's reset from zero state (-6.6 %
                            from random state), and packets are lost to the loss timeout with no

@@ -746,6 +746,61 @@ Test                    Stimulus and checks                                     
                         while its walk of the first pulse runs. It must
                         declare exactly once, the pair must synchronize again,
                         and the checks of ``peer_reboot_clear`` apply.
+``peer_reboot_walk``    as ``peer_reboot_walk``, with a second reset of 100 or  interface specification,     passes
+(``+second_hold``)      200 cycles at ``PEER_LOSS_TICK`` 400 at the answering   section 6.4; control
+                        device, which must not declare the peer lost, so that   protocol sections 3.1 and
+                        it answers the next request of the restarted peer with  3.5
+                        a second full sync inside the VOQ pass of the first,
+                        or of 2,000 and 5,000 cycles at ``PEER_LOSS_TICK`` 16,
+                        which must be declared exactly once. Half of the
+                        entries swap the roles (``+swap``).
+``peer_reboot_walk``    as ``peer_reboot_walk``, with eight ``FLUSH`` writes    corner case: a VOQ flush     passes
+(``+flush_at``)         by the answering device for its VOQs toward the peer    while credits are
+                        that hold packets, from 0, 10 or 300 cycles after the   outstanding; interface
+                        peer's request reaches it, so that they meet the full   specification, section 6.4
+                        sync or the VOQ pass after it. The flushed packets
+                        join the counted drops, and every other check of
+                        ``peer_reboot_walk`` applies.
+``peer_reboot_walk``    as ``peer_reboot_walk``, with a reserved flow of a      control protocol sections 2  passes
+(``+setup_at``)         quarter of a port of device 2 requested by device 1,    and 3.1; interface
+                        its command written 20 or 150 cycles after the peer's   specification, section 6.4
+                        request reaches the answering device. Without
+                        ``+swap`` device 1 is the restarted peer, its Setup
+                        reaches device 2 inside the shortest walk of device 1
+                        (264 cycles), and the second reset waits for the
+                        checks. With ``+swap`` and a second reset of device 2
+                        8,000 cycles later, the Setup follows the ack of the
+                        full sync into device 2, and with one 60 cycles later
+                        it crosses the second reset. A Setup written at least
+                        100 cycles after the ack passed the fabric and
+                        answered before the second reset must be granted, and
+                        once every walk has ended a flow of seven eighths of
+                        the port must be refused. Once the pair has
+                        synchronized again, flow 0 must not be reported
+                        granted and the port must take a flow of seven
+                        eighths.
+``peer_reboot_both``    ``SYNC_GUARD`` 800, six ports in use, no skew and       corner case: a peer device   passes with
+                        traffic both ways. Device 2 takes a core reset and      reset under traffic;         ``STATUS_INTERVAL`` 1;
+                        device 1 one ``+apart`` cycles later (4 and 1,400       interface specification,     fails at the reset
+                        cycles, and 60 and 1,550 with the roles swapped), so    section 6.4; control         value, 13 to 97
+                        that the later device is still in reset or hold-off     protocol sections 3.1 and    packets undelivered
+                        when the first requests Sync, and the pair              3.3                          (known issues)
+                        synchronizes while both credit schedulers still clear
+                        their tables. Afterwards both devices must issue
+                        credit and every pair must deliver within 6,000
+                        cycles, every packet accepted after the sync must
+                        arrive, and the credit checks and the design
+                        assertions must hold. These entries run at the reset
+                        ``STATUS_INTERVAL``, and further entries 4, 200, 1,450
+                        and 1,550 cycles apart at ``STATUS_INTERVAL`` 1. Two
+                        further entries at ``STATUS_INTERVAL`` 1 add
+                        ``+setup_at``: once both devices are configured, about
+                        1,000 cycles after the sync and while device 2 still
+                        clears its tables, device 1 requests a reserved flow
+                        of a quarter of a port of device 2. It must be granted
+                        and keep its rate once every walk has ended, and after
+                        its teardown the port must take a flow of seven
+                        eighths.
 ======================  ======================================================  ===========================  ======================
 
 
@@ -756,35 +811,49 @@ The mesh tests configure both devices as above, with ``MESH_PEER`` group 0
 set to the other device before the peers are enabled. Every test ends with
 the checks of section 3.2, the per-link counters compared with the words on
 the mesh wires instead of the fabric element's figures, and with every link
-credit returned on every link that is up. The following table lists the tests
-of ``dv/tb/mesh.list`` and their status in the last run of ``make -C dv/tb
-run-mesh JOBS=2``.
+credit returned on every link that is up. The mesh model checks the id of every
+credit frame against the configured ``DEV_ID``, so the reboot tests keep the
+links of a device in core reset down until its ``DEV_ID`` is written. The
+following table lists the tests of ``dv/tb/mesh.list`` and their status in the
+last run of ``make -C dv/tb run-mesh JOBS=2``.
 
-====================  ======================================================  ===========================  ======================
-Test                  Stimulus and checks                                     Covers                       Status
-====================  ======================================================  ===========================  ======================
-``mesh_random``       500 packets from each device of random size to eight    mesh build, design review    passes
-                      ports of both devices, so own ports go through the      row O5
-                      loopback, 1 % to unmapped ports, egress backpressure
-                      and random xoff, skews up to 600 cycles. Every pair
-                      of devices, the loopback included, must deliver.
-``mesh_link_fail``    one random link of the group fails for 1,000 to 3,000   corner case: a link failing  passes on seed 43,
-                      cycles under traffic both ways. A cell must have been   with cells in flight         fails on seeds 5 and
-                      on the wire, every pair must deliver while the link                                  7, known issue
-                      is down, and the link must carry cells again within
-                      4,000 cycles of its return. One packet on every
-                      context then exposes a loss at the tail.
-                      ``STATUS_INTERVAL`` is 16, and the drain waits for
-                      18,000 quiet cycles, so the walker resends a flow
-                      status ON lost with the link within the test.
-``mesh_reset_one``    core reset of a random device under traffic both ways,  corner case: a peer device   passes
-                      an access in the first cycle after it, then             reset under traffic
-                      configuration and Sync again, and every pair must
-                      deliver within 8,000 cycles of the restart
-``flush_twice``       as in the fabric list (section 4), on seeds 75 and 79   corner case: a VOQ flush     passes
-                                                                              while credits are
-                                                                              outstanding
-====================  ======================================================  ===========================  ======================
+======================  ======================================================  ===========================  ======================
+Test                    Stimulus and checks                                     Covers                       Status
+======================  ======================================================  ===========================  ======================
+``mesh_random``         500 packets from each device of random size to eight    mesh build, design review    passes
+                        ports of both devices, so own ports go through the      row O5
+                        loopback, 1 % to unmapped ports, egress backpressure
+                        and random xoff, skews up to 600 cycles. Every pair
+                        of devices, the loopback included, must deliver.
+``mesh_link_fail``      one random link of the group fails for 1,000 to 3,000   corner case: a link failing  passes on seed 43,
+                        cycles under traffic both ways. A cell must have been   with cells in flight         fails on seeds 5 and
+                        on the wire, every pair must deliver while the link                                  7, known issue
+                        is down, and the link must carry cells again within
+                        4,000 cycles of its return. One packet on every
+                        context then exposes a loss at the tail.
+                        ``STATUS_INTERVAL`` is 16, and the drain waits for
+                        18,000 quiet cycles, so the walker resends a flow
+                        status ON lost with the link within the test.
+``mesh_reset_one``      core reset of a random device under traffic both ways,  corner case: a peer device   passes
+                        an access in the first cycle after it, then             reset under traffic
+                        configuration and Sync again, and every pair must
+                        deliver within 8,000 cycles of the restart
+``flush_twice``         as in the fabric list (section 4), on seeds 75 and 79   corner case: a VOQ flush     passes
+                                                                                while credits are
+                                                                                outstanding
+``peer_reboot_walk``    as in the fabric list (section 4): a second reset of    as in section 4              passes
+                        600 cycles (seeds 271 and 321, and seed 272 at
+                        ``PEER_LOSS_TICK`` 1), one of 200 cycles at
+                        ``PEER_LOSS_TICK`` 400 without a declaration (273 and
+                        323), ``+flush_at`` 0 with the roles swapped (274 and
+                        324) and ``+setup_at`` 150 (275 and 325)
+``peer_reboot_clear``   as in the fabric list, ``+second_at`` 60 at             as in section 4              passes
+                        ``STATUS_INTERVAL`` 1, on seeds 279 and 329
+``peer_reboot_both``    as in the fabric list, 300 cycles apart at the reset    as in section 4              passes with
+                        ``STATUS_INTERVAL`` (seeds 278 and 328) and at                                       ``STATUS_INTERVAL`` 1;
+                        ``STATUS_INTERVAL`` 1 (276 and 326), and 1,450 cycles                                fails at the reset
+                        apart with the roles swapped at 1 (277 and 327)                                      value (known issues)
+======================  ======================================================  ===========================  ======================
 
 4.2 Three-device build
 ----------------------

@@ -2,11 +2,14 @@
 // tb_tests_mesh.svh : tests of the reduced mesh build
 // =============================================================================
 
-class tb_mesh_tests extends tb_credit;
-  localparam int R_STATUS_INTERVAL = 'h0018;
+class tb_mesh_tests extends tb_reboot;
+  // Arrival of the last control cell seen on each wire, by sending device
+  longint ctrl_due_seen[TB_DEVS][TB_LINKS];
 
   function new(virtual tb_ctl_if #(.DEVS(TB_DEVS)) ctl_if, virtual tb_apb_if apb0, virtual tb_apb_if apb1);
     super.new(ctl_if, apb0, apb1);
+    for (int d = 0; d < TB_DEVS; d++)
+      for (int l = 0; l < TB_LINKS; l++) ctrl_due_seen[d][l] = -1;
   endfunction
 
   virtual task run_feature(string name, output bit found);
@@ -23,6 +26,23 @@ class tb_mesh_tests extends tb_credit;
     mesh_model m;
     void'($cast(m, fe));
     return m;
+  endfunction
+
+  // The mesh has no fabric queue, so a Sync request is booked once, while
+  // on the wire, at the cycle it reaches the peer. The model may take a
+  // word off the wire before this runs in the same cycle.
+  virtual function void note_requests();
+    mesh_model m;
+    m = mesh();
+    for (int s = 0; s < TB_DEVS; s++)
+      for (int l = 0; l < TB_LINKS; l++)
+        foreach (m.in_flight[s][l][i]) begin
+          mesh_word_t w;
+          w = m.in_flight[s][l][i];
+          if (w.kind != FT_CTRL || w.due <= ctrl_due_seen[s][l]) continue;
+          ctrl_due_seen[s][l] = w.due;
+          if (carries(w.frame, MSG_SYNC_REQ, dev_id[s])) request_at[m.peer(s)].push_back(w.due);
+        end
   endfunction
 
   // Packets delivered per (source, destination) pair since the given counts

@@ -14,6 +14,11 @@ class tb_reboot extends tb_credit;
   localparam int REBOOT_WINDOW        = 6000;   // delivery window after the event
   localparam int REBOOT_LOSS_TICK     = 16;     // peer-loss tick for a declaration within one walk
   localparam int REBOOT_LOSS_HOLD     = 600;    // second reset, well past 8 loss ticks
+  localparam int REBOOT_LINK_MARGIN   = 400;    // links up and peer reachable after a reset ends
+  localparam int REBOOT_FLUSHES       = 8;      // FLUSH writes that meet the full sync
+  localparam int REBOOT_FLOW_CLASS    = 6;
+  localparam int REBOOT_SYNC_MARGIN   = 100;    // from an ack in the fabric to both devices in session
+  localparam int REBOOT_LINK_HOLD     = 100000; // mesh links down after a core reset, until DEV_ID
   localparam int SWITCH_GROUP         = 77;
   localparam int SWITCH_CLASS         = 5;
   localparam int SWITCH_COUNT         = 12;     // group entry writes, half each way
@@ -39,6 +44,13 @@ class tb_reboot extends tb_credit;
   // Traffic of each device to its own ports
   bit     own_traffic[TB_DEVS];
 
+  // Flushes and setups of the walk test still running beside it
+  int     side_tasks;
+  longint setup_sent_at;
+  int     setup_port;
+  bit     second_started;
+  bit     setup_checking;
+
   function new(virtual tb_ctl_if #(.DEVS(TB_DEVS)) ctl_if, virtual tb_apb_if apb0, virtual tb_apb_if apb1);
     super.new(ctl_if, apb0, apb1);
     for (int d = 0; d < TB_DEVS; d++) own_traffic[d] = 1;
@@ -49,6 +61,7 @@ class tb_reboot extends tb_credit;
     case (name)
       "peer_reboot_clear": test_peer_reboot_clear();
       "peer_reboot_walk":  test_peer_reboot_walk();
+      "peer_reboot_both":  test_peer_reboot_both();
       "mc_switch":         test_mc_switch();
       default:             super.run_feature(name, found);
     endcase
@@ -67,6 +80,13 @@ class tb_reboot extends tb_credit;
 
   // A control cell shows in ctrl_passed for one cycle once the fabric starts
   // it toward the device
+  virtual function void note_requests();
+    for (int d = 0; d < TB_DEVS; d++)
+      for (int l = 0; l < TB_LINKS; l++)
+        foreach (fe.ep[d][l].ctrl_passed[i])
+          if (carries(fe.ep[d][l].ctrl_passed[i], MSG_SYNC_REQ, dev_id[1 - d])) request_at[d].push_back(cycle);
+  endfunction
+
   task watch_syncs();
     int sessions_seen;
     sessions_seen = fe.sessions[0][1];
@@ -76,10 +96,7 @@ class tb_reboot extends tb_credit;
         sessions_seen = fe.sessions[0][1];
         session_at.push_back(cycle);
       end
-      for (int d = 0; d < TB_DEVS; d++)
-        for (int l = 0; l < TB_LINKS; l++)
-          foreach (fe.ep[d][l].ctrl_passed[i])
-            if (carries(fe.ep[d][l].ctrl_passed[i], MSG_SYNC_REQ, dev_id[1 - d])) request_at[d].push_back(cycle);
+      note_requests();
     end
   endtask
 
@@ -109,8 +126,11 @@ class tb_reboot extends tb_credit;
   endtask
 
   function longint first_request(int d, longint after);
-    foreach (request_at[d][i]) if (request_at[d][i] > after) return request_at[d][i];
-    return -1;
+    longint at;
+    at = -1;
+    foreach (request_at[d][i])
+      if (request_at[d][i] > after && (at < 0 || request_at[d][i] < at)) at = request_at[d][i];
+    return at;
   endfunction
 
   function string from_clear(longint at, longint clear_end);
@@ -118,11 +138,12 @@ class tb_reboot extends tb_credit;
                           : $sformatf("%0d cycles after the clear ends", at - clear_end);
   endfunction
 
+  // Packets of up to len_max bytes (1,500 unless given)
   function void reboot_traffic(int d);
     traffic(d, -1, own_traffic[d], 1);
     ing[d].cfg.len_mode = LEN_RANGE;
     ing[d].cfg.len_min = 64;
-    ing[d].cfg.len_max = 1500;
+    ing[d].cfg.len_max = arg_int("len_max", 1500);
     ing[d].cfg.gap_permille = 1000;
     ing[d].cfg.gap_max = 60;
   endfunction
@@ -133,9 +154,27 @@ class tb_reboot extends tb_credit;
     ctl.rst_n[d] = 0;
     ing[d].cfg.enabled = 0;
     wait_cycles(cycles);
+    hold_links(d);
     @(negedge ctl.clk);
     ctl.rst_n[d] = 1;
+    restart(d);
+  endtask
+
+  // The mesh model checks every credit frame for the configured DEV_ID,
+  // while a device sends the register's reset value until software writes
+  // it. The links of a device in core reset therefore stay down until then.
+  function void hold_links(int d);
+`ifdef TB_MESH
+    for (int l = 0; l < TB_LINKS; l++) fe.fail_link(d, l, REBOOT_LINK_HOLD);
+`endif
+  endfunction
+
+  task restart(int d);
     first_access_after_core_reset(d);
+`ifdef TB_MESH
+    reg_write(d, R_DEV_ID, dev_id[d]);
+    for (int l = 0; l < TB_LINKS; l++) fe.fail_link(d, l, rng.range(fe.up_delay_min, fe.up_delay_max));
+`endif
     read_reset_figures(d);
     configure_device(d);
     walker_interval(d);
@@ -238,14 +277,16 @@ class tb_reboot extends tb_credit;
     end
   endtask
 
-  // Traffic stops, the system drains, and every check runs
-  task finish_reboot();
+  // Traffic stops, the system drains, and every check runs. With a reason
+  // given, the port of flow 0 must hold no reserved rate.
+  task finish_reboot(string port_free = "");
     sync_watch = 0;
     for (int d = 0; d < TB_DEVS; d++) ing[d].cfg.remaining = 0;
     wait_drivers_idle();
     strict_stop = cycle;
     drain();
     check_strict();
+    if (port_free != "") expect_port_free(1, setup_port, port_free);
     end_of_test();
     check_protocol_errors();
   endtask
@@ -301,18 +342,13 @@ class tb_reboot extends tb_credit;
     ctl.rst_n[dev] = 0;
     ing[dev].cfg.enabled = 0;
     wait_cycles(rng.range(4, 40));
+    hold_links(dev);
     @(negedge ctl.clk);
     ctl.rst_n[dev] = 1;
     reset_end = cycle;
     clear_end = reset_end + longint'(clear);
     fork
-      begin
-        first_access_after_core_reset(dev);
-        read_reset_figures(dev);
-        configure_device(dev);
-        walker_interval(dev);
-        reboot_traffic(dev);
-      end
+      restart(dev);
     join_none
     wait_session(reset_end, 4 * sync_guard + 2000, "after the device's core reset", first_ack);
     excuse_unsynced(peer, dev, first_request(peer, reset_end));
@@ -359,22 +395,118 @@ class tb_reboot extends tb_credit;
   // Two peer resets within one walk
   // ---------------------------------------------------------------------------
 
+  // Queued VOQs of the device toward the peer are flushed by register
+  // flush_at cycles after the peer's request reaches the device, so that
+  // the writes meet the full sync and the pass that follows it
+  task flush_toward(int dev, int peer, longint at);
+    int voqs[$];
+    if (at > cycle) wait_cycles(int'(at - cycle));
+    foreach (sb.flows[k])
+      foreach (sb.flows[k][i])
+        if (sb.flows[k][i].src == dev && sb.flows[k][i].dst == peer && !(sb.flows[k][i].voq inside {voqs}))
+          voqs.push_back(sb.flows[k][i].voq);
+    voqs.shuffle();
+    foreach (voqs[i]) begin
+      if (i >= REBOOT_FLUSHES) break;
+      reg_write(dev, R_FLUSH, voqs[i]);
+    end
+    tb_log::info($sformatf("device %0d flushed %0d of its %0d queued VOQs toward device %0d from cycle %0d to %0d",
+                           dev_id[dev], voqs.size() < REBOOT_FLUSHES ? voqs.size() : REBOOT_FLUSHES, voqs.size(),
+                           dev_id[peer], at, cycle));
+    side_tasks--;
+  endtask
+
+  // Flow 0 of device 1 toward the highest port of device 2 in use, all but
+  // the command, so that the command leaves at the chosen cycle
+  task setup_prepare();
+    int port;
+    port = ports[0];
+    foreach (ports[i]) if (ports[i] > port) port = ports[i];
+    setup_port = port;
+    reg_write(0, R_SETUP_VOQ, voq_of(0, 1, port, REBOOT_FLOW_CLASS));
+    reg_write(0, R_SETUP_PEER, (port << 8) | dev_id[1]);
+    reg_write(0, R_SETUP_RATE, port_rate(1, port) / 4);
+    reg_write(0, R_SETUP_MIN, 16);
+  endtask
+
+  // The Setup of flow 0, setup_at cycles after the given cycle. A command
+  // written once both devices are in the first session from that cycle on,
+  // and answered before any second reset of the peer, must be granted, and
+  // the flow must keep its rate, so a second flow of seven eighths of the
+  // port is refused. The rate is checked from check_at on, once every walk
+  // of the sync has ended, and a second reset waits for the checks. A
+  // command that meets the full sync is closed by it.
+  task setup_toward(longint from, int setup_at, longint check_at);
+    int status;
+    longint deadline;
+    longint synced;
+    if (from + longint'(setup_at) > cycle) wait_cycles(int'(from + longint'(setup_at) - cycle));
+    setup_sent_at = cycle;
+    reg_write(0, R_SETUP_CMD, 0);
+    deadline = cycle + 40000;
+    forever begin
+      reg_read(0, R_SETUP_STATUS, status);
+      if (((status >> 31) & 1) != 0 && (status & 'h3F) == 0) break;
+      if (cycle > deadline) begin
+        tb_log::error($sformatf("device %0d: no answer to the setup of flow 0 within 40,000 cycles", dev_id[0]));
+        break;
+      end
+      wait_cycles(16);
+    end
+    tb_log::info($sformatf("device %0d requested flow 0 toward port %0d of device %0d at cycle %0d: SETUP_STATUS %08h at cycle %0d%s",
+                           dev_id[0], setup_port, dev_id[1], setup_sent_at, status, cycle,
+                           second_started ? ", after the second reset started" : ""));
+
+    synced = -1;
+    foreach (session_at[i]) if (synced < 0 && session_at[i] >= from) synced = session_at[i];
+    if (!second_started && (synced < 0 || setup_sent_at < synced + REBOOT_SYNC_MARGIN))
+      tb_log::info($sformatf("flow 0 not checked: its command met the full sync of cycle %0d", synced));
+    else if (!second_started) begin
+      setup_checking = 1;
+      if (((status >> 8) & 1) == 0)
+        tb_log::error($sformatf("flow 0 of device %0d, requested in the session after the full sync, was refused (SETUP_STATUS %08h)",
+                                dev_id[0], status));
+      if (check_at > cycle) wait_cycles(int'(check_at - cycle));
+      expect_setup(1, voq_of(0, 1, setup_port, 7), setup_port, port_rate(1, setup_port) * 7 / 8, 4, 0,
+                   "flow 1 of seven eighths of the port beside flow 0");
+      setup_checking = 0;
+    end
+    side_tasks--;
+  endtask
+
   // The peer takes a core reset, and second_after cycles after its Sync
   // request reaches the device, which answers with a full sync, a second
-  // one that keeps its links down past the device's loss time. With a short
-  // PEER_LOSS_TICK the device declares the peer lost, a second peer-reset
-  // pulse, while its walk of the first pulse still runs. The device is not
-  // reset itself.
+  // one of second_hold cycles. At the default hold its links stay down past
+  // the device's loss time, and with a short PEER_LOSS_TICK the device
+  // declares the peer lost, a second peer-reset pulse, while its walk of the
+  // first pulse still runs. A hold that ends, with the links back, well
+  // within seven ticks gives no declaration, and the device answers the
+  // peer's next request with a second full sync inside the VOQ pass of the
+  // first. With setup_at, device 1 requests a reserved flow toward device 2
+  // setup_at cycles after the request. Without +swap device 1 is the peer,
+  // its Setup meets the walk at device 2, and the second reset waits for
+  // its checks. With +swap device 2 is the peer, and the Setup follows the
+  // ack of the full sync into device 2's walk of device 1 or crosses the
+  // second reset. Once the pair is in session again the flow must not be
+  // reported granted, and the port of device 2 must hold no reserved rate
+  // at the end. The device is not reset itself.
   task test_peer_reboot_walk();
     int dev;
     int peer;
     int second_after;
+    int second_hold;
+    int flush_at;
+    int setup_at;
+    int status;
     int tick;
     int lost;
+    int expect_lost;
     longint first_at;
     longint configured_at;
     longint request;
     longint second_at;
+    longint walks_end;
+    longint resync_from;
     longint resync_at;
     dev = $test$plusargs("swap") ? 0 : 1;
     peer = 1 - dev;
@@ -383,6 +515,13 @@ class tb_reboot extends tb_credit;
     if (!$value$plusargs("second_after=%d", second_after)) second_after = rng.range(0, 120);
     tick = REBOOT_LOSS_TICK;
     void'($value$plusargs("loss_tick=%d", tick));
+    second_hold = REBOOT_LOSS_HOLD;
+    void'($value$plusargs("second_hold=%d", second_hold));
+    if (!$value$plusargs("flush_at=%d", flush_at)) flush_at = -1;
+    if (!$value$plusargs("setup_at=%d", setup_at)) setup_at = -1;
+    if (setup_at >= 0 && flush_at >= 0) tb_log::error("setup_at and flush_at would share one APB port");
+    expect_lost = second_hold >= 16 * tick ? 1 : second_hold + REBOOT_LINK_MARGIN <= 6 * tick ? 0 : -1;
+    flushes = flush_at >= 0;
     faults = 1;
     fe.allow_unroutable = 1;
 
@@ -397,6 +536,7 @@ class tb_reboot extends tb_credit;
     reboot(peer, REBOOT_PULSE);
     configured_at = cycle;
     reg_write(dev, R_PEER_LOSS_TICK, tick);
+    if (setup_at >= 0) setup_prepare();
     while (first_request(dev, first_at) < 0 && cycle < first_at + 4 * sync_guard) wait_cycles(1);
     request = first_request(dev, first_at);
     excuse_unsynced(dev, peer, request);
@@ -404,25 +544,139 @@ class tb_reboot extends tb_credit;
       tb_log::error($sformatf("the request of device %0d reached device %0d at cycle %0d, before its configuration ended at cycle %0d",
                               dev_id[peer], dev_id[dev], request, configured_at));
 
-    // Second reset
-    wait_cycles(int'(request + longint'(second_after) - cycle));
+    // Second reset, and the flushes and the setup beside it. The walks of
+    // the full sync end within a table clear and a walk of ten cycles a step.
+    walks_end = request + longint'(256 * TB_BUILD.devices + WALK_WAIT + 10 * WALK_STEPS);
+    side_tasks = 0;
+    second_started = 0;
+    setup_checking = 0;
+    if (flush_at >= 0) begin
+      side_tasks++;
+      fork
+        flush_toward(dev, peer, request + longint'(flush_at));
+      join_none
+    end
+    if (setup_at >= 0) begin
+      side_tasks++;
+      fork
+        setup_toward(request, setup_at, walks_end);
+      join_none
+    end
+
+    // A setup of the peer holds the peer's APB port until its checks end
+    if (setup_at >= 0 && dev == 1) while (side_tasks != 0) wait_cycles(1);
+    if (cycle < request + longint'(second_after)) wait_cycles(int'(request + longint'(second_after) - cycle));
+    while (setup_checking) wait_cycles(1);
     second_at = cycle;
-    reboot(peer, REBOOT_LOSS_HOLD);
+    second_started = 1;
+    reboot(peer, second_hold);
+    while (side_tasks != 0) wait_cycles(1);
     reg_read(dev, C_CTL_PEER_LOST, lost);
-    tb_log::info($sformatf("the request of device %0d reached device %0d at cycle %0d, its second reset started at cycle %0d; PEER_LOSS_TICK %0d, %0d declarations",
-                           dev_id[peer], dev_id[dev], request, second_at, tick, lost));
-    if (lost != 1)
-      tb_log::error($sformatf("device %0d declared device %0d lost %0d times while it was in reset for %0d cycles, expected once",
-                              dev_id[dev], dev_id[peer], lost, REBOOT_LOSS_HOLD));
-    wait_session(second_at + REBOOT_LOSS_HOLD, 8 * sync_guard + 4000, "after the peer's second reset", resync_at);
+    tb_log::info($sformatf("the request of device %0d reached device %0d at cycle %0d, its second reset of %0d cycles started at cycle %0d; PEER_LOSS_TICK %0d, %0d declarations",
+                           dev_id[peer], dev_id[dev], request, second_hold, second_at, tick, lost));
+
+    // A hold near the 7 to 8 ticks of the loss time may or may not be
+    // declared, so its count is not checked
+    if (expect_lost < 0)
+      tb_log::info($sformatf("declaration count not checked: a reset of %0d cycles and the link bring-up after it lie near the loss time of 8 ticks of %0d cycles",
+                             second_hold, tick));
+    else if (lost != expect_lost)
+      tb_log::error($sformatf("device %0d declared device %0d lost %0d times while it was in reset for %0d cycles, expected %0d",
+                              dev_id[dev], dev_id[peer], lost, second_hold, expect_lost));
+    // Without a declaration only the peer's next request starts a session,
+    // and the ack of the first request may pass after a short reset ends
+    resync_from = second_at + longint'(second_hold);
+    if (expect_lost == 0) begin
+      while (first_request(dev, resync_from) < 0 && cycle < second_at + 4 * sync_guard + 4000) wait_cycles(1);
+      if (first_request(dev, resync_from) >= 0) resync_from = first_request(dev, resync_from);
+    end
+    wait_session(resync_from, 8 * sync_guard + 4000, "after the peer's second reset", resync_at);
     tb_log::info($sformatf("the pair synchronized again at cycle %0d", resync_at));
     strict_start();
 
     wait_cycles(2000);
     wait_synced();
     check_flowing("after the peer's second reset");
-    finish_reboot();
+    if (setup_at >= 0 && setup_sent_at < resync_at) begin
+      reg_read(0, R_SETUP_STATUS, status);
+      if ((status & 'h3F) == 0 && ((status >> 8) & 1) != 0)
+        tb_log::error($sformatf("flow 0 still reported granted after the peer's second reset (SETUP_STATUS %08h)", status));
+    end
+    finish_reboot(setup_at >= 0 && setup_sent_at < resync_at ? "after the peer's second reset" : "");
   endtask
+
+  // ---------------------------------------------------------------------------
+  // Core resets of both devices, apart by less than the hold-off
+  // ---------------------------------------------------------------------------
+
+  // Both devices take a core reset under traffic both ways, the second one
+  // apart cycles after the first, so that the later one is still in reset or
+  // hold-off when the first requests Sync. The requests cross, the lower id
+  // answers with a full sync, and both credit schedulers still clear their
+  // tables when the session starts. Every packet accepted after the sync
+  // must arrive, traffic must flow both ways, and the credit checks and the
+  // design assertions must hold. With setup_at, device 1 requests a reserved
+  // flow toward device 2 once both devices are configured, at least setup_at
+  // cycles after the sync. The flow must be granted and keep its rate once
+  // the walks have ended, and after its teardown the port must hold no
+  // reserved rate.
+  task test_peer_reboot_both();
+    int first;
+    int apart;
+    int setup_at;
+    longint first_at;
+    longint second_at;
+    longint synced_at;
+    longint exposed_at_second;
+    first = $test$plusargs("swap") ? 0 : 1;
+    sync_guard = TB_PROFILE == pk_pkg::PROFILE_FULL ? REBOOT_GUARD_FULL : REBOOT_GUARD_REDUCED;
+    void'($value$plusargs("guard=%d", sync_guard));
+    if (!$value$plusargs("apart=%d", apart)) apart = rng.range(0, 2 * sync_guard - 200);
+    void'($value$plusargs("status_interval=%d", status_interval));
+    if (!$value$plusargs("setup_at=%d", setup_at)) setup_at = -1;
+
+    bring_up(6, 0);
+    for (int d = 0; d < TB_DEVS; d++) walker_interval(d);
+    backpressure(900, 0, 0);
+    for (int d = 0; d < TB_DEVS; d++) reboot_traffic(d);
+    wait_cycles(3000 + rng.range(0, 1000));
+    start_watch();
+
+    // Packets of the first device delivered at the second after the first
+    // reset leave the books with the second reset, as in peer_reboot_clear
+    first_at = cycle;
+    fork
+      reboot(first, REBOOT_PULSE);
+      begin
+        wait_cycles(apart);
+        second_at = cycle;
+        exposed_at_second = sb.exposed_delivered;
+        reboot(1 - first, REBOOT_PULSE);
+        sb.exposed_delivered -= exposed_at_second;
+      end
+    join
+    wait_session(second_at, 4 * sync_guard + 4000, "after both core resets", synced_at);
+    tb_log::info($sformatf("device %0d reset at cycle %0d and device %0d %0d cycles later, the pair synchronized at cycle %0d",
+                           dev_id[first], first_at, dev_id[1 - first], second_at - first_at, synced_at));
+    strict_start();
+
+    // Setup of the new session, checked once both walks have ended
+    if (setup_at >= 0) begin
+      setup_prepare();
+      side_tasks = 1;
+      second_started = 0;
+      setup_checking = 0;
+      setup_toward(synced_at, setup_at,
+                   second_at + longint'(REBOOT_PULSE + 256 * TB_BUILD.devices + WALK_WAIT + 10 * WALK_STEPS));
+    end
+
+    wait_cycles(256 * int'(TB_BUILD.devices) + 2000);
+    wait_synced();
+    check_flowing("after both core resets");
+    if (setup_at >= 0) teardown(0);
+    finish_reboot(setup_at >= 0 ? "after the teardown of flow 0" : "");
+  endtask
+
   // ---------------------------------------------------------------------------
   // Multicast group switched between lists of different lengths
   // ---------------------------------------------------------------------------
