@@ -464,7 +464,10 @@ for every VOQ whose destination is that peer.
   K becomes zero together with it. Nothing owed from the old session is sent, and no credit return or flow status decided before the full
   sync reaches the peer after it, except one already offered to the control plane.
 - Every credit that the peer issues after its restart is added to the new balance.
-  It is spent, returned or held, and is never written off.
+  It is spent, returned or held, and is never written off. A credit message that
+  the device took from the peer before the full sync, or before any other reset of
+  the peer, adds nothing to the new balance, and a probe among such messages gets
+  no settle.
 - A burst started before the full sync and reported after it does not charge the
   new balance. Its cost is added to both the consumed and the credited total.
   It dequeues no packet after the full sync, and every packet it dequeued that

@@ -263,8 +263,8 @@ their own benches and that no test yet shows.
   enqueue of the new session before the background pass reaches it, or whose flush
   finds the flush queue full, sends its older packets in the new session, and a
   packet accepted after the sync can still be flushed in the short gap before its
-  VOQ's flush reaches pk_buf. The 3-bit peer generation aliases only after eight
-  resets of one device within one pass.
+  VOQ's flush reaches pk_buf. The 6-bit peer generation of pk_voq aliases only
+  after 64 resets of one device within one pass.
 - Peer loss: only the side that cannot reach the other declares it, so with one-way
   reachability the other side keeps its charges. Any outage longer than the loss time
   resets the pair, which drops reorder contexts and releases reservations. With every
@@ -335,7 +335,13 @@ their own benches and that no test yet shows.
   commits before a peer-reset pulse of its device and that leaves pk_ctl after it
   carries the new epoch, so the restarted source, whose count starts at zero,
   takes it as that many credits. Found by reading pk_egr_sched and pk_ctl; no test
-  shows it, and the decision belongs at pk_ctl's epoch stamp.
+  shows it, and the decision belongs at pk_ctl's epoch stamp. The same stamp lets
+  through a credit return or settle that pk_voq offers before a full sync while
+  pk_ctl's input queue is full and that pk_ctl takes after it: the restarted
+  peer's scheduler counts it against the new session. pk_voq cannot withdraw an
+  offered message, and interface specification section 6.4 allows one already
+  offered to reach the peer, which control protocol section 3.4 excludes for
+  these types. Found by reading pk_voq and pk_ctl; no test shows it.
 - A Setup that pk_egr_sched accepts while the peer-reset walk of its source
   device runs is released by that walk, because the walk releases every reserved
   flow of the device. A flow-status ON of the new session taken before the walk

@@ -62,14 +62,14 @@ following table gives the tables, all ``pk_ram_1r1w`` except where stated.
 Table                  Words            Word                                         Written by
 =====================  ===============  ===========================================  ================
 enqueued totals        VOQs x 40        packets 16, bytes 24                         enqueue side
-copy for credit side   VOQs x 43        as above, generation of the last enqueue     enqueue side
-credit word            VOQs x 182       dequeued packets 16, dequeued bytes 24,      credit side
+copy for credit side   VOQs x 46        as above, generation of the last enqueue     enqueue side
+credit word            VOQs x 185       dequeued packets 16, dequeued bytes 24,      credit side
                                         credited 24, consumed 24, returned 24,
                                         balance 24, owed 24, credit count 12,
-                                        generation 3, flushed, idle mark, flush
+                                        generation 6, flushed, idle mark, flush
                                         reports 5
-copy for enqueue side  VOQs x 43        dequeued packets, balance, generation        credit side
-copy for burst path    VOQs x 32        balance, flush reports, generation           credit side
+copy for enqueue side  VOQs x 46        dequeued packets, balance, generation        credit side
+copy for burst path    VOQs x 35        balance, flush reports, generation           credit side
 flushes issued         VOQs x 5         flushes handed to pk_buf                     burst path
 VOQ attributes         VOQ ports x 12   three copies, one per reader                 table
 mapping copy           devices x 32     [15] valid, [9:0] VOQ port                   table
@@ -80,7 +80,7 @@ idle queue             min(VOQs, 2048)  VOQ, enqueued count, time stamp         
                        entries          (``pk_fifo_ram``)
 owed bitmap, 2 banks   VOQs / 64 x 64   one bit per VOQ, summary flop per word       one side each
 reserved marks         reserved flows   VOQ, in flops                                ``i_voq_rsv``
-peer generations       devices x 3      in flops                                     ``i_peer_reset``
+peer generations       devices x 6      in flops                                     ``i_peer_reset``
 =====================  ===============  ===========================================  ================
 
 The credited, consumed and returned totals and the balance satisfy
@@ -139,8 +139,10 @@ argument is zero for a probe (interface specification, section 6.3). A credit fo
 dropped. Other message types are consumed and ignored. Translated credits wait in
 a four-entry queue, and a credit for the VOQ at its tail merges into that entry,
 which keeps the count that is further on (by the modulo step rule) and is a probe
-if either was. Neighbouring entries therefore never share a VOQ, the same-VOQ rule
-holds the head back for one cycle at most, and the queue never fills (asserted).
+if either was. A credit taken after a reset of its device replaces a tail entry
+taken before it (section 8). Neighbouring entries therefore never share a VOQ, the
+same-VOQ rule holds the head back for one cycle at most, and the queue never fills
+(asserted).
 
 Reports have no ready. Every burst and flush handed to pk_buf yields exactly one
 report, so the burst path starts a burst or flush only while the reports
@@ -277,8 +279,8 @@ session that the peer has restarted from being spent. Both counts are kept modul
 32, which exceeds the 16 reports that can be outstanding plus the flush reports in
 the credit stages, so several flushes of one VOQ can be on the way at once. Each
 burst and flush handed over is tagged, in a 16-entry queue, with its device's
-generation at that time, and its report takes the tag. The same generation goes
-to pk_buf in ``burst.gen``. pk_buf and pk_seg keep their own count of each
+generation at that time, and its report takes the tag. The low three bits of the
+same generation go to pk_buf in ``burst.gen``. pk_buf and pk_seg keep their own count of each
 device's resets, so a burst that a reset overtakes pops nothing after the reset
 and its packets that have not left pk_seg are discarded (pk_buf document,
 section 5.2).
@@ -296,7 +298,7 @@ is low. A message already offered when the bit falls is still delivered. Bursts 
 an unsynchronized device get a zero balance. A VOQ that turned ON while its peer was
 not synchronized is announced by the walker once the peer is.
 
-Each device has a 3-bit generation in flops, cleared at reset and advanced by every
+Each device has a 6-bit generation in flops, cleared at reset and advanced by every
 ``i_peer_reset_valid`` for it. Every VOQ word holds the generation it was last
 written in. Nothing stalls at a peer reset: enqueues, bursts and credits to every
 device continue, and each VOQ of the reset device is brought into the new session
@@ -314,8 +316,16 @@ by the first credit-side operation that touches it.
   belongs to the old session. Its packets and bytes are dequeued as usual, its
   cost is added to the consumed and to the credited total, and the balance is left
   as it is.
-- Old messages. A credit-side message queued in the old session is dropped at the
-  output instead of being offered to the restarted peer.
+- Old messages. A message queued in the old session, a credit-side entry or an ON
+  of the enqueue side, is dropped at the output instead of being offered to the
+  restarted peer. Each keeps the generation of its decision. A message already in
+  the output register has been offered and is sent.
+- Old credits. A credit message keeps its device's generation, three bits, from
+  the cycle in which it is taken. One that reaches C2 after a reset of its device
+  counts as a repeated credit: it adds nothing, K is kept (zero after the renewal),
+  and a probe gets no settle. This relies on pk_ctl, which hands over no credit of
+  the new session before the cycle after the pulse and none of the old session
+  after the cycle of the pulse.
 - Bursts and enqueues. A burst of a VOQ whose word is of an older generation takes
   no packet, and an enqueue treats that balance as zero, so it may send ON and
   sends no eligible event.
@@ -343,13 +353,16 @@ the reset is therefore discarded only when its VOQ held older packets, had taken
 enqueue since the reset, and the flush was asked for but had not yet reached
 pk_buf's dequeue engine.
 
-A generation of three bits aliases only when one device resets eight times while
-one of its VOQs sees no credit-side operation. Every flush of a pass is such an
-operation, and a restarted pass reaches every VOQ within one pass length. A device
-holds off for twice the guard time after each of its resets, so eight resets take
-more than 16 guard times (131,072 cycles at the reset value), longer than the
-longest pass. A guard time below 4,096 cycles in the full profile gives up this
-margin.
+A generation aliases only when one device resets 64 times while one of its VOQs
+sees no credit-side operation. Every operation of a pass is such an operation, and
+a restarted pass reaches every VOQ within one pass length. Two resets of one device
+come closer than the guard time only as a sync followed by a loss declaration,
+after which the device holds off for twice the guard time. So 64 resets take at
+least 31 guard times, longer than the longest pass for any ``SYNC_GUARD`` above 300
+cycles in the reduced profile and 2,200 cycles in the full profile. Eight resets
+can come within one pass (three hold-offs, 5,427 cycles at a ``SYNC_GUARD`` of 800),
+so the words need more bits than bursts do. Bursts carry only the low three bits,
+which pk_buf and pk_seg compare while a burst and its packets are on the way.
 
 9 Operations that meet
 ======================
@@ -424,7 +437,8 @@ clear ends.
 sent.
 
 The unit asserts at every credit-side write that credited equals consumed plus
-returned plus balance, that the balance is never below minus one maximum packet
+returned plus balance, that a credit taken before the last reset of its device
+changes neither the credited total nor the count, that the balance is never below minus one maximum packet
 cost (9,216 + 255 bytes), that a VOQ that returns credit keeps at most one credit,
 and that the backlog never goes negative. It also asserts that a return message
 carries bytes, that the credit queue and the report queue never overflow, that the
@@ -463,17 +477,17 @@ idle queue                 1,024 x 42  one entry per VOQ, at most 2,048         
 owed bitmap, 2 banks       VOQs/64 x   one bit per VOQ, 64 to a word; one set per    macro / macro
                            64 each     side and cycle
 owed summary, 2 banks      VOQs/64 x 1 scanned for work, read all at once            flops / flops
-credit queue               4 x 23      merged tail: one entry held back one cycle,   flops / flops
+credit queue               4 x 26      merged tail: one entry held back one cycle,   flops / flops
                                        one arriving, two in the mapping stages
-report and tag queues      16 x 81     burst round trip: four burst stages, four     flops / flops
+report and tag queues      16 x 87     burst round trip: four burst stages, four     flops / flops
                                        queued bursts, pk_buf's four pending bursts,
                                        its active burst and three report stages
-credit-side messages       8 x 78      five credit stages between an owed send and   flops / flops
+credit-side messages       8 x 81      five credit stages between an owed send and   flops / flops
                                        its push, plus three entries of drain slack
 credit-side events         4 x 23      popped every cycle ahead of the enqueue side  flops / flops
 descriptor and event       16 each     six enqueue stages in flight plus pk_buf's    flops / flops
 queues (enqueue side)                  descriptor stall
-enqueue-side status queue  4 x 71      an ON that finds it full is owed instead      flops / flops
+enqueue-side status queue  4 x 77      an ON that finds it full is owed instead      flops / flops
 burst queue                4 x 50      four burst stages between the room check      flops / flops
                                        and the push
 register and peer-reset    4, 8        register writes far apart; five credit        flops / flops
@@ -524,4 +538,6 @@ selects the return and the owed bytes for the credit word's write data, which
 drives 64 macros per column in the full profile (20 levels and +349.8 ps reduced, 22
 levels and +202.7 ps full). The negation of a report's cost now follows C1, so the
 issue stage no longer leads into it. Every output port comes straight from a flop
-(section 2). Neither profile has been synthesized since these two changes.
+(section 2). Neither profile has been synthesized since these two changes, nor
+since the generations grew to six bits and the credits and enqueue-side messages
+took theirs.

@@ -78,7 +78,11 @@ module pk_voq
   localparam int unsigned SLOT_AW = (SLOTS > 1) ? $clog2(SLOTS) : 1;
   localparam int unsigned PKTS_W = 16;
   localparam int unsigned TOT_W = BAL_W;
-  localparam int unsigned GEN_W = VOQ_GEN_W;
+
+  // Device generations. A VOQ word keeps the generation it was last written
+  // in, and six bits take 64 resets of one device to come round, far more
+  // than fit in one pass. Bursts carry the low VOQ_GEN_W bits.
+  localparam int unsigned GEN_W = VOQ_GEN_W + 3;
 
   // Reports that can be outstanding: the burst round trip through pk_buf
   localparam int unsigned RPT_DEPTH = 16;
@@ -262,6 +266,7 @@ module pk_voq
   logic                                 enq_msg_valid;
   logic                                 enq_msg_pop;
   peer_msg_t                            enq_msg;
+  logic        [ GEN_W-1:0]             enq_msg_gen;
   logic                                 enq_pend_valid;
   logic        [VOQ_AW-1:0]             enq_pend_voq;
 
@@ -303,7 +308,8 @@ module pk_voq
 
   pk_voq_enq #(
     .BUILD  (BUILD),
-    .INIT_AW(INIT_AW)
+    .INIT_AW(INIT_AW),
+    .GEN_W  (GEN_W)
   ) u_enq (
     .i_clk         (i_clk),
     .i_rst_n       (i_rst_n),
@@ -348,6 +354,7 @@ module pk_voq
     .o_msg_valid   (enq_msg_valid),
     .i_msg_pop     (enq_msg_pop),
     .o_msg         (enq_msg),
+    .o_msg_gen     (enq_msg_gen),
     .o_pend_valid  (enq_pend_valid),
     .o_pend_voq    (enq_pend_voq)
   );
@@ -394,7 +401,8 @@ module pk_voq
   pk_voq_cin #(
     .BUILD    (BUILD),
     .INIT_AW  (INIT_AW),
-    .RPT_DEPTH(RPT_DEPTH)
+    .RPT_DEPTH(RPT_DEPTH),
+    .GEN_W    (GEN_W)
   ) u_cin (
     .i_clk            (i_clk),
     .i_rst_n          (i_rst_n),
@@ -410,6 +418,7 @@ module pk_voq
     .i_ctl_msg_valid  (i_ctl_msg_valid),
     .o_ctl_msg_ready  (o_ctl_msg_ready),
     .i_ctl_msg        (i_ctl_msg),
+    .i_peer_gen       (gen_r),
     .i_idle_push      (idle_push),
     .i_idle_voq       (idle_voq),
     .i_idle_snap      (idle_snap),
@@ -430,7 +439,8 @@ module pk_voq
   pk_voq_credit #(
     .BUILD    (BUILD),
     .INIT_AW  (INIT_AW),
-    .RPT_DEPTH(RPT_DEPTH)
+    .RPT_DEPTH(RPT_DEPTH),
+    .GEN_W    (GEN_W)
   ) u_credit (
     .i_clk            (i_clk),
     .i_rst_n          (i_rst_n),
@@ -497,7 +507,8 @@ module pk_voq
   pk_voq_burst #(
     .BUILD    (BUILD),
     .INIT_AW  (INIT_AW),
-    .RPT_DEPTH(RPT_DEPTH)
+    .RPT_DEPTH(RPT_DEPTH),
+    .GEN_W    (GEN_W)
   ) u_burst (
     .i_clk             (i_clk),
     .i_rst_n           (i_rst_n),
@@ -564,8 +575,8 @@ module pk_voq
   // A credit-side entry may carry a credit return, a flow status and a
   // settle for the same VOQ, which leave in that order. Messages to a peer
   // that is not synced are dropped here, and the walker sends ON again once
-  // it is. So are credit-side messages of a session that a peer reset has
-  // ended.
+  // it is. So are messages of either side decided in a session that a peer
+  // reset has ended.
   typedef enum logic [1:0] {
     PART_RET,
     PART_STATUS,
@@ -626,7 +637,8 @@ module pk_voq
   end
 
   assign cr_out_synced  = synced_r[cr_msg_peer[DEV_AW-1:0]] && (cr_msg_gen == gen_r[cr_msg_peer[DEV_AW-1:0]]);
-  assign enq_out_synced = synced_r[enq_msg.peer[DEV_AW-1:0]];
+  assign enq_out_synced = synced_r[enq_msg.peer[DEV_AW-1:0]]
+                       && (enq_msg_gen == gen_r[enq_msg.peer[DEV_AW-1:0]]);
   assign cr_msg_pop = load && cr_msg_valid && last_part;
   assign enq_msg_pop = load && enq_msg_valid && !cr_msg_valid;
 

@@ -10,7 +10,7 @@ module pk_voq_burst
   parameter  int unsigned RPT_DEPTH = 16,
   localparam int unsigned DEVICES   = BUILD.devices,
   localparam int unsigned VOQ_AW    = $clog2(BUILD.voqs),
-  localparam int unsigned GEN_W     = VOQ_GEN_W,
+  parameter  int unsigned GEN_W     = VOQ_GEN_W,
   localparam int unsigned RPT_CNT_W = $clog2(RPT_DEPTH + 1),
   localparam int unsigned FLUSH_W   = $clog2(RPT_DEPTH) + 1
 ) (
@@ -317,6 +317,7 @@ module pk_voq_burst
   logic                      b5_issue;
   logic        [FLUSH_W-1:0] b5_issued;
   burst_t                    b3_burst;
+  logic        [  GEN_W-1:0] b3_gen;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -424,7 +425,8 @@ module pk_voq_burst
     b3_burst.dst_dev  <= b2_dev;
     b3_burst.dst_port <= attr_rd_data[ATTR_W-1:DEV_W];
     b3_burst.flush    <= (b2_kind != BOP_BURST);
-    b3_burst.gen      <= i_peer_gen[b2_dev[DEV_AW-1:0]];
+    b3_burst.gen      <= i_peer_gen[b2_dev[DEV_AW-1:0]][VOQ_GEN_W-1:0];
+    b3_gen            <= i_peer_gen[b2_dev[DEV_AW-1:0]];
     if ((b2_kind != BOP_BURST) || b2_pending || b2_stale || (b2_bal <= 0)
         || !i_peer_synced[b2_dev[DEV_AW-1:0]]) begin
       b3_burst.balance <= '0;
@@ -442,7 +444,7 @@ module pk_voq_burst
 
   assign out_push = (b3_valid && (b3_kind == BOP_BURST)) || b3_issue;
   assign o_tag_valid = out_push;
-  assign o_tag_gen = b3_burst.gen;
+  assign o_tag_gen = b3_gen;
 
   pk_fifo #(
     .WIDTH($bits(burst_t)),

@@ -8,6 +8,8 @@ module pk_voq_cin
   parameter  build_t      BUILD     = BUILD_DEFAULT,
   parameter  int unsigned INIT_AW   = 14,
   parameter  int unsigned RPT_DEPTH = 16,
+  parameter  int unsigned GEN_W     = VOQ_GEN_W,
+  localparam int unsigned DEVICES   = BUILD.devices,
   localparam int unsigned VOQ_AW    = $clog2(BUILD.voqs),
   localparam int unsigned RPT_CNT_W = $clog2(RPT_DEPTH + 1)
 ) (
@@ -37,13 +39,15 @@ module pk_voq_cin
   input burst_rpt_t i_rpt,
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Messages from pk_ctl
-  input  logic      i_ctl_msg_valid,
-  output logic      o_ctl_msg_ready,
+  // Messages from pk_ctl, and the generation of each device that a credit
+  // is taken in
+  input  logic                                  i_ctl_msg_valid,
+  output logic                                  o_ctl_msg_ready,
   // Only credits are taken; tag and flow bits are unused
   /* verilator lint_off UNUSEDSIGNAL */
-  input  peer_msg_t i_ctl_msg,
+  input  peer_msg_t                             i_ctl_msg,
   /* verilator lint_on UNUSEDSIGNAL */
+  input  logic      [DEVICES-1:0][    GEN_W-1:0] i_peer_gen,
 
   // VOQs left empty with credit
   input logic              i_idle_push,
@@ -52,7 +56,7 @@ module pk_voq_cin
 
   // Generation of each burst handed to pk_buf, in burst order
   input  logic                 i_tag_valid,
-  input  logic [VOQ_GEN_W-1:0] i_tag_gen,
+  input  logic [    GEN_W-1:0] i_tag_gen,
   output logic [RPT_CNT_W-1:0] o_rpt_outstanding,
 
   // Deferred messages, and room for them in the message queue
@@ -77,7 +81,6 @@ module pk_voq_cin
 
   localparam int unsigned VOQS = BUILD.voqs;
   localparam int unsigned VOQ_PORTS = BUILD.voq_ports;
-  localparam int unsigned DEVICES = BUILD.devices;
   localparam int unsigned SYSPORTS = DEVICES * EGR_PORTS;
   localparam int unsigned SYS_AW = $clog2(SYSPORTS);
   localparam int unsigned DEV_AW = $clog2(DEVICES);
@@ -100,9 +103,10 @@ module pk_voq_cin
   localparam int unsigned COUNT_W = CREDIT_COUNT_W;
 
   typedef struct packed {
-    logic [VOQ_AW-1:0]  voq;
-    logic [COUNT_W-1:0] count;
-    logic               probe;
+    logic [VOQ_AW-1:0]    voq;
+    logic [COUNT_W-1:0]   count;
+    logic                 probe;
+    logic [VOQ_GEN_W-1:0] gen;
   } credit_t;
 
   // The count that is further on, modulo 2^12 within half the range
@@ -125,7 +129,7 @@ module pk_voq_cin
     logic [BAL_W-1:0]     bytes;
     logic [BAL_W-1:0]     cost;
     logic                 flush;
-    logic [VOQ_GEN_W-1:0] gen;
+    logic [GEN_W-1:0]     gen;
   } rpt_t;
 
   function automatic logic [VOQ_W-1:0] full_voq(logic [VOQ_AW-1:0] voq);
@@ -155,6 +159,9 @@ module pk_voq_cin
   logic                  m0_probe;
   logic                  m1_probe;
   logic                  m2_probe;
+  logic  [VOQ_GEN_W-1:0] m0_gen;
+  logic  [VOQ_GEN_W-1:0] m1_gen;
+  logic  [VOQ_GEN_W-1:0] m2_gen;
   logic                  m2_push;
   credit_t               cq_in;
   logic                  cq_valid;
@@ -221,12 +228,15 @@ module pk_voq_cin
     m0_tc    <= i_ctl_msg.msg.tc;
     m0_count <= {i_ctl_msg.msg.reserved_tc, i_ctl_msg.msg.tag};
     m0_probe <= (i_ctl_msg.msg.arg == '0);
+    m0_gen   <= i_peer_gen[i_ctl_msg.peer[DEV_AW-1:0]][VOQ_GEN_W-1:0];
     m1_tc    <= m0_tc;
     m1_count <= m0_count;
     m1_probe <= m0_probe;
+    m1_gen   <= m0_gen;
     m2_tc    <= m1_tc;
     m2_count <= m1_count;
     m2_probe <= m1_probe;
+    m2_gen   <= m1_gen;
   end
 
   assign m2_push = m2_valid && map_rd_data[MAP_W-1]
@@ -236,12 +246,14 @@ module pk_voq_cin
     cq_in.voq   = {map_rd_data[VP_AW-1:0], m2_tc};
     cq_in.count = m2_count;
     cq_in.probe = m2_probe;
+    cq_in.gen   = m2_gen;
   end
 
   // Credit queue. A credit for the VOQ at the tail merges into that entry,
   // which keeps the count that is further on and a probe of either, so
   // neighbouring entries never share a VOQ and the head is held back by the
-  // same-VOQ issue rule for one cycle at most.
+  // same-VOQ issue rule for one cycle at most. A credit taken after a reset
+  // of its device replaces a tail entry taken before it.
   credit_t [CQ_DEPTH-1:0] cq_r;
   logic    [   CQ_AW-1:0] cq_head_r;
   logic    [   CQ_AW-1:0] cq_tail_r;
@@ -270,7 +282,9 @@ module pk_voq_cin
   end
 
   always_ff @(posedge i_clk) begin
-    if (cq_merge) begin
+    if (cq_merge && (cq_r[cq_last].gen != cq_in.gen)) begin
+      cq_r[cq_last] <= cq_in;
+    end else if (cq_merge) begin
       cq_r[cq_last].count <= newer(cq_r[cq_last].count, cq_in.count);
       cq_r[cq_last].probe <= cq_r[cq_last].probe || cq_in.probe;
     end
@@ -286,7 +300,7 @@ module pk_voq_cin
   // Every burst yields one report. The burst path starts a burst only while
   // the reports it can still cause fit in the report queue.
   logic                                 tag_valid;
-  logic    [             VOQ_GEN_W-1:0] tag_head;
+  logic    [                 GEN_W-1:0] tag_head;
   // The tag queue and the report queue are bounded by the outstanding count
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                 tag_in_ready;
@@ -337,7 +351,7 @@ module pk_voq_cin
   logic    [                VOQ_AW-1:0] last_voq;
 
   pk_fifo #(
-    .WIDTH(VOQ_GEN_W),
+    .WIDTH(GEN_W),
     .DEPTH(RPT_DEPTH)
   ) u_tag_q (
     .i_clk  (i_clk),
@@ -510,7 +524,7 @@ module pk_voq_cin
       op_next.kind   = VOQ_OP_CREDIT;
       op_next.voq    = full_voq(cq_head.voq);
       op_next.amount = BAL_W'({cq_head.count, CREDIT_SHIFT'(0)});
-      op_next.snap   = 16'({cq_head.probe, cq_head.count});
+      op_next.snap   = {cq_head.gen, cq_head.probe, cq_head.count};
     end else if (take_pass) begin
       op_next.kind = VOQ_OP_PASS;
       op_next.voq  = full_voq(pass_voq_r);

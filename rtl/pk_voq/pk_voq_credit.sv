@@ -13,7 +13,7 @@ module pk_voq_credit
   localparam int unsigned VOQ_AW    = $clog2(BUILD.voqs),
   localparam int unsigned PKTS_W    = 16,
   localparam int unsigned TOT_W     = BAL_W,
-  localparam int unsigned GEN_W     = VOQ_GEN_W,
+  parameter  int unsigned GEN_W     = VOQ_GEN_W,
   localparam int unsigned COUNT_W   = CREDIT_COUNT_W,
   localparam int unsigned FLUSH_W   = $clog2(RPT_DEPTH) + 1
 ) (
@@ -451,6 +451,14 @@ module pk_voq_credit
   // since restarted.
   assign c2_gen = i_peer_gen[attr_rd_data[DEV_AW-1:0]];
 
+  // A credit taken before the last reset of its device was issued in the
+  // session that the reset ended. It counts as a repeated credit, so that
+  // its count never reaches the renewed word, and a probe of it gets no
+  // settle.
+  logic c2_credit_old;
+
+  assign c2_credit_old = (c2_op.snap[COUNT_W+1+:VOQ_GEN_W] != c2_gen[VOQ_GEN_W-1:0]);
+
   // A credit carries the VOQ's cumulative count, so it adds the credits past
   // the count held: bal + 2,048 x ((arrived - held) mod 4,096). The amount is
   // the arrived count in bytes, and the held count is subtracted as
@@ -480,6 +488,7 @@ module pk_voq_credit
   logic        [COUNT_W-1:0] c3_count_arg;
   logic        [COUNT_W-1:0] c3_step;
   logic                      c3_probe;
+  logic                      c3_credit_old;
   logic                      c3_take;
   logic        [COUNT_W-1:0] c3_count;
   logic        [  BAL_W-1:0] c3_consumed;
@@ -543,7 +552,8 @@ module pk_voq_credit
     c3_count_in <= c2_word.count;
     c3_count_arg <= c2_op.snap[COUNT_W-1:0];
     c3_step <= c2_step;
-    c3_probe <= (c2_op.kind == VOQ_OP_CREDIT) && c2_op.snap[COUNT_W];
+    c3_credit_old <= (c2_op.kind == VOQ_OP_CREDIT) && c2_credit_old;
+    c3_probe <= (c2_op.kind == VOQ_OP_CREDIT) && c2_op.snap[COUNT_W] && !c2_credit_old;
     c3_delta <= c2_delta;
     c3_owed_in <= c2_word.owed;
     c3_word_gen <= c2_word.gen;
@@ -589,7 +599,7 @@ module pk_voq_credit
     end else begin
       c3_take = (c3_step != '0) && !c3_step[COUNT_W-1];
     end
-    c3_take  = c3_take && (c3_kind == VOQ_OP_CREDIT);
+    c3_take  = c3_take && (c3_kind == VOQ_OP_CREDIT) && !c3_credit_old;
     c3_count = c3_take ? c3_count_arg : (c3_stale ? '0 : c3_count_in);
 
     if (c3_kind == VOQ_OP_CREDIT) begin
@@ -1000,6 +1010,13 @@ module pk_voq_credit
   a_no_deq_beyond_enq :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (c4_valid && !c4_fixup) |-> ((c4_enq - c4_base.deq) < PKTS_W'(BUILD.descriptors + 1)));
+
+  // A credit of an ended session changes neither the credited total nor
+  // the count of the word
+  a_old_credit_ignored :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (c3_valid && c3_credit_old) |->
+      ((c3_credited == c3_credited_in) && (c3_count == (c3_stale ? '0 : c3_count_in)) && !c3_probe));
 
   a_evt_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) evt_push |-> evt_in_ready);

@@ -12,7 +12,7 @@ module pk_voq_enq
   localparam int unsigned VOQ_AW  = $clog2(BUILD.voqs),
   localparam int unsigned PKTS_W  = 16,
   localparam int unsigned TOT_W   = BAL_W,
-  localparam int unsigned GEN_W   = VOQ_GEN_W
+  parameter  int unsigned GEN_W   = VOQ_GEN_W
 ) (
   input logic i_clk,
   input logic i_rst_n,
@@ -77,6 +77,7 @@ module pk_voq_enq
   output logic                   o_msg_valid,
   input  logic                   i_msg_pop,
   output peer_msg_t              o_msg,
+  output logic       [GEN_W-1:0] o_msg_gen,
   output logic                   o_pend_valid,
   output logic      [VOQ_AW-1:0] o_pend_voq
 );
@@ -663,18 +664,20 @@ module pk_voq_enq
   assign o_pend_valid = msg_push && !msg_in_ready;
   assign o_pend_voq   = e3_voq;
 
+  // Each ON keeps the generation of its device at its decision, so that
+  // the output drops it once a reset of the device has ended that session
   pk_fifo #(
-    .WIDTH($bits(peer_msg_t)),
+    .WIDTH($bits(peer_msg_t) + $bits(e3_gen)),
     .DEPTH(MSG_DEPTH)
   ) u_msg_q (
     .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
     .i_valid(msg_push && msg_in_ready),
     .o_ready(msg_in_ready),
-    .i_data (msg_in),
+    .i_data ({msg_in, e3_gen}),
     .o_valid(o_msg_valid),
     .i_ready(i_msg_pop),
-    .o_data (o_msg),
+    .o_data ({o_msg, o_msg_gen}),
     .o_count(msg_count)
   );
 

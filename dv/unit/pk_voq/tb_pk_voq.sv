@@ -34,6 +34,17 @@ module tb_pk_voq;
   localparam int FLUSH_PORT = 5;
   localparam int FLUSH_TC = 3;
 
+  // Messages of an ended session: credits of device 6 and flow status
+  // toward device 7 in flight at a reset of their device
+  localparam int CREDIT_DEV = FLUSH_DEV + 1;
+  localparam int STATUS_DEV = CREDIT_DEV + 1;
+  localparam int OLD_COUNT = 40;
+
+  // Eight resets of one device within one pass: device 9, or device 10
+  // when the pass is about to visit device 9's VOQs
+  localparam int GEN_DEV = STATUS_DEV + 2;
+  localparam int GEN_RESETS = 8;
+
   // ---------------------------------------------------------------------------
   // Clock, reset and the unit
   // ---------------------------------------------------------------------------
@@ -204,6 +215,33 @@ module tb_pk_voq;
           $display("ERROR: settle %08x count %03x for VOQ %0d matches no state of the model",
                    msg_out.msg.arg, {msg_out.msg.reserved_tc, msg_out.msg.tag}, voq);
         end
+      end
+    end
+  end
+
+  // Flow status ON of one VOQ that leaves after a reset of its device, and
+  // ON decided for it after that reset on either side
+  int status_voq;
+  bit status_after;
+  int status_on_seen;
+  int status_on_decided;
+
+  always @(posedge clk) begin
+    if (rst_n && status_after) begin
+      if (msg_out_valid && msg_out_ready && (msg_out.msg.msg_type == MSG_FLOW_STATUS)
+          && msg_out.msg.on
+          && (voq_of(int'(msg_out.peer), int'(msg_out.msg.port), int'(msg_out.msg.tc)) == status_voq)) begin
+        status_on_seen++;
+      end
+      if (u_dut.u_credit.c4_push && u_dut.u_credit.msg_in.status && u_dut.u_credit.msg_in.on
+          && (voq_of(int'(u_dut.u_credit.msg_in.peer), int'(u_dut.u_credit.msg_in.port),
+                     int'(u_dut.u_credit.msg_in.tc)) == status_voq)) begin
+        status_on_decided++;
+      end
+      if (u_dut.u_enq.msg_push && u_dut.u_enq.msg_in_ready
+          && (voq_of(int'(u_dut.u_enq.msg_in.peer), int'(u_dut.u_enq.msg_in.msg.port),
+                     int'(u_dut.u_enq.msg_in.msg.tc)) == status_voq)) begin
+        status_on_decided++;
       end
     end
   end
@@ -422,6 +460,15 @@ module tb_pk_voq;
     do @(posedge clk); while (credits_in == earlier);
   endtask
 
+  // One peer-reset pulse, driven at the falling edge
+  task automatic reset_device(int dev);
+    @(negedge clk);
+    peer_reset_valid = 1'b1;
+    peer_reset_dev   = DEV_W'(dev);
+    @(negedge clk);
+    peer_reset_valid = 1'b0;
+  endtask
+
   task automatic check_burst(string when, burst_t taken, int balance);
     if (taken.flush || (taken.balance != balance)) begin
       errors++;
@@ -505,6 +552,10 @@ module tb_pk_voq;
     returns             = 0;
     owed                = 0;
     gen_tagged = 0;
+    status_voq = -1;
+    status_after = 1'b0;
+    status_on_seen = 0;
+    status_on_decided = 0;
     for (int d = 0; d < DEVS; d++) begin
       gen_model[d]   = 0;
       gen_changed[d] = 0;
@@ -764,6 +815,77 @@ module tb_pk_voq;
         errors++;
         $display("ERROR: %0d bursts with a nonzero generation seen", gen_tagged);
       end
+    end
+
+    // A credit of the session between two resets is taken in the cycle
+    // before the second reset, so it is still in the translation stages
+    // when the reset arrives. It must not count in the new session, whose
+    // first credit has count 1.
+    voq = voq_of(CREDIT_DEV, 0, 0);
+    table_write(TBL_MAP, CREDIT_DEV * EGR_PORTS, 32'h8000 | 32'(CREDIT_DEV * TEST_PORTS));
+    table_write(TBL_VOQ_ATTR, CREDIT_DEV * TEST_PORTS, {19'd0, 5'd0, 1'b0, 7'(CREDIT_DEV)});
+    reset_device(CREDIT_DEV);
+    credit_one(CREDIT_DEV, 0, 0, 1);
+    drive_credit(CREDIT_DEV, 0, 0, OLD_COUNT, 1'b0);
+    @(negedge clk);
+    msg_in_valid     = 1'b0;
+    peer_reset_valid = 1'b1;
+    peer_reset_dev   = DEV_W'(CREDIT_DEV);
+    @(negedge clk);
+    peer_reset_valid = 1'b0;
+    repeat (40) @(posedge clk);
+    credit_one(CREDIT_DEV, 0, 0, 1);
+    check_totals("first credit after a reset that met a credit in flight", voq, CREDIT, 2 * CREDIT,
+                 0, CREDIT, 1);
+
+    // With the message output stalled, an enqueue to an empty VOQ puts its
+    // ON into the output register, and an enqueue to a second VOQ queues
+    // its ON behind it. The device then resets. The offered ON may still
+    // leave, but every ON of the second VOQ that leaves after the reset
+    // must be one decided after it.
+    table_write(TBL_MAP, STATUS_DEV * EGR_PORTS, 32'h8000 | 32'(STATUS_DEV * TEST_PORTS));
+    table_write(TBL_VOQ_ATTR, STATUS_DEV * TEST_PORTS, {19'd0, 5'd0, 1'b0, 7'(STATUS_DEV)});
+    repeat (200) @(posedge clk);
+    ready_percent = 0;
+    repeat (2) @(posedge clk);
+    enqueue_one(voq_of(STATUS_DEV, 0, 0), 500);
+    enqueue_one(voq_of(STATUS_DEV, 0, 1), 500);
+    repeat (10) @(posedge clk);
+    status_voq   = voq_of(STATUS_DEV, 0, 1);
+    status_after = 1'b1;
+    reset_device(STATUS_DEV);
+    repeat (2 * VOQS) @(posedge clk);
+    ready_percent = 100;
+    repeat (2000) @(posedge clk);
+    if ((status_on_seen != status_on_decided) || (status_on_decided == 0)) begin
+      errors++;
+      $display("ERROR: %0d ON messages of VOQ %0d left after the reset of device %0d, %0d decided after it",
+               status_on_seen, status_voq, STATUS_DEV, status_on_decided);
+    end
+
+    // Eight resets of one device in a row, which the pass meets before it
+    // reaches an idle VOQ of the device that holds one credit. The pass
+    // must still renew the VOQ, so that the next session starts from
+    // count zero.
+    begin
+      int gen_dev;
+      int start;
+      start   = int'(u_dut.u_cin.pass_voq_r);
+      gen_dev = ((start >= voq_of(GEN_DEV, 0, 0) - 16) && (start < voq_of(GEN_DEV, 0, 0) + CLASSES))
+              ? GEN_DEV + 1 : GEN_DEV;
+      voq = voq_of(gen_dev, 0, 0);
+      table_write(TBL_MAP, gen_dev * EGR_PORTS, 32'h8000 | 32'(gen_dev * TEST_PORTS));
+      table_write(TBL_VOQ_ATTR, gen_dev * TEST_PORTS, {19'd0, 5'd0, 1'b0, 7'(gen_dev)});
+      credit_one(gen_dev, 0, 0, 5);
+      repeat (20) @(posedge clk);
+      @(negedge clk);
+      peer_reset_valid = 1'b1;
+      peer_reset_dev   = DEV_W'(gen_dev);
+      repeat (GEN_RESETS) @(negedge clk);
+      peer_reset_valid = 1'b0;
+      repeat (2 * VOQS) @(posedge clk);
+      credit_one(gen_dev, 0, 0, 1);
+      check_totals("first credit after eight resets", voq, CREDIT, 6 * CREDIT, 0, 5 * CREDIT, 1);
     end
     if (errors == 0) begin
       $display("PASS pk_voq seed %0d: %0d settles, %0d returns, %0d owed, %0d packets after wrap",
