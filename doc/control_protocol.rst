@@ -362,8 +362,13 @@ Declarations that fall in one cycle wait in a pending bit per peer, and the
 peer-reset pulses leave one per cycle in device order, after any pulse of a full
 sync in the same cycle. Every receiver of the pulse keeps its own set of devices
 to reset, so one pulse per cycle is accepted. A declared peer stays in HOLD until
-its pulse has left. With an idle accounting pipeline the charges of a peer are
-therefore written off within
+its pulse has left. A pulse also waits until every message of the peer that the
+device took before the declaration has reached pk_egr_sched and the setup
+destination, because those units count everything that reaches them after a
+pulse as the peer's next session (pk_ctl document, section 5.3). Such messages
+wait at most for the walk that pk_egr_sched is running, which adds a few cycles
+per peer to the bound below. With an idle accounting pipeline the charges of a
+peer are therefore written off within
 
   8 x ``PEER_LOSS_TICK`` + D + k x 264 cycles
 
@@ -453,10 +458,10 @@ table gives the rules.
        lasts.
 
 The walk of a device is eight cycles and then 256 steps, one per egress port and
-class, of one to ten cycles each. A flow status from the device that reaches
-pk_egr_sched during the walk, before the walk reaches its port and class, is
-cleared by the walk, whatever the guard time. An ON lost this way is sent again by the source's status
-walker within one round of ``BUILD.voqs`` x ``STATUS_INTERVAL`` cycles.
+class, of one to ten cycles each. It clears only the state of the device's earlier
+sessions. A flow status or Setup of the new session is kept, also when it reaches
+pk_egr_sched while the walk waits for the table clear after reset or before the
+walk reaches its entry (pk_egr_sched document, section 7).
 
 5. Model checking
 =================

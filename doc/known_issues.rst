@@ -27,14 +27,6 @@ Test                       Reason
 ``reset_core_one`` seed    Device 1's own ports receive nothing in 2 of 9 windows of 2,000 cycles
 35 (``+own_progress``)     while device 2 is in core reset and hold-off before its Sync, although
                            device 1's ingress takes every beat. The cause has not been analysed.
-``peer_reboot_clear``      At the reset ``STATUS_INTERVAL`` device 1 delivers nothing from device 2
-seed 65                    for 6,000 cycles after device 1 reboots. Device 1 takes the Sync ack of
-                           device 2 while its own credit scheduler still clears its tables after
-                           the reboot, and the walk for that pulse runs after the clear. The
-                           trace shows flow status ON from device 2 for the new session arriving
-                           during the clear and no credit for those VOQs until device 2's status
-                           walker sends ON again, one VOQ every 64 cycles (65,536 cycles a round).
-                           With ``STATUS_INTERVAL`` 1 the test passes.
 ``peer_reboot_both`` at    Both devices take a core reset under traffic, 4 to 1,550 cycles apart with
 the reset                  ``SYNC_GUARD`` 800, and the pair synchronizes while both credit schedulers
 ``STATUS_INTERVAL``        still clear their tables. At the reset ``STATUS_INTERVAL`` 13 to 97
@@ -342,10 +334,6 @@ their own benches and that no test yet shows.
   offered message, and interface specification section 6.4 allows one already
   offered to reach the peer, which control protocol section 3.4 excludes for
   these types. Found by reading pk_voq and pk_ctl; no test shows it.
-- A Setup that pk_egr_sched accepts while the peer-reset walk of its source
-  device runs is released by that walk, because the walk releases every reserved
-  flow of the device. A flow-status ON of the new session taken before the walk
-  reaches its VOQ is cleared too, and comes back only with the status walker.
 - pk_reo serves expired contexts lowest index first, so a high-index context can wait
   behind lower ones when many expire together.
 - Own-port isolation when the other device loses every link (``link_loss_all``) was

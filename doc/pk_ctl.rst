@@ -78,7 +78,10 @@ pk_egr_sched first enter a two-entry input queue each, so that
 arbiter takes one message per cycle into a two-entry queue. At the queue head a
 message for a device outside the build is dropped, and so is every message
 other than a Sync request or ack for a peer whose ``o_peer_synced`` bit is
-clear. The handshake machines retry what this drops.
+clear. A credit, credit return or credit settle whose epoch field is not the
+current transmit epoch of its peer was made before a full sync and is dropped
+too, so that no message of an ended session follows the Sync ack. The
+handshake machines retry what this drops.
 
 3.2 Coalescing
 --------------
@@ -145,12 +148,14 @@ A credit, credit return or credit settle from a synced peer whose epoch field
 section 3.4) is dropped and counted as a protocol error. On the transmit side, each
 such message from pk_voq or pk_egr_sched takes the transmit epoch of its
 destination in that field as it enters pk_ctl, so a message made before a full sync
-keeps the old epoch while it waits.
+keeps the old epoch while it waits, and the filter of section 3.1 drops it.
 
 pk_voq and pk_egr_sched each have a two-entry output queue, and a message
-waits at the head of the cell while its target is full. After a Sync message
-the next message waits one cycle, so that it sees the peer state that the
-Sync message set. The receive side never waits for the transmit side.
+waits at the head of the cell while its target is full. The queue toward
+pk_egr_sched is a shift register, so that its entries can be searched for a
+device (section 5.3). After a Sync message the next message waits one cycle,
+so that it sees the peer state that the Sync message set. The receive side
+never waits for the transmit side.
 
 5 Peer sync
 ===========
@@ -220,10 +225,21 @@ decided in the same cycle wins over the declaration.
 
 A pointer visits one device per cycle and stops on a pending bit. The bit
 leaves as an ``o_peer_reset_valid`` pulse for that device in the next cycle that
-has no pulse of a full sync or a taken ack, and counts ``peer_lost``. The setup
-parts take the pulse like that of a full sync. A peer leaves HOLD only with its
-pending bit clear, so a pulse can never reach a later session, and every
-pending bit leaves within ``BUILD.devices`` cycles.
+has no pulse of a full sync or a taken ack and in which no message of the device
+waits in the queue toward pk_egr_sched or in the setup destination (its request
+queue, or a rate request waiting for its answer). It counts ``peer_lost``. The
+setup parts take the pulse like that of a full sync. A peer leaves HOLD only with
+its pending bit clear, so a pulse can never reach a later session.
+
+pk_egr_sched and the setup destination take every message that reaches them
+after a pulse as one of the peer's next session. At a full sync or a taken ack
+no message of the ended session is left in pk_ctl, because the peer sends
+nothing during its hold-off and a requester drops everything but Sync before
+the ack. A declared peer can still have messages queued that were taken before
+the declaration, so its pulse waits for them. Nothing more of the peer is taken
+after the declaration, so the wait ends once those messages have left, at the
+latest when pk_egr_sched ends the peer-reset walk that holds its flow status
+back. Every pending bit leaves within ``BUILD.devices`` cycles plus these waits.
 
 6 Guaranteed-flow setup
 =======================
@@ -291,8 +307,17 @@ tag of the peer in WAIT or ACTIVE closes as on a timeout, without counting.
 At the destination every HELD entry and tombstone of the peer drains. A
 draining entry matches no message and frees after five guard ticks, which
 keeps its flow number unused while pk_egr_sched releases the peer's flows
-itself. A rate request that was waiting for pk_egr_sched when the reset
-came gets no answer, and its entry drains if it was granted.
+itself.
+
+The destination drains the entries of every pending reset before it looks up
+another message, and looks up nothing in the cycle of a pulse, so a message
+of the peer's new session never meets an entry of the ended one. A message
+looked up in the cycle of its peer's pulse was queued before it and is dropped
+without an answer. A rate request whose peer is reset from the cycle in which
+the request reaches pk_egr_sched to the cycle of its answer gets no answer,
+and its entry drains if it was granted. pk_egr_sched releases exactly these
+flows in its walk, because it counts every request up to the cycle of a pulse
+as one of the ended session (pk_egr_sched document, section 7).
 
 7 Microarchitecture
 ===================
@@ -368,6 +393,12 @@ a Sync ack and the messages behind it          the messages see the state the ac
 a peer reset and a waiting buffer request      the request completes, then the reset closes
                                                the new flow
 a peer reset and a waiting rate request        no answer, the entry drains if granted
+a peer reset and a Setup or Release queued     the peer's entries drain first, and the
+at the destination                             message counts for the peer's new session
+a loss declaration and messages of the peer    the pulse waits until they have left
+queued for pk_egr_sched or the destination
+a credit message stamped in the cycle of a     dropped at the queue head, after the ack
+full sync of its peer
 a Setup retry sent as its tag closes           the copy leaves ahead of the Release, which
                                                frees whatever the copy reserved
 the tick and a tag or entry update             the update wins, the timer restarts
@@ -405,12 +436,40 @@ A peer that can reach this device while this device cannot reach it is declared
 lost here only. Its charges for this device's credit stay at the peer until it
 can reach this device again.
 
-11 Synthesis
-===========
+11 Verification
+===============
+
+The unit testbench (``dv/unit/pk_ctl``) joins pk_ctl, as device 1, to pk_egr_sched
+and plays peers 2 (A) and 3 (B) through control cells. ``make -C dv/unit/pk_ctl``
+runs seed 1 from zero and seed 2 from random initial state, with assertions on. The
+following table gives the tests, run in this order, and what the reduced build
+measured with seed 1.
+
+==============  ===================================================  ==================================
+Test            Check                                                Measured
+==============  ===================================================  ==================================
+setup_at_ack    the device leaves core reset, and peer A puts a      1 Accept, the flow kept, 26
+                Setup and a flow status ON behind its Sync ack, so   credits to peer A; 15 of 15
+                that they are dispatched from the cycle of the       Setups of peer B accepted
+                pulse on while pk_egr_sched still clears its
+                tables: the Setup is accepted and its flow and the
+                ON outlive the walk, and then every flow number
+                takes a Setup of peer B
+status_at_loss  peer B's full sync starts a walk, and peer A sends   2 ON messages of peer A in pk_ctl
+                five ON messages and is declared lost while they     at its declaration, no credit to
+                wait for pk_egr_sched: no credit reaches peer A      peer A after its walk
+                after its walk
+==============  ===================================================  ==================================
+
+12 Synthesis
+============
 
 The following table gives the figures of ``make synth UNIT=pk_ctl PROFILE=full``
 and ``make synth UNIT=pk_ctl PROFILE=reduced`` at 600 MHz, slow corner, without
-wire delay, both on the current RTL.
+wire delay. The searchable queues and the loss-pulse wait of section 5.3, the
+lookup order of section 6.3 and the epoch filter of section 3.1 are not in these
+runs. They add a comparison of the device with each of six queued messages and
+the engine's request, and one of the epoch at the queue head.
 
 ==========================  ==============  ==============
 Figure                      Reduced         Full

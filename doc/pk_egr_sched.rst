@@ -59,7 +59,7 @@ device at or above ``BUILD.devices``. While ``i_rst_n`` is low,
 
 After reset the unit clears its VOQ tables, one entry per cycle, and issues no credit
 until it is done: 256 x ``BUILD.devices`` cycles, 4,096 in the reduced and 32,768 in
-the full profile. Flow-status messages are taken meanwhile.
+the full profile. Flow-status messages and reservations are taken meanwhile.
 
 3 Credit accounting
 ===================
@@ -372,7 +372,11 @@ takes one update per cycle. It forwards the writes of the two cycles before its
 data, and a word not written since reset reads as empty. A per-(port, class) active
 flag in flops follows every write. The peer-reset walker clears bits through the
 same pipeline and goes first, then refresh reads for new reserved flows, then
-flow-status messages.
+flow-status messages. A third RAM holds the session marks of section 7, one
+256-bit word per device. It is read with the bitmap word, and a flow-status update
+writes it back with its own mark set. The walker's write keeps the bit when the
+mark read with it is set. The marks written in the two cycles before are forwarded
+as in the bitmaps.
 
 4.5 Reserved flows
 ------------------
@@ -435,17 +439,21 @@ holder queue               256 x 16         64 x 13          RAM (FIFO)   2 x HO
 settle queue               256 x 76         64 x 73          RAM (FIFO)   two probe rounds of HOLDERS settles
 settle fence               128 + 3 x 9      16 + 3 x 7       flops        a bit per device, queue and fence counts
 bitmaps, two copies        256 x 128        256 x 16         RAM          one word per (port, class)
+session marks              128 x 256        16 x 256         RAM          one word per device, so that a reset
+                                                                          ages the device's marks at once
+stale-mark flags           128              16               flops        one per device, section 7
 DWRR deficits              32 x 136         32 x 136         RAM          one word per port
 class pointers             32 x 3           32 x 3           flops        read in D2 to find the next active class
 round-robin pointers       256 x 7          256 x 4          RAM          one per (port, class)
 credit queue               8 x 28           8 x 25           flops        decisions in flight, one per two cycles
                                                                           over the 16 cycles to the commit
 probe register             1 x 28           1 x 25           flops        no probe is sent while one waits
-message queue              2 x 72           2 x 72           flops        ready output from a flop
+message queue              2 x 73           2 x 73           flops        ready output from a flop, stale flag
 return queue               4 x 47           4 x 44           flops        one return per cycle from pk_ctl
 port charges               32 x 24          32 x 24          flops        read all at once by the pause checks
 shapers and spent flags    32 x 19          32 x 19          flops        read all at once
 reserved flows             64 x 49          16 x 51          flops        read all at once for readiness
+current-session flags      64               16               flops        one per reserved flow, section 7
 DWRR refunds               32 x 4           32 x 4           flops        one per port, written at the commit
 active and written flags   2 x 256          2 x 256          flops        read all at once
 =========================  ===============  ===============  ===========  ==========================================
@@ -481,6 +489,13 @@ cycles
 setup and release in one cycle                       the request goes first, the walker waits
 peer reset of a device already being walked          walked again after the current walk,
                                                      blocked until that walk ends
+flow status in the message queue or the bitmap       old session: dropped in the queue, no
+pipeline and a reset of its device                   mark in the pipeline, bit cleared by
+                                                     the walk
+setup requested in the cycle of a reset of its       old session: released by the walk
+source or in the cycle before
+walk step and a flow status or setup of the new      the step keeps it
+session for the same entry
 peer reset and a credit for that device in flight    cancelled in E7, unless it commits in the
                                                      cycle after the pulse
 ===================================================  ==========================================
@@ -493,10 +508,11 @@ reset generation of *d* so that its queued settles are dropped, and cancels cred
 operations for *d* still before E8. Only a credit committed in the cycle after the
 reset pulse still leaves, and the walk writes it off with the rest. After eight
 cycles, so that arrivals already reported have landed, a walker takes 256 steps, one
-per (port, class). Each step clears bit *d* of the bitmap word, writes off the
-outstanding of VOQ (port, class, *d*), sets its count to zero and, in the first
-``BUILD.rsv_flows`` steps, releases flow *step* if its source is *d*. A step takes at
-least one cycle and more when the operation pipeline is busy. The block ends with the
+per (port, class). Each step clears bit *d* of the bitmap word unless the current
+session of *d* wrote it, writes off the outstanding of VOQ (port, class, *d*), sets
+its count to zero and, in the first ``BUILD.rsv_flows`` steps, releases flow *step*
+if its source is *d* and the current session of *d* did not set it up. A step takes
+at least one cycle and more when the operation pipeline is busy. The block ends with the
 last walk due for *d*. Flow-status messages wait while the walker uses the bitmap
 port. A settle takes the generation of its device when it enters the message queue,
 so one that arrived before the reset pulse is dropped even if it leaves the queue
@@ -515,6 +531,28 @@ stands. Until every settle ahead of the fence has left the queue, a settle of a
 marked device is dropped. Because the fence moves to each new pulse, this can also
 drop a settle of the new session of a device marked earlier, and its VOQ is then
 probed again in the next round.
+
+The current session of *d* starts with its latest reset. The unit keeps a word per
+device with a mark per (port, class), set by every flow status of the device taken
+since that reset, and a flag per reserved flow, set by a setup granted since the
+latest reset of its source. A reset sets a stale flag of the device, which makes
+the whole word read as empty, and clears the flags of the device's flows. The next
+flow status of the device writes the word anew and clears the stale flag. A flow
+status or setup of the new session is therefore kept by every walk of the device,
+whether it arrives while the walk waits for the table clear, before the walk
+reaches its port and class or after. State of an earlier session is cleared even
+when the device is reset again before the walk reaches it. The VOQ accounts need no
+mark, because no decision for the device starts before the block ends, and its
+settles are dropped until then. Credit committed before the pulse that leaves the
+unit after it is written off by the walk, although the new session may take it
+(known issues, section 5).
+
+A flow status counts for the new session when it enters the message queue after
+the cycle of the reset pulse. One that waited in the queue across a reset of its
+device is dropped, and one that meets the reset in the bitmap pipeline sets no
+mark, so the walk clears its bit. A setup counts for the new session when it is
+requested after the cycle of the pulse. pk_ctl hands over every message and setup
+of the old session before the pulse (pk_ctl document, sections 5.3 and 6.3).
 
 8 Verification
 ==============
@@ -545,16 +583,16 @@ pause         the review case on a 65,536-byte threshold with the    peak 55,296
               every source finishes
 accounting    random sizes, returns, credit backpressure and a peer  totals, outstanding and charge
               reset; totals and charges against the model            equal to the model
-loss          random traffic losing 3 % of data packets and credits  30,626 bytes lost, 29,837 settled,
-              and 5 % of returns, probes and settles; afterwards     the rest left at or below zero;
-              settled at most lost, the rest only where O <= 0, and  no charge left over
+loss          random traffic losing 3 % of data packets and credits  44,398 bytes lost, 44,398 settled,
+              and 5 % of returns, probes and settles; afterwards     no charge left over
+              settled at most lost, the rest only where O <= 0, and
               every port's charge equal to the model
 pages         64-byte and 257-byte packets from 8 sources to a port  peak 49,561 buffer bytes of 65,536
               in xoff at 65,536 bytes, factor 4: buffer bytes
               within the threshold, then every source finishes
 reserved      a flow at a quarter of the port rate against an        1,523 credits, 610 needed; the
               overloading class; an excess flow refused              excess flow refused
-probe_order   two sources on unlimited ports, probe rounds of 64     1,166 probes and 3,876 credits in
+probe_order   two sources on unlimited ports, probe rounds of 64     1,164 probes and 3,877 credits in
               cycles and the credit output ready a quarter of the    40,000 cycles, every count in order
               time: every probe and credit carries the VOQ's count
 double_reset  one source reset twice before the first reset is       448 credits to the restarted
@@ -562,6 +600,12 @@ double_reset  one source reset twice before the first reset is       448 credits
               the walk with a settle of the old session queued, and  and charges equal to the model
               with probe rounds of 64 cycles; the restarted source
               takes credits at once
+new_session   one source reset twice in the table clear after reset  ON of the source taken twice in the
+              with an ON and a setup in each session, then reset     clear and once ahead of the walk,
+              under traffic with an ON and a setup of the new        100 credits to the restarted VOQ in
+              session ahead of the walk: the current session's ON    10,000 cycles after the last walk,
+              and flows outlive the walks, those of earlier          totals and charges equal to the
+              sessions do not                                        model
 ============  =====================================================  ====================================
 
 Each test also checks, at every credit, that the model's occupancy plus the charge of
@@ -578,6 +622,10 @@ the deepest of the ten worst register groups after repair. Layout was not run. T
 settle fence of section 7 is not in these runs. It adds a flop per device and three
 counters of 7 (reduced) or 9 (full) bits, and its check sits beside the reset
 generation check of the settle at the queue head.
+Nor are the session marks of section 7. They add a RAM of 16 x 256 (reduced) or
+128 x 256 (full) bits, a flop per device and per reserved flow, and a stale flag per
+message queue entry. On the walker's bitmap write they add the select of one mark
+bit from the 256-bit word read with it. Their timing has not been measured.
 
 =========================  ==========  ==========
 Figure                     Reduced     Full

@@ -157,6 +157,10 @@ module pk_ctl
   peer_msg_t          hs_msg;
   logic               rx_cell_received;
   logic               rx_error;
+  logic [DEV_W-1:0]   lost_dev;
+  logic               rx_held;
+  logic               dst_held;
+  logic               lost_held;
 
   pk_ctl_rx #(
     .BUILD (BUILD)
@@ -175,6 +179,8 @@ module pk_ctl
     .o_sched_valid    (o_sched_msg_valid),
     .i_sched_ready    (i_sched_msg_ready),
     .o_sched          (o_sched_msg),
+    .i_held_dev       (lost_dev),
+    .o_sched_held     (rx_held),
     .o_sync_valid     (sync_in_valid),
     .i_sync_busy      (sync_busy),
     .o_src_valid      (src_in_valid),
@@ -196,6 +202,10 @@ module pk_ctl
   logic                      sync_done;
   logic                      peer_lost;
   logic                      sync_error;
+
+  // A loss pulse waits until nothing of its device is queued for pk_egr_sched
+  // or the setup destination
+  assign lost_held = rx_held || dst_held;
 
   pk_ctl_sync #(
     .BUILD       (BUILD),
@@ -223,6 +233,8 @@ module pk_ctl
     .o_rx_epoch       (rx_epoch),
     .o_reset_valid    (o_peer_reset_valid),
     .o_reset_dev      (o_peer_reset_dev),
+    .o_lost_dev       (lost_dev),
+    .i_lost_held      (lost_held),
     .o_sync_done      (sync_done),
     .o_peer_lost      (peer_lost),
     .o_protocol_error (sync_error)
@@ -286,6 +298,8 @@ module pk_ctl
     .i_rx                 (hs_msg),
     .i_reset_valid        (o_peer_reset_valid),
     .i_reset_dev          (o_peer_reset_dev),
+    .i_held_dev           (lost_dev),
+    .o_held               (dst_held),
     .o_tx_valid           (tx_valid[SRC_ANSWER]),
     .i_tx_ready           (tx_ready[SRC_ANSWER]),
     .o_tx                 (tx_msg[SRC_ANSWER]),
@@ -371,6 +385,7 @@ module pk_ctl
     .i_rst_n        (i_rst_n),
     .i_dev_id       (i_cfg.dev_id),
     .i_synced       (synced),
+    .i_tx_epoch     (tx_epoch),
     .i_usable_links (i_usable_links),
     .i_msg_valid    (tx_valid),
     .o_msg_ready    (tx_ready),

@@ -20,9 +20,11 @@ module pk_ctl_dst
   output logic             o_rx_ready,
   input  peer_msg_t        i_rx,
 
-  // Peer resets
+  // Peer resets, and whether a message of a device still waits here
   input  logic             i_reset_valid,
   input  logic [DEV_W-1:0] i_reset_dev,
+  input  logic [DEV_W-1:0] i_held_dev,
+  output logic             o_held,
 
   // Answers to the transmit side
   output logic             o_tx_valid,
@@ -71,28 +73,56 @@ module pk_ctl_dst
   // Request queue
   // ---------------------------------------------------------------------------
 
-  logic                   rx_in_ready;
-  logic                   rx_valid;
-  peer_msg_t              rx;
-  logic                   rx_pop;
-  logic [QUEUE_CNT_W-1:0] rx_count;
+  // The queue is a shift register, so that its entries can be searched for
+  // a device before its loss pulse leaves
+  logic                               rx_in_ready_r;
+  logic                               rx_valid;
+  peer_msg_t                          rx;
+  logic                               rx_pop;
+  peer_msg_t [QUEUE_DEPTH-1:0]        rx_slot_r;
+  peer_msg_t [QUEUE_DEPTH-1:0]        rx_slot_nxt;
+  logic      [QUEUE_DEPTH-1:0]        rx_full_r;
+  logic      [QUEUE_DEPTH-1:0]        rx_full_nxt;
 
-  pk_fifo #(
-    .WIDTH ($bits(peer_msg_t)),
-    .DEPTH (QUEUE_DEPTH)
-  ) u_rx (
-    .i_clk   (i_clk),
-    .i_rst_n (i_rst_n),
-    .i_valid (i_rx_valid),
-    .o_ready (rx_in_ready),
-    .i_data  (i_rx),
-    .o_valid (rx_valid),
-    .i_ready (rx_pop),
-    .o_data  (rx),
-    .o_count (rx_count)
-  );
+  always_comb begin
+    logic placed;
+    rx_slot_nxt = rx_slot_r;
+    rx_full_nxt = rx_full_r;
+    if (rx_pop) begin
+      for (int unsigned i = 0; i + 1 < QUEUE_DEPTH; i++) begin
+        rx_slot_nxt[i] = rx_slot_r[i+1];
+        rx_full_nxt[i] = rx_full_r[i+1];
+      end
+      rx_full_nxt[QUEUE_DEPTH-1] = 1'b0;
+    end
+    placed = 1'b0;
+    for (int unsigned i = 0; i < QUEUE_DEPTH; i++) begin
+      if (i_rx_valid && rx_in_ready_r && !placed && !rx_full_nxt[i]) begin
+        rx_slot_nxt[i] = i_rx;
+        rx_full_nxt[i] = 1'b1;
+        placed         = 1'b1;
+      end
+    end
+  end
 
-  assign o_rx_ready = i_rst_n && rx_in_ready;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rx_full_r     <= '0;
+      rx_in_ready_r <= 1'b1;
+    end else begin
+      rx_full_r     <= rx_full_nxt;
+      rx_in_ready_r <= !rx_full_nxt[QUEUE_DEPTH-1];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    rx_slot_r <= rx_slot_nxt;
+  end
+
+  assign rx_valid = rx_full_r[0];
+  assign rx       = rx_slot_r[0];
+
+  assign o_rx_ready = i_rst_n && rx_in_ready_r;
 
   // ---------------------------------------------------------------------------
   // Entry table and lookup
@@ -205,8 +235,11 @@ module pk_ctl_dst
   end
 
   // A request whose peer was reset while it waited for pk_egr_sched gets no
-  // answer, and its entry drains.
-  assign cancel = clean_pend_r[eng_msg_r.peer[DEV_AW-1:0]];
+  // answer, and its entry drains. No clean is pending when a request is
+  // looked up, so only a reset after the lookup cancels, and pk_egr_sched
+  // releases exactly those flows itself.
+  assign cancel = clean_pend_r[eng_msg_r.peer[DEV_AW-1:0]] ||
+                  (i_reset_valid && (i_reset_dev == eng_msg_r.peer));
 
   always_comb begin
     eng_nxt        = eng_state_r;
@@ -245,18 +278,24 @@ module pk_ctl_dst
         end
       end
 
+      // Cleans go first, also those of a reset in this cycle, so that a
+      // message looked up after a reset never meets the peer's old entries
       ENG_IDLE: begin
         if (clean_any_r && clean_pend_r[clean_pick_r[DEV_AW-1:0]]) begin
           clean_fire = 1'b1;
-        end else if (rx_valid) begin
+        end else if (rx_valid && !i_reset_valid && !(|clean_pend_r)) begin
           eng_nxt = ENG_LOOK;
         end
       end
 
+      // A message of a peer reset in this cycle came before the reset and
+      // is dropped
       ENG_LOOK: begin
         rx_pop  = 1'b1;
         eng_nxt = ENG_IDLE;
-        if (rx.msg.msg_type == MSG_SETUP) begin
+        if (i_reset_valid && (i_reset_dev == rx.peer)) begin
+          answer = 1'b0;
+        end else if (rx.msg.msg_type == MSG_SETUP) begin
           if (look_hit_r) begin
             answer      = 1'b1;
             answer_type = (look_hit_state_r == ENTRY_HELD) ? MSG_ACCEPT : MSG_REFUSE;
@@ -313,6 +352,16 @@ module pk_ctl_dst
       eng_entry_r <= rate_req.flow[ENTRY_AW-1:0];
       eng_setup_r <= !rate_req.release_flow;
       eng_msg_r   <= rx;
+    end
+  end
+
+  // A message of the device still queued or waiting for pk_egr_sched
+  always_comb begin
+    o_held = (eng_state_r == ENG_WAIT) && (eng_msg_r.peer == i_held_dev);
+    for (int unsigned i = 0; i < QUEUE_DEPTH; i++) begin
+      if (rx_full_r[i] && (rx_slot_r[i].peer == i_held_dev)) begin
+        o_held = 1'b1;
+      end
     end
   end
 
@@ -418,7 +467,7 @@ module pk_ctl_dst
   // verilator lint_off UNUSEDSIGNAL
   // Queue room is taken from the ready outputs
   logic unused;
-  assign unused = ^{rx_count, tx_count};
+  assign unused = ^tx_count;
   // verilator lint_on UNUSEDSIGNAL
 
   // ---------------------------------------------------------------------------
@@ -439,8 +488,13 @@ module pk_ctl_dst
   end
 
   a_rx_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rx_valid |-> rx_in_ready)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rx_valid |-> rx_in_ready_r)
   else $error("pk_ctl_dst: request issued without room");
+
+  a_rx_queue_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((rx_full_r & (rx_full_r + 1'b1)) == '0) && (rx_in_ready_r == !rx_full_r[QUEUE_DEPTH-1]))
+  else $error("pk_ctl_dst: request queue out of order");
 
   a_rx_type :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -25,10 +25,13 @@ module pk_ctl_rx
   input  logic               i_voq_ready,
   output peer_msg_t          o_voq,
 
-  // Flow status, credit returns and settles to pk_egr_sched
+  // Flow status, credit returns and settles to pk_egr_sched, and whether a
+  // message of a device still waits for it
   output logic               o_sched_valid,
   input  logic               i_sched_ready,
   output peer_msg_t          o_sched,
+  input  logic [DEV_W-1:0]   i_held_dev,
+  output logic               o_sched_held,
 
   // Handshake messages, issued only while the target has room
   output logic               o_sync_valid,
@@ -123,7 +126,7 @@ module pk_ctl_rx
   target_e           target;
   logic              target_room;
   logic              voq_in_ready;
-  logic              sched_in_ready;
+  logic              sched_room_r;
   logic              go;
   logic              epoch_ok;
 
@@ -167,7 +170,7 @@ module pk_ctl_rx
   always_comb begin
     case (target)
       TARGET_VOQ:   target_room = voq_in_ready;
-      TARGET_SCHED: target_room = sched_in_ready;
+      TARGET_SCHED: target_room = sched_room_r;
       TARGET_SRC:   target_room = i_src_ready;
       TARGET_DST:   target_room = i_dst_ready;
       TARGET_DROP,
@@ -209,7 +212,6 @@ module pk_ctl_rx
   logic                 voq_out_valid;
   logic                 sched_out_valid;
   logic [OUT_CNT_W-1:0] voq_out_count;
-  logic [OUT_CNT_W-1:0] sched_out_count;
 
   pk_fifo #(
     .WIDTH ($bits(peer_msg_t)),
@@ -226,20 +228,64 @@ module pk_ctl_rx
     .o_count (voq_out_count)
   );
 
-  pk_fifo #(
-    .WIDTH ($bits(peer_msg_t)),
-    .DEPTH (OUT_DEPTH)
-  ) u_sched_out (
-    .i_clk   (i_clk),
-    .i_rst_n (i_rst_n),
-    .i_valid (dispatch && (target == TARGET_SCHED)),
-    .o_ready (sched_in_ready),
-    .i_data  (msg_peer),
-    .o_valid (sched_out_valid),
-    .i_ready (i_sched_ready),
-    .o_data  (o_sched),
-    .o_count (sched_out_count)
-  );
+  // The queue toward pk_egr_sched is a shift register, so that its entries
+  // can be searched for a device before its loss pulse leaves
+  peer_msg_t [OUT_DEPTH-1:0] sched_slot_r;
+  peer_msg_t [OUT_DEPTH-1:0] sched_slot_nxt;
+  logic      [OUT_DEPTH-1:0] sched_full_r;
+  logic      [OUT_DEPTH-1:0] sched_full_nxt;
+  logic                      sched_push;
+  logic                      sched_pop;
+
+  assign sched_push = dispatch && (target == TARGET_SCHED);
+  assign sched_pop  = sched_full_r[0] && i_sched_ready;
+
+  always_comb begin
+    logic placed;
+    sched_slot_nxt = sched_slot_r;
+    sched_full_nxt = sched_full_r;
+    if (sched_pop) begin
+      for (int unsigned i = 0; i + 1 < OUT_DEPTH; i++) begin
+        sched_slot_nxt[i] = sched_slot_r[i+1];
+        sched_full_nxt[i] = sched_full_r[i+1];
+      end
+      sched_full_nxt[OUT_DEPTH-1] = 1'b0;
+    end
+    placed = 1'b0;
+    for (int unsigned i = 0; i < OUT_DEPTH; i++) begin
+      if (sched_push && !placed && !sched_full_nxt[i]) begin
+        sched_slot_nxt[i] = msg_peer;
+        sched_full_nxt[i] = 1'b1;
+        placed            = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sched_full_r <= '0;
+      sched_room_r <= 1'b1;
+    end else begin
+      sched_full_r <= sched_full_nxt;
+      sched_room_r <= !sched_full_nxt[OUT_DEPTH-1];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    sched_slot_r <= sched_slot_nxt;
+  end
+
+  assign sched_out_valid = sched_full_r[0];
+  assign o_sched         = sched_slot_r[0];
+
+  always_comb begin
+    o_sched_held = 1'b0;
+    for (int unsigned i = 0; i < OUT_DEPTH; i++) begin
+      if (sched_full_r[i] && (sched_slot_r[i].peer == i_held_dev)) begin
+        o_sched_held = 1'b1;
+      end
+    end
+  end
 
   assign o_voq_valid   = i_rst_n && voq_out_valid;
   assign o_sched_valid = i_rst_n && sched_out_valid;
@@ -248,7 +294,7 @@ module pk_ctl_rx
   // The receive link and most header fields carry no meaning here, and
   // queue room is taken from the ready outputs
   logic unused;
-  assign unused = ^{head.link, hdr, cells_count, voq_out_count, sched_out_count};
+  assign unused = ^{head.link, hdr, cells_count, voq_out_count};
   // verilator lint_on UNUSEDSIGNAL
 
   // ---------------------------------------------------------------------------
@@ -265,6 +311,11 @@ module pk_ctl_rx
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_voq_valid && !i_voq_ready) |=> (o_voq_valid && $stable(o_voq)))
   else $error("pk_ctl_rx: credit message changed while stalled");
+
+  a_sched_queue_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((sched_full_r & (sched_full_r + 1'b1)) == '0) && (sched_room_r == !sched_full_r[OUT_DEPTH-1]))
+  else $error("pk_ctl_rx: queue toward pk_egr_sched out of order");
 
   a_sched_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -40,6 +40,11 @@ module pk_ctl_sync
   output logic                            o_reset_valid,
   output logic [DEV_W-1:0]                o_reset_dev,
 
+  // Device of the next loss pulse, and whether a message of it still waits
+  // for pk_egr_sched or the setup destination
+  output logic [DEV_W-1:0]                o_lost_dev,
+  input  logic                            i_lost_held,
+
   output logic                            o_sync_done,
   output logic                            o_peer_lost,
   output logic                            o_protocol_error
@@ -427,9 +432,16 @@ module pk_ctl_sync
   // Declarations wait in lost_pend_r for a cycle without a Sync reset and
   // leave one per cycle, because every receiver of the pulse keeps its own
   // set of devices to reset. A pointer visits one device per cycle, so all
-  // peers lost at once are reset within DEVICES cycles.
+  // peers lost at once are reset within DEVICES cycles plus the waits below.
+  //
+  // A pulse also waits while a message of its device, taken before the
+  // declaration, is still queued for pk_egr_sched or the setup destination.
+  // Those units count everything that reaches them after the pulse as the
+  // device's next session.
   assign sync_reset = full_sync || take_ack;
-  assign lost_fire  = lost_pend_r[lost_index_r] && enabled[lost_index_r] && !sync_reset;
+  assign lost_fire  = lost_pend_r[lost_index_r] && enabled[lost_index_r] && !sync_reset &&
+                      !i_lost_held;
+  assign o_lost_dev = DEV_W'(lost_index_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -16,6 +16,7 @@ module pk_ctl_tx
   input  logic                          i_rst_n,
   input  logic [DEV_W-1:0]              i_dev_id,
   input  logic [DEVICES-1:0]            i_synced,
+  input  logic [DEVICES-1:0][EPOCH_W-1:0] i_tx_epoch,
   input  logic [DEVICES-1:0][LINKS-1:0] i_usable_links,
 
   // Message sources
@@ -107,15 +108,19 @@ module pk_ctl_tx
 
   // Sync messages go to any known peer. Every other message needs a synced
   // peer and is dropped here otherwise, because the handshake state that
-  // made it may change while it waits.
+  // made it may change while it waits. A credit message stamped before a
+  // full sync of its peer is dropped too, so that none follows the ack.
   logic head_known;
   logic head_sync;
+  logic head_current;
   logic head_pass;
   logic want;
 
-  assign head_known = ({1'b0, head.peer} < (DEV_W + 1)'(DEVICES));
-  assign head_sync  = (head.msg.msg_type == MSG_SYNC_REQ) || (head.msg.msg_type == MSG_SYNC_ACK);
-  assign head_pass  = head_known && (head_sync || i_synced[head.peer[DEV_AW-1:0]]);
+  assign head_known   = ({1'b0, head.peer} < (DEV_W + 1)'(DEVICES));
+  assign head_sync    = (head.msg.msg_type == MSG_SYNC_REQ) || (head.msg.msg_type == MSG_SYNC_ACK);
+  assign head_current = !msg_has_epoch(head.msg.msg_type) ||
+                        (head.msg.reserved_port == 3'(i_tx_epoch[head.peer[DEV_AW-1:0]]));
+  assign head_pass    = head_known && (head_sync || (i_synced[head.peer[DEV_AW-1:0]] && head_current));
   assign want       = head_valid && head_pass;
 
   // ---------------------------------------------------------------------------
@@ -413,6 +418,12 @@ module pk_ctl_tx
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (can_append || can_alloc) |-> (head_sync || i_synced[head.peer[DEV_AW-1:0]]))
   else $error("pk_ctl_tx: message queued for a peer that is not synced");
+
+  a_credit_epoch_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((can_append || can_alloc) && msg_has_epoch(head.msg.msg_type)) |->
+      (head.msg.reserved_port == 3'(i_tx_epoch[head.peer[DEV_AW-1:0]])))
+  else $error("pk_ctl_tx: credit message queued with an epoch of an ended session");
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot_checks
     a_count_range :

@@ -89,11 +89,13 @@ module pk_egr_sched
   // Sub-units
   // ---------------------------------------------------------------------------
 
+  logic               reset_known;
   logic               b_op_valid;
   logic [  QID_W-1:0] b_op_qid;
   logic [  SRC_W-1:0] b_op_src;
   logic               b_op_write;
   logic               b_op_on;
+  logic               b_op_walk;
   logic               b_rd_valid;
   logic [  QID_W-1:0] b_rd_qid;
   logic [DEVICES-1:0] b_rd_word;
@@ -106,21 +108,24 @@ module pk_egr_sched
   pk_egr_sched_bitmap #(
     .BUILD(BUILD)
   ) u_bitmap (
-    .i_clk      (i_clk),
-    .i_rst_n    (i_rst_n),
-    .i_op_valid (b_op_valid),
-    .i_op_qid   (b_op_qid),
-    .i_op_src   (b_op_src),
-    .i_op_write (b_op_write),
-    .i_op_on    (b_op_on),
-    .i_rd_valid (b_rd_valid),
-    .i_rd_qid   (b_rd_qid),
-    .o_rd_word  (b_rd_word),
-    .o_active   (active),
-    .o_evt_valid(evt_valid),
-    .o_evt_qid  (evt_qid),
-    .o_evt_src  (evt_src),
-    .o_evt_on   (evt_on)
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_op_valid   (b_op_valid),
+    .i_op_qid     (b_op_qid),
+    .i_op_src     (b_op_src),
+    .i_op_write   (b_op_write),
+    .i_op_on      (b_op_on),
+    .i_op_walk    (b_op_walk),
+    .i_reset_valid(reset_known),
+    .i_reset_src  (i_peer_reset_dev[SRC_W-1:0]),
+    .i_rd_valid   (b_rd_valid),
+    .i_rd_qid     (b_rd_qid),
+    .o_rd_word    (b_rd_word),
+    .o_active     (active),
+    .o_evt_valid  (evt_valid),
+    .o_evt_qid    (evt_qid),
+    .o_evt_src    (evt_src),
+    .o_evt_on     (evt_on)
   );
 
   logic                            walk_rsv_valid;
@@ -152,6 +157,8 @@ module pk_egr_sched
     .o_walk_ready   (walk_rsv_ready),
     .i_walk_flow    (walk_rsv_flow),
     .i_walk_dev     (walk_dev_r),
+    .i_reset_valid  (reset_known),
+    .i_reset_dev    (i_peer_reset_dev),
     .i_evt_valid    (evt_valid),
     .i_evt_qid      (evt_qid),
     .i_evt_src      (evt_src),
@@ -245,40 +252,81 @@ module pk_egr_sched
 
   // Messages wait in a two-entry queue, so that the ready output comes from
   // a flop. Each takes its device's reset generation as it enters, so a
-  // settle that arrived before a peer reset is dropped as before.
+  // settle that arrived before a peer reset is dropped as before. An entry
+  // is also marked stale by every reset of its device while it waits, and a
+  // stale flow status is dropped, because it belongs to the old session.
   typedef struct packed {
     logic      generation;
     peer_msg_t message;
   } msg_entry_t;
 
-  logic            [DEVICES-1:0] generation_r;
-  logic                          in_ready;
-  logic                          head_valid;
-  msg_entry_t                    head;
-  logic                          head_pop;
-  logic                          head_ready;
-  logic            [        1:0] in_count;
-  msg_entry_t                    in_entry;
+  logic       [DEVICES-1:0] generation_r;
+  logic                     in_ready_r;
+  logic                     in_push;
+  logic                     in_hit;
+  logic                     head_valid;
+  msg_entry_t               head;
+  logic                     head_stale;
+  logic                     head_pop;
+  logic                     head_ready;
+  msg_entry_t               in_entry;
+  msg_entry_t [        1:0] slot_r;
+  msg_entry_t [        1:0] slot_nxt;
+  logic       [        1:0] slot_valid_r;
+  logic       [        1:0] slot_valid_nxt;
+  logic       [        1:0] slot_stale_r;
+  logic       [        1:0] slot_stale_nxt;
+  logic       [        1:0] slot_hit;
 
   assign in_entry.generation = generation_r[i_ctl_msg.peer[SRC_W-1:0]];
   assign in_entry.message    = i_ctl_msg;
+  assign in_push             = i_ctl_msg_valid && in_ready_r;
+  assign in_hit              = reset_known && (i_ctl_msg.peer == i_peer_reset_dev);
+  assign slot_hit[0]         = reset_known && (slot_r[0].message.peer == i_peer_reset_dev);
+  assign slot_hit[1]         = reset_known && (slot_r[1].message.peer == i_peer_reset_dev);
+  assign head                = slot_r[0];
+  assign head_valid          = slot_valid_r[0];
+  assign head_stale          = slot_stale_r[0];
 
-  pk_fifo #(
-    .WIDTH($bits(msg_entry_t)),
-    .DEPTH(2)
-  ) u_msg_fifo (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_valid(i_ctl_msg_valid && i_rst_n),
-    .o_ready(in_ready),
-    .i_data (in_entry),
-    .o_valid(head_valid),
-    .i_ready(head_pop),
-    .o_data (head),
-    .o_count(in_count)
-  );
+  always_comb begin
+    slot_nxt       = slot_r;
+    slot_valid_nxt = slot_valid_r;
+    slot_stale_nxt = slot_stale_r | slot_hit;
+    if (head_pop) begin
+      slot_nxt[0]       = slot_r[1];
+      slot_valid_nxt[0] = slot_valid_r[1];
+      slot_stale_nxt[0] = slot_stale_r[1] || slot_hit[1];
+      slot_valid_nxt[1] = 1'b0;
+    end
+    if (in_push) begin
+      if (!slot_valid_nxt[0]) begin
+        slot_nxt[0]       = in_entry;
+        slot_valid_nxt[0] = 1'b1;
+        slot_stale_nxt[0] = in_hit;
+      end else begin
+        slot_nxt[1]       = in_entry;
+        slot_valid_nxt[1] = 1'b1;
+        slot_stale_nxt[1] = in_hit;
+      end
+    end
+  end
 
-  assign o_ctl_msg_ready = i_rst_n && in_ready;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_valid_r <= '0;
+      in_ready_r   <= 1'b1;
+    end else begin
+      slot_valid_r <= slot_valid_nxt;
+      in_ready_r   <= !slot_valid_nxt[1];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    slot_r       <= slot_nxt;
+    slot_stale_r <= slot_stale_nxt;
+  end
+
+  assign o_ctl_msg_ready = i_rst_n && in_ready_r;
 
   ctrl_msg_t       msg;
   logic            msg_known;
@@ -312,17 +360,19 @@ module pk_egr_sched
     b_op_src   = head.message.peer[SRC_W-1:0];
     b_op_write = 1'b1;
     b_op_on    = msg.on;
+    b_op_walk  = 1'b0;
     if (walk_b) begin
       b_op_valid = 1'b1;
       b_op_qid   = walk_acct_key[KEY_W-1:SRC_W];
       b_op_src   = walk_dev_r[SRC_W-1:0];
       b_op_on    = 1'b0;
+      b_op_walk  = 1'b1;
     end else if (refresh_take) begin
       b_op_valid = 1'b1;
       b_op_qid   = refresh_qid;
       b_op_src   = refresh_src;
       b_op_write = 1'b0;
-    end else if (msg_take && msg_flow) begin
+    end else if (msg_take && msg_flow && !head_stale) begin
       b_op_valid = 1'b1;
     end
   end
@@ -457,7 +507,6 @@ module pk_egr_sched
   logic                walk_step_done;
   logic                pending_found;
   logic  [  DEV_W-1:0] pending_dev;
-  logic                reset_known;
 
   // Next device to walk
   always_comb begin
@@ -1393,7 +1442,7 @@ module pk_egr_sched
   // its own. The search valids repeat the stage valids.
   logic unused;
   assign unused = ^{i_cfg, msg, rsv_search_valid, src_valid, check_want_valid, ret_count,
-                    settle_count, in_count};
+                    settle_count};
   // verilator lint_on UNUSEDSIGNAL
 
   // ---------------------------------------------------------------------------
@@ -1433,6 +1482,11 @@ module pk_egr_sched
       o_credit
   )))
   else $error("pk_egr_sched: credit message changed before it was taken");
+
+  a_message_queue_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (!slot_valid_r[1] || slot_valid_r[0]) && (in_ready_r == !slot_valid_r[1]))
+  else $error("pk_egr_sched: message queue out of order");
 
   a_message_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

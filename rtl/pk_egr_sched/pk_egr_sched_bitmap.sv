@@ -18,6 +18,9 @@ module pk_egr_sched_bitmap
   input  logic [  SRC_W-1:0] i_op_src,
   input  logic               i_op_write,
   input  logic               i_op_on,
+  input  logic               i_op_walk,
+  input  logic               i_reset_valid,
+  input  logic [  SRC_W-1:0] i_reset_src,
   input  logic               i_rd_valid,
   input  logic [  QID_W-1:0] i_rd_qid,
   output logic [DEVICES-1:0] o_rd_word,
@@ -31,6 +34,12 @@ module pk_egr_sched_bitmap
   // Two copies of the bitmaps take the same writes: one serves the
   // read-modify-write of flow-status updates, the other the scheduler's reads.
   // A word never written since reset reads as empty.
+  //
+  // A walk op clears its device's bit unless the device's current session
+  // wrote it. Each device has a word of marks, one per port and class, set
+  // by every status taken since the device's latest reset. A reset makes the
+  // whole word stale at once, and the next status of the device writes it
+  // anew.
   logic [ QUEUES-1:0] written_r;
   logic [ QUEUES-1:0] active_r;
 
@@ -43,15 +52,20 @@ module pk_egr_sched_bitmap
   logic [  SRC_W-1:0] b1_src_r;
   logic               b1_write_r;
   logic               b1_on_r;
+  logic               b1_walk_r;
+  logic               b1_fresh_r;
   logic               b2_valid_r;
   logic [  QID_W-1:0] b2_qid_r;
   logic [  SRC_W-1:0] b2_src_r;
   logic               b2_write_r;
   logic               b2_on_r;
+  logic               b2_walk_r;
+  logic               b2_fresh_r;
   logic [DEVICES-1:0] rmw_rd_data;
   logic [DEVICES-1:0] old_word;
   logic [DEVICES-1:0] new_word;
   logic               wr_en;
+  logic               mark_kept;
 
   // Writes of the last two cycles, which a read issued two cycles ago missed
   logic               hist1_valid_r;
@@ -76,10 +90,14 @@ module pk_egr_sched_bitmap
     b1_src_r   <= i_op_src;
     b1_write_r <= i_op_write;
     b1_on_r    <= i_op_on;
+    b1_walk_r  <= i_op_walk;
+    b1_fresh_r <= !(i_reset_valid && (i_reset_src == i_op_src));
     b2_qid_r   <= b1_qid_r;
     b2_src_r   <= b1_src_r;
     b2_write_r <= b1_write_r;
     b2_on_r    <= b1_on_r;
+    b2_walk_r  <= b1_walk_r;
+    b2_fresh_r <= b1_fresh_r && !(i_reset_valid && (i_reset_src == b1_src_r));
   end
 
   function automatic logic [DEVICES-1:0] forward(
@@ -111,7 +129,7 @@ module pk_egr_sched_bitmap
     );
     new_word = old_word;
     if (b2_write_r) begin
-      new_word[b2_src_r] = b2_on_r;
+      new_word[b2_src_r] = b2_walk_r ? (old_word[b2_src_r] && mark_kept) : b2_on_r;
     end
   end
 
@@ -159,6 +177,95 @@ module pk_egr_sched_bitmap
   assign o_evt_qid   = b2_qid_r;
   assign o_evt_src   = b2_src_r;
   assign o_evt_on    = new_word[b2_src_r];
+
+  // ---------------------------------------------------------------------------
+  // Marks of the current session
+  // ---------------------------------------------------------------------------
+
+  // A status that was taken before a reset of its device, or that meets the
+  // reset in the pipeline, belongs to the old session and sets no mark. The
+  // walk of that reset clears its bit.
+  logic [DEVICES-1:0] mark_stale_r;
+  logic [ QUEUES-1:0] mark_rd_data;
+  logic [ QUEUES-1:0] mark_old;
+  logic [ QUEUES-1:0] mark_new;
+  logic               mark_wr_en;
+  logic               mark_hist1_valid_r;
+  logic [  SRC_W-1:0] mark_hist1_src_r;
+  logic [ QUEUES-1:0] mark_hist1_word_r;
+  logic               mark_hist2_valid_r;
+  logic [  SRC_W-1:0] mark_hist2_src_r;
+  logic [ QUEUES-1:0] mark_hist2_word_r;
+
+  always_comb begin
+    mark_old = mark_rd_data;
+    if (mark_hist2_valid_r && (mark_hist2_src_r == b2_src_r)) begin
+      mark_old = mark_hist2_word_r;
+    end
+    if (mark_hist1_valid_r && (mark_hist1_src_r == b2_src_r)) begin
+      mark_old = mark_hist1_word_r;
+    end
+    if (mark_stale_r[b2_src_r]) begin
+      mark_old = '0;
+    end
+    mark_new           = mark_old;
+    mark_new[b2_qid_r] = 1'b1;
+  end
+
+  // The walk's bit is picked from each source before the forwarding choice
+  always_comb begin
+    mark_kept = mark_rd_data[b2_qid_r];
+    if (mark_hist2_valid_r && (mark_hist2_src_r == b2_src_r)) begin
+      mark_kept = mark_hist2_word_r[b2_qid_r];
+    end
+    if (mark_hist1_valid_r && (mark_hist1_src_r == b2_src_r)) begin
+      mark_kept = mark_hist1_word_r[b2_qid_r];
+    end
+    if (mark_stale_r[b2_src_r]) begin
+      mark_kept = 1'b0;
+    end
+  end
+
+  assign mark_wr_en = b2_valid_r && b2_write_r && !b2_walk_r && b2_fresh_r;
+
+  // A reset in the cycle of a mark write wins
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mark_stale_r       <= '1;
+      mark_hist1_valid_r <= 1'b0;
+      mark_hist2_valid_r <= 1'b0;
+    end else begin
+      mark_hist1_valid_r <= mark_wr_en;
+      mark_hist2_valid_r <= mark_hist1_valid_r;
+      if (mark_wr_en) begin
+        mark_stale_r[b2_src_r] <= 1'b0;
+      end
+      if (i_reset_valid) begin
+        mark_stale_r[i_reset_src] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    mark_hist1_src_r  <= b2_src_r;
+    mark_hist1_word_r <= mark_new;
+    mark_hist2_src_r  <= mark_hist1_src_r;
+    mark_hist2_word_r <= mark_hist1_word_r;
+  end
+
+  pk_ram_1r1w #(
+    .WIDTH       (QUEUES),
+    .DEPTH       (DEVICES),
+    .FORCE_MACROS(1'b1)
+  ) u_mark_ram (
+    .i_clk    (i_clk),
+    .i_wr_en  (mark_wr_en),
+    .i_wr_addr(b2_src_r),
+    .i_wr_data(mark_new),
+    .i_rd_en  (i_op_valid && i_op_write),
+    .i_rd_addr(i_op_src),
+    .o_rd_data(mark_rd_data)
+  );
 
   // ---------------------------------------------------------------------------
   // Scheduler reads
@@ -229,6 +336,11 @@ module pk_egr_sched_bitmap
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (b2_valid_r && !b2_write_r) |-> (active_r[b2_qid_r] == (|old_word)))
   else $error("pk_egr_sched_bitmap: active flag differs from its bitmap");
+
+  a_walk_keeps_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (b2_valid_r && b2_walk_r && mark_stale_r[b2_src_r]) |-> !new_word[b2_src_r])
+  else $error("pk_egr_sched_bitmap: walk kept a bit of an old session");
 
   a_word_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) r2_valid_r |-> !$isunknown(o_rd_word))

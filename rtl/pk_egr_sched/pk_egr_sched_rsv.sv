@@ -22,6 +22,8 @@ module pk_egr_sched_rsv
   output logic                                 o_walk_ready,
   input  logic      [   FLOW_W-1:0]            i_walk_flow,
   input  logic      [    DEV_W-1:0]            i_walk_dev,
+  input  logic                                 i_reset_valid,
+  input  logic      [    DEV_W-1:0]            i_reset_dev,
   input  logic                                 i_evt_valid,
   input  logic      [    QID_W-1:0]            i_evt_qid,
   input  logic      [    SRC_W-1:0]            i_evt_src,
@@ -58,6 +60,7 @@ module pk_egr_sched_rsv
   localparam int unsigned FLOW_BITS = $bits(flow_t);
 
   flow_t                             flow_r         [FLOWS];
+  logic  [     FLOWS-1:0]            current_r;
   logic  [     FLOWS-1:0]            active_r;
   logic  [     FLOWS-1:0]            refresh_r;
   logic  [   TOKEN_W-1:0]            tokens_r       [FLOWS];
@@ -86,6 +89,7 @@ module pk_egr_sched_rsv
   logic                              r1_walk_r;
   logic                              r1_release_r;
   logic                              r1_in_range_r;
+  logic                              r1_fresh_r;
   logic  [    FLOW_W-1:0]            r1_flow_r;
   logic  [RSV_FLOW_W-1:0]            r1_req_flow_r;
   logic  [     QID_W-1:0]            r1_qid_r;
@@ -135,6 +139,7 @@ module pk_egr_sched_rsv
     r1_walk_r      <= !i_rsv_valid;
     r1_release_r   <= !i_rsv_valid || i_rsv.release_flow;
     r1_in_range_r  <= !i_rsv_valid || ({1'b0, i_rsv.flow} < (RSV_FLOW_W + 1)'(FLOWS));
+    r1_fresh_r     <= !(i_reset_valid && (i_reset_dev == i_rsv.peer));
     r1_req_flow_r  <= i_rsv.flow;
     r1_flow_r      <= req_flow;
     r1_qid_r       <= req_qid;
@@ -205,8 +210,9 @@ module pk_egr_sched_rsv
     if (!r1_valid_r || !r1_in_range_r) begin
       grant = 1'b0;
     end else if (r1_release_r) begin
-      // A release names the flow and its source device
-      if (entry.valid && (entry.peer == r1_peer_r)) begin
+      // A release names the flow and its source device. The walk keeps a
+      // flow that the source's current session set up.
+      if (entry.valid && (entry.peer == r1_peer_r) && !(r1_walk_r && current_r[r1_flow_r])) begin
         grant           = 1'b1;
         write_entry     = 1'b1;
         new_entry.valid = 1'b0;
@@ -226,6 +232,29 @@ module pk_egr_sched_rsv
       new_entry.rate  = r1_rate_r;
       change_rate     = 1'b1;
       rate_value      = add_value;
+    end
+  end
+
+  // Flows set up since the latest reset of their source. A setup taken
+  // before that reset, or meeting it in stage 2, is of the old session.
+  logic setup_granted;
+  logic setup_fresh;
+
+  assign setup_granted = r1_valid_r && r1_in_range_r && !r1_release_r && grant;
+  assign setup_fresh   = r1_fresh_r && !(i_reset_valid && (i_reset_dev == r1_peer_r));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      current_r <= '0;
+    end else begin
+      for (int unsigned flow = 0; flow < FLOWS; flow++) begin
+        if (i_reset_valid && (flow_r[flow].peer == i_reset_dev)) begin
+          current_r[flow] <= 1'b0;
+        end
+      end
+      if (setup_granted) begin
+        current_r[r1_flow_r] <= setup_fresh;
+      end
     end
   end
 
@@ -410,6 +439,11 @@ module pk_egr_sched_rsv
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     change_rate |-> (rate_value <= SUM_W'(i_cfg.port_rate[rate_port])))
   else $error("pk_egr_sched_rsv: reserved rate above the port rate");
+
+  a_walk_keeps_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (r1_valid_r && r1_walk_r && write_entry) |-> !current_r[r1_flow_r])
+  else $error("pk_egr_sched_rsv: walk released a flow of the current session");
 
   a_request_one_source :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_rsv_valid && i_walk_valid && o_walk_ready))

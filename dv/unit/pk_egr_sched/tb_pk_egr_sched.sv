@@ -1273,6 +1273,169 @@ module tb_pk_egr_sched;
     report("pk_egr_sched_double_reset", "credit of the new session written off");
   endtask
 
+  // One reservation request of the control plane
+  task automatic rsv_request(int flow, int port, int tc, int src, bit release_flow);
+    rsv_valid        <= 1'b1;
+    rsv.release_flow <= release_flow;
+    rsv.flow         <= RSV_FLOW_W'(flow);
+    rsv.voq          <= VOQ_W'({10'(port), 3'(tc)});
+    rsv.peer         <= DEV_W'(src);
+    rsv.rate         <= 16'h0100;
+    @(posedge clk);
+    rsv_valid <= 1'b0;
+  endtask
+
+  function automatic bit flow_held(int flow, int src);
+    return dut.u_rsv.flow_r[flow].valid && (int'(dut.u_rsv.flow_r[flow].peer) == src);
+  endfunction
+
+  // Waits for the end of every walk due for the source
+  task automatic wait_walked(int src, longint limit);
+    longint start;
+    start = now;
+    while ((dut.reset_block_r[src] || !dut.init_done) && now - start < limit) begin
+      @(posedge clk);
+    end
+    if (dut.reset_block_r[src]) begin
+      error($sformatf("walk of source %0d not ended after %0d cycles", src, limit));
+    end
+  endtask
+
+  // Statuses of the watched source taken while its walk still has to pass
+  // their port and class, during the table clear and during the steps
+  int  watch_src;
+  int  taken_in_clear;
+  int  taken_ahead;
+
+  always @(posedge clk) begin
+    if (rst_n && watch_src >= 0 && dut.b_op_valid && !dut.walk_b && dut.msg_take &&
+        dut.msg_flow && dut.msg.on && int'(dut.msg.port) < NOISE_PORT &&
+        int'(dut.head.message.peer) == watch_src && dut.reset_block_r[watch_src]) begin
+      if (!dut.init_done) begin
+        taken_in_clear++;
+      end else if (int'(dut.walk_state_r) == 2 && int'(dut.walk_dev_r) == watch_src &&
+                   int'({dut.msg.port, dut.msg.tc}) > int'(dut.walk_step_r)) begin
+        taken_ahead++;
+      end
+    end
+  end
+
+  // A source resets twice during the table clear after reset, and its
+  // sessions each ask for credit on their own VOQ and set up their own
+  // reserved flow. The walk runs after the clear. Later the source resets
+  // under traffic, and its new session sends ON and a setup while the walk
+  // runs ahead of them. Every flow status and setup of the current session
+  // must outlive the walk, and nothing of an earlier session may.
+  task automatic test_new_session(longint cycles);
+    localparam int VICTIM = 5;
+    reset_all(1'b0);
+    ctl_delay         = 20;
+    fab_delay         = 60;
+    return_idle       = 300;
+    taken_in_clear    = 0;
+    taken_ahead       = 0;
+    watch_src         = VICTIM;
+    for (int port = 13; port < 16; port++) begin
+      cfg.port_rate[port] = 16'h8000;
+      drain_rate[port]    = 32'h9000;
+    end
+    use_voq(13, 4, VICTIM, -1, 0, 2);
+    use_voq(15, 6, 3, -1, 0, 2);
+    use_voq(13, 0, 9, -1, 0, 2);
+
+    // Ports without a rate limit keep the operation pipeline busy, so that
+    // walk steps take more than one cycle and statuses pass between them
+    for (int port = 0; port < 6; port++) begin
+      cfg.port_rate[port]       = 16'hFFFF;
+      cfg.pause_threshold[port] = '1;
+      drain_rate[port]          = 32'hFFFF << 4;
+      use_voq(port, port % CLASSES, (port < 4) ? port : port + 2, -1, CREDIT - OVERHEAD, 1);
+    end
+
+    // Old session in the clear: ON for (13, 4) and flow 8
+    run(100);
+    rsv_request(8, 13, 4, VICTIM, 1'b0);
+    run(100);
+    peer_reset(VICTIM);
+    restart_source(VICTIM);
+    voq[13][4][VICTIM].backlog = 0;
+
+    // Second session in the clear: ON for (14, 2) and flow 9
+    use_voq(14, 2, VICTIM, -1, 0, 2);
+    rsv_request(9, 14, 2, VICTIM, 1'b0);
+    run(200);
+    peer_reset(VICTIM);
+    restart_source(VICTIM);
+    voq[14][2][VICTIM].backlog = 0;
+
+    // Current session in the clear: ON for (15, 6) and flow 10
+    use_voq(15, 6, VICTIM, -1, 0, 2);
+    rsv_request(10, 15, 6, VICTIM, 1'b0);
+    run(200);
+    if (dut.init_done) begin
+      error("the sessions outlasted the table clear");
+    end
+    wait_walked(VICTIM, 20000);
+    if (!flow_held(10, VICTIM)) begin
+      error("flow 10 of the current session released by the walk after the clear");
+    end
+    if (flow_held(8, VICTIM) || flow_held(9, VICTIM)) begin
+      error("a flow of an earlier session outlived the walk after the clear");
+    end
+    run(cycles / 2);
+    if (voq[15][6][VICTIM].issued == 0) begin
+      error("no credit for the ON taken during the table clear");
+    end
+    if (voq[13][4][VICTIM].issued != 0 || voq[14][2][VICTIM].issued != 0) begin
+      error("credit for an ON of an earlier session");
+    end
+
+    // Reset under traffic. The old session holds flow 11 and ON for
+    // (14, 2). The new session asks for (15, 6) again and sets up flow 13
+    // as soon as the walk has started.
+    voq[14][2][VICTIM].backlog = -1;
+    rsv_request(11, 14, 2, VICTIM, 1'b0);
+    run(2000);
+    peer_reset(VICTIM);
+    restart_source(VICTIM);
+    voq[14][2][VICTIM].backlog = 0;
+    while (!(int'(dut.walk_state_r) == 2 && int'(dut.walk_dev_r) == VICTIM)) begin
+      @(posedge clk);
+    end
+    if (int'(dut.walk_step_r) >= 13) begin
+      error($sformatf("walk already at step %0d when flow 13 was set up", dut.walk_step_r));
+    end
+    rsv_request(13, 15, 6, VICTIM, 1'b0);
+    wait_walked(VICTIM, 20000);
+    if (!flow_held(13, VICTIM)) begin
+      error("flow 13 of the current session released by the walk");
+    end
+    if (flow_held(10, VICTIM) || flow_held(11, VICTIM)) begin
+      error("a flow of an earlier session outlived the walk");
+    end
+    if (taken_in_clear == 0 || taken_ahead == 0) begin
+      error($sformatf("ON of the current session taken %0d times in the clear and %0d ahead of the walk",
+                      taken_in_clear, taken_ahead));
+    end
+    voq[15][6][VICTIM].window = 0;
+    voq[14][2][VICTIM].window = 0;
+    window_on = 1'b1;
+    run(cycles / 2);
+    window_on = 1'b0;
+    if (voq[15][6][VICTIM].window == 0) begin
+      error("no credit for the ON taken ahead of the walk");
+    end
+    if (voq[14][2][VICTIM].window != 0) begin
+      error("credit for an ON of the session before the reset");
+    end
+    watch_src = -1;
+
+    drain_and_check("new_session", "traffic did not settle", 50000);
+    $display("new session: %0d and %0d ON taken in the clear and ahead of the walk, %0d credits to (15, 6) after the last walk",
+             taken_in_clear, taken_ahead, voq[15][6][VICTIM].window);
+    report("pk_egr_sched_new_session", "state of the current session cleared by the walk");
+  endtask
+
   // Probes every few hundred cycles to sources that take credits about as
   // fast as the port decides, while the credit output is held back most of
   // the time. Credits of a probed VOQ then commit after its probe and leave
@@ -1336,6 +1499,7 @@ module tb_pk_egr_sched;
     errors          = 0;
     reported_errors = 0;
     rsv_responses   = 0;
+    watch_src       = -1;
     watchdog_limit  = 4000000;
     if (only == "all" || only == "fairness") begin
       test_fairness(40000, 30000, 7);
@@ -1366,6 +1530,9 @@ module tb_pk_egr_sched;
     end
     if (only == "all" || only == "double_reset") begin
       test_double_reset(40000);
+    end
+    if (only == "all" || only == "new_session") begin
+      test_new_session(20000);
     end
     // The Makefile tells a known failure by its check's line, so the last
     // line says whether every error belongs to a check named above
