@@ -27,21 +27,6 @@ Test                       Reason
 ``reset_core_one`` seed    Device 1's own ports receive nothing in 2 of 9 windows of 2,000 cycles
 35 (``+own_progress``)     while device 2 is in core reset and hold-off before its Sync, although
                            device 1's ingress takes every beat. The cause has not been analysed.
-``peer_reboot_both`` at    Both devices take a core reset under traffic, 4 to 1,550 cycles apart with
-the reset                  ``SYNC_GUARD`` 800, and the pair synchronizes while both credit schedulers
-``STATUS_INTERVAL``        still clear their tables. At the reset ``STATUS_INTERVAL`` 13 to 97
-                           packets that one device accepted toward the other after the sync are still
-                           undelivered 8,300 to 22,200 cycles after traffic stopped, from both
-                           initial states, in the fabric and mesh builds. A trace of seed 253
-                           (``+apart=300``) shows 13 VOQs of device 1 whose flow status ON reached
-                           device 2 while device 2's walk of device 1 still waited for the table
-                           clear after device 2's core reset or had not yet reached them. None of
-                           them got credit until the end of the test, and every ON sent later did.
-                           Device 1's status walker sends ON again only within 65,536 cycles at the
-                           reset value. Every message of the session after the sync belongs to that
-                           session (interface specification, section 6.4, and control protocol,
-                           section 3.1). With ``STATUS_INTERVAL`` 1 every entry passes. Figures from
-                           ``make -C dv/tb run``.
 ``peer_reset_rate`` seed   With three devices at 60 Gb/s each way between devices 1 and 2, the 1 to
 53                         2 rate changes by -5.0 % during device 3's reset from zero state (-6.6 %
                            from random state), and packets are lost to the loss timeout with no
@@ -183,14 +168,18 @@ Unit cells, about 60,000 at the reduced     missed by pk_reo (81,656); every oth
 profile                                     (``make synth``, timing document section 4)
 200 ps slack after repair at both           missed at the reduced profile with the present constraints by
 profiles                                    pk_reo (+18.3, 21 levels from the link-table read into the
-                                            walker's delta), pk_egr_sched (+93.4, 20 levels in the accounting
-                                            shift stage), pk_ftx (+146.9, 19 levels from the configuration
+                                            walker's delta), pk_ftx (+146.9, 19 levels from the configuration
                                             register to the TX data output), pk_voq (+149.7, 17 levels from the
                                             configuration input, +159.1 between registers) and pk_egr_tx
                                             (+154.7, 17 levels on the queue occupancy level). Every unit meets
-                                            600 MHz. At the full profile, measured only with the earlier
-                                            constraints, pk_reo misses the clock (-14.2, 25 levels on the same
-                                            walker path) (``make synth``, timing document section 4)
+                                            600 MHz at the reduced profile. At the full profile with the
+                                            present constraints pk_egr_sched misses the clock (-18.0, 140
+                                            failing endpoints, 20 levels from the bitmap queue number through
+                                            the walker's mark select and the OR of the bitmap word into the
+                                            active flags), while pk_seg keeps +298.1. With the earlier
+                                            constraints pk_reo misses the clock at the full profile (-14.2, 25
+                                            levels on the same walker path) (``make synth``, timing document
+                                            section 4)
 ``pk_fic`` synthesized as a whole           not run, because pk_reo is over the unit cell target
 Layout (``make pnr``)                       not run. ``make pnr UNIT=<unit>`` lays out one unit at the reduced
                                             profile through detailed route, an hour or more per unit, so

@@ -722,10 +722,10 @@ Test                    Stimulus and checks                                     
                         are all refused while the minimum holds the shared
                         pool, the reserved VOQ takes its six, and after the
                         release six more are all admitted.
-``peer_reboot_clear``   ``SYNC_GUARD`` 800, two ports in use and no skew.       interface specification,     passes with
-                        Device 2 takes a core reset under traffic and its       section 6.4; control         ``STATUS_INTERVAL`` 1;
-                        first Sync ack before its 4,096-cycle table clear       protocol section 3.1;        seeds 65 and 108 fail
-                        ends. Device 1 then reboots, timed so that its Sync     pk_egr_sched document,       (known issues)
+``peer_reboot_clear``   ``SYNC_GUARD`` 800, two ports in use and no skew.       interface specification,     passes
+                        Device 2 takes a core reset under traffic and its       section 6.4; control
+                        first Sync ack before its 4,096-cycle table clear       protocol section 3.1;
+                        ends. Device 1 then reboots, timed so that its Sync     pk_egr_sched document,
                         request reaches device 2 ``+second_at`` cycles from     section 7
                         the end of the clear (-300, 4, 60 and 250, the last
                         with the roles swapped), and device 2 answers with a
@@ -779,12 +779,12 @@ Test                    Stimulus and checks                                     
                         synchronized again, flow 0 must not be reported
                         granted and the port must take a flow of seven
                         eighths.
-``peer_reboot_both``    ``SYNC_GUARD`` 800, six ports in use, no skew and       corner case: a peer device   passes with
-                        traffic both ways. Device 2 takes a core reset and      reset under traffic;         ``STATUS_INTERVAL`` 1;
-                        device 1 one ``+apart`` cycles later (4 and 1,400       interface specification,     fails at the reset
-                        cycles, and 60 and 1,550 with the roles swapped), so    section 6.4; control         value, 13 to 97
-                        that the later device is still in reset or hold-off     protocol sections 3.1 and    packets undelivered
-                        when the first requests Sync, and the pair              3.3                          (known issues)
+``peer_reboot_both``    ``SYNC_GUARD`` 800, six ports in use, no skew and       corner case: a peer device   passes
+                        traffic both ways. Device 2 takes a core reset and      reset under traffic;
+                        device 1 one ``+apart`` cycles later (4 and 1,400       interface specification,
+                        cycles, and 60 and 1,550 with the roles swapped), so    section 6.4; control
+                        that the later device is still in reset or hold-off     protocol sections 3.1 and
+                        when the first requests Sync, and the pair              3.3
                         synchronizes while both credit schedulers still clear
                         their tables. Afterwards both devices must issue
                         credit and every pair must deliver within 6,000
@@ -849,10 +849,10 @@ Test                    Stimulus and checks                                     
                         324) and ``+setup_at`` 150 (275 and 325)
 ``peer_reboot_clear``   as in the fabric list, ``+second_at`` 60 at             as in section 4              passes
                         ``STATUS_INTERVAL`` 1, on seeds 279 and 329
-``peer_reboot_both``    as in the fabric list, 300 cycles apart at the reset    as in section 4              passes with
-                        ``STATUS_INTERVAL`` (seeds 278 and 328) and at                                       ``STATUS_INTERVAL`` 1;
-                        ``STATUS_INTERVAL`` 1 (276 and 326), and 1,450 cycles                                fails at the reset
-                        apart with the roles swapped at 1 (277 and 327)                                      value (known issues)
+``peer_reboot_both``    as in the fabric list, 300 cycles apart at the reset    as in section 4              passes
+                        ``STATUS_INTERVAL`` (seeds 278 and 328) and at
+                        ``STATUS_INTERVAL`` 1 (276 and 326), and 1,450 cycles
+                        apart with the roles swapped at 1 (277 and 327)
 ======================  ======================================================  ===========================  ======================
 
 4.2 Three-device build
