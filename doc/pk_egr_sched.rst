@@ -617,30 +617,27 @@ model's buffer is within its threshold and size.
 
 The unit was synthesized with ``make synth UNIT=pk_egr_sched PROFILE=reduced`` and
 ``make synth UNIT=pk_egr_sched PROFILE=full`` and timed at the slow corner with ideal
-clocks and no wire load. The following table gives the results. The deepest path is
-the deepest of the ten worst register groups after repair. Layout was not run. The
-settle fence of section 7 is not in these runs. It adds a flop per device and three
-counters of 7 (reduced) or 9 (full) bits, and its check sits beside the reset
-generation check of the settle at the queue head.
-Nor are the session marks of section 7. They add a RAM of 16 x 256 (reduced) or
-128 x 256 (full) bits, a flop per device and per reserved flow, and a stale flag per
-message queue entry. On the walker's bitmap write they add the select of one mark
-bit from the 256-bit word read with it. Their timing has not been measured.
+clocks and no wire load, with the constraints of the timing document (section 2).
+The runs include the settle fence and the session marks of section 7. The following
+table gives the results. The deepest path is the deepest of the ten worst register
+groups after repair. Layout was not run.
 
 =========================  ==========  ==========
 Figure                     Reduced     Full
 =========================  ==========  ==========
-cells, macros included     50,981      103,591
-flops                      8,431       12,367
-macros                     108         787
-area (um2)                 36,393      230,090
-setup slack, synthesized   -1,739.2    -18,822.4
-setup slack, repaired      +287.6      +290.4
-failing endpoints          0           0
-deepest path (levels)      20          19
+cells, macros included     57,558      111,926
+flops                      9,286       13,506
+macros                     114         791
+area (um2)                 37,708      232,271
+setup slack, synthesized   -2,488.7    -18,320.1
+setup slack, repaired      +206.2      -18.0
+failing endpoints          0           140
+deepest path (levels)      19          21
 =========================  ==========  ==========
 
-Both builds meet their targets. The changes below took the reduced build from 61,291
+The full build misses 600 MHz by 18.0 ps after repair (known issues, section 2), and
+the reduced build meets the 200 ps target by 6.2 ps. With the earlier constraints of
+the timing document (section 4.2) the changes below took the reduced build from 61,291
 cells and the full one from 117,611, and the full build from +164.4 ps to +290.4 ps
 after repair.
 
@@ -662,15 +659,18 @@ after repair.
 - The occupancy sum adds pairs in its first stage, which takes the port inputs after
   their input delay.
 
-In the full build the worst paths after repair run from a bitmap update to the
-reserved flows' status flags (18 levels, +290.4 ps), from the reservation request
-inputs to the reads of the reserved and port rates (11 levels, +292.8 ps), and from the
-choice of the operation that enters the accounting pipeline to the VOQ table macros
-(19 levels, +304.6 ps). The source search no longer appears among the ten worst
-register groups.
+In the full build the worst path after repair runs from the queue number of bitmap
+stage B2 (``b2_qid_r``) through the select of the walker's mark bit from the 256-bit
+mark word (``mark_kept``), the walker's write of that bit into the bitmap word
+(``new_word[b2_src_r]``) and the OR of the 128-bit word into the queue's active flag
+(``active_r[b2_qid_r]``), 20 levels at -18.0 ps. The same select reaches the
+reserved flows' status flags through ``o_evt_on`` (+16.1 ps) and the write data of
+the two bitmap RAMs (+100.8 ps). The settle queue's head pointer into the settle
+fence flags (21 levels, +2.4 ps) and into the read ports of the VOQ table macros
+(+21.6 ps) come next. The source search does not appear among the ten worst register
+groups.
 
 In the reduced build the worst path runs from the shaper turn through a lane's fill to
-the token registers (19 levels, +287.6 ps), and the next from the reservation request
-inputs to the reads of the reserved and port rates (12 levels, +318.7 ps). The
-deepest of the ten, 20 levels at +413.5 ps, runs from a request's flow number to the
-port's reserved rate.
+the token registers (18 levels, +206.2 ps). The mark select into the active flags
+follows (14 levels, +219.2 ps), then the reservation request inputs into the reads of
+the reserved and port rates (10 levels, +222.7 ps).
