@@ -168,11 +168,11 @@ Unit cells, about 60,000 at the reduced     missed by pk_reo (81,656); every oth
 profile                                     (``make synth``, timing document section 4)
 200 ps slack after repair at both           missed at the reduced profile with the present constraints by
 profiles                                    pk_reo (+18.3, 21 levels from the link-table read into the
-                                            walker's delta), pk_ftx (+146.9, 19 levels from the configuration
-                                            register to the TX data output), pk_voq (+149.7, 17 levels from the
-                                            configuration input, +159.1 between registers) and pk_egr_tx
-                                            (+154.7, 17 levels on the queue occupancy level). Every unit meets
-                                            600 MHz at the reduced profile. At the full profile with the
+                                            walker's delta), pk_voq (+78.1, 22 levels from the head pointer of
+                                            the credit-in idle queue into its count), pk_ftx (+146.9, 19 levels
+                                            from the configuration register to the TX data output) and
+                                            pk_egr_tx (+154.7, 17 levels on the queue occupancy level). Every
+                                            unit meets 600 MHz at the reduced profile. At the full profile with the
                                             present constraints pk_egr_sched misses the clock (-18.0, 140
                                             failing endpoints, 20 levels from the bitmap queue number through
                                             the walker's mark select and the OR of the bitmap word into the
