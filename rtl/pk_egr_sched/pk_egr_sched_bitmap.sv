@@ -61,8 +61,17 @@ module pk_egr_sched_bitmap
   logic               b2_on_r;
   logic               b2_walk_r;
   logic               b2_fresh_r;
+  logic [ QUEUES-1:0] b2_qid_sel_r;
+  logic [DEVICES-1:0] b2_src_sel_r;
+  logic               b2_written_r;
+  logic               b2_hit1_r;
+  logic               b2_hit2_r;
+  logic               b1_hit1;
   logic [DEVICES-1:0] rmw_rd_data;
   logic [DEVICES-1:0] old_word;
+  logic               old_bit;
+  logic               old_others;
+  logic               new_bit;
   logic [DEVICES-1:0] new_word;
   logic               wr_en;
   logic               mark_kept;
@@ -85,19 +94,30 @@ module pk_egr_sched_bitmap
     end
   end
 
+  // The B2 queue and source are also kept one-hot, and the forwarding choice
+  // of B2 is made in B1 against the writes that B2 will see. The select of the
+  // walker's bit and the OR of the word into the active flag then start from
+  // flops.
+  assign b1_hit1 = wr_en && (b2_qid_r == b1_qid_r);
+
   always_ff @(posedge i_clk) begin
-    b1_qid_r   <= i_op_qid;
-    b1_src_r   <= i_op_src;
-    b1_write_r <= i_op_write;
-    b1_on_r    <= i_op_on;
-    b1_walk_r  <= i_op_walk;
-    b1_fresh_r <= !(i_reset_valid && (i_reset_src == i_op_src));
-    b2_qid_r   <= b1_qid_r;
-    b2_src_r   <= b1_src_r;
-    b2_write_r <= b1_write_r;
-    b2_on_r    <= b1_on_r;
-    b2_walk_r  <= b1_walk_r;
-    b2_fresh_r <= b1_fresh_r && !(i_reset_valid && (i_reset_src == b1_src_r));
+    b1_qid_r     <= i_op_qid;
+    b1_src_r     <= i_op_src;
+    b1_write_r   <= i_op_write;
+    b1_on_r      <= i_op_on;
+    b1_walk_r    <= i_op_walk;
+    b1_fresh_r   <= !(i_reset_valid && (i_reset_src == i_op_src));
+    b2_qid_r     <= b1_qid_r;
+    b2_src_r     <= b1_src_r;
+    b2_write_r   <= b1_write_r;
+    b2_on_r      <= b1_on_r;
+    b2_walk_r    <= b1_walk_r;
+    b2_fresh_r   <= b1_fresh_r && !(i_reset_valid && (i_reset_src == b1_src_r));
+    b2_qid_sel_r <= QUEUES'(1'b1) << b1_qid_r;
+    b2_src_sel_r <= DEVICES'(1'b1) << b1_src_r;
+    b2_written_r <= written_r[b1_qid_r] || b1_hit1;
+    b2_hit1_r    <= b1_hit1;
+    b2_hit2_r    <= hist1_valid_r && (hist1_qid_r == b1_qid_r);
   end
 
   function automatic logic [DEVICES-1:0] forward(
@@ -116,20 +136,36 @@ module pk_egr_sched_bitmap
   endfunction
 
   always_comb begin
-    old_word = forward(
-      b2_qid_r,
-      rmw_rd_data,
-      written_r[b2_qid_r],
-      hist1_valid_r,
-      hist1_qid_r,
-      hist1_word_r,
-      hist2_valid_r,
-      hist2_qid_r,
-      hist2_word_r
-    );
+    old_word = b2_written_r ? rmw_rd_data : '0;
+    if (b2_hit2_r) begin
+      old_word = hist2_word_r;
+    end
+    if (b2_hit1_r) begin
+      old_word = hist1_word_r;
+    end
+  end
+
+  // Source bit and the OR of the other bits, taken from each word before the
+  // forwarding choice
+  always_comb begin
+    old_bit    = b2_written_r && (|(rmw_rd_data & b2_src_sel_r));
+    old_others = b2_written_r && (|(rmw_rd_data & ~b2_src_sel_r));
+    if (b2_hit2_r) begin
+      old_bit    = |(hist2_word_r & b2_src_sel_r);
+      old_others = |(hist2_word_r & ~b2_src_sel_r);
+    end
+    if (b2_hit1_r) begin
+      old_bit    = |(hist1_word_r & b2_src_sel_r);
+      old_others = |(hist1_word_r & ~b2_src_sel_r);
+    end
+  end
+
+  assign new_bit = b2_walk_r ? (old_bit && mark_kept) : b2_on_r;
+
+  always_comb begin
     new_word = old_word;
     if (b2_write_r) begin
-      new_word[b2_src_r] = b2_walk_r ? (old_word[b2_src_r] && mark_kept) : b2_on_r;
+      new_word = (old_word & ~b2_src_sel_r) | ({DEVICES{new_bit}} & b2_src_sel_r);
     end
   end
 
@@ -144,9 +180,11 @@ module pk_egr_sched_bitmap
     end else begin
       hist1_valid_r <= wr_en;
       hist2_valid_r <= hist1_valid_r;
-      if (wr_en) begin
-        written_r[b2_qid_r] <= 1'b1;
-        active_r[b2_qid_r]  <= |new_word;
+      for (int unsigned q = 0; q < QUEUES; q++) begin
+        if (wr_en && b2_qid_sel_r[q]) begin
+          written_r[q] <= 1'b1;
+          active_r[q]  <= old_others || new_bit;
+        end
       end
     end
   end
@@ -176,7 +214,7 @@ module pk_egr_sched_bitmap
   assign o_evt_valid = b2_valid_r;
   assign o_evt_qid   = b2_qid_r;
   assign o_evt_src   = b2_src_r;
-  assign o_evt_on    = new_word[b2_src_r];
+  assign o_evt_on    = b2_write_r ? new_bit : old_bit;
 
   // ---------------------------------------------------------------------------
   // Marks of the current session
@@ -196,34 +234,27 @@ module pk_egr_sched_bitmap
   logic               mark_hist2_valid_r;
   logic [  SRC_W-1:0] mark_hist2_src_r;
   logic [ QUEUES-1:0] mark_hist2_word_r;
+  logic               b1_mark_hit1;
+  logic               b1_mark_stale;
+  logic               b1_mark_new_bit;
+  logic               b2_mark_stale_r;
+  logic               b2_mark_hit1_r;
+  logic               b2_mark_hit2_r;
+  logic               b2_mark_fwd_bit_r;
 
   always_comb begin
     mark_old = mark_rd_data;
-    if (mark_hist2_valid_r && (mark_hist2_src_r == b2_src_r)) begin
+    if (b2_mark_hit2_r) begin
       mark_old = mark_hist2_word_r;
     end
-    if (mark_hist1_valid_r && (mark_hist1_src_r == b2_src_r)) begin
+    if (b2_mark_hit1_r) begin
       mark_old = mark_hist1_word_r;
     end
-    if (mark_stale_r[b2_src_r]) begin
+    if (b2_mark_stale_r) begin
       mark_old = '0;
     end
     mark_new           = mark_old;
     mark_new[b2_qid_r] = 1'b1;
-  end
-
-  // The walk's bit is picked from each source before the forwarding choice
-  always_comb begin
-    mark_kept = mark_rd_data[b2_qid_r];
-    if (mark_hist2_valid_r && (mark_hist2_src_r == b2_src_r)) begin
-      mark_kept = mark_hist2_word_r[b2_qid_r];
-    end
-    if (mark_hist1_valid_r && (mark_hist1_src_r == b2_src_r)) begin
-      mark_kept = mark_hist1_word_r[b2_qid_r];
-    end
-    if (mark_stale_r[b2_src_r]) begin
-      mark_kept = 1'b0;
-    end
   end
 
   assign mark_wr_en = b2_valid_r && b2_write_r && !b2_walk_r && b2_fresh_r;
@@ -251,6 +282,47 @@ module pk_egr_sched_bitmap
     mark_hist1_word_r <= mark_new;
     mark_hist2_src_r  <= mark_hist1_src_r;
     mark_hist2_word_r <= mark_hist1_word_r;
+  end
+
+  // The stale flag and the forwarding choice of B2 are made in B1, as for the
+  // bitmap words. A mark forwarded from the two writes before is picked in B1
+  // as well, the newer of them being bit B1 of the mark word that B2 writes
+  // now. Only the bit of a mark read from the RAM is selected in B2.
+  assign b1_mark_hit1 = mark_wr_en && (b2_src_r == b1_src_r);
+  assign b1_mark_stale = (i_reset_valid && (i_reset_src == b1_src_r)) ||
+      (mark_stale_r[b1_src_r] && !b1_mark_hit1);
+
+  always_comb begin
+    b1_mark_new_bit = mark_rd_data[b1_qid_r];
+    if (b2_mark_hit2_r) begin
+      b1_mark_new_bit = mark_hist2_word_r[b1_qid_r];
+    end
+    if (b2_mark_hit1_r) begin
+      b1_mark_new_bit = mark_hist1_word_r[b1_qid_r];
+    end
+    if (b2_mark_stale_r) begin
+      b1_mark_new_bit = 1'b0;
+    end
+    if (b2_qid_r == b1_qid_r) begin
+      b1_mark_new_bit = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    b2_mark_stale_r   <= b1_mark_stale;
+    b2_mark_hit1_r    <= b1_mark_hit1;
+    b2_mark_hit2_r    <= mark_hist1_valid_r && (mark_hist1_src_r == b1_src_r);
+    b2_mark_fwd_bit_r <= b1_mark_hit1 ? b1_mark_new_bit : mark_hist1_word_r[b1_qid_r];
+  end
+
+  always_comb begin
+    mark_kept = |(mark_rd_data & b2_qid_sel_r);
+    if (b2_mark_hit1_r || b2_mark_hit2_r) begin
+      mark_kept = b2_mark_fwd_bit_r;
+    end
+    if (b2_mark_stale_r) begin
+      mark_kept = 1'b0;
+    end
   end
 
   pk_ram_1r1w #(
@@ -341,6 +413,57 @@ module pk_egr_sched_bitmap
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (b2_valid_r && b2_walk_r && mark_stale_r[b2_src_r]) |-> !new_word[b2_src_r])
   else $error("pk_egr_sched_bitmap: walk kept a bit of an old session");
+
+  // Reference selects of B2 for the copies made in B1
+  logic [DEVICES-1:0] old_word_ref;
+  logic               mark_kept_ref;
+
+  assign old_word_ref = forward(
+      b2_qid_r,
+      rmw_rd_data,
+      written_r[b2_qid_r],
+      hist1_valid_r,
+      hist1_qid_r,
+      hist1_word_r,
+      hist2_valid_r,
+      hist2_qid_r,
+      hist2_word_r
+  );
+
+  always_comb begin
+    mark_kept_ref = mark_rd_data[b2_qid_r];
+    if (mark_hist2_valid_r && (mark_hist2_src_r == b2_src_r)) begin
+      mark_kept_ref = mark_hist2_word_r[b2_qid_r];
+    end
+    if (mark_hist1_valid_r && (mark_hist1_src_r == b2_src_r)) begin
+      mark_kept_ref = mark_hist1_word_r[b2_qid_r];
+    end
+    if (mark_stale_r[b2_src_r]) begin
+      mark_kept_ref = 1'b0;
+    end
+  end
+
+  a_b2_copies_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    b2_valid_r |-> ((b2_qid_sel_r == (QUEUES'(1'b1) << b2_qid_r)) &&
+                    (b2_src_sel_r == (DEVICES'(1'b1) << b2_src_r)) &&
+                    (old_word == old_word_ref) &&
+                    (b2_mark_stale_r == mark_stale_r[b2_src_r]) &&
+                    (b2_mark_hit1_r == (mark_hist1_valid_r && (mark_hist1_src_r == b2_src_r))) &&
+                    (b2_mark_hit2_r == (mark_hist2_valid_r && (mark_hist2_src_r == b2_src_r)))))
+  else $error("pk_egr_sched_bitmap: B2 copy differs from its register");
+
+  a_mark_kept_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    b2_valid_r |-> (mark_kept == mark_kept_ref))
+  else $error("pk_egr_sched_bitmap: walker's mark bit differs from the mark word");
+
+  a_word_split_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    b2_valid_r |-> ((old_bit == old_word[b2_src_r]) &&
+                    (old_others == (|(old_word & ~b2_src_sel_r))) &&
+                    (o_evt_on == new_word[b2_src_r])))
+  else $error("pk_egr_sched_bitmap: split of the bitmap word differs from the word");
 
   a_word_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) r2_valid_r |-> !$isunknown(o_rd_word))
