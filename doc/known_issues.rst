@@ -170,13 +170,14 @@ profile                                     (``make synth``, timing document sec
 profiles                                    pk_reo (+18.3, 21 levels from the link-table read into the
                                             walker's delta), pk_voq (+78.1, 22 levels from the head pointer of
                                             the credit-in idle queue into its count), pk_ftx (+146.9, 19 levels
-                                            from the configuration register to the TX data output) and
-                                            pk_egr_tx (+154.7, 17 levels on the queue occupancy level). Every
-                                            unit meets 600 MHz at the reduced profile. At the full profile with the
-                                            present constraints pk_egr_sched misses the clock (-18.0, 140
-                                            failing endpoints, 20 levels from the bitmap queue number through
-                                            the walker's mark select and the OR of the bitmap word into the
-                                            active flags), while pk_seg keeps +298.1. With the earlier
+                                            from the configuration register to the TX data output),
+                                            pk_egr_sched (+152.4, 19 levels from the accounting A4 forwarding
+                                            hit into the arrival table write data) and pk_egr_tx (+154.7, 17
+                                            levels on the queue occupancy level). Every unit meets 600 MHz at
+                                            the reduced profile. At the full profile with the present
+                                            constraints pk_egr_sched keeps +98.5 (12 levels from the
+                                            reservation request input into the registered port rate) and
+                                            pk_seg +298.1. With the earlier
                                             constraints pk_reo misses the clock at the full profile (-14.2, 25
                                             levels on the same walker path) (``make synth``, timing document
                                             section 4)

@@ -616,30 +616,59 @@ model's buffer is within its threshold and size.
 ===========
 
 The unit was synthesized with ``make synth UNIT=pk_egr_sched PROFILE=reduced`` and
-``make synth UNIT=pk_egr_sched PROFILE=full`` and timed at the slow corner with ideal
-clocks and no wire load, with the constraints of the timing document (section 2).
-The runs include the settle fence and the session marks of section 7. The following
-table gives the results. The deepest path is the deepest of the ten worst register
-groups after repair. Layout was not run.
+``make synth UNIT=pk_egr_sched PROFILE=full`` on the RTL of 8bc919d and timed at the
+slow corner with ideal clocks and no wire load, with the constraints of the timing
+document (section 2). The runs include the settle fence and the session marks of
+section 7. The following table gives the results. The deepest path is the deepest of
+the ten worst register groups after repair. Layout was not run.
 
 =========================  ==========  ==========
 Figure                     Reduced     Full
 =========================  ==========  ==========
-cells, macros included     57,558      111,926
-flops                      9,286       13,506
+cells, macros included     57,192      112,687
+flops                      9,560       13,889
 macros                     114         791
-area (um2)                 37,708      232,271
-setup slack, synthesized   -2,488.7    -18,320.1
-setup slack, repaired      +206.2      -18.0
-failing endpoints          0           140
-deepest path (levels)      19          21
+area (um2)                 37,766      232,460
+setup slack, synthesized   -1,729.2    -23,790.4
+setup slack, repaired      +152.4      +98.5
+failing endpoints          0           0
+deepest path (levels)      21          20
 =========================  ==========  ==========
 
-The full build misses 600 MHz by 18.0 ps after repair (known issues, section 2), and
-the reduced build meets the 200 ps target by 6.2 ps. With the earlier constraints of
-the timing document (section 4.2) the changes below took the reduced build from 61,291
-cells and the full one from 117,611, and the full build from +164.4 ps to +290.4 ps
-after repair.
+Both builds meet 600 MHz after repair. The full build misses the 200 ps target by
+101.5 ps and the reduced build by 47.6 ps (known issues, section 2).
+
+In the full build the worst path after repair runs from the reservation request input
+(``i_rsv_valid``) into the registered port rate of the request (12 levels, +98.5 ps).
+The settle queue's head pointer into the read enables of the VOQ table macros (16
+levels, +102.7 ps) and the shaper turn into the token registers (20 levels,
++128.4 ps) come next. The bitmap pipeline is not among the ten worst register
+groups, of which the last has +181.6 ps. The repaired netlist of the same run,
+reported on the bitmap alone, gives +678.0 ps into the active flags, +692.1 ps into
+the write data of the bitmap RAMs and +738.4 ps from ``o_evt_on`` into the reserved
+flows' status flags.
+
+The bitmap reaches this because stage B2 takes its choices from flops. The forwarding
+choice of the bitmap word, the stale flag of the device, the forwarding choice of the
+mark word and the forwarded mark bit are all made in B1 against the writes that B2
+will see, and B2 carries its queue and source one-hot. The walker's mark bit read from
+the RAM and the source bit of the bitmap word are then AND-OR selects, and the active
+flag is the OR of the word's other bits, taken beside the new bit. With a binary
+select of the mark bit by ``b2_qid_r`` in B2 followed by the OR of the whole new word
+(1ae7494), the same target gave -18.0 ps after repair at the full profile on that path
+(20 levels, 140 failing endpoints).
+
+In the reduced build the worst path runs from the forwarding hit of accounting stage
+A4 (``a4_hit2_r``) into the write data of the arrival tables (19 levels, +152.4 ps),
+then from the occupancy pair sums into the octet sums (21 levels, +194.2 ps). The
+accounting RTL is the same as in the run on 1ae7494, where this path was not among
+the ten worst register groups (all above +206.2 ps), so its slack moved with the
+synthesis of the changed netlist and not with its RTL. The bitmap, reported alone,
+gives +689.0 ps into the active flags.
+
+With the earlier constraints of the timing document (section 4.2) the changes below
+took the reduced build from 61,291 cells and the full one from 117,611, and the full
+build from +164.4 ps to +290.4 ps after repair.
 
 - Every decision with a class holds its slot in the operation pipeline (section 4.2),
   so the read enables and the bank selects of the VOQ tables no longer depend on the
@@ -658,19 +687,3 @@ after repair.
   read as a setup.
 - The occupancy sum adds pairs in its first stage, which takes the port inputs after
   their input delay.
-
-In the full build the worst path after repair runs from the queue number of bitmap
-stage B2 (``b2_qid_r``) through the select of the walker's mark bit from the 256-bit
-mark word (``mark_kept``), the walker's write of that bit into the bitmap word
-(``new_word[b2_src_r]``) and the OR of the 128-bit word into the queue's active flag
-(``active_r[b2_qid_r]``), 20 levels at -18.0 ps. The same select reaches the
-reserved flows' status flags through ``o_evt_on`` (+16.1 ps) and the write data of
-the two bitmap RAMs (+100.8 ps). The settle queue's head pointer into the settle
-fence flags (21 levels, +2.4 ps) and into the read ports of the VOQ table macros
-(+21.6 ps) come next. The source search does not appear among the ten worst register
-groups.
-
-In the reduced build the worst path runs from the shaper turn through a lane's fill to
-the token registers (18 levels, +206.2 ps). The mark select into the active flags
-follows (14 levels, +219.2 ps), then the reservation request inputs into the reads of
-the reserved and port rates (10 levels, +222.7 ps).

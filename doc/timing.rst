@@ -161,10 +161,10 @@ the slack target is 200 ps after repair at both profiles.
 The following table gives every unit measured with the constraints of section 2 at
 the reduced profile. The commit is the head of the tree when each run started. Since
 the earliest of them the RTL was changed by 2d67766 (pk_voq, pk_buf and pk_seg),
-0e17af0 (pk_voq) and 1ae7494 (pk_egr_sched and pk_ctl). pk_buf, pk_voq, pk_seg
-and pk_egr_sched were measured after these changes, and the pk_ctl row predates
-them. Every unit meets 600 MHz after repair, and four miss the 200 ps
-target (section 4.3).
+0e17af0 (pk_voq), 1ae7494 (pk_egr_sched and pk_ctl) and 8bc919d (pk_egr_sched).
+pk_buf, pk_voq, pk_seg and pk_egr_sched were measured after these changes, and the
+pk_ctl row predates them. Every unit meets 600 MHz after repair, and five miss the
+200 ps target (section 4.3).
 
 ==============  =======  =======  ======  ======  ==========  ==========  ==============================
 Unit            Commit   Cells    Flops   Macros  Slack       Slack       Worst path after repair
@@ -188,8 +188,9 @@ pk_reo          25641c9  81,656   11,138  106     -258.5      +18.3       link-t
                                                                           walker's delta, 21 levels
 pk_egr_tx       a85cf2d  52,184   8,216   237     -243.7      +154.7      queue occupancy level into
                                                                           itself, 17 levels
-pk_egr_sched    1ae7494  57,558   9,286   114     -2,488.7    +206.2      shaper turn into the token
-                                                                          registers, 18 levels
+pk_egr_sched    8bc919d  57,192   9,560   114     -1,729.2    +152.4      accounting A4 forwarding hit
+                                                                          into the arrival table write
+                                                                          data, 19 levels
 pk_ctl          05d4c77  41,836   7,263   2       +420.3      +342.8      core reset input to the
                                                                           control valid output, 1 level
 pk_regs         1d4a11b  30,297   5,075   0       +787.6      +704.1      statistics counter increment,
@@ -211,7 +212,7 @@ core_clock to apb_clock        39         +1,481.8  core up flag into its APB sy
 =============================  =========  ========  =============================================
 
 The following table gives the units measured with the same constraints at the full
-profile. pk_egr_sched misses 600 MHz (section 4.3).
+profile. pk_egr_sched meets 600 MHz but misses the 200 ps target (section 4.3).
 
 ==============  =======  =======  ======  ======  ==========  ==========  ==============================
 Unit            Commit   Cells    Flops   Macros  Slack       Slack       Worst path after repair
@@ -219,9 +220,9 @@ Unit            Commit   Cells    Flops   Macros  Slack       Slack       Worst 
 ==============  =======  =======  ======  ======  ==========  ==========  ==============================
 pk_seg          2d67766  69,143   11,004  8       +162.7      +298.1      peer reset input into the
                                                                           device generations, 10 levels
-pk_egr_sched    1ae7494  111,926  13,506  791     -18,320.1   -18.0       bitmap queue number through
-                                                                          the walker's mark select into
-                                                                          the active flags, 20 levels
+pk_egr_sched    8bc919d  112,687  13,889  791     -23,790.4   +98.5       reservation request input
+                                                                          into the registered port
+                                                                          rate, 12 levels
 ==============  =======  =======  ======  ======  ==========  ==========  ==============================
 
 4.2 Earlier constraints
@@ -325,16 +326,15 @@ pk_reo          81,656 cells at the reduced profile after a second attempt (93,3
                 free list next (+74.6, 20 levels). At the full profile, with the
                 earlier constraints, the unit has 201,219 cells and misses the clock
                 by 14.2 ps on the same walker path (25 levels).
-pk_egr_sched    misses 600 MHz at the full profile by 18.0 ps, with 140 failing
-                endpoints (20 levels). The path runs from the bitmap stage B2
-                queue number ``b2_qid_r`` through the select of the walker's mark
-                bit from the 256-bit mark word (``mark_kept``) into
-                ``new_word[b2_src_r]``, then through the OR of the 128-bit word
-                into ``active_r[b2_qid_r]``, all in pk_egr_sched_bitmap. The
-                same select feeds the reserved flows' status flags through
-                ``o_evt_on`` (+16.1). The settle queue's head pointer into the
-                settle fence flags (+2.4, 21 levels) is next. The reduced profile
-                keeps 206.2 ps, with the mark select at +219.2 (14 levels).
+pk_egr_sched    98.5 ps at the full profile, from the reservation request input
+                into the registered port rate (12 levels), with the settle queue's
+                head pointer into the read enables of the VOQ table macros next
+                (+102.7, 16 levels). The reduced profile keeps 152.4 ps, from the
+                forwarding hit of accounting stage A4 into the arrival table write
+                data (19 levels), a path whose RTL is unchanged since the run on
+                1ae7494 that kept 206.2 ps. The bitmap's mark select, which missed
+                the clock at the full profile by 18.0 ps on 1ae7494, now gives
+                +678.0 ps into the active flags (pk_egr_sched document, section 9).
 pk_ftx          146.9 ps at the reduced profile, from the configuration register
                 into the link's TX data output (19 levels), which at unit level
                 carries the estimated port budget of section 2.2. The link credit
