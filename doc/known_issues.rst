@@ -324,6 +324,13 @@ their own benches and that no test yet shows.
   offered message, and interface specification section 6.4 allows one already
   offered to reach the peer, which control protocol section 3.4 excludes for
   these types. Found by reading pk_voq and pk_ctl; no test shows it.
+- Review of the peer-reset changes: the session marks of pk_egr_sched were reviewed
+  with worked cases before they landed. The pk_ctl changes that the review led to
+  (the setup destination's drain before a lookup, the loss pulse held until the
+  peer's queued messages have left, the transmit filter that drops a credit, return
+  or settle of an ended session), the pk_voq credit and ON generations and its
+  6-bit device generation were tested by their unit and top-level cases but have
+  had no review of their own (design review table, section 6).
 - pk_reo serves expired contexts lowest index first, so a high-index context can wait
   behind lower ones when many expire together.
 - Own-port isolation when the other device loses every link (``link_loss_all``) was
