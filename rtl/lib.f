@@ -2,6 +2,7 @@ rtl/lib/pk_sync.sv
 rtl/lib/pk_ram_sp.sv
 rtl/lib/pk_ram_1r1w.sv
 rtl/lib/pk_fifo.sv
+rtl/lib/pk_shift_fifo.sv
 rtl/lib/pk_fifo_ram.sv
 rtl/lib/pk_skid.sv
 rtl/lib/pk_cdc_req.sv

@@ -75,54 +75,30 @@ module pk_ctl_dst
 
   // The queue is a shift register, so that its entries can be searched for
   // a device before its loss pulse leaves
-  logic                               rx_in_ready_r;
+  logic                               rx_in_ready;
   logic                               rx_valid;
   peer_msg_t                          rx;
   logic                               rx_pop;
-  peer_msg_t [QUEUE_DEPTH-1:0]        rx_slot_r;
-  peer_msg_t [QUEUE_DEPTH-1:0]        rx_slot_nxt;
-  logic      [QUEUE_DEPTH-1:0]        rx_full_r;
-  logic      [QUEUE_DEPTH-1:0]        rx_full_nxt;
+  peer_msg_t [QUEUE_DEPTH-1:0]        rx_slots;
+  logic      [QUEUE_DEPTH-1:0]        rx_full;
 
-  always_comb begin
-    logic placed;
-    rx_slot_nxt = rx_slot_r;
-    rx_full_nxt = rx_full_r;
-    if (rx_pop) begin
-      for (int unsigned i = 0; i + 1 < QUEUE_DEPTH; i++) begin
-        rx_slot_nxt[i] = rx_slot_r[i+1];
-        rx_full_nxt[i] = rx_full_r[i+1];
-      end
-      rx_full_nxt[QUEUE_DEPTH-1] = 1'b0;
-    end
-    placed = 1'b0;
-    for (int unsigned i = 0; i < QUEUE_DEPTH; i++) begin
-      if (i_rx_valid && rx_in_ready_r && !placed && !rx_full_nxt[i]) begin
-        rx_slot_nxt[i] = i_rx;
-        rx_full_nxt[i] = 1'b1;
-        placed         = 1'b1;
-      end
-    end
-  end
+  pk_shift_fifo #(
+    .T     (peer_msg_t),
+    .DEPTH (QUEUE_DEPTH)
+  ) u_rx (
+    .i_clk   (i_clk),
+    .i_rst_n (i_rst_n),
+    .i_valid (i_rx_valid && rx_in_ready),
+    .o_ready (rx_in_ready),
+    .i_data  (i_rx),
+    .o_valid (rx_valid),
+    .i_ready (rx_pop),
+    .o_data  (rx),
+    .o_slots (rx_slots),
+    .o_full  (rx_full)
+  );
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rx_full_r     <= '0;
-      rx_in_ready_r <= 1'b1;
-    end else begin
-      rx_full_r     <= rx_full_nxt;
-      rx_in_ready_r <= !rx_full_nxt[QUEUE_DEPTH-1];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    rx_slot_r <= rx_slot_nxt;
-  end
-
-  assign rx_valid = rx_full_r[0];
-  assign rx       = rx_slot_r[0];
-
-  assign o_rx_ready = i_rst_n && rx_in_ready_r;
+  assign o_rx_ready = i_rst_n && rx_in_ready;
 
   // ---------------------------------------------------------------------------
   // Entry table and lookup
@@ -359,7 +335,7 @@ module pk_ctl_dst
   always_comb begin
     o_held = (eng_state_r == ENG_WAIT) && (eng_msg_r.peer == i_held_dev);
     for (int unsigned i = 0; i < QUEUE_DEPTH; i++) begin
-      if (rx_full_r[i] && (rx_slot_r[i].peer == i_held_dev)) begin
+      if (rx_full[i] && (rx_slots[i].peer == i_held_dev)) begin
         o_held = 1'b1;
       end
     end
@@ -488,13 +464,8 @@ module pk_ctl_dst
   end
 
   a_rx_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rx_valid |-> rx_in_ready_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rx_valid |-> rx_in_ready)
   else $error("pk_ctl_dst: request issued without room");
-
-  a_rx_queue_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ((rx_full_r & (rx_full_r + 1'b1)) == '0) && (rx_in_ready_r == !rx_full_r[QUEUE_DEPTH-1]))
-  else $error("pk_ctl_dst: request queue out of order");
 
   a_rx_type :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -126,7 +126,7 @@ module pk_ctl_rx
   target_e           target;
   logic              target_room;
   logic              voq_in_ready;
-  logic              sched_room_r;
+  logic              sched_room;
   logic              go;
   logic              epoch_ok;
 
@@ -170,7 +170,7 @@ module pk_ctl_rx
   always_comb begin
     case (target)
       TARGET_VOQ:   target_room = voq_in_ready;
-      TARGET_SCHED: target_room = sched_room_r;
+      TARGET_SCHED: target_room = sched_room;
       TARGET_SRC:   target_room = i_src_ready;
       TARGET_DST:   target_room = i_dst_ready;
       TARGET_DROP,
@@ -230,58 +230,29 @@ module pk_ctl_rx
 
   // The queue toward pk_egr_sched is a shift register, so that its entries
   // can be searched for a device before its loss pulse leaves
-  peer_msg_t [OUT_DEPTH-1:0] sched_slot_r;
-  peer_msg_t [OUT_DEPTH-1:0] sched_slot_nxt;
-  logic      [OUT_DEPTH-1:0] sched_full_r;
-  logic      [OUT_DEPTH-1:0] sched_full_nxt;
-  logic                      sched_push;
-  logic                      sched_pop;
+  peer_msg_t [OUT_DEPTH-1:0] sched_slots;
+  logic      [OUT_DEPTH-1:0] sched_full;
 
-  assign sched_push = dispatch && (target == TARGET_SCHED);
-  assign sched_pop  = sched_full_r[0] && i_sched_ready;
-
-  always_comb begin
-    logic placed;
-    sched_slot_nxt = sched_slot_r;
-    sched_full_nxt = sched_full_r;
-    if (sched_pop) begin
-      for (int unsigned i = 0; i + 1 < OUT_DEPTH; i++) begin
-        sched_slot_nxt[i] = sched_slot_r[i+1];
-        sched_full_nxt[i] = sched_full_r[i+1];
-      end
-      sched_full_nxt[OUT_DEPTH-1] = 1'b0;
-    end
-    placed = 1'b0;
-    for (int unsigned i = 0; i < OUT_DEPTH; i++) begin
-      if (sched_push && !placed && !sched_full_nxt[i]) begin
-        sched_slot_nxt[i] = msg_peer;
-        sched_full_nxt[i] = 1'b1;
-        placed            = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      sched_full_r <= '0;
-      sched_room_r <= 1'b1;
-    end else begin
-      sched_full_r <= sched_full_nxt;
-      sched_room_r <= !sched_full_nxt[OUT_DEPTH-1];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    sched_slot_r <= sched_slot_nxt;
-  end
-
-  assign sched_out_valid = sched_full_r[0];
-  assign o_sched         = sched_slot_r[0];
+  pk_shift_fifo #(
+    .T     (peer_msg_t),
+    .DEPTH (OUT_DEPTH)
+  ) u_sched_out (
+    .i_clk   (i_clk),
+    .i_rst_n (i_rst_n),
+    .i_valid (dispatch && (target == TARGET_SCHED)),
+    .o_ready (sched_room),
+    .i_data  (msg_peer),
+    .o_valid (sched_out_valid),
+    .i_ready (i_sched_ready),
+    .o_data  (o_sched),
+    .o_slots (sched_slots),
+    .o_full  (sched_full)
+  );
 
   always_comb begin
     o_sched_held = 1'b0;
     for (int unsigned i = 0; i < OUT_DEPTH; i++) begin
-      if (sched_full_r[i] && (sched_slot_r[i].peer == i_held_dev)) begin
+      if (sched_full[i] && (sched_slots[i].peer == i_held_dev)) begin
         o_sched_held = 1'b1;
       end
     end
@@ -311,11 +282,6 @@ module pk_ctl_rx
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_voq_valid && !i_voq_ready) |=> (o_voq_valid && $stable(o_voq)))
   else $error("pk_ctl_rx: credit message changed while stalled");
-
-  a_sched_queue_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ((sched_full_r & (sched_full_r + 1'b1)) == '0) && (sched_room_r == !sched_full_r[OUT_DEPTH-1]))
-  else $error("pk_ctl_rx: queue toward pk_egr_sched out of order");
 
   a_sched_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -246,7 +246,7 @@ module tb_pk_ctl;
       int held;
       held = 0;
       for (int i = 0; i < 2; i++) begin
-        held += u_ctl.u_rx.sched_full_r[i] && (int'(u_ctl.u_rx.sched_slot_r[i].peer) == PEER_A);
+        held += u_ctl.u_rx.sched_full[i] && (int'(u_ctl.u_rx.sched_slots[i].peer) == PEER_A);
       end
       if (held > held_at_loss) held_at_loss = held;
     end
