@@ -117,7 +117,7 @@ not built. Each figure names the make target that measured it.
 | Units at 600 MHz, full profile, earlier constraints | every unit but pk_reo has at least 200 ps of slack after repair (smallest +218.5); pk_reo misses by 14.2 ps (201,219 cells). With the present constraints pk_seg has +298.1 and pk_egr_sched +98.5 (200 ps target missed) | `make synth`, `doc/timing.rst` |
 | Two devices on the ASAP7 macro models | `main_random` passes with every RAM wrapper on the macro models | `make test-top` (`macros.list`) |
 | Mutants in CI | 13 rows of the library, pk_buf, pk_ing_rx and pk_seg: 11 killed, 1 waived, 1 listed survivor | `make mutants-ci` |
-| CI wall time | 1,222 s for `make ci` on 8 cores in a clean clone, 412 runs passed and 46 known failures (aim ten minutes, missed) | `.ci/run` |
+| CI wall time | 1,177 s for `make ci` on 8 cores in a clean clone, 412 runs passed and 46 known failures (aim ten minutes, missed) | `.ci/run` |
 
 ## Known issues
 
