@@ -942,6 +942,49 @@ Test                    Stimulus and checks                                     
                         must every packet to device 2 accepted from 2,000
                         cycles into the stall on. ``+no_stall`` measures the
                         same windows with no stall.
+``reach_plane_drop``    the fabric element of one link (random,                 requirements, isolation;     passes (seeds 92 and
+                        ``+drop_link``) leaves device 2 out of its              pk_ftx document, section     93, both states,
+                        announcements and routes, and every link announces      3.3                          device 2 -0.04 to
+                        device 3. Device 1 sends 1,500-byte packets of class 0                               +0.38 %, device 3
+                        or 1 at random to four ports of device 3 at 100 Gb/s                                 -0.34 to -0.02 %), on
+                        (``+rate``), and after a window alone also 60 Gb/s                                   every link (seed 94)
+                        (``+rate2``) to four ports of device 2 in the same                                   and with the drop
+                        turn. In each phase the rates are measured at the                                    under load (seed 96);
+                        egress between packet ends over 40,000 cycles                                        fails at seed 91 from
+                        (``+window``) after 6,000 (``+settle``). Device 3 must                               random state and with
+                        stay within 1 % of its rate alone and device 2 within                                ``+both`` (seed 95,
+                        3 % of its offer. The window alone must carry 97 % of                                both states), known
+                        the offer, device 1's ingress must take every beat,                                  issues
+                        device 3 must be offered the same packet count within
+                        one in both windows, and every packet to devices 2 and
+                        3 must arrive. ``+both`` leaves device 3 out on the
+                        same link, ``+drop_at`` drops device 2 that many
+                        cycles into its load, after which its packets must
+                        arrive from 2,000 cycles (``+lead``) on, and
+                        ``+drop_link=-1`` keeps both devices on every link.
+``reach_retry_cost``    the fabric elements announce device 2 on one link only  requirements, isolation;     fails (seeds 81 to 83,
+                        (random, ``+reach_link``) and device 3 on all four.     pk_ing_sched document,       both states, -26.5 to
+                        Device 1 sends 64-byte packets (``+len``) at 100 Gb/s   section 1; pk_ftx document,  -33.3 %), known issue;
+                        (``+rate``) to two classes (``+classes``) of 16 ports   section 3.3                  passes with device 2
+                        (``+ports``) of device 3 in turn, 32 VOQs that hold a                                on every link at 40
+                        packet or two each when their credit comes. After a                                  Gb/s (seed 84, -0.46
+                        window alone the same paced turn also carries                                        and -0.61 %)
+                        1,500-byte packets (``+len2``) at 100.5 Gb/s
+                        (``+rate2``) to all eight classes of the 16 ports of
+                        device 2 (``+classes2``), 128 VOQs, and device 3's
+                        offer stays exactly the same. In each phase the rates
+                        are measured at the egress between packet ends over
+                        40,000 cycles (``+window``) after 40,000
+                        (``+settle``). Device 3 must stay within 1 % of its
+                        rate alone, the window alone must carry 97 % of the
+                        offer, device 1's ingress must take every beat, device
+                        3's packet counts in the two windows may differ by 20
+                        (one plus the 64-byte packets that a 1,500-byte one
+                        stands for in the pace), device 2 must get 45 to 101 %
+                        of the 46.4 Gb/s that its link carries, and every
+                        packet to device 3 must arrive. With
+                        ``+reach_link=-1`` device 2 is on every link and must
+                        get 97 % of its offer.
 ======================  ======================================================  ===========================  ======================
 
 Windows of 20,000 cycles gave changes of up to 0.96 % on a run that passes with
@@ -972,6 +1015,20 @@ and 38.4 %. A burst may overrun its balance by one packet (pk_voq document, sect
 (``stream_gap_wait``, 2,000 cycles otherwise) above the stall, because the cells
 held on the stalled link reach the fabric only after it. The figures in both rows
 were measured by ``make -C dv/tb run-three``.
+
+In ``reach_plane_drop`` one link carries 46.4 Gb/s of 1,500-byte packets and the
+four together 185.5 Gb/s, so device 2's 60 Gb/s needs two of its three links and the
+160 Gb/s of both devices fits the fabric. With ``+both`` the two devices take 60 Gb/s
+each of the 139.2 Gb/s of their three links. A drop under load can lose cells
+toward device 2 that were queued before the change, and the loss timeout counts them,
+so that run waits for the settles before its end checks.
+
+In ``reach_retry_cost`` device 3's packets go to 32 VOQs, because the reduced egress
+buffer lets only about a dozen VOQs hold credit at once (pk_egr_sched document,
+section 3.2) and traffic spread more thinly is limited by that check. Each port's
+``PAUSE_THRESHOLD`` is a quarter of the egress buffer, as with four ports, because a
+sixteenth is less than one credit's charge and stops the port. The figures in both
+rows were measured by ``make -C dv/tb run-three``.
 
 5 Target measurements
 =====================

@@ -18,6 +18,8 @@ class tb_three extends tb_gaps;
       "reach_partial_rate": test_reach_partial_rate();
       "reach_shared_link": test_reach_shared_link();
       "reach_stall_link":  test_reach_stall_link();
+      "reach_plane_drop":  test_reach_plane_drop();
+      "reach_retry_cost":  test_reach_retry_cost();
       default:           super.run_feature(name, found);
     endcase
   endtask
@@ -723,6 +725,439 @@ class tb_three extends tb_gaps;
                      stall_rate[0], other_link, second, stall_link, offers[0], stall_rate[1], base_rate[1]));
     if (sb.missed_pair[0][2] != 0)
       miss($sformatf("%0d packets from device 1 to device 3 were not delivered", sb.missed_pair[0][2]));
+    check_protocol_errors();
+    finish_misses();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Turns over several devices
+  // ---------------------------------------------------------------------------
+
+  function longint gcd(longint a, longint b);
+    while (b != 0) begin
+      longint rest;
+      rest = a % b;
+      a = b;
+      b = rest;
+    end
+    return a;
+  endfunction
+
+  // Slots of one turn for groups of the given sizes, each slot to the group
+  // furthest behind its own size
+  function void mix_order(int counts[$], output int order[$]);
+    int sent[$];
+    order.delete();
+    foreach (counts[k]) sent.push_back(0);
+    forever begin
+      int pick;
+      real behind;
+      pick = -1;
+      behind = 2.0;
+      foreach (counts[k]) begin
+        real done;
+        if (sent[k] == counts[k]) continue;
+        done = real'(sent[k]) / real'(counts[k]);
+        if (done < behind) begin
+          behind = done;
+          pick = k;
+        end
+      end
+      if (pick < 0) break;
+      order.push_back(pick);
+      sent[pick]++;
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Device that one plane leaves out
+  // ---------------------------------------------------------------------------
+
+  // The fabric element of one link (+drop_link, random by default) leaves
+  // device 2 out of its announcements and routes, so device 2 is reached
+  // over the other three links and device 3 over all four. Device 1 sends
+  // paced +len-byte packets in classes 0 and 1 at random to four ports of
+  // device 3 at +rate Gb/s, and once a window has measured that rate alone,
+  // also +rate2 Gb/s to four ports of device 2 in the same turn. The offer
+  // to device 2 must need more than one link and fit in the links that
+  // reach it, and both offers together must fit in the links they share.
+  // In the second window device 3's rate must stay within 1 % of its rate
+  // alone and device 2 must receive its offer within 3 %. Device 1's
+  // ingress must take every beat, device 3 must be offered the same packet
+  // count within one in both windows, and every packet to devices 2 and 3
+  // must arrive. With +both the element leaves device 3 out as well. With
+  // +drop_at the element stops announcing device 2 that many cycles after
+  // device 2's load starts, and the packets to device 2 must arrive from
+  // +lead cycles after the change on, while earlier ones may be counted as
+  // lost. With +drop_link=-1 every link reaches both devices.
+  task test_reach_plane_drop();
+    int rate;
+    int rate2;
+    int len;
+    int classes;
+    int span;
+    int settle;
+    int drop_link;
+    int drop_at;
+    int lead;
+    bit both;
+    int links;
+    int shared;
+    int x_ports[$];
+    int y_ports[$];
+    int counts[$];
+    int order[$];
+    int sent[2];
+    int dests[$];
+    int refused[3];
+    longint offered[2];
+    longint stall[2];
+    longint step;
+    rate_tally_t y_from;
+    rate_tally_t x_from;
+    real y_rate[2];
+    real x_rate;
+    real carry;
+    real change;
+    string route;
+
+    rate = arg_int("rate", 100);
+    rate2 = arg_int("rate2", 60);
+    len = arg_int("len", 1500);
+    classes = arg_int("classes", 2);
+    span = arg_int("window", 40000);
+    settle = arg_int("settle", 6000);
+    drop_at = arg_int("drop_at", -1);
+    lead = arg_int("lead", 2000);
+    skew = arg_int("skew", 64);
+    both = $test$plusargs("both");
+    drop_link = arg_int("drop_link", rng.range(0, TB_LINKS - 1));
+    if (drop_link >= 0) begin
+      if (drop_at < 0) fe.hidden[1][drop_link] = 1;
+      if (both) fe.hidden[2][drop_link] = 1;
+    end
+
+    // Cells toward device 2 on their way at the change may be lost, and the
+    // end checks then count them as drops
+    if (drop_link >= 0 && drop_at >= 0) faults = 1;
+    links = drop_link >= 0 ? TB_LINKS - 1 : TB_LINKS;
+    shared = both ? links : TB_LINKS;
+    route = drop_link >= 0 ? $sformatf("the %0d links other than link %0d", links, drop_link) : "every link";
+    carry = link_carry(len);
+    if (real'(rate2) <= carry || real'(rate2) >= real'(links) * carry ||
+        real'(rate + rate2) >= real'(shared) * carry)
+      tb_log::error($sformatf("offers of %0d and %0d Gb/s do not fit the test: one link carries %0.3f Gb/s of %0d-byte packets, device 2 has %0d links and the two devices share %0d",
+                              rate2, rate, carry, len, links, shared));
+    perf_bring_up(4);
+    for (int d = 0; d < TB_DEVS; d++) share_egress_buffer(d, ports.size());
+    ports_of(1, x_ports);
+    ports_of(2, y_ports);
+    tb_log::info($sformatf("device 2 reached over %s%s, device 3 over %s, one link carries %0.3f Gb/s of %0d-byte packets",
+                           route, drop_at >= 0 ? $sformatf(" from %0d cycles into its load", drop_at) : "",
+                           both ? route : "every link", carry, len));
+
+    // Device 3 alone
+    paced(0, rate, y_ports, 0, len);
+    ing[0].cfg.tc_max = classes - 1;
+    sb.strict_tally = 1;
+    sb.strict_from[0][2] = cycle;
+    if (drop_at < 0) sb.strict_from[0][1] = cycle;
+    wait_cycles(settle);
+    refusals(0, refused[0]);
+    y_from = pair_tally(0, 2);
+    offered[0] = sb.pair_packets[0][2];
+    watch_start(0, span);
+    wait_cycles(span);
+    y_rate[0] = tally_rate(y_from, pair_tally(0, 2));
+    offered[0] = sb.pair_packets[0][2] - offered[0];
+    stall[0] = watch_longest;
+    refusals(0, refused[1]);
+
+    // Device 2 loaded beside it, both over their ports in turn
+    counts.push_back(x_ports.size() * rate2 / int'(gcd(rate, rate2)));
+    counts.push_back(y_ports.size() * rate / int'(gcd(rate, rate2)));
+    mix_order(counts, order);
+    sent = '{0, 0};
+    foreach (order[i]) begin
+      if (order[i] == 0) dests.push_back(x_ports[sent[0] % x_ports.size()]);
+      else dests.push_back(y_ports[sent[1] % y_ports.size()]);
+      sent[order[i]]++;
+    end
+    paced(0, rate + rate2, dests, 0, len);
+    ing[0].cfg.tc_max = classes - 1;
+
+    // Plane change under load
+    step = 0;
+    if (drop_link >= 0 && drop_at >= 0) begin
+      wait_cycles(drop_at);
+      fe.hidden[1][drop_link] = 1;
+      wait_cycles(lead);
+      sb.strict_from[0][1] = cycle;
+      step = longint'(lead);
+    end
+    if (longint'(settle) > step) wait_cycles(settle - int'(step));
+    y_from = pair_tally(0, 2);
+    x_from = pair_tally(0, 1);
+    offered[1] = sb.pair_packets[0][2];
+    watch_start(0, span);
+    wait_cycles(span);
+    y_rate[1] = tally_rate(y_from, pair_tally(0, 2));
+    x_rate = tally_rate(x_from, pair_tally(0, 1));
+    offered[1] = sb.pair_packets[0][2] - offered[1];
+    stall[1] = watch_longest;
+    refusals(0, refused[2]);
+    watch_dev = -1;
+
+    change = y_rate[0] > 0.0 ? (y_rate[1] - y_rate[0]) * 100.0 / y_rate[0] : -100.0;
+    tb_log::info($sformatf("RATE plane drop 1->3 alone: %0.3f Gb/s, %0d packets offered in %0d cycles, longest ingress refusal %0d cycles",
+                           y_rate[0], offered[0], span, stall[0]));
+    tb_log::info($sformatf("RATE plane drop 1->3 with device 2 loaded: %0.3f Gb/s (%0.2f %%), %0d packets offered, longest ingress refusal %0d cycles",
+                           y_rate[1], change, offered[1], stall[1]));
+    tb_log::info($sformatf("RATE plane drop 1->2: %0.3f Gb/s of %0d offered (%0.2f %%) over %s, which carry %0.3f",
+                           x_rate, rate2, (x_rate - real'(rate2)) * 100.0 / real'(rate2), route,
+                           real'(links) * carry));
+    tb_log::info($sformatf("device 1 refused %0d packets at admission in the window alone and %0d from then to the end of the second window",
+                           refused[1] - refused[0], refused[2] - refused[1]));
+
+    if (y_rate[0] < real'(rate) * 0.97)
+      miss($sformatf("device 3 received %0.3f Gb/s alone of the %0d offered, so the build does not carry the load",
+                     y_rate[0], rate));
+    if (x_rate < 0.97 * real'(rate2) || x_rate > 1.03 * real'(rate2))
+      miss($sformatf("device 2 received %0.3f Gb/s from device 1 of the %0d offered over %s, which carry %0.3f, device 3 %0.3f Gb/s against %0.3f alone",
+                     x_rate, rate2, route, real'(links) * carry, y_rate[1], y_rate[0]));
+    if (change >= real'(RATE_TOLERANCE) / 10.0 || change <= -real'(RATE_TOLERANCE) / 10.0)
+      miss($sformatf("device 3 received %0.3f Gb/s from device 1 beside device 2 against %0.3f Gb/s alone (%0.2f %%), device 2 %0.3f Gb/s of %0d over %s",
+                     y_rate[1], y_rate[0], change, x_rate, rate2, route));
+    if (stall[0] != 0 || stall[1] != 0)
+      miss($sformatf("device 1's ingress refused beats for up to %0d and %0d cycles in the two windows, so the offered load was not constant",
+                     stall[0], stall[1]));
+    if (offered[1] < offered[0] - 1 || offered[1] > offered[0] + 1)
+      miss($sformatf("device 3 was offered %0d packets alone and %0d with device 2 loaded", offered[0], offered[1]));
+
+    sb.strict_from[0][1] = 64'h7FFF_FFFF_FFFF_FFFF;
+    sb.strict_from[0][2] = 64'h7FFF_FFFF_FFFF_FFFF;
+    stop_traffic();
+    drain();
+
+    // Cells discarded at the change leave a charge that probes and settles
+    // retire, so the counters are compared once that has happened
+    if (faults) wait_cycles(TB_SETTLE_BOUND);
+    end_of_test();
+    tb_log::info($sformatf("packets from device 1 not delivered: %0d to device 2 and %0d to device 3, %0d that had to arrive; device 2 counted %0d packets to the loss timeout, device 1 %0d parkings and %0d group discards",
+                           sb.missed_pair[0][1], sb.missed_pair[0][2], sb.strict_missed, loss_drops(1),
+                           cnt(0, C_SCHED_PARKED), cnt(0, C_FTX_NO_ROUTE)));
+    if (sb.strict_missed != 0)
+      miss($sformatf("%0d packets from device 1 that had to arrive were not delivered (%0d to device 2, %0d to device 3)",
+                     sb.strict_missed, sb.missed_pair[0][1], sb.missed_pair[0][2]));
+    check_protocol_errors();
+    finish_misses();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Refused bursts beside short ones
+  // ---------------------------------------------------------------------------
+
+  // The fabric elements announce device 2 on one link only (+reach_link,
+  // random by default) and device 3 on every link. Device 1 sends paced
+  // +len-byte packets (64 by default) at +rate Gb/s to +classes classes of
+  // +ports ports of device 3 in turn, so a VOQ holds only a few packets
+  // when its credit comes. Once a window has measured that rate alone, the
+  // same turn also carries +len2-byte packets at about +rate2 Gb/s to
+  // +classes2 classes of the same ports of device 2, far more than its link
+  // carries. Device 3's rate from device 1, measured at its egress between
+  // packet ends after +settle cycles, must stay within 1 % of its rate
+  // alone, the window alone must carry 97 % of the offer, device 1's ingress
+  // must take every beat in both windows, and device 3's packet counts in
+  // the two windows may differ by one plus the packets that one packet to
+  // device 2 stands for in the pace. Device 2 must receive 97 % of its
+  // offer where its links carry it, else 45 to 101 % of what they carry.
+  // Every packet to device 3 must arrive. With +reach_link=-1 device 2 is
+  // announced on every link.
+  task test_reach_retry_cost();
+    int rate;
+    int rate2;
+    int len;
+    int len2;
+    int nports;
+    int classes;
+    int classes2;
+    int span;
+    int settle;
+    int reach_link;
+    int links;
+    int repeats;
+    int spread;
+    int y_dests[$];
+    int y_classes[$];
+    int x_dests[$];
+    int x_classes[$];
+    int counts[$];
+    int order[$];
+    int sent[2];
+    int dests[$];
+    int dest_classes[$];
+    int lens[$];
+    int refused[3];
+    longint y_bytes;
+    longint x_bytes;
+    longint pace_num;
+    longint pace_den;
+    longint common;
+    longint offered[2];
+    longint stall[2];
+    rate_tally_t y_from;
+    rate_tally_t x_from;
+    real y_rate[2];
+    real x_rate;
+    real x_offer;
+    real carry;
+    real change;
+    string route;
+
+    rate = arg_int("rate", 100);
+    rate2 = arg_int("rate2", 100);
+    len = arg_int("len", 64);
+    len2 = arg_int("len2", 1500);
+    nports = arg_int("ports", 16);
+    classes = arg_int("classes", 2);
+    classes2 = arg_int("classes2", 8);
+    span = arg_int("window", 40000);
+    settle = arg_int("settle", 40000);
+    skew = arg_int("skew", 64);
+    reach_link = arg_int("reach_link", rng.range(0, TB_LINKS - 1));
+    if (reach_link >= 0) for (int l = 0; l < TB_LINKS; l++) fe.hidden[1][l] = l != reach_link;
+    links = reach_link >= 0 ? 1 : TB_LINKS;
+    route = reach_link >= 0 ? $sformatf("link %0d only", reach_link) : "every link";
+    perf_bring_up(nports);
+
+    // A quarter of the egress buffer per port, as with four ports. An equal
+    // share of sixteen is below what one credit charges, which stops a port.
+    for (int d = 0; d < TB_DEVS; d++) share_egress_buffer(d, 4);
+    for (int tc = 0; tc < classes; tc++)
+      foreach (ports[i]) begin
+        y_dests.push_back(sysport(2, ports[i]));
+        y_classes.push_back(tc);
+      end
+    for (int tc = 0; tc < classes2; tc++)
+      foreach (ports[i]) begin
+        x_dests.push_back(sysport(1, ports[i]));
+        x_classes.push_back(tc);
+      end
+
+    // Device 3 alone
+    paced(0, rate, y_dests, 0, len);
+    ing[0].cfg.dest_tc = y_classes;
+    sb.strict_tally = 1;
+    sb.strict_from[0][2] = cycle;
+    wait_cycles(settle);
+    refusals(0, refused[0]);
+    y_from = pair_tally(0, 2);
+    offered[0] = sb.pair_packets[0][2];
+    watch_start(0, span);
+    wait_cycles(span);
+    y_rate[0] = tally_rate(y_from, pair_tally(0, 2));
+    offered[0] = sb.pair_packets[0][2] - offered[0];
+    stall[0] = watch_longest;
+    refusals(0, refused[1]);
+
+    // One pass over device 2's VOQs per so many passes over device 3's
+    y_bytes = longint'(y_dests.size()) * longint'(len + LINE_OVERHEAD);
+    x_bytes = longint'(x_dests.size()) * longint'(len2 + LINE_OVERHEAD);
+    repeats = int'(real'(x_bytes) * real'(rate) / (real'(rate2) * real'(y_bytes)));
+    if (repeats < 1) repeats = 1;
+    x_offer = real'(rate) * real'(x_bytes) / (real'(repeats) * real'(y_bytes));
+    counts.push_back(repeats * y_dests.size());
+    counts.push_back(x_dests.size());
+    mix_order(counts, order);
+
+    // A window edge can fall on either side of a packet to device 2, which
+    // moves the count of device 3 by the packets that its bytes stand for
+    spread = 1 + (len2 + len + 2 * LINE_OVERHEAD - 1) / (len + LINE_OVERHEAD);
+    sent = '{0, 0};
+    foreach (order[i]) begin
+      if (order[i] == 0) begin
+        dests.push_back(y_dests[sent[0] % y_dests.size()]);
+        dest_classes.push_back(y_classes[sent[0] % y_dests.size()]);
+        lens.push_back(len);
+      end else begin
+        dests.push_back(x_dests[sent[1]]);
+        dest_classes.push_back(x_classes[sent[1]]);
+        lens.push_back(len2);
+      end
+      sent[order[i]]++;
+    end
+
+    // The pace keeps device 3's bytes at its rate alone exactly
+    pace_num = 5 * longint'(rate) * (longint'(repeats) * y_bytes + x_bytes);
+    pace_den = longint'(PACE_DEN) * longint'(repeats) * y_bytes;
+    common = gcd(pace_num, pace_den);
+    pace_num /= common;
+    pace_den /= common;
+    if (pace_num > 64'h7FFF_FFFF || pace_den > 64'h7FFF_FFFF)
+      tb_log::error($sformatf("pace %0d / %0d does not fit the driver", pace_num, pace_den));
+    paced(0, 0, dests, 0, len);
+    ing[0].cfg.dest_tc = dest_classes;
+    ing[0].cfg.len_mode = LEN_CYCLE;
+    ing[0].cfg.len_cycle = lens;
+    ing[0].cfg.len_next = 0;
+    ing[0].cfg.pace_num = int'(pace_num);
+    ing[0].cfg.pace_den = int'(pace_den);
+    carry = link_carry(len2);
+    tb_log::info($sformatf("device 2 announced on %s, device 3 on all %0d links; %0d-byte packets to %0d VOQs of device 3 at %0d Gb/s and %0d-byte ones to %0d VOQs of device 2 at %0.3f Gb/s, of which its links carry %0.3f",
+                           route, TB_LINKS, len, y_dests.size(), rate, len2, x_dests.size(), x_offer,
+                           real'(links) * carry));
+
+    // Device 2 loaded beside it
+    wait_cycles(settle);
+    y_from = pair_tally(0, 2);
+    x_from = pair_tally(0, 1);
+    offered[1] = sb.pair_packets[0][2];
+    watch_start(0, span);
+    wait_cycles(span);
+    y_rate[1] = tally_rate(y_from, pair_tally(0, 2));
+    x_rate = tally_rate(x_from, pair_tally(0, 1));
+    offered[1] = sb.pair_packets[0][2] - offered[1];
+    stall[1] = watch_longest;
+    refusals(0, refused[2]);
+    watch_dev = -1;
+
+    change = y_rate[0] > 0.0 ? (y_rate[1] - y_rate[0]) * 100.0 / y_rate[0] : -100.0;
+    tb_log::info($sformatf("RATE retry cost 1->3 alone: %0.3f Gb/s, %0d packets offered in %0d cycles, longest ingress refusal %0d cycles",
+                           y_rate[0], offered[0], span, stall[0]));
+    tb_log::info($sformatf("RATE retry cost 1->3 with device 2 loaded: %0.3f Gb/s (%0.2f %%), %0d packets offered, longest ingress refusal %0d cycles",
+                           y_rate[1], change, offered[1], stall[1]));
+    tb_log::info($sformatf("RATE retry cost 1->2: %0.3f Gb/s of %0.3f offered over %s, which carries %0.3f", x_rate,
+                           x_offer, route, real'(links) * carry));
+    tb_log::info($sformatf("device 1 refused %0d packets at admission in the window alone and %0d from then to the end of the second window",
+                           refused[1] - refused[0], refused[2] - refused[1]));
+
+    if (y_rate[0] < real'(rate) * 0.97)
+      miss($sformatf("device 3 received %0.3f Gb/s alone of the %0d offered, so the build does not carry the load",
+                     y_rate[0], rate));
+    if (change >= real'(RATE_TOLERANCE) / 10.0 || change <= -real'(RATE_TOLERANCE) / 10.0)
+      miss($sformatf("device 3 received %0.3f Gb/s of %0d-byte packets from device 1 with device 2 overloaded against %0.3f Gb/s alone (%0.2f %%), device 2 %0.3f Gb/s over %s",
+                     y_rate[1], len, y_rate[0], change, x_rate, route));
+    if (stall[0] != 0 || stall[1] != 0)
+      miss($sformatf("device 1's ingress refused beats for up to %0d and %0d cycles in the two windows, so the offered load was not constant",
+                     stall[0], stall[1]));
+    if (offered[1] < offered[0] - spread || offered[1] > offered[0] + spread)
+      miss($sformatf("device 3 was offered %0d packets alone and %0d with device 2 loaded, %0d apart at most",
+                     offered[0], offered[1], spread));
+    if (x_offer < real'(links) * carry && x_rate < 0.97 * x_offer)
+      miss($sformatf("device 2 received %0.3f Gb/s over %s of the %0.3f offered", x_rate, route, x_offer));
+    if (x_offer >= real'(links) * carry && (x_rate < 0.45 * real'(links) * carry || x_rate > 1.01 * real'(links) * carry))
+      miss($sformatf("device 2 received %0.3f Gb/s over %s, which carries %0.3f", x_rate, route,
+                     real'(links) * carry));
+
+    sb.strict_from[0][2] = 64'h7FFF_FFFF_FFFF_FFFF;
+    stop_traffic();
+    drain();
+    end_of_test();
+    tb_log::info($sformatf("packets from device 1 not delivered: %0d to device 2 and %0d to device 3; device 2 counted %0d packets to the loss timeout, device 1 %0d bursts and %0d parkings",
+                           sb.missed_pair[0][1], sb.missed_pair[0][2], loss_drops(1), cnt(0, C_SCHED_BURST),
+                           cnt(0, C_SCHED_PARKED)));
+    if (sb.strict_missed != 0)
+      miss($sformatf("%0d packets from device 1 to device 3 were not delivered", sb.strict_missed));
     check_protocol_errors();
     finish_misses();
   endtask
