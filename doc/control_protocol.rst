@@ -432,9 +432,11 @@ table gives the rules.
        largest data-cell lifetime and above the peer-reset walks of
        pk_egr_sched, up to 2,570 cycles for each peer reset at one time
      - late retries and crossed requests of an exchange arrive within it, a
-       cell of an old session is gone before the next full sync, and a
+       cell of an old session is gone before the next full sync, a
        draining setup entry keeps its flow number until the walk has
-       released the peer's flows
+       released the peer's flows, and a flow-status ON that pk_voq resends
+       after at least half of it arrives behind every older status of its
+       VOQ (interface specification, section 6.2)
    * - hold-off
      - twice the guard time after core reset
      - every message of the previous boot, and every answer to it, is gone,

@@ -61,6 +61,12 @@ L6    A Release that overtakes its Setup leaves the        minor     every Relea
       destination holding rate                                       time, and a late Setup is refused
 L7    Whole-packet release lets partial packets fill the   minor     superseded by R1: in-order data leaves the reorder    pk_reo ``basic``
       reorder buffer                                                 buffer at once
+L8    A flow-status ON that is lost on a failing link, or  serious   a VOQ that waits for credit with packets sends ON     top-level ``link_fail_one`` seeds 1 to 20 and 31,
+      overtaken by an older OFF when the destination's               again after the larger of ``RTT_INTERVAL`` and half   of which 4, 8, 9, 12, 13, 15, 16, 18 and 20 failed
+      link set changes, leaves the destination at OFF                ``SYNC_GUARD`` without a credit, dequeue or reset,    before; pk_voq unit resend cases
+      while the source waits with packets, until the                 twice at most. Reviewed before its RTL, which moved
+      status walker (65,536 cycles a round)                          the interval off ``RTT_INTERVAL`` alone and defined
+                                                                     when a wait that an enqueue starts is current
 ====  ===================================================  ========  ====================================================  ===================================================
 
 4 Budgets

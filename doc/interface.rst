@@ -405,6 +405,19 @@ status OFF sends OFF again. The status walker sends ON again for every VOQ that 
 ON, one VOQ every ``STATUS_INTERVAL`` cycles. A VOQ whose VOQ port is not mapped
 toward a synchronized peer sends nothing.
 
+A VOQ waits for credit while it holds a packet, its balance is at or below zero and
+its peer is synchronized. A wait starts when the VOQ begins to wait, and again at
+every credit taken, dequeue, flush or peer reset after which it still waits. A VOQ
+whose wait has lasted the resend interval sends ON again, and once more after a
+second interval, unless the wait has ended. The resend interval is the larger of
+``RTT_INTERVAL`` and half ``SYNC_GUARD``, so it exceeds the largest control-cell
+delay, counted from the status decision at the source. A resent ON therefore arrives
+after every older flow status of the VOQ has arrived or been lost. This repairs an
+ON lost in a control cell, and an ON that an older OFF overtook when the set of links
+toward the destination changed, within one or two resend intervals. A wait whose
+resends are spent, or that finds no room in the source's resend queue, is left to
+the status walker.
+
 An empty VOQ keeps at most one credit and returns the rest with a credit return
 (type 10) whose argument is the bytes returned. A flush returns the whole positive
 balance. A VOQ that stays empty with a positive balance for ``RTT_INTERVAL`` cycles

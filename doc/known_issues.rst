@@ -262,6 +262,11 @@ their own benches and that no test yet shows.
   only after that VOQ's next credit. A variant of ``seq_wrap`` with short packets left
   one control cell queued 20,000 cycles after a lost cell from random state, which
   may be this weakness.
+- Flow-status resends (pk_voq document, section 5.5): a wait for credit whose entry
+  finds the resend queue or the enqueue side's four-entry queue full is not resent,
+  and a wait whose two resends are both lost is left to the status walker, up to
+  65,536 cycles (reduced profile) or 524,288 (full) at the reset ``STATUS_INTERVAL``.
+  Neither drop is counted, so no test can show one.
 - A peer reset does not flush every VOQ toward the reset peer: a VOQ that takes an
   enqueue of the new session before the background pass reaches it, or whose flush
   finds the flush queue full, sends its older packets in the new session, and a

@@ -63,11 +63,11 @@ Table                  Words            Word                                    
 =====================  ===============  ===========================================  ================
 enqueued totals        VOQs x 40        packets 16, bytes 24                         enqueue side
 copy for credit side   VOQs x 46        as above, generation of the last enqueue     enqueue side
-credit word            VOQs x 185       dequeued packets 16, dequeued bytes 24,      credit side
+credit word            VOQs x 186       dequeued packets 16, dequeued bytes 24,      credit side
                                         credited 24, consumed 24, returned 24,
                                         balance 24, owed 24, credit count 12,
-                                        generation 6, flushed, idle mark, flush
-                                        reports 5
+                                        generation 6, flushed, idle mark, credit
+                                        taken, flush reports 5
 copy for enqueue side  VOQs x 46        dequeued packets, balance, generation        credit side
 copy for burst path    VOQs x 35        balance, flush reports, generation           credit side
 flushes issued         VOQs x 5         flushes handed to pk_buf                     burst path
@@ -78,6 +78,9 @@ group table            groups x 25      base 14, count 11                       
 member list            members x 10     VOQ port                                     table
 idle queue             min(VOQs, 2048)  VOQ, enqueued count, time stamp              credit side
                        entries          (``pk_fifo_ram``)
+resend queue           min(VOQs, 2048)  VOQ, wait snapshot 40, time stamp            both sides
+                       entries          (``pk_fifo_ram``), behind a four-entry
+                                        queue for the enqueue side
 owed bitmap, 2 banks   VOQs / 64 x 64   one bit per VOQ, summary flop per word       one side each
 reserved marks         reserved flows   VOQ, in flops                                ``i_voq_rsv``
 peer generations       devices x 6      in flops                                     ``i_peer_reset``
@@ -114,7 +117,8 @@ An enqueue to an empty VOQ sends an eligible event if the balance is positive, a
 flow status ON if the balance is below two credits and the peer is synchronized. A
 balance of an older generation (section 8) counts as zero here. The ON goes to a
 four-entry queue, and when that queue is full the VOQ's owed bit is set instead
-(section 5.3), so flow status never holds an enqueue.
+(section 5.3), so flow status never holds an enqueue. An ON at a balance at or below
+zero in a word of the current generation also starts a wait for credit (section 5.5).
 
 5 Credit side
 =============
@@ -124,7 +128,8 @@ four-entry queue, and when that queue is full the VOQ's owed bit is set instead
 
 One operation per cycle enters the credit pipeline. Credits go first, then the
 peer-reset pass when it is due (section 8). Burst reports and the other sources
-(``VOQ_STATE`` reads, the status walker, owed messages, idle checks, in that order)
+(``VOQ_STATE`` reads, the status walker, owed messages, idle checks, resend checks,
+in that order)
 take turns when both wait. An operation never follows one on the same VOQ in the
 next cycle, because the pipeline computes over two stages (C2 and C3) and forwards
 only finished results (C4 to C6).
@@ -178,6 +183,8 @@ credit          g = count - K modulo 4,096; when 1 <= g <= 2,047, credited and
 walker          ON resent when non-empty and below two credits; an empty VOQ with a
                 positive balance is marked, and returns it all at the next visit if
                 still marked
+resend check    ON resent when the VOQ still waits and its wait is current (section
+                5.5); no other change
 idle check      returns the whole positive balance if the VOQ is still empty and its
                 enqueued count equals the one recorded when it emptied
 owed message    sends the flow status as it stands (ON when non-empty and below
@@ -198,6 +205,12 @@ renews the word (section 8).
 Flow status is ON while the VOQ is non-empty and its balance is below two credits,
 and OFF otherwise. A burst report compares the status before and after and sends
 the new one when they differ; an enqueue to an empty VOQ sends ON (section 4).
+
+Every operation except a state read also writes the credit-taken bit as (non-empty
+after the operation) and (the bit before, zero in a word of an older generation, or
+a credit taken now), and starts a wait for credit (section 5.5) when the VOQ waits
+after it and either did not wait before it or changed its dequeued count, its
+credit count or its generation.
 
 5.3 Returning credit
 --------------------
@@ -255,6 +268,58 @@ The walker visits one VOQ every ``cfg.status_interval`` cycles (every cycle when
 register is zero), in VOQ order. A visit may wait while reports and state reads take
 the issue slot. One round takes ``BUILD.voqs`` x ``status_interval`` cycles, 524,288 at
 the reset value of 64 in the full profile.
+
+5.5 Resending ON
+----------------
+
+A VOQ waits for credit while it holds packets, its balance is at or below zero, its
+peer is synchronized and its word is of the current generation. The resend interval
+I is the larger of ``cfg.rtt_interval`` and half ``cfg.sync_guard``, taken from a flop
+(4,096 cycles at reset), and the rule is that of the interface specification,
+section 6.2. A wait that lasts I sends ON again, and one that lasts 2 x I sends it
+once more.
+
+A wait is an entry of the resend queue with its VOQ, a time stamp and a snapshot:
+the generation of the device, the dequeued-packet count, the credit count K, a type
+bit and a resent bit. The credit side pushes an entry from C4 when an operation
+starts a wait (section 5.2), with the state after the operation. The enqueue side
+pushes one at E3 for an ON at or below zero balance, with its own view of the
+generation and the dequeued count. It does not know K, so its entry has the
+enqueue type and relies on the credit-taken bit, which is zero whenever the credit
+side last saw the VOQ empty. Enqueue-side entries wait in a four-entry queue of flops
+and move into the resend queue in cycles without a credit-side push. An entry that
+finds its queue full is dropped, and the status walker covers the VOQ.
+
+When the head entry is I old it stays due until it is taken, and it is issued as a
+walker operation that carries the snapshot in its ``amount`` and ``snap`` fields,
+which walker visits leave unused. The operation is current when the device's
+generation equals the snapshot's, the word is not of an older generation, the
+dequeued count is unchanged, and K is unchanged (credit type) or the credit-taken
+bit is clear (enqueue type). A current operation of a VOQ that still waits sends ON
+through the credit-side message queue, owed when the queue has no room, and pushes
+its entry back with the resent bit set, unless the bit was already set. It does no
+walker marking. Any other check operation changes nothing but a renewal.
+
+A credit-side wait starts only when the snapshot changes or the VOQ begins to wait,
+and an enqueue-side wait only after an enqueue that finds the VOQ empty, which needs
+a dequeue since any earlier wait. A credit taken sets the credit-taken bit. So at
+most one entry of a VOQ is current, and resends are never doubled. When an enqueue
+and a credit of one VOQ decide in the same cycle, the enqueue counts first (section
+9): it starts an enqueue-type wait, and the credit, if it takes credit, sets the bit
+and starts its own wait when the VOQ still waits.
+
+The resend check has the lowest priority of the credit-side sources, so under load
+it waits behind credits, reports and the other sources. Superseded entries stay
+queued until checked, so the queue holds the waits started within the last I
+cycles, about one per credit taken, so 164 at 400 Gb/s (a credit every 25 cycles)
+and the reset interval. A wait costs one check operation, or two when it resends.
+A VOQ that waits longer than 2 x I for every credit, which fan-in to a port can cause,
+sends at most two extra ON messages per credit taken, 0.081 messages per cycle at
+400 Gb/s (one control cell in 62 cycles). A wait of the old session sends nothing
+after a peer reset, because its generation no longer matches. A check that finds the
+word stale only renews it, the renewal starts the new session's wait, and a resend
+already queued is dropped at the output with the other messages of the old session
+(section 8).
 
 6 Eligibility events
 ====================
@@ -440,7 +505,11 @@ The unit asserts at every credit-side write that credited equals consumed plus
 returned plus balance, that a credit taken before the last reset of its device
 changes neither the credited total nor the count, that the balance is never below minus one maximum packet
 cost (9,216 + 255 bytes), that a VOQ that returns credit keeps at most one credit,
-and that the backlog never goes negative. It also asserts that a return message
+and that the backlog never goes negative. For the resends it asserts that the
+credit-taken bit is set only in the word of a VOQ that holds packets, that waits
+start and resends leave only for a VOQ that waits toward a synchronized peer and
+never both from one operation, that a resend check is issued only when due, and that
+the enqueue side's wait queue empties into the resend queue in order. It also asserts that a return message
 carries bytes, that the credit queue and the report queue never overflow, that the
 reports outstanding never exceed the report queue, that no VOQ has more than 20
 flushes on the way, that each owed bank runs one scan at a time, takes no set
@@ -463,7 +532,7 @@ Array                      Words x     Depth set by                             
 =========================  ==========  ============================================  ==============
 enqueued totals            VOQs x 40   one word per VOQ                              macro / macro
 copy for credit side       VOQs x 43   one word per VOQ                              macro / macro
-credit word                VOQs x 182  one word per VOQ                              macro / macro
+credit word                VOQs x 186  one word per VOQ                              macro / macro
 copy for enqueue side      VOQs x 43   one word per VOQ                              macro / macro
 copy for burst path        VOQs x 32   one word per VOQ                              macro / macro
 flushes issued             VOQs x 5    one count per VOQ                             macro / macro
@@ -474,6 +543,8 @@ group table                groups x    one word per group                       
 member list                members x   one word per member entry                     macro / macro
                            10
 idle queue                 1,024 x 42  one entry per VOQ, at most 2,048              macro / macro
+resend queue               1,024 x 66  one entry per VOQ, at most 2,048              macro / macro
+enqueue-side wait queue    4 x 50      an entry that finds it full is dropped        flops / flops
 owed bitmap, 2 banks       VOQs/64 x   one bit per VOQ, 64 to a word; one set per    macro / macro
                            64 each     side and cycle
 owed summary, 2 banks      VOQs/64 x 1 scanned for work, read all at once            flops / flops
@@ -540,4 +611,5 @@ levels and +202.7 ps full). The negation of a report's cost now follows C1, so t
 issue stage no longer leads into it. Every output port comes straight from a flop
 (section 2). Neither profile has been synthesized since these two changes, nor
 since the generations grew to six bits and the credits and enqueue-side messages
-took theirs.
+took theirs, nor with the resend queue, whose due check adds an eighth source to the
+issue stage.

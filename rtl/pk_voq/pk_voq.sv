@@ -269,6 +269,10 @@ module pk_voq
   logic        [ GEN_W-1:0]             enq_msg_gen;
   logic                                 enq_pend_valid;
   logic        [VOQ_AW-1:0]             enq_pend_voq;
+  logic                                 enq_arm_valid;
+  logic        [VOQ_AW-1:0]             enq_arm_voq;
+  logic        [PKTS_W-1:0]             enq_arm_deq;
+  logic        [ GEN_W-1:0]             enq_arm_gen;
 
   // Skids give the input readies from flops. The enqueue stage takes a new
   // request only when the last replica of the previous one issues, and the
@@ -356,7 +360,11 @@ module pk_voq
     .o_msg         (enq_msg),
     .o_msg_gen     (enq_msg_gen),
     .o_pend_valid  (enq_pend_valid),
-    .o_pend_voq    (enq_pend_voq)
+    .o_pend_voq    (enq_pend_voq),
+    .o_arm_valid   (enq_arm_valid),
+    .o_arm_voq     (enq_arm_voq),
+    .o_arm_deq     (enq_arm_deq),
+    .o_arm_gen     (enq_arm_gen)
   );
 
   // ---------------------------------------------------------------------------
@@ -368,6 +376,10 @@ module pk_voq
   logic                      idle_push;
   logic      [   VOQ_AW-1:0] idle_voq;
   logic      [   PKTS_W-1:0] idle_snap;
+  logic                      cr_arm_valid;
+  logic      [   VOQ_AW-1:0] cr_arm_voq;
+  logic      [    BAL_W-1:0] cr_arm_amount;
+  logic      [   PKTS_W-1:0] cr_arm_snap;
   logic                      cr_evt_valid;
   logic                      cr_evt_pop;
   elig_evt_t                 cr_evt;
@@ -422,6 +434,14 @@ module pk_voq
     .i_idle_push      (idle_push),
     .i_idle_voq       (idle_voq),
     .i_idle_snap      (idle_snap),
+    .i_arm_cr_valid   (cr_arm_valid),
+    .i_arm_cr_voq     (cr_arm_voq),
+    .i_arm_cr_amount  (cr_arm_amount),
+    .i_arm_cr_snap    (cr_arm_snap),
+    .i_arm_enq_valid  (enq_arm_valid),
+    .i_arm_enq_voq    (enq_arm_voq),
+    .i_arm_enq_deq    (enq_arm_deq),
+    .i_arm_enq_gen    (enq_arm_gen),
     .i_tag_valid      (tag_valid),
     .i_tag_gen        (tag_gen),
     .o_rpt_outstanding(rpt_outstanding),
@@ -475,6 +495,10 @@ module pk_voq
     .o_idle_push      (idle_push),
     .o_idle_voq       (idle_voq),
     .o_idle_snap      (idle_snap),
+    .o_arm_valid      (cr_arm_valid),
+    .o_arm_voq        (cr_arm_voq),
+    .o_arm_amount     (cr_arm_amount),
+    .o_arm_snap       (cr_arm_snap),
     .o_evt_valid      (cr_evt_valid),
     .i_evt_pop        (cr_evt_pop),
     .o_evt            (cr_evt),

@@ -15,7 +15,7 @@ module pk_voq_cin
 ) (
   input logic      i_clk,
   input logic      i_rst_n,
-  // Only the walker interval and the idle time are read here
+  // Only the walker interval, the idle time and the guard time are read here
   /* verilator lint_off UNUSEDSIGNAL */
   input regs_cfg_t i_cfg,
   /* verilator lint_on UNUSEDSIGNAL */
@@ -53,6 +53,17 @@ module pk_voq_cin
   input logic              i_idle_push,
   input logic [VOQ_AW-1:0] i_idle_voq,
   input logic [      15:0] i_idle_snap,
+
+  // Waits for credit from the credit side (new or resent once) and from the
+  // enqueue side (an ON at or below zero balance)
+  input logic              i_arm_cr_valid,
+  input logic [VOQ_AW-1:0] i_arm_cr_voq,
+  input logic [ BAL_W-1:0] i_arm_cr_amount,
+  input logic [      15:0] i_arm_cr_snap,
+  input logic              i_arm_enq_valid,
+  input logic [VOQ_AW-1:0] i_arm_enq_voq,
+  input logic [      15:0] i_arm_enq_deq,
+  input logic [ GEN_W-1:0] i_arm_enq_gen,
 
   // Generation of each burst handed to pk_buf, in burst order
   input  logic                 i_tag_valid,
@@ -99,6 +110,17 @@ module pk_voq_cin
   // returns the credit instead.
   localparam int unsigned IDLE_DEPTH = (VOQS < 2048) ? VOQS : 2048;
 
+  // The resend queue is as deep, and the walker also covers a full one.
+  // Waits from the enqueue side pass a small queue first.
+  localparam int unsigned RESEND_DEPTH = IDLE_DEPTH;
+  localparam int unsigned ARM_DEPTH = 4;
+
+  // Fields of a wait, as the credit side reads them from a walker operation
+  localparam int unsigned CHECK_BIT = BAL_W - 1;
+  localparam int unsigned ENQ_BIT = BAL_W - 2;
+  localparam int unsigned SENT_BIT = BAL_W - 3;
+  localparam int unsigned GEN_LSB = SENT_BIT - GEN_W;
+
   localparam int unsigned CREDIT_SHIFT = $clog2(CREDIT_BYTES);
   localparam int unsigned COUNT_W = CREDIT_COUNT_W;
 
@@ -122,6 +144,17 @@ module pk_voq_cin
     logic [15:0]       snap;
     logic [15:0]       stamp;
   } idle_t;
+
+  typedef struct packed {
+    logic [VOQ_AW-1:0] voq;
+    logic [BAL_W-1:0]  amount;
+    logic [15:0]       snap;
+  } wait_t;
+
+  typedef struct packed {
+    wait_t       entry;
+    logic [15:0] stamp;
+  } resend_t;
 
   typedef struct packed {
     logic [VOQ_AW-1:0]    voq;
@@ -327,6 +360,29 @@ module pk_voq_cin
   logic    [                VOQ_AW-1:0] pend_voq;
   logic                                 pend_take;
 
+  wait_t                                arm_enq;
+  wait_t                                arm_head;
+  logic                                 arm_valid;
+  logic                                 arm_pop;
+  // Only fullness matters for the small queue and the resend queue
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                 arm_in_ready;
+  logic    [   $clog2(ARM_DEPTH + 1)-1:0] arm_count;
+  logic    [$clog2(RESEND_DEPTH + 1)-1:0] rs_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  resend_t                              rs_in;
+  logic                                 rs_push;
+  logic                                 rs_in_ready;
+  logic                                 rs_valid;
+  logic                                 rs_pop;
+  resend_t                              rs_head;
+  logic    [                      15:0] resend_wait_r;
+  logic                                 rs_due_r;
+  logic                                 rs_due;
+  logic                                 check_ok;
+  logic                                 take_walk;
+  logic                                 take_check;
+
   logic    [                      15:0] walk_count_r;
   logic                                 walk_pending_r;
   logic    [                VOQ_AW-1:0] walk_voq_r;
@@ -422,6 +478,65 @@ module pk_voq_cin
 
   assign iq_aged = iq_valid && ((now_r - iq_head.stamp) >= i_cfg.rtt_interval);
 
+  // Waits for credit. A credit-side push goes straight in; an enqueue-side
+  // one waits in the small queue for a cycle without it. Either is dropped
+  // when its queue is full, and the walker covers the VOQ.
+  always_comb begin
+    arm_enq                        = '0;
+    arm_enq.voq                    = i_arm_enq_voq;
+    arm_enq.amount[ENQ_BIT]        = 1'b1;
+    arm_enq.amount[GEN_LSB+:GEN_W] = i_arm_enq_gen;
+    arm_enq.snap                   = i_arm_enq_deq;
+  end
+
+  pk_fifo #(
+    .WIDTH($bits(wait_t)),
+    .DEPTH(ARM_DEPTH)
+  ) u_arm_q (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_valid(i_arm_enq_valid),
+    .o_ready(arm_in_ready),
+    .i_data (arm_enq),
+    .o_valid(arm_valid),
+    .i_ready(arm_pop),
+    .o_data (arm_head),
+    .o_count(arm_count)
+  );
+
+  assign arm_pop = arm_valid && !i_arm_cr_valid;
+  assign rs_push = (i_arm_cr_valid || arm_valid) && rs_in_ready;
+
+  always_comb begin
+    rs_in.entry = arm_head;
+    rs_in.stamp = now_r;
+    if (i_arm_cr_valid) begin
+      rs_in.entry.voq    = i_arm_cr_voq;
+      rs_in.entry.amount = i_arm_cr_amount;
+      rs_in.entry.snap   = i_arm_cr_snap;
+    end
+  end
+
+  pk_fifo_ram #(
+    .WIDTH($bits(resend_t)),
+    .DEPTH(RESEND_DEPTH)
+  ) u_resend_q (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_valid(rs_push),
+    .o_ready(rs_in_ready),
+    .i_data (rs_in),
+    .o_valid(rs_valid),
+    .i_ready(rs_pop),
+    .o_data (rs_head),
+    .o_count(rs_count)
+  );
+
+  // The resend interval exceeds the largest control-cell delay, which half
+  // the guard time does by its own rule. The head stays due once it is, so
+  // a head held back behind a busy pipeline never wraps its age.
+  assign rs_due = rs_valid && (rs_due_r || ((now_r - rs_head.stamp) >= resend_wait_r));
+
   pk_voq_pend #(
     .VOQS   (VOQS),
     .INIT_AW(INIT_AW)
@@ -450,8 +565,13 @@ module pk_voq_cin
       pass_left_r    <= '0;
       pass_voq_r     <= '0;
       share_r        <= '0;
+      resend_wait_r  <= '0;
+      rs_due_r       <= 1'b0;
     end else begin
       now_r <= now_r + 1'b1;
+      resend_wait_r <= (i_cfg.rtt_interval > {1'b0, i_cfg.sync_guard[15:1]})
+                     ? i_cfg.rtt_interval : {1'b0, i_cfg.sync_guard[15:1]};
+      rs_due_r <= rs_due && !rs_pop;
 
       // One walker visit per status interval
       if (walk_count_r == '0) begin
@@ -460,7 +580,7 @@ module pk_voq_cin
       end else begin
         walk_count_r <= walk_count_r - 1'b1;
       end
-      if (issue && (op_next.kind == VOQ_OP_WALK)) begin
+      if (take_walk) begin
         walk_pending_r <= 1'b0;
         walk_voq_r     <= walk_voq_r + 1'b1;
       end
@@ -507,7 +627,8 @@ module pk_voq_cin
   assign walk_ok = walk_pending_r && !(o_op_valid && (walk_voq_r == last_voq));
   assign send_ok   = !i_init_valid && pend_valid && i_msg_room && !(o_op_valid && (pend_voq == last_voq));
   assign idle_ok = !i_init_valid && iq_aged && !(o_op_valid && (iq_head.voq == last_voq));
-  assign other_ok = read_ok || walk_ok || send_ok || idle_ok;
+  assign check_ok = !i_init_valid && rs_due && !(o_op_valid && (rs_head.entry.voq == last_voq));
+  assign other_ok = read_ok || walk_ok || send_ok || idle_ok || check_ok;
   assign pass_ok   = !i_init_valid && (pass_left_r != '0) && i_flush_room
                   && !(o_op_valid && (pass_voq_r == last_voq));
 
@@ -518,8 +639,10 @@ module pk_voq_cin
   assign take_rpt = !take_credit && !take_pass && rpt_ok && (rpt_turn_r || !other_ok);
 
   always_comb begin
-    op_next = '0;
-    issue   = 1'b1;
+    op_next    = '0;
+    issue      = 1'b1;
+    take_walk  = 1'b0;
+    take_check = 1'b0;
     if (take_credit) begin
       op_next.kind   = VOQ_OP_CREDIT;
       op_next.voq    = full_voq(cq_head.voq);
@@ -542,6 +665,7 @@ module pk_voq_cin
     end else if (walk_ok) begin
       op_next.kind = VOQ_OP_WALK;
       op_next.voq  = full_voq(walk_voq_r);
+      take_walk    = 1'b1;
     end else if (send_ok) begin
       op_next.kind = VOQ_OP_SEND;
       op_next.voq  = full_voq(pend_voq);
@@ -549,6 +673,13 @@ module pk_voq_cin
       op_next.kind = VOQ_OP_IDLE;
       op_next.voq  = full_voq(iq_head.voq);
       op_next.snap = iq_head.snap;
+    end else if (check_ok) begin
+      op_next.kind              = VOQ_OP_WALK;
+      op_next.voq               = full_voq(rs_head.entry.voq);
+      op_next.amount            = rs_head.entry.amount;
+      op_next.amount[CHECK_BIT] = 1'b1;
+      op_next.snap              = rs_head.entry.snap;
+      take_check                = 1'b1;
     end else begin
       issue = 1'b0;
     end
@@ -558,6 +689,7 @@ module pk_voq_cin
   assign rq_pop    = take_rpt;
   assign pend_take = issue && !take_pass && (op_next.kind == VOQ_OP_SEND);
   assign iq_pop    = issue && (op_next.kind == VOQ_OP_IDLE);
+  assign rs_pop    = take_check;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -594,6 +726,16 @@ module pk_voq_cin
   a_rpt_voq :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_rpt_valid |-> ({1'b0, i_rpt.voq} < (VOQ_W + 1)'(VOQS)));
+
+  // A wait is checked only once it is due
+  a_check_due :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take_check |-> (rs_due && !take_walk));
+
+  // The small queue gives way to the credit side and empties into the
+  // resend queue in order
+  a_arm_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    arm_pop |-> (!rs_in_ready || (rs_push && (rs_in.entry == arm_head))));
 
   a_no_same_voq :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

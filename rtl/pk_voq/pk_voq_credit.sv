@@ -76,6 +76,12 @@ module pk_voq_credit
   output logic [VOQ_AW-1:0] o_idle_voq,
   output logic [PKTS_W-1:0] o_idle_snap,
 
+  // Waits for credit, new or resent once, for the resend queue
+  output logic              o_arm_valid,
+  output logic [VOQ_AW-1:0] o_arm_voq,
+  output logic [ BAL_W-1:0] o_arm_amount,
+  output logic [PKTS_W-1:0] o_arm_snap,
+
   // Events
   output logic      o_evt_valid,
   input  logic      i_evt_pop,
@@ -131,6 +137,14 @@ module pk_voq_credit
   localparam int unsigned SETTLE_BAL_W = 32 - COUNT_W;
   localparam logic signed [BAL_W-1:0] ON_LIMIT = BAL_W'(2 * CREDIT_BYTES);
 
+  // Resend checks arrive as walker operations with a snapshot of the wait:
+  // the dequeued count in snap, and in amount a check flag, the entry type,
+  // whether it has resent once, the device generation and the credit count
+  localparam int unsigned CHECK_BIT = BAL_W - 1;
+  localparam int unsigned ENQ_BIT = BAL_W - 2;
+  localparam int unsigned SENT_BIT = BAL_W - 3;
+  localparam int unsigned GEN_LSB = SENT_BIT - GEN_W;
+
   typedef struct packed {
     logic [PKTS_W-1:0]       deq;
     logic [TOT_W-1:0]        deq_bytes;
@@ -143,6 +157,7 @@ module pk_voq_credit
     logic [GEN_W-1:0]        gen;
     logic                    flushed;
     logic                    mark;
+    logic                    took;
     logic [FLUSH_W-1:0]      done;
   } word_t;
 
@@ -163,6 +178,10 @@ module pk_voq_credit
     logic flushed;
     logic mark;
     logic idle;
+    logic held;
+    logic took;
+    logic arm;
+    logic resend;
   } decision_t;
 
   typedef struct packed {
@@ -189,9 +208,14 @@ module pk_voq_credit
 
   // e: the VOQ is empty after the operation. An empty VOQ keeps at most one
   // credit, and returns all of it after a flush or once it has been idle.
+  // A VOQ waits for credit while it holds packets at a balance at or below
+  // zero toward a synced peer. A wait starts when a VOQ begins to wait, or
+  // waits on after a change of its dequeued count, credit count or session.
   function automatic decision_t decide(voq_op_e kind, logic e, logic ne_before, logic flushed,
                                        logic mark, logic pos_mid, logic over_one, logic low_mid,
-                                       logic old_le0, logic low_old, logic snap_ok, logic synced);
+                                       logic old_le0, logic low_old, logic snap_ok, logic synced,
+                                       logic check, logic current, logic changed,
+                                       logic took_now);
     decision_t d;
     d         = '0;
     d.wr      = (kind != VOQ_OP_READ);
@@ -241,16 +265,21 @@ module pk_voq_credit
       end
 
       VOQ_OP_WALK: begin
-        if (e && pos_mid) begin
-          if (mark && synced) begin
-            d.ret  = RET_ALL;
-            d.mark = 1'b0;
-          end else begin
-            d.mark = 1'b1;
+        if (check) begin
+          d.resend   = current && synced && !e && !pos_mid;
+          d.st_valid = d.resend;
+        end else begin
+          if (e && pos_mid) begin
+            if (mark && synced) begin
+              d.ret  = RET_ALL;
+              d.mark = 1'b0;
+            end else begin
+              d.mark = 1'b1;
+            end
           end
+          d.st_valid = synced && !e && low_mid;
         end
-        d.st_valid = synced && !e && low_mid;
-        d.st_on    = 1'b1;
+        d.st_on = 1'b1;
       end
 
       VOQ_OP_IDLE: begin
@@ -276,6 +305,14 @@ module pk_voq_credit
       default: begin
       end
     endcase
+
+    // Waits for credit
+    if (d.wr) begin
+      d.held = !e;
+      d.took = !e && took_now;
+      d.arm  = synced && !e && (!pos_mid || (d.ret == RET_ALL))
+            && (!(ne_before && old_le0) || changed);
+    end
     return d;
   endfunction
 
@@ -486,6 +523,12 @@ module pk_voq_credit
   logic        [  BAL_W-1:0] c3_credited_fresh;
   logic        [COUNT_W-1:0] c3_count_in;
   logic        [COUNT_W-1:0] c3_count_arg;
+  logic        [  BAL_W-1:0] c3_chk;
+  logic                      c3_took_in;
+  logic                      c3_check;
+  logic                      c3_current;
+  logic                      c3_changed;
+  logic                      c3_took_now;
   logic        [COUNT_W-1:0] c3_step;
   logic                      c3_probe;
   logic                      c3_credit_old;
@@ -561,6 +604,8 @@ module pk_voq_credit
     c3_gen <= c2_gen;
     c3_flushed_in <= c2_word.flushed;
     c3_mark_in <= c2_word.mark;
+    c3_took_in <= c2_word.took;
+    c3_chk <= c2_op.amount;
     c3_done <= c2_word.done;
     c3_rsv <= c2_rsv;
     c3_dev <= attr_rd_data[DEV_W-1:0];
@@ -640,6 +685,15 @@ module pk_voq_credit
   assign c3_empty     = (c3_enq == c3_deq);
   assign c3_ne_before = (c3_enq != c3_deq_old);
 
+  // A resend check is current while nothing has changed since its wait
+  // began: the session, the dequeued count, and the credit count or, for a
+  // wait that an enqueue started, no credit taken since
+  assign c3_check = (c3_kind == VOQ_OP_WALK) && c3_chk[CHECK_BIT];
+  assign c3_current = (c3_chk[GEN_LSB+:GEN_W] == c3_gen) && !c3_stale && (c3_snap == c3_deq_old)
+                   && (c3_chk[ENQ_BIT] ? !c3_took_in : (c3_chk[COUNT_W-1:0] == c3_count_in));
+  assign c3_changed = (c3_deq != c3_deq_old) || c3_take || c3_stale;
+  assign c3_took_now = (c3_took_in && !c3_stale) || c3_take;
+
   // An enqueue deciding in this same cycle counts as earlier, so C4 switches
   // to the busy variant when it hits the same VOQ
   always_comb begin
@@ -667,7 +721,11 @@ module pk_voq_credit
       old_le0,
       low_old,
       snap_ok,
-      c3_synced
+      c3_synced,
+      c3_check,
+      c3_current,
+      c3_changed,
+      c3_took_now
     );
     c3_busy = decide(
       c3_kind,
@@ -681,7 +739,11 @@ module pk_voq_credit
       old_le0,
       low_old,
       1'b0,
-      c3_synced
+      c3_synced,
+      c3_check,
+      c3_current,
+      c3_changed,
+      c3_took_now
     );
 
     // The restarted peer knows nothing of the VOQ, so a renewal sends the
@@ -730,6 +792,8 @@ module pk_voq_credit
   logic        [PORT_W-1:0] c4_port;
   logic        [PKTS_W-1:0] c4_enq;
   logic        [ TOT_W-1:0] c4_enq_bytes;
+  logic        [ BAL_W-1:0] c4_chk;
+  logic        [PKTS_W-1:0] c4_chk_deq;
   logic                     c4_send_status;
   logic                     c4_send_ret;
   logic                     c4_want;
@@ -762,6 +826,7 @@ module pk_voq_credit
     c4_base.gen       <= c3_gen;
     c4_base.flushed   <= c3_flushed;
     c4_base.mark      <= c3_mark;
+    c4_base.took      <= c3_took_in && !c3_stale;
     c4_base.done      <= c3_done + FLUSH_W'(c3_kind == VOQ_OP_FLUSH);
     c4_keep           <= c3_bal - ONE_CREDIT;
     c4_synced         <= c3_synced;
@@ -773,6 +838,8 @@ module pk_voq_credit
     c4_port           <= c3_port;
     c4_enq            <= c3_enq;
     c4_enq_bytes      <= c3_enq_bytes;
+    c4_chk            <= c3_chk;
+    c4_chk_deq        <= c3_snap;
   end
 
   assign c4_dec = c4_fixup ? c4_busy : c4_seen;
@@ -820,6 +887,7 @@ module pk_voq_credit
     c4_word          = c4_base;
     c4_word.flushed  = c4_dec.flushed;
     c4_word.mark     = c4_dec.mark;
+    c4_word.took     = c4_dec.took;
     c4_word.bal      = c4_bal;
     c4_word.returned = c4_base.returned + c4_ret;
     c4_word.owed     = c4_push ? '0 : c4_owed_sum;
@@ -956,6 +1024,24 @@ module pk_voq_credit
   assign o_idle_voq = c4_voq;
   assign o_idle_snap = c4_enq;
 
+  // A new wait records the state after the operation. A check that resent
+  // for the first time goes back with its own snapshot for the second.
+  always_comb begin
+    o_arm_valid  = c4_valid && (c4_dec.arm || (c4_dec.resend && !c4_chk[SENT_BIT]));
+    o_arm_voq    = c4_voq;
+    o_arm_amount = '0;
+    o_arm_snap   = c4_base.deq;
+    if (c4_dec.arm) begin
+      o_arm_amount[GEN_LSB+:GEN_W] = c4_base.gen;
+      o_arm_amount[COUNT_W-1:0]    = c4_base.count;
+    end else begin
+      o_arm_amount                 = c4_chk;
+      o_arm_amount[CHECK_BIT]      = 1'b0;
+      o_arm_amount[SENT_BIT]       = 1'b1;
+      o_arm_snap                   = c4_chk_deq;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // State reads and counts
   // ---------------------------------------------------------------------------
@@ -1024,6 +1110,22 @@ module pk_voq_credit
   a_return_bytes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (c4_push && msg_in.ret) |-> (msg_in.arg != '0));
+
+  // A credit taken is remembered only while the VOQ holds packets
+  a_took_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (c4_wr && !c4_fixup && c4_word.took) |-> (c4_enq != c4_base.deq));
+
+  // Waits and resends only for a VOQ that waits toward a synced peer in the
+  // current session, and never both from one operation
+  a_wait_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (c4_valid && (c4_dec.arm || c4_dec.resend)) |->
+      (c4_synced && c4_dec.held && (c4_word.bal <= 0) && !(c4_dec.arm && c4_dec.resend)));
+
+  a_resend_on :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (c4_valid && c4_dec.resend) |-> (c4_send_status && c4_dec.st_on && (c4_kind == VOQ_OP_WALK)));
 `endif
 
 endmodule

@@ -79,7 +79,13 @@ module pk_voq_enq
   output peer_msg_t              o_msg,
   output logic       [GEN_W-1:0] o_msg_gen,
   output logic                   o_pend_valid,
-  output logic      [VOQ_AW-1:0] o_pend_voq
+  output logic      [VOQ_AW-1:0] o_pend_voq,
+
+  // A wait for credit that an ON starts, for the resend queue
+  output logic              o_arm_valid,
+  output logic [VOQ_AW-1:0] o_arm_voq,
+  output logic [PKTS_W-1:0] o_arm_deq,
+  output logic [ GEN_W-1:0] o_arm_gen
 );
 
   // ---------------------------------------------------------------------------
@@ -446,6 +452,8 @@ module pk_voq_enq
   logic                     e3_was_empty;
   logic                     e3_eligible;
   logic                     e3_on;
+  logic                     e3_wait;
+  logic        [PKTS_W-1:0] e3_deq;
   logic                     e3_rsv;
   logic        [ DEV_W-1:0] e3_dev;
   logic        [PORT_W-1:0] e3_port;
@@ -553,6 +561,8 @@ module pk_voq_enq
     e3_gen <= i_peer_gen[attr_rd_data[$clog2(DEVICES)-1:0]];
     e3_eligible <= !e2_stale && (e2_bal > 0);
     e3_on <= e2_stale || (e2_bal < ON_LIMIT);
+    e3_wait <= !e2_stale && (e2_bal <= 0);
+    e3_deq <= e2_deq;
     e3_rsv <= e2_rsv;
     e3_dev <= attr_rd_data[DEV_W-1:0];
     e3_port <= attr_rd_data[ATTR_W-1:DEV_W];
@@ -663,6 +673,13 @@ module pk_voq_enq
 
   assign o_pend_valid = msg_push && !msg_in_ready;
   assign o_pend_voq   = e3_voq;
+
+  // An ON at or below zero balance starts a wait for credit. A stale word is
+  // left to the credit side, which arms the wait when it renews the word.
+  assign o_arm_valid  = msg_push && e3_wait;
+  assign o_arm_voq    = e3_voq;
+  assign o_arm_deq    = e3_deq;
+  assign o_arm_gen    = e3_gen;
 
   // Each ON keeps the generation of its device at its decision, so that
   // the output drops it once a reset of the device has ended that session

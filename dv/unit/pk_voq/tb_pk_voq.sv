@@ -45,6 +45,14 @@ module tb_pk_voq;
   localparam int GEN_DEV = STATUS_DEV + 2;
   localparam int GEN_RESETS = 8;
 
+  // Flow status resends: VOQs of device 12, and of device 13 across a reset
+  localparam int RESEND_DEV = GEN_DEV + 3;
+  localparam int RESEND_RESET_DEV = RESEND_DEV + 1;
+  localparam int RESEND_RTT = 400;
+  localparam int RESEND_SLACK = 40;
+  localparam int RESENDS = 2;
+  localparam int RACE_OFFSETS = 12;
+
   // ---------------------------------------------------------------------------
   // Clock, reset and the unit
   // ---------------------------------------------------------------------------
@@ -243,6 +251,40 @@ module tb_pk_voq;
                      int'(u_dut.u_enq.msg_in.msg.tc)) == status_voq)) begin
         status_on_decided++;
       end
+    end
+  end
+
+  // Cycle in which each flow status ON of the resend devices left
+  int on_times[int][$];
+
+  always @(posedge clk) begin
+    if (rst_n && msg_out_valid && msg_out_ready && (msg_out.msg.msg_type == MSG_FLOW_STATUS)
+        && msg_out.msg.on && (int'(msg_out.peer) >= RESEND_DEV)) begin
+      on_times[voq_of(int'(msg_out.peer), int'(msg_out.msg.port), int'(msg_out.msg.tc))].push_back(
+          cycle);
+    end
+  end
+
+  function automatic int ons_between(int voq, int from, int to);
+    int count;
+    count = 0;
+    if (on_times.exists(voq)) begin
+      foreach (on_times[voq][i]) begin
+        if ((on_times[voq][i] >= from) && (on_times[voq][i] < to)) count++;
+      end
+    end
+    return count;
+  endfunction
+
+  // Credits that the credit side decides in the cycle of an enqueue to the
+  // same VOQ
+  int race_hits;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_credit.c4_valid && u_dut.u_credit.c4_fixup
+        && (u_dut.u_credit.c4_kind == VOQ_OP_CREDIT) && (int'(u_dut.u_credit.c4_voq) >= voq_of(RESEND_DEV, 1, 0))
+        && (int'(u_dut.u_credit.c4_voq) < voq_of(RESEND_DEV + 1, 0, 0))) begin
+      race_hits++;
     end
   end
 
@@ -552,6 +594,7 @@ module tb_pk_voq;
     returns             = 0;
     owed                = 0;
     gen_tagged = 0;
+    race_hits = 0;
     status_voq = -1;
     status_after = 1'b0;
     status_on_seen = 0;
@@ -887,9 +930,199 @@ module tb_pk_voq;
       credit_one(gen_dev, 0, 0, 1);
       check_totals("first credit after eight resets", voq, CREDIT, 6 * CREDIT, 0, 5 * CREDIT, 1);
     end
+
+    // Flow status resends. A VOQ that waits for credit with packets sends ON
+    // again RESEND_RTT cycles after its wait began, twice in all, and any
+    // credit, dequeue, flush or peer reset ends the wait. The waits that the
+    // sections above left in the resend queue are checked first.
+    cfg.rtt_interval = 16'(RESEND_RTT);
+    cfg.sync_guard   = 16'(RESEND_RTT);
+    repeat (4 * VOQS) @(posedge clk);
+    for (int d = RESEND_DEV; d <= RESEND_RESET_DEV; d++) begin
+      table_write(TBL_MAP, d * EGR_PORTS, 32'h8000 | 32'(d * TEST_PORTS));
+      table_write(TBL_VOQ_ATTR, d * TEST_PORTS, {19'd0, 5'd0, 1'b0, 7'(d)});
+    end
+    begin
+      burst_t taken;
+      int     packets;
+      int     cost;
+      int     start;
+      int     waited;
+
+      // Flushes that the peer-reset passes above asked for are reported first
+      while (bursts.size() != 0) begin
+        taken = bursts.pop_front();
+        report_burst(taken, packets, cost);
+      end
+
+      // No credit: the first ON and three resends, each RESEND_RTT apart
+      voq = voq_of(RESEND_DEV, 0, 0);
+      enqueue_one(voq, 600);
+      repeat ((RESENDS + 2) * RESEND_RTT) @(posedge clk);
+      if (on_times[voq].size() != RESENDS + 1) begin
+        errors++;
+        $display("ERROR: VOQ %0d waiting for credit sent %0d ON, expected %0d", voq,
+                 on_times[voq].size(), RESENDS + 1);
+      end else begin
+        for (int r = 1; r <= RESENDS; r++) begin
+          if ((on_times[voq][r] - on_times[voq][r-1] < RESEND_RTT)
+              || (on_times[voq][r] - on_times[voq][r-1] > RESEND_RTT + RESEND_SLACK)) begin
+            errors++;
+            $display("ERROR: VOQ %0d resent ON %0d cycles after the one before, interval %0d",
+                     voq, on_times[voq][r] - on_times[voq][r-1], RESEND_RTT);
+          end
+        end
+      end
+
+      // A credit that leaves the VOQ eligible ends the wait
+      voq = voq_of(RESEND_DEV, 0, 1);
+      enqueue_one(voq, 600);
+      repeat (RESEND_RTT / 2) @(posedge clk);
+      credit_one(RESEND_DEV, 0, 1, 1);
+      repeat (3 * RESEND_RTT) @(posedge clk);
+      if (on_times[voq].size() != 1) begin
+        errors++;
+        $display("ERROR: VOQ %0d sent %0d ON with a credit taken, expected 1", voq,
+                 on_times[voq].size());
+      end
+      request_burst(voq, taken);
+      report_burst(taken, packets, cost);
+
+      // A burst that leaves the VOQ waiting starts a new wait: no resend
+      // until RESEND_RTT after its report
+      voq = voq_of(RESEND_DEV, 0, 2);
+      repeat (3) enqueue_one(voq, 1500);
+      repeat (RESEND_RTT / 2) @(posedge clk);
+      credit_one(RESEND_DEV, 0, 2, 1);
+      request_burst(voq, taken);
+      report_burst(taken, packets, cost);
+      start = cycle;
+      repeat ((RESENDS + 2) * RESEND_RTT) @(posedge clk);
+      if ((on_times[voq].size() != RESENDS + 1) || (ons_between(voq, 0, start + RESEND_RTT) != 1)) begin
+        errors++;
+        $display("ERROR: VOQ %0d sent %0d ON, %0d of them before %0d cycles after the report",
+                 voq, on_times[voq].size(), ons_between(voq, 0, start + RESEND_RTT), RESEND_RTT);
+      end
+
+      // A wait that ends with the VOQ emptied by a burst sends no resend
+      voq = voq_of(RESEND_DEV, 0, 3);
+      repeat (2) enqueue_one(voq, 1500);
+      credit_one(RESEND_DEV, 0, 3, 1);
+      request_burst(voq, taken);
+      report_burst(taken, packets, cost);
+      start = cycle;
+      enqueue_one(voq, 500);
+      repeat (RESEND_RTT / 2) @(posedge clk);
+      credit_one(RESEND_DEV, 0, 3, 2);
+      request_burst(voq, taken);
+      report_burst(taken, packets, cost);
+      repeat (3 * RESEND_RTT) @(posedge clk);
+      if (ons_between(voq, start, cycle) != 1) begin
+        errors++;
+        $display("ERROR: VOQ %0d sent %0d ON after its wait ended empty, expected 1", voq,
+                 ons_between(voq, start, cycle));
+      end
+
+      // A flush ends the wait
+      voq = voq_of(RESEND_DEV, 0, 4);
+      enqueue_one(voq, 800);
+      repeat (RESEND_RTT / 2) @(posedge clk);
+      request_flush(voq, taken);
+      report_burst(taken, packets, cost);
+      repeat (3 * RESEND_RTT) @(posedge clk);
+      if (on_times[voq].size() != 1) begin
+        errors++;
+        $display("ERROR: VOQ %0d sent %0d ON with a flush in its wait, expected 1", voq,
+                 on_times[voq].size());
+      end
+
+      // A peer reset ends the wait. The pass renews the VOQ and flushes its
+      // packet of the old session, so at most the renewal's ON leaves after
+      // the reset and none after the flush.
+      voq = voq_of(RESEND_RESET_DEV, 0, 0);
+      enqueue_one(voq, 800);
+      repeat (RESEND_RTT / 2) @(posedge clk);
+      start = cycle;
+      reset_device(RESEND_RESET_DEV);
+      waited = 0;
+      while (((bursts.size() == 0) || (int'(bursts[0].voq) != voq)) && (waited < 4 * VOQS)) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (bursts.size() == 0) begin
+        errors++;
+        $display("ERROR: no flush of VOQ %0d after the reset of device %0d", voq, RESEND_RESET_DEV);
+      end else begin
+        taken = bursts.pop_front();
+        report_burst(taken, packets, cost);
+      end
+      waited = cycle;
+      repeat (3 * RESEND_RTT) @(posedge clk);
+      if ((ons_between(voq, start, waited) > 1) || (ons_between(voq, waited, cycle) != 0)) begin
+        errors++;
+        $display("ERROR: VOQ %0d sent %0d ON between the reset and the flush report, %0d after",
+                 voq, ons_between(voq, start, waited), ons_between(voq, waited, cycle));
+      end
+
+      // A wait of the new session gets its own resends
+      start = cycle;
+      enqueue_one(voq, 700);
+      repeat ((RESENDS + 2) * RESEND_RTT) @(posedge clk);
+      if (ons_between(voq, start, cycle) != RESENDS + 1) begin
+        errors++;
+        $display("ERROR: VOQ %0d sent %0d ON in a wait of the new session, expected %0d", voq,
+                 ons_between(voq, start, cycle), RESENDS + 1);
+      end
+
+      // An enqueue to an empty VOQ at -7,308 bytes and a credit that leaves it
+      // waiting, at every offset from the credit well ahead to well behind,
+      // including the credit decided in the cycle of the enqueue. Either the
+      // enqueue's wait or the credit's is resent, never both and never none.
+      for (int p = 1; p < TEST_PORTS; p++) begin
+        table_write(TBL_MAP, RESEND_DEV * EGR_PORTS + p, 32'h8000 | 32'(RESEND_DEV * TEST_PORTS + p));
+        table_write(TBL_VOQ_ATTR, RESEND_DEV * TEST_PORTS + p, {19'd0, 5'(p), 1'b0, 7'(RESEND_DEV)});
+      end
+      for (int offset = -RACE_OFFSETS; offset <= RACE_OFFSETS; offset++) begin
+        int race;
+        int race_port;
+        int race_tc;
+        race      = offset + RACE_OFFSETS;
+        race_port = 1 + race / CLASSES;
+        race_tc   = race % CLASSES;
+        voq       = voq_of(RESEND_DEV, race_port, race_tc);
+        enqueue_one(voq, 100);
+        enqueue_one(voq, MAX_PKT_BYTES);
+        credit_one(RESEND_DEV, race_port, race_tc, 1);
+        request_burst(voq, taken);
+        report_burst(taken, packets, cost);
+        repeat (20) @(posedge clk);
+        start = cycle;
+        fork
+          begin
+            repeat (RACE_OFFSETS + ((offset > 0) ? offset : 0)) @(posedge clk);
+            enqueue_one(voq, 500);
+          end
+          begin
+            repeat (RACE_OFFSETS - ((offset < 0) ? offset : 0)) @(posedge clk);
+            credit_one(RESEND_DEV, race_port, race_tc, 2);
+          end
+        join
+        repeat ((RESENDS + 2) * RESEND_RTT) @(posedge clk);
+        if (ons_between(voq, start, cycle) != RESENDS + 1) begin
+          errors++;
+          $display("ERROR: VOQ %0d sent %0d ON with the credit %0d cycles after the enqueue, expected %0d",
+                   voq, ons_between(voq, start, cycle), -offset, RESENDS + 1);
+        end
+      end
+      if (race_hits == 0) begin
+        errors++;
+        $display("ERROR: no credit met an enqueue of its VOQ in one decision cycle");
+      end
+    end
+
     if (errors == 0) begin
-      $display("PASS pk_voq seed %0d: %0d settles, %0d returns, %0d owed, %0d packets after wrap",
-               seed, settles, returns, owed, wrap_packets);
+      $display("PASS pk_voq seed %0d: %0d settles, %0d returns, %0d owed, %0d packets after wrap, %0d credits met an enqueue",
+               seed, settles, returns, owed, wrap_packets, race_hits);
     end else begin
       $display("FAIL pk_voq seed %0d: %0d errors", seed, errors);
     end
