@@ -174,8 +174,8 @@ pk_ing_rx       d2c7fe1  45,570   8,280   57      +337.1      +378.2      admiss
                                                                           pool count, 14 levels
 pk_buf          2d67766  50,700   7,751   269     -324.1      +278.1      burst input into the dequeue
                                                                           burst info, 13 levels
-pk_voq          2e6fda8  49,057   8,602   91      -172.6      +78.1       idle queue head pointer into
-                                                                          the idle count, 22 levels
+pk_voq          81605fb  54,230   9,235   107     -179.1      +92.8       forwarded C2 word into the C3
+                                                                          balance sum, 14 levels
 pk_ing_sched    28d4e9e  51,319   8,422   0       +498.2      +356.3      issued VOQ into the parking
                                                                           list, 13 levels
 pk_seg          2d67766  59,877   9,539   1       +591.8      +480.0      stage 1 beat register into the
@@ -195,7 +195,7 @@ pk_ctl          05d4c77  41,836   7,263   2       +420.3      +342.8      core r
                                                                           control valid output, 1 level
 pk_regs         1d4a11b  30,297   5,075   0       +787.6      +704.1      statistics counter increment,
                                                                           10 levels
-total                    632,038
+total                    636,845
 ==============  =======  =======  ======  ======  ==========  ==========  ==============================
 
 The following table gives pk_regs by pair of clocks after repair. Every path within
@@ -339,12 +339,13 @@ pk_ftx          146.9 ps at the reduced profile, from the configuration register
                 into the link's TX data output (19 levels), which at unit level
                 carries the estimated port budget of section 2.2. The link credit
                 into the same output has +242.4.
-pk_voq          78.1 ps at the reduced profile, from the head pointer of the
-                credit-in stage's idle queue (``u_cin.u_idle_q``) into that
-                queue's count (22 levels), with the same start into the data
-                output of the report queue (``u_cin.u_rpt_q``) next (+81.1, 21
-                levels). The credit stages follow, from the forwarded C2 word
-                into the C3 counts (+99.3, 12 levels).
+pk_voq          92.8 ps at the reduced profile, from the forwarded C2 word
+                (``u_credit.c2_fwd``) into the C3 balance sum (14 levels), of
+                which about 500 ps is buffering of the forwarding select's
+                fanout. The head pointer of the credit-in stage's idle queue
+                (``u_cin.u_idle_q``) into the write pointer of the report queue
+                follows (+109.8, 21 levels), and the resend queue's count has
+                +155.8 (21 levels).
 pk_egr_tx       154.7 ps at the reduced profile, on the update of the queue
                 occupancy level (17 levels), with the level into the queue stage
                 next (+163.7, 17 levels).

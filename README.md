@@ -113,7 +113,7 @@ not built. Each figure names the make target that measured it.
 | Throughput, all-to-all over 256 VOQs a device at reset values, across the fabric, full profile | 195.5 Gb/s at 64 B, 253.3 at 128 B, 288.9 at 256 B, 333.7 at 1,500 B, 402.7 at 9,216 B, 304.5 for a random mix, the lower device of the two (target 400, met at 9,216 B only) | `make perf` (`perf_tput` seeds 62 and 63) |
 | Throughput over 16 VOQs across the fabric, full profile | 239 to 386 Gb/s from 64 to 9,216 B, measured before the admission fix | `make perf` (`perf_tput` seeds 51 to 53) |
 | Protocol models | pk_setup 34,844 states, pk_sync 670,001 states, no error | `make model` |
-| Units at 600 MHz, reduced profile, present constraints (APB clock at 600 MHz, 167 ps clock uncertainty, input drive, output load) | 632,038 cells in all; every unit meets 600 MHz after repair; pk_reo (+18.3), pk_voq (+78.1), pk_ftx (+146.9), pk_egr_sched (+152.4) and pk_egr_tx (+154.7) miss the 200 ps target; eleven units within about 60,000 cells, pk_reo (81,656) over | `make synth`, `doc/timing.rst` |
+| Units at 600 MHz, reduced profile, present constraints (APB clock at 600 MHz, 167 ps clock uncertainty, input drive, output load) | 636,845 cells in all; every unit meets 600 MHz after repair; pk_reo (+18.3), pk_voq (+92.8), pk_ftx (+146.9), pk_egr_sched (+152.4) and pk_egr_tx (+154.7) miss the 200 ps target; eleven units within about 60,000 cells, pk_reo (81,656) over | `make synth`, `doc/timing.rst` |
 | Units at 600 MHz, full profile, earlier constraints | every unit but pk_reo has at least 200 ps of slack after repair (smallest +218.5); pk_reo misses by 14.2 ps (201,219 cells). With the present constraints pk_seg has +298.1 and pk_egr_sched +98.5 (200 ps target missed) | `make synth`, `doc/timing.rst` |
 | Two devices on the ASAP7 macro models | `main_random` passes with every RAM wrapper on the macro models | `make test-top` (`macros.list`) |
 | Mutants in CI | 13 rows of the library, pk_buf, pk_ing_rx and pk_seg: 11 killed, 1 waived, 1 listed survivor | `make mutants-ci` |
