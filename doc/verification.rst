@@ -915,16 +915,17 @@ Test                    Stimulus and checks                                     
                         carries for 1,500-byte packets, in classes 0 and 1 at                                (seed 77)
                         random, to one port of device 2 and four of device 3
                         (``+ports2``, ``+ports3``). After 40,000 cycles
-                        (``+settle``) each rate from device 1 is measured at
-                        the egress between packet ends over 40,000 cycles
-                        (``+window``) as a part of the link. The scheduler
-                        serves destination ports in turn, so device 3, whose
-                        ports ask for less than an equal part, must get 97 %
-                        of its offer and device 2 97 % of the rest. Together
-                        they must get 80 % of the link and no more than it
-                        carries, and each must receive packets in every 5,000
-                        cycles (``+slice``). With ``+reach_link=-1`` both are
-                        on every link and must get 97 % of their offers.
+                        (``+settle``) both rates from device 1 are measured at
+                        the egress over the same 40,000 cycles (``+window``),
+                        from the packets that end inside them, as parts of the
+                        link. The scheduler serves destination ports in turn,
+                        so device 3, whose ports ask for less than an equal
+                        part, must get 97 % of its offer and device 2 97 % of
+                        the rest. Together they must get 80 % of the link and
+                        no more than it carries, and each must receive packets
+                        in every 5,000 cycles (``+slice``). With
+                        ``+reach_link=-1`` both are on every link and must get
+                        97 % of their offers.
 ``reach_stall_link``    the fabric elements announce device 2 on two links      requirements, isolation;     fails (seeds 72, 74
                         (random, ``+reach_link``, ``+other_link``) and device   pk_ftx document, sections    and 75, both states,
                         3 on all four. Device 1 sends 1,500-byte packets of     3.1 and 3.2                  1 to 19 packets to

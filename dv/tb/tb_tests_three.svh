@@ -447,8 +447,13 @@ class tb_three extends tb_gaps;
   // (+share, percent) of what that link carries for its packets, with the
   // lengths +len2 and +len3 over +ports2 and +ports3 ports, in classes 0 and
   // 1 at random. After +settle cycles each device's rate from device 1 is
-  // measured at its egress between packet ends over +window cycles, as a
-  // part of what the link carries for its packets. The scheduler serves the
+  // measured at its egress over the same +window cycles, from the bytes of
+  // the packets that end inside the window, as a part of what the link
+  // carries for its packets. Both devices are timed from the window's start
+  // to its end rather than between their own packet ends, because the link
+  // serves them in runs of bursts. An interval of device 3 that ended inside
+  // a run of device 2 would raise device 3's rate and with it device 2's
+  // part, which is the rest of what both got. The scheduler serves the
   // destination ports in turn, so the two rates together are split as
   // port_shares gives, and each device must receive 97 % of its part. A
   // port that asks for less than an equal part gets it only once its VOQ
@@ -488,6 +493,8 @@ class tb_three extends tb_gaps;
     real capacity;
     real wanted;
     real used;
+    longint opened;
+    longint closed;
 
     lens = '{arg_int("len2", 1500), arg_int("len3", 1500)};
     nports = '{arg_int("ports2", 1), arg_int("ports3", 4)};
@@ -523,6 +530,7 @@ class tb_three extends tb_gaps;
       from[k] = pair_tally(0, targets[k]);
       last[k] = from[k];
     end
+    opened = cycle;
 
     // Window in slices, none of which may pass a device by
     starved = 0;
@@ -543,6 +551,7 @@ class tb_three extends tb_gaps;
         last[k] = now_tally;
       end
     end
+    closed = cycle;
     refusals(0, refused[1]);
 
     // Parts of one link: a saturated link is split as the scheduler serves
@@ -551,7 +560,7 @@ class tb_three extends tb_gaps;
     wanted = 0.0;
     used = 0.0;
     foreach (targets[k]) begin
-      rates[k] = tally_rate(from[k], last[k]);
+      rates[k] = gbps(last[k].bytes - from[k].bytes, last[k].packets - from[k].packets, closed - opened);
       fractions[k] = rates[k] * 100.0 / carry[k];
       demands.push_back(offers[k] * 100.0 / carry[k]);
       wanted += demands[k];
@@ -562,7 +571,8 @@ class tb_three extends tb_gaps;
       tb_log::info($sformatf("RATE shared link 1->%0d: %0.3f Gb/s of %0.3f offered, %0.2f %% of one link for %0d-byte packets (%0.3f Gb/s), its part %0.2f %%, %0d packets over %0d ports",
                              dev_id[targets[k]], rates[k], offers[k], fractions[k], lens[k], carry[k], shares[k],
                              last[k].packets - from[k].packets, nports[k]));
-    tb_log::info($sformatf("device 1 refused %0d packets at admission in the window", refused[1] - refused[0]));
+    tb_log::info($sformatf("device 1 refused %0d packets at admission in the window from cycle %0d to %0d",
+                           refused[1] - refused[0], opened, closed));
 
     foreach (targets[k])
       if (fractions[k] < 0.97 * shares[k])
