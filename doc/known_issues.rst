@@ -68,26 +68,23 @@ seeds 72, 74 and 75        the fabric element of one of device 2's links returns
                            packet was once found neither delivered nor counted, and none of
                            these 42 runs shows it, so that failure is in no run of the lists and
                            its cause is not found.
-``reach_plane_drop`` seed  With device 2 left out of the announcements of link 0 and offered 60 Gb/s
-91                         beside 100 Gb/s to device 3, device 2 gets 47.94 Gb/s from random state
-                           (-20.1 %), about what one link carries (46.39 Gb/s), and 60.07 Gb/s from
-                           zero state. Device 3 keeps its rate (+0.01 %), and nothing is refused or
-                           lost. Seeds 92 and 93 pass from both states. The cause has not been
-                           traced. Figures from ``make -C dv/tb run-three``.
 ``reach_plane_drop`` seed  With devices 2 and 3 both left out by link 2 and offered 60 Gb/s each,
-95 (``+both``)             which their other three links carry (139.16 Gb/s), device 2 gets 51.41 and
-                           52.01 Gb/s and device 3 falls from 60.26 and 60.01 Gb/s alone to 50.49 and
-                           50.94 Gb/s (-16.2 and -15.1 %). Device 1's ingress takes every beat and
-                           refuses nothing at admission. The cause has not been traced. Figures from
-                           ``make -C dv/tb run-three``.
+95 (``+both``)             which their other three links carry (139.16 Gb/s), device 2 gets 44.31 and
+                           44.85 Gb/s (-26.1 and -25.2 %) and device 3 falls from 60.01 and 59.93
+                           Gb/s alone to 38.22 and 37.40 Gb/s (-36.3 and -37.6 %), from zero and
+                           random state. Device 1's ingress takes every beat, but admission refuses
+                           95 and 100 packets once device 2 is loaded (38 to device 2) and none
+                           before. With device 2 alone left out (seeds 91 to 93) both devices keep
+                           their rates. The cause has not been traced. Figures from ``make -C dv/tb
+                           run-three``.
 ``reach_retry_cost``       With device 2 announced on one fabric link only and offered 1,500-byte
 seeds 81 to 83             packets at 100.5 Gb/s over 128 VOQs, device 3's rate of 64-byte packets
-                           over 32 VOQs falls from 100.82 to 100.89 Gb/s alone to 67.25 to 74.09 Gb/s
-                           (-26.5 to -33.3 %). Device 1's ingress takes every beat, but admission
-                           refuses 4,422 to 5,347 packets to device 3 once device 2 is loaded and
-                           none before. Device 2 gets 27.2 to 41.0 Gb/s of the 46.39 Gb/s that its
+                           over 32 VOQs falls from 100.74 to 100.84 Gb/s alone to 67.75 to 73.18 Gb/s
+                           (-27.4 to -32.8 %). Device 1's ingress takes every beat, but admission
+                           refuses 4,601 to 5,248 packets to device 3 once device 2 is loaded and
+                           none before. Device 2 gets 27.5 to 39.1 Gb/s of the 46.39 Gb/s that its
                            link carries. With device 2 on every link at 40 Gb/s, device 3's rate
-                           changes by -0.46 and -0.61 %. The cause has not been traced. Figures from
+                           changes by -0.30 and -0.67 %. The cause has not been traced. Figures from
                            ``make -C dv/tb run-three``.
 ``perf_tput`` seed 53      From zero state device 2's ``VOQ_CREDIT_IN`` ends one below the credits
 (``make perf``)            that the fabric model delivered to it (4,213 against 4,214), and this
@@ -373,3 +370,7 @@ their own benches and that no test yet shows.
   amendments (a return that ends a short VOQ's trust, a settle that repairs a lost
   credits-wanted status, a restart at most once per boot of the peer), so none of it
   is built yet.
+- Testbench: ``plan_mapping`` picks the egress ports in use with the simulator's own
+  shuffle, which ``+seed`` does not seed, so every run from zero state uses the same
+  ports for a given port count (0x13, 0x18, 0x1A and 0x1D in every seed of
+  ``reach_plane_drop``), and only the runs from random state vary them.

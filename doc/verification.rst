@@ -943,19 +943,19 @@ Test                    Stimulus and checks                                     
                         must every packet to device 2 accepted from 2,000
                         cycles into the stall on. ``+no_stall`` measures the
                         same windows with no stall.
-``reach_plane_drop``    the fabric element of one link (random,                 requirements, isolation;     passes (seeds 92 and
+``reach_plane_drop``    the fabric element of one link (random,                 requirements, isolation;     passes (seeds 91 to
                         ``+drop_link``) leaves device 2 out of its              pk_ftx document, section     93, both states,
-                        announcements and routes, and every link announces      3.3                          device 2 -0.04 to
-                        device 3. Device 1 sends 1,500-byte packets of class 0                               +0.38 %, device 3
-                        or 1 at random to four ports of device 3 at 100 Gb/s                                 -0.34 to -0.02 %), on
+                        announcements and routes, and every link announces      3.3                          device 2 -0.61 to
+                        device 3. Device 1 sends 1,500-byte packets of class 0                               +0.74 %, device 3
+                        or 1 at random to four ports of device 3 at 100 Gb/s                                 -0.48 to +0.12 %), on
                         (``+rate``), and after a window alone also 60 Gb/s                                   every link (seed 94)
                         (``+rate2``) to four ports of device 2 in the same                                   and with the drop
                         turn. In each phase the rates are measured at the                                    under load (seed 96);
-                        egress between packet ends over 40,000 cycles                                        fails at seed 91 from
-                        (``+window``) after 6,000 (``+settle``). Device 3 must                               random state and with
-                        stay within 1 % of its rate alone and device 2 within                                ``+both`` (seed 95,
-                        3 % of its offer. The window alone must carry 97 % of                                both states), known
-                        the offer, device 1's ingress must take every beat,                                  issues
+                        egress between packet ends over 40,000 cycles                                        fails with ``+both``
+                        (``+window``) after 6,000 (``+settle``). Device 3 must                               (seed 95, both states,
+                        stay within 1 % of its rate alone and device 2 within                                -25.2 to -37.6 %),
+                        3 % of its offer. The window alone must carry 97 % of                                known issue
+                        the offer, device 1's ingress must take every beat,
                         device 3 must be offered the same packet count within
                         one in both windows, and every packet to devices 2 and
                         3 must arrive. ``+both`` leaves device 3 out on the
@@ -964,12 +964,12 @@ Test                    Stimulus and checks                                     
                         arrive from 2,000 cycles (``+lead``) on, and
                         ``+drop_link=-1`` keeps both devices on every link.
 ``reach_retry_cost``    the fabric elements announce device 2 on one link only  requirements, isolation;     fails (seeds 81 to 83,
-                        (random, ``+reach_link``) and device 3 on all four.     pk_ing_sched document,       both states, -26.5 to
-                        Device 1 sends 64-byte packets (``+len``) at 100 Gb/s   section 1; pk_ftx document,  -33.3 %), known issue;
+                        (random, ``+reach_link``) and device 3 on all four.     pk_ing_sched document,       both states, -27.4 to
+                        Device 1 sends 64-byte packets (``+len``) at 100 Gb/s   section 1; pk_ftx document,  -32.8 %), known issue;
                         (``+rate``) to two classes (``+classes``) of 16 ports   section 3.3                  passes with device 2
                         (``+ports``) of device 3 in turn, 32 VOQs that hold a                                on every link at 40
-                        packet or two each when their credit comes. After a                                  Gb/s (seed 84, -0.46
-                        window alone the same paced turn also carries                                        and -0.61 %)
+                        packet or two each when their credit comes. After a                                  Gb/s (seed 84, -0.30
+                        window alone the same paced turn also carries                                        and -0.67 %)
                         1,500-byte packets (``+len2``) at 100.5 Gb/s
                         (``+rate2``) to all eight classes of the 16 ports of
                         device 2 (``+classes2``), 128 VOQs, and device 3's
