@@ -113,9 +113,9 @@ R3    After a link failure every lost cell costs a full    serious   cells are s
                                                                      waited the timeout
 R4    A reserved flow admitted just below its minimum      serious   each reserved flow sets aside its minimum plus 35     top-level ``rsv_jumbo``
       runs out of pages in mid-packet                                pages outside the shared pool
-R5    A device reachable over few links blocks the         serious   cells for devices that some links do not reach go     pk_link ``side_queue``
-      shared spray queue for all others                              to per-link side queues, which also drive those
-                                                                     devices' ready bits
+R5    A device reachable over few links blocks the         serious   cells for devices that some links do not reach go     pk_link ``side_queue``; the side queues alone did
+      shared spray queue for all others                              to per-link side queues, each with its own cell       not hold (row A13)
+                                                                     pool (row A13)
 R6    A second reset within the sync guard time is taken   serious   after reset a device holds off for twice the guard    ``make model`` (pk_sync); top-level
       for a late retry, and the peer keeps old state                 time before its first Sync request                    ``reset_core_twice``
 ====  ===================================================  ========  ====================================================  ===================================================
@@ -176,6 +176,22 @@ A12   A flow status or Setup of a peer's new session that  serious   session mar
       status walker sends ON again (65,536 cycles a                  looks up a message after a pulse, and holds a loss
       round) and loses its reserved flow                             pulse until the peer's queued messages have reached
                                                                      pk_egr_sched and the destination
+A13   A device that some links do not reach fills its      serious   pk_buf reserves each packet's cells in a pool of      top-level ``reach_partial_rate`` seeds 61 to 63
+      side queue with bursts already past the scheduler,             pk_ftx (group queue, side queue of one link, or       (device 3 within 0.4 %), ``reach_shared_link``,
+      and the head of pk_ftx's input then waits for it,              loopback queue) before it pops the packet; pk_ftx     ``reach_stall_link``, ``reach_plane_drop``
+      so the input stops for every device (device 3 loses            takes every cell in its cycle and returns a unit      seeds 91 to 94 and 96; pk_link ``pool_burst``,
+      36 to 39 % of its rate in ``reach_partial_rate``);             for each cell that leaves, and pk_seg returns what    ``pool_surplus``, ``pool_link_down``,
+      the same holds for the loopback, the shared store              a packet did not use. pk_ing_sched parks a lane       ``pool_move``, ``pool_plane``, ``pool_spread``,
+      and the mesh group queues                                      short of room on its pool's own list and issues       ``pool_skew``; pk_buf ``pool`` and ``turn``;
+                                                                     one lane a pool opening; a turn per pool keeps        pk_ing_sched ``shared``, ``closed``, ``device``,
+                                                                     large packets from starving behind small ones. A      ``open_unready`` and ``move``. Two partly reachable
+                                                                     partly reachable device moves between link pools      devices on common links still lose 26 to 37 %
+                                                                     only within a skew bound of 11 cells. Worked          (``reach_plane_drop`` seed 95, known issue)
+                                                                     through by a reviewer who did not write it, with
+                                                                     cases of bursts larger than a pool, links stalled,
+                                                                     lost and returning, peer reset and flush inside a
+                                                                     turn, and moves under skew; every fault found was
+                                                                     fixed but the one that the known issues list
 ====  ===================================================  ========  ====================================================  ===================================================
 
 The protocol models found further faults, which the control protocol document lists

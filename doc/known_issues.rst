@@ -31,29 +31,6 @@ Test                       Reason
 53                         2 rate changes by -5.0 % during device 3's reset from zero state (-6.6 %
                            from random state), and packets are lost to the loss timeout with no
                            fault injected (section 5, three devices).
-``reach_partial_rate``     With device 2 announced on one fabric link only and device 3 on all four,
-seeds 61 to 63             device 3's rate from device 1 falls from 99.8 to 100.2 Gb/s alone to 60.9
-                           to 64.2 Gb/s (-35.7 to -39.2 %) once device 1 also sends 100 Gb/s to
-                           device 2, although device 1's ingress takes every beat. Device 2 gets 36.3
-                           to 37.4 Gb/s of the 46.4 Gb/s that its link carries, and device 1 refuses
-                           157 to 171 packets to device 3 at admission. With device 2 announced on
-                           every link and 80 Gb/s to each device, device 3's rate changes by -0.11
-                           and +0.03 %. The side queues of pk_ftx (pk_ftx document, section 3.3)
-                           should keep device 3's rate. The cause has not been analysed. Figures from
-                           ``make -C dv/tb run-three``.
-``reach_stall_link``       With device 2 announced on two fabric links and device 3 on all four,
-seeds 72, 74 and 75        the fabric element of one of device 2's links returns no data credit for
-                           30,000 cycles. Device 3 keeps its rate from device 1 (-0.54 to +0.06 %),
-                           but device 1 goes on giving device 2's cells to the stalled link's side
-                           queue, so 1 to 19 packets that it accepts toward device 2 from 2,000
-                           cycles into the stall on are lost to the loss timeout (4 to 22 in all),
-                           and device 2 gets 14.5 to 18.8 Gb/s of the 20 offered over its other
-                           link, which has credit and spare rate. The placement of pk_ftx (pk_ftx
-                           document, section 3.1) takes any side queue of the device with room once
-                           none holds 8 cells or fewer, and the stalled link's queue does not drain,
-                           so a burst that lifts the other queue above 8 can add cells to it. This
-                           cause is read from the document and not traced. Without the stall (seed
-                           78) every packet arrives. Figures from ``make -C dv/tb run-three``.
 ``mesh_link_fail`` seeds   In the reduced mesh build device 2's own-port traffic stalls while one
 5 and 7                    link of the group is down. The stall comes from the egress device
                            check, which stays full (850 to 990 of 852 pages charged while the
@@ -69,23 +46,27 @@ seeds 72, 74 and 75        the fabric element of one of device 2's links returns
                            these 42 runs shows it, so that failure is in no run of the lists and
                            its cause is not found.
 ``reach_plane_drop`` seed  With devices 2 and 3 both left out by link 2 and offered 60 Gb/s each,
-95 (``+both``)             which their other three links carry (139.16 Gb/s), device 2 gets 44.31 and
-                           44.85 Gb/s (-26.1 and -25.2 %) and device 3 falls from 60.01 and 59.93
-                           Gb/s alone to 38.22 and 37.40 Gb/s (-36.3 and -37.6 %), from zero and
-                           random state. Device 1's ingress takes every beat, but admission refuses
-                           95 and 100 packets once device 2 is loaded (38 to device 2) and none
-                           before. With device 2 alone left out (seeds 91 to 93) both devices keep
-                           their rates. The cause has not been traced. Figures from ``make -C dv/tb
-                           run-three``.
-``reach_retry_cost``       With device 2 announced on one fabric link only and offered 1,500-byte
-seeds 81 to 83             packets at 100.5 Gb/s over 128 VOQs, device 3's rate of 64-byte packets
-                           over 32 VOQs falls from 100.74 to 100.84 Gb/s alone to 67.75 to 73.18 Gb/s
-                           (-27.4 to -32.8 %). Device 1's ingress takes every beat, but admission
-                           refuses 4,601 to 5,248 packets to device 3 once device 2 is loaded and
-                           none before. Device 2 gets 27.5 to 39.1 Gb/s of the 46.39 Gb/s that its
-                           link carries. With device 2 on every link at 40 Gb/s, device 3's rate
-                           changes by -0.30 and -0.67 %. The cause has not been traced. Figures from
+95 (``+both``)             which their other three links carry (139.16 Gb/s), both fall to between 38
+                           and 45 Gb/s, and device 1's admission refuses packets once device 2 is
+                           loaded and none before. Under load each burst of a partly reachable device
+                           reserves its whole link pool (56 cells, eight 1,500-byte packets), so the
+                           device is held after every move until its old link has drained to within
+                           11 cells of the new one, about 1,200 cycles, while the new link idles
+                           (pk_ftx document, section 3.3). One device alone gets its rate by moving
+                           (seeds 91 to 93), and two devices block each other's moves. Figures from
                            ``make -C dv/tb run-three``.
+``reach_retry_cost``       With device 2 announced on one fabric link only and offered 1,500-byte
+seeds 81 to 83             packets at 100.5 Gb/s over 128 VOQs of eight classes, device 3's rate of
+                           64-byte packets over 32 VOQs falls from 100.74 to 100.84 Gb/s alone to
+                           67.75 to 73.18 Gb/s (-27.4 to -32.8 %), because admission refuses its
+                           packets. Admission compares a VOQ's pages with the class threshold at
+                           the first beat, before the length is known, so each backlogged VOQ can
+                           end one packet (6 pages) over it, and device 2's VOQs hold 830 to 930
+                           of the 1,024 pages of the reduced profile whatever ``ALPHA`` is. The
+                           threshold then falls to 0 to 8 pages. Any destination that backlogs
+                           many VOQs does the same, and one blocked port (at most 8 VOQs) does not.
+                           With device 2 on every link at 40 Gb/s, device 3's rate changes by
+                           -0.30 and -0.67 %. Figures from ``make -C dv/tb run-three``.
 ``perf_tput`` seed 53      From zero state device 2's ``VOQ_CREDIT_IN`` ends one below the credits
 (``make perf``)            that the fabric model delivered to it (4,213 against 4,214), and this
                            end check fails before the rate miss that the entry names, so ``make
@@ -96,8 +77,12 @@ seeds 81 to 83             packets at 100.5 Gb/s over 128 VOQs, device 3's rate 
                            9,216: 400.1, mix: 401.0) with the ingress at 400 (section 2).
 ``perf_tput`` seed 42      129 and 146 bytes reach 217.8 and 236.6 Gb/s, below the host-bus limits
                            of 357.6 and 398.4 Gb/s.
-``perf_context``           One context carries 399.9 Gb/s at 1,500 bytes and 198.8 Gb/s at 64
-                           bytes.
+``perf_context``           Seed 43 carries one context through the loopback at 398.8 to 400.1 Gb/s
+                           with 1,500-byte packets and at 194.9 Gb/s with 64-byte packets, from
+                           both initial states (``make test``). The 64-byte rate is limited by the
+                           reorder parser, and pk_buf holds no burst of the run for pool room. From
+                           zero state the 1,500-byte line meets 400 Gb/s, so the run fails on the
+                           64-byte line.
 ``perf_reserved``          Two devices load the port to about 300 Gb/s through the loopback, so it
                            is not overloaded. The reserved flow of 80 Gb/s stays within 540 cycles
                            against 328 + 1,200.
@@ -121,10 +106,11 @@ pk_egr_sched ``fairness``  In each of seven consecutive windows of 30,000 cycles
 =================
 
 The following table lists the targets of the requirements and of the timing plan
-that are missed or not yet measured, with the best figure and the make target that
-measured it. The top-level figures come from ``make test-top`` (reduced profile,
-through each device's loopback, because four links carry only 199.7 Gb/s) and from
-``make perf`` (full profile, zero initial state).
+that are missed or not yet measured, with the best figure and the make target or
+command that measured it. The top-level figures come from ``make test-top``
+(reduced profile, through each device's loopback, because four links carry only
+199.7 Gb/s) and from ``make perf`` (full profile, zero initial state), unless a
+row names its command.
 
 ==========================================  ==================================================================
 Target                                      State
@@ -178,20 +164,22 @@ Isolation (under 1 %)                       met at 150 Gb/s per device with one 
                                             delivers about 377 Gb/s of the 400 offered.
 Single reorder context at 400 Gb/s          560 Gb/s (0.91 beats per cycle) in the pk_reo unit test
                                             (``make -C dv/unit/pk_reo``); at the top level
-                                            399.9 Gb/s at 1,500 bytes and 198.8 Gb/s at 64 bytes
-                                            (``perf_context``)
+                                            398.8 to 400.1 Gb/s at 1,500 bytes and 194.9 Gb/s at 64
+                                            bytes (``perf_context`` seed 43, ``make test``)
 Three-card mesh bandwidth (design review    not measured. Four links per peer carry 199.7 Gb/s against the
 B7)                                         216.7 Gb/s needed at 9,216 bytes.
 Unit cells, about 60,000 at the reduced     missed by pk_reo (81,656); every other unit is within it
 profile                                     (``make synth``, timing document section 4)
 200 ps slack after repair at both           missed at the reduced profile with the present constraints by
 profiles                                    pk_reo (+18.3, 21 levels from the link-table read into the
-                                            walker's delta), pk_voq (+78.1, 22 levels from the head pointer of
-                                            the credit-in idle queue into its count), pk_ftx (+146.9, 19 levels
-                                            from the configuration register to the TX data output),
+                                            walker's delta), pk_voq (+92.8, 14 levels from the forwarded
+                                            credit word into the balance sum), pk_ing_sched (+128.4, from the
+                                            parking search into the parked-lane link read),
                                             pk_egr_sched (+152.4, 19 levels from the accounting A4 forwarding
-                                            hit into the arrival table write data) and pk_egr_tx (+154.7, 17
-                                            levels on the queue occupancy level). Every unit meets 600 MHz at
+                                            hit into the arrival table write data), pk_egr_tx (+154.7, 17
+                                            levels on the queue occupancy level) and pk_buf (+188.3, 13 levels
+                                            from the balance of ``i_burst`` into the acceptance stages, under
+                                            the estimated port budget). Every unit meets 600 MHz at
                                             the reduced profile. At the full profile with the present
                                             constraints pk_egr_sched keeps +98.5 (12 levels from the
                                             reservation request input into the registered port rate) and
@@ -226,8 +214,8 @@ the reduced mesh build has one peer group only.
 ===================
 
 The following table lists the mutant rows that no test catches yet. Each is a
-deliberate test bug applied only to a copy, and each waits for a test. Rows 17 and 20
-left the table because the lines they changed are gone from the RTL.
+deliberate test bug applied only to a copy, and each waits for a test. Rows 12, 17 and
+20 left the table because the lines they changed are gone from the RTL.
 
 =====  =======================================================================================
 Row    Reason
@@ -235,9 +223,6 @@ Row    Reason
 14     Every link that is up counts as announcing. No test keeps a link up without
        announcements and checks that cells still spray over every link that reaches the
        destination.
-26     The segmenter keeps a peer's recent context writes across that peer's reset.
-       ``peer_reset_ctx`` did not catch it; a burst timed to the peer's Sync request is
-       the likely test.
 =====  =======================================================================================
 
 5 Weaknesses found in design and review
@@ -275,11 +260,38 @@ their own benches and that no test yet shows.
   resets the pair, which drops reorder contexts and releases reservations. With every
   peer lost at once, charges are written off within 5,000 cycles (reduced, 15 peers) or
   34,680 cycles (full, 127 peers).
-- pk_ftx: the input waits for every destination while pk_frx holds all 16 loopback
-  cells; the shared store fills if more than half the side queues reach their 32-cell
-  cap at once; a control cell waiting for a busy link holds the shared control input.
+- pk_ftx: a control cell waiting for a busy link holds the shared control input.
   The queue heads' link masks trail the reachability table by one cycle, so a cell can
   go to a link one cycle after that link stopped reaching its device.
+- Cell pools (pk_ftx document, section 3.3): a partly reachable device moves between
+  its link pools only while the cells ahead of its last one on the old link are at
+  most 11 more than those queued on the new one. That bounds the skew of its contexts
+  only while both links drain their side queues at the same rate. A link that
+  alternates with the group queue (52 cycles a cell) beside one that does not (26),
+  both holding 30 cells, lets the device's first new cell leave 780 cycles before its
+  last old one, above the 600 cycles that the fabric skew leaves of the loss timeout.
+  A link short of data credit for less than the 1,024 stall cycles is the likelier
+  source, and such a link also keeps its devices, while a stalled or dead one moves
+  them at once. Under load a burst fills its pool (56 cells) at any packet size, so
+  a device that moves leaves its new link idle while the old one drains to within 11
+  cells of it (``reach_plane_drop`` seed 95, section 1). A device that some live links stop reaching loses its cells in the
+  group queue (counted in ``no_route_discard`` and recovered by the loss timeout). A
+  device that leaves a link pool while that link still reaches it waits until the
+  cells ahead of its last one there have left, at most 56 cells of that link's time.
+  Cells queued on a link when it stalls wait there until it moves again, and are
+  normally lost to the loss timeout. While a device holds the turn of an open pool and
+  has no lane on that pool's list, pk_ing_sched walks the other devices' lanes of the
+  list and parks them again, which costs pick slots but no burst, for at most 512
+  cycles of the open pool. A lane that comes back through the best-effort FIFO while
+  its pool is open is issued ahead of the lanes still parked on the pool's list.
+  ``SPRAY_THRESHOLD`` has no effect.
+- ``reach_shared_link`` measures both devices over one window, but the link is still
+  served in runs of bursts, so a window edge can fall a few packets into a run of one
+  device. Replayed over window starts from 30,000 to 50,100 cycles, seed 71 from
+  zero state fails at 8.9 % of the starts on the design before the cell pools and
+  seed 72 from random state at 5.7 % with them, while the listed windows pass.
+- pk_ing_sched's assertion ``a_lanes_placed`` reads the lane count of its parking
+  submodule by a hierarchical name.
 - Outputs not taken straight from a flop: pk_egr_sched's control-message ready and
   credit valid are a flop ANDed with the core reset. The external handshakes are
   gated once in ``pk_fic``. pk_regs' interrupt output can stay high in the first cycle

@@ -98,9 +98,9 @@ sub-list's first. Any other element is linked behind the sub-list's tail. A
 sub-list head written by the dequeue engine is marked invalid when the next
 element had not been linked, and the engine then takes the sub-list's first.
 
-A link carries the next descriptor and its cost (length plus
-``pkt_overhead``, 15 bits), so the pop stage subtracts the cost of the head
-without waiting for the descriptor record.
+A link carries the next descriptor, its cost (length plus ``pkt_overhead``, 15
+bits) and its cell count R (section 5.3, 6 bits), so the pop stage subtracts the
+cost of the head and checks its room without waiting for the descriptor record.
 
 4.2 Enqueue pipeline
 --------------------
@@ -112,7 +112,8 @@ Stage    Action
 =======  =========================================================================
 0        handshake, descriptor allocation, read of list state and dequeue count
 1        cost computed from length and ``pkt_overhead``
-2        list state and dequeue count known, first or link decided
+2        list state and dequeue count known, first or link decided, R found
+         from the cost
 3        writes of list state, engine view, descriptor record, link, replica count
 =======  =========================================================================
 
@@ -136,11 +137,12 @@ continues from the live state instead, because the slot's copy lags the last
 pops by up to two cycles.
 
 The active burst pops element m when the list holds it, the remaining balance
-is positive (or the burst is a flush), and the packet queue has room. The
-balance is kept minus one, so the test is its sign bit, and each pop
-subtracts the packet's cost. The burst finishes in the cycle of a pop after
-which the balance is not positive or no further element is known, or in the
-cycle in which it cannot pop for those reasons. The report follows three
+is positive (or the burst is a flush), the packet queue has room, and its cell
+pool has room for the packet (section 5.3). The balance is kept minus one, so
+the test is its sign bit, and each pop subtracts the packet's cost. The burst
+finishes in the cycle of a pop after which the balance is not positive, no
+further element is known or its pool takes no more bursts, or in the cycle in
+which it cannot pop for those reasons. The report follows three
 cycles later, with ``empty`` set when the list held no further element.
 ``packets`` is 16 bits, so a burst's balance must stay below 65,535 minimum
 packet costs.
@@ -167,7 +169,95 @@ popped before the reset are read and freed as usual and are discarded by pk_seg,
 which keeps the same generations (pk_seg document, section 6). The last packet
 popped by a stopped burst carries no ``burst_end``.
 
-5.3 Pop pipeline
+5.3 Cell pools
+--------------
+
+Every packet popped toward a destination holds room for its cells in one of
+pk_ftx's queues, its pool (pk_ftx document, section 3.3), so pk_ftx takes every
+cell in the cycle it comes and no destination holds up the others. The engine
+keeps the room of every pool, reserves a packet's cells at its pop and gets them
+back from pk_ftx and pk_seg.
+
+A packet reserves R = ceil((cost + 8) / 236) cells, which covers its length, its
+8-byte packet header and at most one cell more than the packet fills, because the
+cost (length plus ``pkt_overhead``) is never below the length. R is at most
+``PKT_CELLS_MAX`` (41). A burst takes its pool from ``i_dev_pool`` when it is
+accepted. Its first packet is popped only while the pool is live
+(``i_pool_live``), is still its device's and has room for R, and no other device
+holds the pool's turn. Every pop needs room for its R. The room shrinks only at a
+pop, so a burst that stops short of room stops in the cycle after its last pop,
+and that packet, still in stage B, takes the burst end. A pop after the pool has
+stopped being live or its device's ends the burst at that packet. The room is kept
+for the active burst in a register that includes the pop of the cycle before, so
+the check has no lag, and returns are seen two cycles after pk_ftx releases a
+slot, which only makes it conservative. R is found from the cost at enqueue and
+kept in the link, so the pop compares it with the room for both candidate heads,
+next to the balance subtraction. The room, liveness and turn of the next burst are
+registered for the active and the waiting burst alike and picked by the load.
+Flush pops reserve nothing.
+
+Because a pop needs room only for its own packet, devices with small packets
+could keep a pool below the 40 units that a 9,216-byte packet needs at the reset
+``pkt_overhead`` for as long as they have traffic. A turn per pool prevents this.
+A burst that finds no room for its first packet makes its device the owner of the
+pool's turn, if the pool has no owner. While the turn is held, a burst of another
+device ends at once with no packet, so the pool's units come back until the
+owner's packet fits, and the owner's next burst starts. Bursts that started before
+the turn run on to their end.
+
+A turn ends on one of the events in the following table. An event of the first
+five rows is taken into a register and compared with the owner in the next cycle,
+so the turn ends at the second clock edge after the event, and a burst of another
+device that becomes active from then on can start.
+
+======================  ==========================================================
+Seen at                 Event
+======================  ==========================================================
+active burst            first packet popped by a burst of the owner, on any pool
+active burst            a burst of the owner ends with no packet for a reason other
+                        than room: list empty, balance not positive, stale
+                        generation, pool not live or no longer the device's
+``i_peer_reset_valid``  peer reset of the owner's device
+burst acceptance        flush of one of the owner's VOQs
+burst acceptance        burst of the owner for another pool
+placement check         owner no longer placed on the pool, or the pool not live
+age count               512 cycles in which the pool was open since the turn
+                        began, a last resort
+======================  ==========================================================
+
+The placement check visits one pool per cycle, so a turn whose owner has left
+its pool ends within 8 cycles of the change of ``i_dev_pool`` in the reduced
+build and within 16 in the full one. The age counts only the cycles in which the
+pool is open, because a link pool regains units only as its link sends cells, and
+40 units can take longer than 512 cycles. A refusal in the cycle in which a turn
+ends gives the turn to the refused device. A burst that becomes active in the
+cycle after a refusal was loaded before the turn was set, so it can still start
+and pop at its own balance while the room lasts, but only the owner's own start
+ends a turn.
+
+The following table gives the pool ports.
+
+=========================  ===  =================  ============================================
+Port                       Dir  Type               Function
+=========================  ===  =================  ============================================
+``i_dev_pool``             in   pool per device    pool of each device, from pk_ftx
+``i_pool_live``            in   per pool           the pool takes new bursts
+``i_pool_free``            in   2 bits per pool    cells released by pk_ftx
+``i_pool_ret_valid/ret``   in   ``pool_ret_t``     cells a packet did not use, from pk_seg
+``o_pool_open``            out  per pool           room for 41 cells, registered
+``o_pool_idle``            out  per pool           every cell back, registered
+``o_pool_room``            out  9 bits per pool    room of every pool, registered
+``o_pool_owner_valid``     out  per pool           the pool's turn is held, registered
+``o_pool_owner``           out  device per pool    owner of the pool's turn, registered
+=========================  ===  =================  ============================================
+
+The pool and R go with the packet through the reader to ``o_seg.pool`` on every
+beat and ``o_seg.cells`` with the packet's first beat. The placement, the liveness
+and the returns enter through one register each. A burst that its pool ends early
+reports as usual, with ``empty`` clear and the balance it has left, and pk_voq
+offers the VOQ again.
+
+5.4 Pop pipeline
 ----------------
 
 The following table gives the pop stages.
@@ -206,7 +296,7 @@ along a four-stage delay line. A page is freed two cycles after its last read
 is issued.
 
 The output queue writes each returned beat with its metadata into a 6-entry
-RAM of 1,073 bits and reads the beats back in order. A word read from the RAM
+RAM of 1,083 bits and reads the beats back in order. A word read from the RAM
 is taken in the next cycle into the output register that drives ``o_seg``,
 or into a spare register while the output register waits. The two registers
 cover the two-cycle loop from a RAM read to the pop that frees the next read.
@@ -231,11 +321,11 @@ Table                          Entries       Bits full     Bits reduced      Wri
 =============================  ============  ============  ================  ==================
 Page chain                     pages         14            10                write side, reader
 Descriptor record              descriptors   40            36                enqueue, pop
-Descriptor link                descriptors   29            25                enqueue, pop
-List state                     VOQs          101           81                enqueue, enqueue
-Engine view of list state      VOQs          73            61                enqueue, burst
+Descriptor link                descriptors   35            31                enqueue, pop
+List state                     VOQs          113           93                enqueue, enqueue
+Engine view of list state      VOQs          85            73                enqueue, burst
 Dequeue count, two copies      VOQs          15            11                pop, enqueue/burst
-Sub-list head, one per half    VOQs          30            26                pop, burst
+Sub-list head, one per half    VOQs          36            32                pop, burst
 Replica count                  pages         11            11                enqueue, reader
 Readers started                pages         11            11                reader, reader
 Descriptor free list (FIFO)    descriptors   14            10                pop, enqueue
@@ -334,22 +424,22 @@ Page memory free lists        4 x 256 x 8 /                pages of a bank      
                               4 x 4,096 x 12
 Page chain                    pages x 10 / 14              pages                             macros
 Descriptor record, link       descriptors x 36 / 40,       descriptors                       macros
-                              x 25 / 29
-List state, engine view       VOQs x 81 / 101, x 61 / 73   VOQs                              macros
+                              x 31 / 35
+List state, engine view       VOQs x 93 / 113, x 73 / 85   VOQs                              macros
 Dequeue counts, heads         VOQs x 11 / 15 (two),        VOQs                              macros
-                              x 26 / 30 (two)
+                              x 32 / 36 (two)
 Replica count, readers        pages x 11 (each)            pages                             macros
 started
 Descriptor free list          descriptors x 10 / 14        descriptors                       macros
-Burst slots                   4 x 176 / 4 x 203            accept to first pop (4 cycles),   flops
+Burst slots                   4 x 204 / 4 x 231            accept to first pop (4 cycles),   flops
                                                            every slot follows every view
                                                            write
-Packet queue                  16 x 66 / 16 x 70            pop to release (7 cycles), and    macros
+Packet queue                  16 x 76 / 16 x 80            pop to release (7 cycles), and    macros
                                                            a reader held by its credit
 Read metadata delay line      4 x 49                       read decision to data (4 cycles)  flops, 196 bits
-Output queue RAM              6 x 1,073                    eight credits less the two of     macros
+Output queue RAM              6 x 1,083                    eight credits less the two of     macros
                                                            the output stage
-Output stage                  2 x 1,073                    RAM read to pop (2 cycles)        flops
+Output stage                  2 x 1,083                    RAM read to pop (2 cycles)        flops
 Abort drain page list         36 x 10 / 36 x 14            pages of a maximum packet         flops, 360 bits
 Device generations            16 x 3 / 128 x 3             devices                           flops
 ============================  ===========================  ================================  ==============
@@ -415,7 +505,9 @@ and checks:
   takes no packet enqueued after a reset of its device, nor any packet when
   the device reset before the burst was accepted
 - ``o_page_rel`` pages on exactly the last replica of each chain
-- the return of every page and descriptor once all traffic has drained
+- the pool and the reserved cells of every packet, and that the packets taken
+  from the pools match the packets delivered
+- the return of every page, descriptor and pool unit once all traffic has drained
 
 The following table lists the tests.
 
@@ -439,6 +531,19 @@ Test              Stimulus
                   device wait behind a held output and a fifth is offered,
                   then random traffic over four devices with a reset in about
                   one cycle in 100
+``pool``          devices 0 and 1 share link pool 2, whose units come back
+                  slowly, and device 2 has the group pool, which must keep
+                  being served. Then pool 2 takes no burst for a while, and
+                  none of its packets may be popped
+``turn``          device 0 with 9,216-byte packets owns the turn of link pool
+                  2, which device 1's 1,500-byte packets keep short, and
+                  device 1 may not start. A flush of device 0's VOQ, its peer
+                  reset, a burst of it with zero balance, its placement on no
+                  pool, or a burst of it on another pool must let a burst of
+                  device 1 start within 24 cycles, or 24 plus the number of
+                  pools for the placement. Then pool 2 regains one unit in 25
+                  cycles from 7 free, and device 0 must keep its turn until
+                  its packet pops, past the 512-cycle limit
 ================  ============================================================
 
 The design's own assertions check page conservation (free pages plus pages
@@ -453,28 +558,40 @@ maps to macros in synthesis runs on the macro models.
 ==================  ================  =====  =============  ===================================
 Build               Test              Seed   Initial flops  Result
 ==================  ================  =====  =============  ===================================
-reduced             ``random``        1      zero           pass, 935 packets, 1,902 bursts
-reduced             ``random``        2      random         pass, 1,028 packets, 1,777 bursts
-reduced             ``race``          3      random         pass, 15,673 packets
-reduced             ``race``          4      zero           pass, 15,647 packets
+reduced             ``random``        1      zero           pass, 1,069 packets, 5,914 bursts
+reduced             ``random``        2      random         pass, 1,106 packets, 4,385 bursts
+reduced             ``race``          3      random         pass, 15,628 packets
+reduced             ``race``          4      zero           pass, 15,677 packets
 reduced             ``rate_one_voq``  5      random         pass, 256 packets in 256 cycles
 reduced             ``rate_bursts``   6      random         pass, 192 packets in 150 bursts,
                                                             no idle cycle
 reduced             ``reset``         7      random         pass
-full                ``random``        8      random         pass, 418 packets, 1,765 bursts
-full                ``race``          9      random         pass, 6,287 packets
+full                ``random``        8      random         pass, 425 packets, 4,816 bursts
+full                ``race``          9      random         pass, 6,245 packets
 full                ``rate_one_voq``  10     random         pass, 256 packets in 256 cycles
-reduced, macros     ``random``        11     random         pass, 719 packets, 2,105 bursts
-reduced, macros     ``race``          12     random         pass, 7,831 packets
+reduced, macros     ``random``        11     random         pass, 722 packets, 5,544 bursts
+reduced, macros     ``race``          12     random         pass, 7,884 packets
 reduced, macros     ``rate_one_voq``  13     random         pass, 256 packets in 256 cycles
 reduced, macros     ``rate_bursts``   14     random         pass, 192 packets in 140 bursts,
                                                             no idle cycle
-reduced             ``peer_reset``    15     random         pass, 962 packets, 3,348 bursts,
-                                                            224 peer resets
-reduced             ``peer_reset``    16     zero           pass, 1,025 packets, 2,898 bursts,
-                                                            181 peer resets
-full                ``peer_reset``    17     random         pass, 433 packets, 1,849 bursts,
-                                                            54 peer resets
+reduced             ``peer_reset``    15     random         pass, 998 packets, 8,990 bursts,
+                                                            178 peer resets
+reduced             ``peer_reset``    16     zero           pass, 993 packets, 7,903 bursts,
+                                                            189 peer resets
+full                ``peer_reset``    17     random         pass, 481 packets, 4,030 bursts,
+                                                            55 peer resets
+reduced             ``pool``          18     random         pass, 674 packets, 19,972 bursts,
+                                                            5,053 ended by their pool
+full                ``pool``          19     random         pass, 285 packets, 6,865 bursts,
+                                                            1,473 ended by their pool
+reduced, macros     ``pool``          20     zero           pass, 456 packets, 12,977 bursts,
+                                                            2,787 ended by their pool
+reduced             ``turn``          21     random         pass, device 1 starts 5 to 13
+                                                            cycles after the event, device 0
+                                                            keeps its turn 849 cycles
+full                ``turn``          22     zero           pass, device 1 starts 5 to 21
+                                                            cycles after the event, device 0
+                                                            keeps its turn 849 cycles
 ==================  ================  =====  =============  ===================================
 
 ``make`` in ``dv/unit/pk_page_mem`` runs the page memory alone at 256 and 1,024
@@ -499,22 +616,22 @@ on the write input, the full one taken on an intermediate version of it.
 ==================  ========  ======  ======  ================  ================  ======
 Profile             Cells     Flops   Macros  Slack (netlist)   Slack (repaired)  Levels
 ==================  ========  ======  ======  ================  ================  ======
-reduced             50,700    7,751   269     -324.1            +278.1            13
+reduced             60,055    8,664   277     -296.3            +188.3            14
 full                159,404   8,507   1,889   -7,629.9          +547.1            15
 reduced, previous   64,709    8,650   268     -333.4            +530.3            12
 full, previous      169,578   9,532   1,889   -10,249.4         +446.6            15
 ==================  ========  ======  ======  ================  ================  ======
 
-The reduced profile meets the cell target of about 60,000 and keeps 278.1 ps of
-slack after repair, above the 200 ps target. Taking the write skid out saved its
+The reduced profile is at the cell target of about 60,000 and keeps 188.3 ps of
+slack after repair, 11.7 ps short of the 200 ps target. Taking the write skid out saved its
 1,027 flops with their load and output selects, and the one-hot output select of
 the page memory took that select from about 9,100 cells to about 2,600. At the
 reduced profile the worst path after repair runs from the balance of ``i_burst``
-through its decrement into the first acceptance stage (``u_deq.bl1_info_r``, 13
-levels), under the estimated port budget. The worst paths between registers
-(from +377.0 ps) run from the list write of the enqueue pipeline
-(``u_enq.o_list_wr_voq``) into the active burst, the pop decision
-(``u_deq.a_op``) and the burst slots. Neither the generation compare of the
+through its decrement into the acceptance stages (shown as ``u_deq.bl1_checked``,
+13 levels), under the estimated port budget. The worst paths between registers
+(from +343.3 ps) run from the VOQ of stage C (shown as ``u_deq.o_pkt_voq``)
+through the pop decision into the burst slots, the room of the next burst
+(``u_deq.act_room_r``) and the active burst. Neither the generation compare of the
 acceptance stage nor the ready path from the read port through the allocator's
 bank choice into ``o_wr_ready`` is among the ten worst register groups. The
 negative netlist slack is the unbuffered fanout of the read key, the never-used

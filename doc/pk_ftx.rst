@@ -20,6 +20,13 @@ that reach the destination, are up, hold a data credit and have room in their
 transmit FIFO. A cell that has been given to a link never moves to another link,
 because the receivers rely on the order per link.
 
+Every queue belongs to a cell pool, and pk_buf reserves the cells of a packet in
+its destination's pool before it pops the packet (pk_buf document, section 5.3). A
+cell arrives tagged with its pool and always finds room in that pool's queue, so
+the input never waits for a destination. pk_ftx returns one unit to the pool for
+every cell that leaves its queue, chooses the pool of each device, and sets the
+device ready bits from the pools.
+
 2 Ports
 =======
 
@@ -29,13 +36,13 @@ The following table lists the ports.
 Port                       Dir  Type                        Use
 =========================  ===  ==========================  =========================================
 ``i_cfg``                  in   ``regs_cfg_t``              ``dev_id``, ``mesh_peer``, ``keepalive``,
-                                                            ``link_*_credits``, ``spray_threshold``,
-                                                            ``reach_age``
+                                                            ``link_*_credits``, ``reach_age``
 ``i_tbl_valid/req``        in   ``tbl_req_t``               ``TBL_REACH`` accesses, section 4
 ``o_tbl_rsp``              out  ``tbl_rsp_t``               answer one cycle after the request
 ``i_cell_valid/ready``     in   handshake                   one data cell per cycle from pk_seg
 ``i_cell``                 in   ``cell_t``                  CRC bytes zero, ``words`` equal to the
                                                             header's length byte
+``i_cell_pool``            in   pool                        the cell's pool, with ``i_cell``
 ``i_ctrl_valid/ready``     in   handshake                   one control cell per cycle from pk_ctl
 ``i_ctrl``                 in   ``ctrl_cell_t``             link chosen by pk_ctl, or ``LOOPBACK_LINK``
 ``o_tx_data/valid``        out  per link                    word toward the PCS
@@ -48,6 +55,12 @@ Port                       Dir  Type                        Use
 ``o_lb_valid/cell``        out  ``lb_cell_t``               loopback cell, taken in its cycle
 ``o_usable_links``         out  per device, per link        reachable and up, registered
 ``o_dev_ready``            out  per device                  device may start a burst, registered
+``o_dev_pool``             out  pool per device             the device's pool, section 3.3
+``o_pool_live``            out  per pool                    the pool takes new bursts
+``o_pool_free``            out  2 bits per pool             units returned in the cycle, section 3.6
+``i_pool_open``            in   per pool                    room for a largest packet, from pk_buf
+``i_pool_idle``            in   per pool                    every unit back, from pk_buf
+``i_pool_room``            in   9 bits per pool             units free, from pk_buf (a flop there)
 ``o_stats``                out  ``ftx_stats_t``             section 8, one cycle after the event
 =========================  ===  ==========================  =========================================
 
@@ -67,35 +80,33 @@ words.
 3.1 Input and classification
 ----------------------------
 
-``o_cell_ready`` is registered. It is set when a store slot, an entry of the
-two-entry classification FIFO and a loopback credit are all sure to be free in the
-next cycle, whatever the destination of the next cell. An accepted cell for another
-device is written into the store at the slot reserved for it, and its reference
-(slot, destination, length) enters the classification FIFO. A cell for the own
-device goes to the loopback register in the next cycle (section 3.5). A mesh cell for a
-device that is neither a peer nor the own device takes no slot and is discarded
-from the classification FIFO as having no route.
+``o_cell_ready`` is registered and set when an entry of the two-entry
+classification FIFO is sure to be free in the next cycle. Nothing else is checked,
+because the pools guarantee a store slot and a queue entry for every cell that
+arrives. A cell of the loopback pool is written into the loopback queue in the
+cycle it is taken (section 3.5). Any other cell is written into the store at the
+slot reserved for it, and its reference (slot, destination, length, pool) enters
+the classification FIFO. A mesh cell for a device that is neither a peer nor the
+own device takes no slot.
 
-The head of the classification FIFO is placed in a queue by its destination. The
-following table gives the queues.
+The head of the classification FIFO leaves in the cycle it arrives. A cell of group
+pool g goes to group queue g, a cell of the pool of link l to side queue l, and a
+mesh cell for no peer is discarded as having no route, ahead of every other discard
+(section 6). The following table gives the queues.
 
 =====================  ========================  =======  ===========================================
 Queue                  Number                    Cells    Holds references to cells for
 =====================  ========================  =======  ===========================================
-spray group queue      1 fabric, links/4 mesh    64       devices every live link reaches (fabric),
-                                                          the group's peer (mesh)
-side queue             one per link, fabric      32       devices that some live links do not reach
+spray group queue      1 fabric, links/4 mesh    pool     devices that every live link reaches
+                                                          (fabric), the group's peer (mesh)
+side queue             one per link, fabric      56       devices that some live links do not reach
+                                                          and that are placed on the link
+loopback queue         1                         64       the own device
 =====================  ========================  =======  ===========================================
 
-A link is live when it is up, has finished discarding after its last drop, and, in
-the fabric build, announces at least one device. In the fabric build a device whose
-reachable live links are all the live links, or none of them, goes to the spray
-group queue. Any other device goes to a side queue: the reference is placed at once
-on one of the device's links, chosen round-robin from the ones whose side queue
-holds at most 8 cells, or from all with room if none does. If no side queue of the
-device has room, the head waits and the input stops when the FIFO is full. In the
-mesh build group g holds the cells for ``cfg.mesh_peer[g]`` and spans links 4g to
-4g+3.
+A queue is as deep as its pool (section 3.6), so no push ever finds it full, which
+an assertion checks. In the mesh build group g holds the cells for
+``cfg.mesh_peer[g]`` and spans links 4g to 4g+3.
 
 3.2 Transfers and spraying
 --------------------------
@@ -130,23 +141,106 @@ transfer is writing into it. The last condition holds a link for ``words`` cycle
 after a start, at least four, which also covers the one cycle by which the credit
 and room terms are registered.
 
-3.3 Head-of-line blocking between devices
------------------------------------------
+3.3 Pools and placement
+-----------------------
 
-With one spray queue, a device that only a few links reach blocks every device
-behind it. In the fabric build, take device 5 reachable over link 3 only and
-devices 6, 7 and 8 over all twelve links, each offered 100 Gb/s. With a single queue
-a device-5 cell at the head waits for room on link 3 while eleven links are idle,
-the queue drains at no more than twice link 3's rate, and devices 6 to 8 fall to
-about 50 Gb/s each. A queue threshold cannot help, because it clears the ready bit
-of every device in the group.
+A pool is a number of store slots and queue entries that the devices placed on it
+share. The following table gives the pools. Pool numbers are fixed per build, and
+``POOL_NONE`` (15) is no pool.
 
-The side queues remove the case. Device 5's cells queue on link 3's side queue and
-never enter the group queue, whose head then always reaches every live link. Devices
-6 to 8 keep the group queue, which drains over twelve links, link 3 included at
-half its rate while both queues wait for it. Device 5 gets what link 3 can give
-it, and its ready bit is driven by its side queue alone (section 6), so pk_ing_sched
-parks device 5 without touching the others.
+=========  ===============================  =========================================
+Pool       Queue                            Devices
+=========  ===============================  =========================================
+0          loopback queue                   the own device
+1 + g      spray group queue g              fabric: every device that every live link
+                                            reaches; mesh: the peer of g
+2 + l      side queue of link l (fabric)    devices placed on link l
+=========  ===============================  =========================================
+
+A link is live when it is up, has finished discarding after its last drop, and, in
+the fabric build, announces at least one device. A fabric device that every live link
+reaches is placed on the group pool, and one that no link reaches on ``POOL_NONE``,
+so that its bursts end in pk_buf. A device that only some live links reach (partly
+reachable) is placed on the pool of one of its links. The search starts at link
+d mod LINKS for device d and takes the first link at or after it, wrapping around,
+that reaches the device, is not stalled, has an open pool and holds at most 8 cells
+in its side queue. Failing that it takes the first such link with an open pool, then
+the first that is not stalled, then the first that reaches the device. Devices placed
+in the same cycle, as when one fabric plane stops announcing many devices at once,
+thus spread over the links by their numbers. A partly reachable device keeps its link
+pool while the link reaches it and is not stalled, unless it moves as described
+below. In the mesh build a device takes the pool of the lowest group that peers with
+it. ``o_dev_pool`` gives the placement, registered.
+
+The occupancy of a link pool is its size less pk_buf's room (``i_pool_room``), so it
+counts the cells queued, the cells reserved and not yet arrived, and units on their
+way back. A device on link l moves to another of its links m when side queue m holds
+at least 8 cells fewer than pool l and link m has had a data credit within the last
+64 cycles, in two steps. It is first placed on ``POOL_NONE``, so that it is not ready
+and pk_buf ends its running burst at the next pop. The device's last pop on l shows
+in the room five cycles later. Eight cycles after the hold started, the occupancy of
+pool l is loaded into a countdown ``ahead[l]``, which every later pop of side queue l
+(a transfer start, a discard or a drain) lowers by one and an idle pool clears. Cells
+leave a side queue in order and cells popped later arrive later, so ``ahead[l]`` is
+at least the number of cells at or ahead of the device's last cell on l. The device
+moves to m once ``ahead[l]`` is at most the count of cells queued on m plus K, and
+goes back to l instead if side queue m no longer holds 8 cells fewer. A device that
+every live link now reaches leaves its link pool for the group pool the same way,
+once ``ahead[l]`` is 0, so that none of its group cells can overtake an old cell on
+link l. Pool l stays open to its other devices throughout. A group queue head whose
+device some live links no longer reach is discarded and counted in
+``no_route_discard``, because it would wait for those links with the cells of every
+other device behind it, and would in any case arrive behind the device's newer cells
+on them.
+
+K is 11 cells. A receiver waits ``LOSS_TIMEOUT`` (1,200 cycles at reset) for a
+missing cell of a context, the fabric may add 600 cycles of skew between links, and a
+full data cell takes 26 cycles of a link at a 65 % strobe, 52 while the side queue
+alternates with the group queue, so 600 / 52 gives 11. After a move the device's first
+new cell has at least the cells queued on m ahead of it, and its last old cell at
+most K more, so the later cell leaves at most K cell times before the earlier one as
+long as both links drain their side queues at the same rate.
+
+The following table gives the limits that keep moves apart.
+
+=========================  ==========================================================
+Limit                      Value
+=========================  ==========================================================
+candidates looked at       one device per cycle, found by a ``pk_find_next`` with one
+                           register and checked again from current state
+holds started              one per 8 cycles
+devices leaving a link     one hold per 64 cycles
+devices moved onto a link  one per 32 cycles, about the time until the mover's first
+                           pops show in the room
+=========================  ==========================================================
+
+A device offered more than one link carries thus moves between its pools while their
+queues stay within about K cells of each other, and all of its links stay busy as
+long as its bursts put at most about 2K cells into a pool. Larger bursts, such as
+9,216-byte packets of 41 cells, leave one link idle while the other drains to within K
+cells of it.
+
+Device 5 reachable over link 3 only and devices 6 to 8 over all twelve links, each
+offered 100 Gb/s, show the effect. Device 5's cells wait in side queue 3 and never
+enter the group queue. When side queue 3 is full, device 5's pool is out of room,
+pk_buf pops no further packet toward it and pk_ing_sched parks it. Devices 6 to 8
+keep the group pool and the input, link 3 included at half its rate while both
+queues wait for it.
+
+A link that has had no data credit for 1,024 cycles while up is stalled. A stalled
+link is left out of the placement, so a device placed on it moves to another of its
+links at once, and so does a device whose link goes down or stops reaching it. No
+hold is needed then, because the device's new cells take another link and cannot
+overtake the old ones. Transfers skip a link without credit anyway, so group cells
+never wait for it.
+
+``o_dev_ready[d]`` is set, one cycle after the state it reads, when d has a usable
+link (the own device always) and its pool takes bursts. It does not follow the room
+of the pool. pk_ing_sched parks a destination whose pool has no room for a largest
+packet on that pool and hands the pool's destinations back in turn as it opens
+(pk_ing_sched document, section 5), so the devices of one pool share it by that
+rotation and by pk_buf's turn, which lets a device with large packets start (pk_buf
+document, section 5.3). A blocked device can only delay the devices of its own pool.
 
 3.4 Control cells
 -----------------
@@ -164,19 +258,43 @@ outside the build is dropped.
 3.5 Loopback
 ------------
 
-Cells for the own device leave on ``o_lb`` in the cycle after they are taken, at
-up to one per cycle. The loopback has its own credits, ``FRX_DATA_CELLS`` (16) data
-and ``FRX_CTRL_CELLS`` (4) control cells, which are exactly pk_frx's loopback
-staging, so that staging is the loopback queue. A credit comes back with each
-``i_lb_*_return`` pulse. Because the input is ready only while a data credit is
-sure to be free, the input waits for every destination while all 16 loopback cells
-are held in pk_frx. A loopback control cell claims the output register one cycle
-ahead, and the input is held for that one cycle. Loopback cells carry no CRC. For
-a control cell only the four words of the cell are defined in ``o_lb_cell.data``,
-the rest carries whatever the data input holds, because pk_frx stages no more.
+Cells for the own device wait in the loopback queue, a RAM of 64 whole cells, which
+is the loopback pool. A cell is read from it when the queue holds one, a loopback
+data credit is free and no control cell claims the output register, and it leaves
+on ``o_lb`` two cycles after its read, at up to one per cycle. The loopback has its
+own credits, ``FRX_DATA_CELLS`` (16) data and ``FRX_CTRL_CELLS`` (4) control cells,
+which are exactly pk_frx's loopback staging. A credit is taken at the read and comes
+back with each ``i_lb_*_return`` pulse, and the read returns the cell's pool unit.
+When pk_frx holds all 16 loopback cells, only the loopback pool fills, and only the
+own device's bursts stop. A loopback control cell claims the output register one
+cycle ahead and goes before a data cell. Loopback cells carry no CRC. For a control
+cell only the four words of the cell are defined in ``o_lb_cell.data``, the rest
+carries whatever the queue's read word holds, because pk_frx stages no more.
 
 3.6 Storage
 -----------
+
+The following table gives the pool sizes of each build. A pool must start a
+largest packet, ``PKT_CELLS_MAX`` (41) cells of 236 payload bytes for 9,216 bytes,
+a packet header and an overhead of up to 255 bytes in its cost.
+
+================  ========  =================  =============  ===============
+Build             Loopback  Group pool         Link pool      Store slots
+================  ========  =================  =============  ===============
+fabric reduced    64        160                56 x 4         384
+fabric full       64        96                 56 x 12        768
+mesh reduced      64        128                none           128
+mesh full         64        128 x 3            none           384
+================  ========  =================  =============  ===============
+
+A link pool of 56 reopens for a new burst while at most 15 cells, about one link's
+16 data credits, are queued on its link, which covers the path from the ready bit
+to the first cell of the next burst (about 60 cycles) many times over. A group pool
+must keep every link busy. A cell holds its unit for about 60 to 80 cycles from the
+pop to the read of its last lane, which at 400 Gb/s is about 21 cells, and a burst
+starts only with 41 units of room, so 96 cover the full build. The reduced build
+gives the group the rest of three store rows. The store holds exactly the group and
+link pools, so a slot is always free for a cell that arrives.
 
 The following table gives every array of the unit, its depth in the reduced and
 full fabric builds and the loop that sets the depth.
@@ -184,12 +302,14 @@ full fabric builds and the loop that sets the depth.
 =====================  =============  ==========  =========  ==================================================
 Array                  Shape          Reduced     Full       Depth set by
 =====================  =============  ==========  =========  ==================================================
-cell store             16 lanes x     128         256        group queue (64) plus 16 per link for side
-(``pk_ram_1r1w``)      cells x 128                           queues, see below
-group queue            cells x ref    64 x 16     64 x 20    ``spray_threshold`` (32 at reset) plus 32 cells
-(``pk_fifo_ram``)                                            that arrive after the ready bit clears
-side queue             cells x ref    32 x 16     32 x 20    ready threshold 8 plus 24 cells that arrive
-(``pk_fifo_ram``)                                            after the ready bit clears
+cell store             16 lanes x     384         768        group and link pools
+(``pk_ram_1r1w``)      cells x 128
+group queue            cells x ref    160 x 16    96 x 20    group pool, the head register is spare
+(``pk_fifo_ram``)
+side queue             cells x ref    56 x 16     56 x 20    link pool
+(``pk_fifo_ram``)
+loopback queue         cells x 2,053  64          64         loopback pool
+(``pk_ram_1r1w``)
 transmit FIFO          words x 128    32          32         two cells, one on the wire and one arriving
 (``pk_ftx_txq``)                                             behind it
 transmit FIFO head,    words x 128    2           2          RAM read to head in two cycles, a popped slot
@@ -199,13 +319,16 @@ control buffer, flops  cells x 512    1           1          the cell on the wir
 control skid, flops    cells x 523    1           1          registered ready, a cell for a free buffer
                                                              passes it
 classification, flops  refs           2           2          registered ready
-loopback, flops        cell           1           1          output register, pk_frx staging is the queue
+loopback, flops        cell           1           1          output register
 transfer stages        17 x ref       17          17         one per lane, and one for the lane select
-queue head, flops      ref + links    1           1          per queue and classification FIFO, section 3.2,
-                                                             a side queue head keeps its own link's bit only
-free slot map          bits           128         256        one per store slot, read at once
+queue head, flops      ref + links    1           1          per queue, section 3.2, a side queue head keeps
+                                                             its own link's bit only
+free slot map          bits           384         768        one per store slot, read at once
 reachability table     devices x      16 x 4      128 x 12   one bit per device and link, read at once
                        links
+pool placement, flops  devices x 9    16          128        pool, link and hold bit per device, section 3.3
+move state, flops      links x        4           12         ``ahead``, the two timers and the pool compares
+                       (2 links + 17)                        per link, section 3.3
 =====================  =============  ==========  =========  ==================================================
 
 A reference (``ref``) is the slot, the destination and the length. Every queue on a
@@ -213,21 +336,15 @@ A reference (``ref``) is the slot, the destination and the length. Every queue o
 ones below the flop limit, through the wrappers' ``FORCE_MACROS`` parameter. The
 store lanes and the spray and side queues take their read word exactly two cycles
 after the read, so the RAM output register loads in every cycle without a hold
-enable (``HOLD_OUTPUT`` off). The transmit FIFO (pk_ftx_txq) has no RAM output
-register (``OUTPUT_REG`` off). Its macro word goes straight into one of two head
-registers in the cycle after the read, and a word that finds the RAM empty and a
-head register free is written there directly. A head register that the
-serializer pops counts as free in the same cycle, so the two registers give one
-word per cycle, and the RAM holds words only while both are taken. The cell store
-takes two ``fakeregfile_128x64`` per lane in the reduced build and four in the
-full build, each transmit FIFO three ``fakeregfile_32x46``, each group queue one
-``fakeregfile_64x64`` and each side queue one ``fakeregfile_32x46``.
-
-The 32 cells above the reset threshold of a group queue hold 7.5 KiB, and the 24
-cells above the threshold of a side queue 5.6 KiB. Each covers a burst of two
-credits, the flow-status cap, and the cells in the pipeline from pk_ing_sched to
-pk_ftx. A longer burst fills the queue and holds the input until the queue drains,
-which loses nothing.
+enable (``HOLD_OUTPUT`` off). The loopback queue and the transmit FIFO (pk_ftx_txq)
+have no RAM output register (``OUTPUT_REG`` off): the loopback word goes from the
+row select into the loopback register, and a transmit FIFO word into one of two
+head registers in the cycle after the read. A transmit FIFO word that finds the RAM
+empty and a head register free is written there directly, and a head register that
+the serializer pops counts as free in the same cycle, so the two registers give one
+word per cycle. The cell store takes six ``fakeregfile_128x64`` per lane in the
+reduced build and twelve in the full build, and the loopback queue 33
+``fakeregfile_64x64``.
 
 The transmit FIFO takes a new cell while it holds at most 16 words, that is while
 one cell is left to send. The next cell's first word arrives at most LINKS + 4
@@ -235,11 +352,10 @@ cycles later (the round-robin turn, the start register and the two-cycle lane re
 which is within the 16 cycles that a full cell takes on the wire even with a strobe
 in every cycle, so a link with cells and credits does not wait.
 
-The store holds every queued cell of the group queues and the side queues. It is
-smaller than the sum of the queues, because a side queue holds more than its ready
-threshold of 8 only while its device's ready bit is clear and a burst is landing.
-When more than half of the side queues are at their cap at once, the store fills
-before the group queue does, and the input waits until a slot is released.
+Units go back to pk_buf on ``o_pool_free``, a register of the units each pool got
+back in the cycle before: one when a transfer reads its last lane, one for a
+discarded or drained cell, and one when a cell leaves the loopback queue. A pool
+gets at most two in a cycle, a transfer end and one discard or drain.
 
 4 Reachability table
 ====================
@@ -336,26 +452,21 @@ queue. Every cell is counted once in ``link_down_discard[l]``, a data cell at it
 last word, so a cell that was partly sent counts as well. The link stays out of
 service until every transfer given to it has arrived and been discarded, its queues
 are empty and the link is up, and all its counts and the serializer restart then.
+The link's pool takes no new burst from one cycle after ``i_link_up`` falls, and
+the devices placed on it move to other pools. Cells reserved on it before that
+still arrive, wait in its side queue and are discarded there, and every discarded
+cell returns its unit, so the pool is whole again once the side queue is empty.
 
-A group queue head cell whose device no live link of the group reaches is
-discarded and counted in ``no_route_discard``, so that it cannot block the queue.
-A side queue head cell whose device its link no longer reaches is discarded in the
-same way. One discard is counted per cycle: group heads first, then side heads,
-then a mesh cell with no peer at the head of the classification FIFO. A discarded
-cell's slot is released at once.
+A group queue head cell whose device no live link of the group reaches, or in the
+fabric build only some of them do, is discarded and counted in
+``no_route_discard``, so that it cannot block the queue. A side queue head cell
+whose device its link no longer reaches is discarded in the same way. One discard is
+counted per cycle: a mesh cell with no peer at the head of the classification FIFO
+first, so that the input never waits, then group heads, then side heads. A
+discarded cell's slot and pool unit are released at once.
 
 ``o_usable_links[d]`` is the set of live links that reach device d. ``o_dev_ready[d]``
-is set as the following table gives, one cycle after the state it reads.
-
-=====================================  =====================================================
-Device                                 Ready when
-=====================================  =====================================================
-own device                             loopback cells in pk_frx staging are at most 8
-no usable link                         never
-fabric, reached by every live link     group queue holds at most ``cfg.spray_threshold``
-fabric, reached by some live links     one of its links' side queues holds at most 8
-mesh peer                              its group queue holds at most ``cfg.spray_threshold``
-=====================================  =====================================================
+follows section 3.3. ``cfg.spray_threshold`` is no longer used.
 
 7 Requests on one resource
 ==========================
@@ -389,8 +500,9 @@ The following table gives the figures of ``make synth UNIT=pk_ftx PROFILE=reduce
 and ``PROFILE=full``. Slack is the worst setup slack at the slow corner, as
 synthesized and after the repair step of the target. Levels count the logic cells
 of the worst repaired path, buffers and inverters left out. The full row was
-measured before the transmit FIFO with two head registers of section 3.6 and has
-not been measured since.
+measured before the transmit FIFO with two head registers of section 3.6. Both
+rows were measured before the cell pools of section 3.3, which add the loopback
+queue, the larger store and the placement, and have not been measured since.
 
 =========  ==========  =======  ======  ===========  ==========  ======
 Profile    Cells       Flops    Macros  Slack        Slack       Levels
@@ -418,13 +530,47 @@ register (section 3.6), where a FIFO of the library would hold five words.
 
 The link unit testbench (dv/unit/pk_link) connects two pk_ftx and pk_frx pairs
 through a wire model with random strobes and a delay of 1 to 20 cycles per link,
-and checks every frame's CRC with zlib. The ``side_queue`` test sets up the case of
-section 3.3 in the reduced build: device 2 on all four links and device 5 on link 3
-only, both offered more than the links carry. In the recorded run device 2 received
-829 full cells against 674 cells of room on links 0 to 2, and device 5 received
-118, so device 2 kept all its own links and part of link 3. The same test reads and
+and checks every frame's CRC with zlib. It keeps the pools as pk_buf does: it takes
+a packet's cells from the pool that ``o_dev_pool`` names before it hands the packet
+to pk_seg, takes the returns of pk_ftx and pk_seg, and checks at the end of every
+test that each pool has all its units back. The ``side_queue`` test sets up the
+case of section 3.3 in the reduced build: device 2 on all four links and device 5
+on link 3 only, both offered more than the links carry. The same test reads and
 pins a ``TBL_REACH`` column. The ``no_route`` test removes a device from every link
 with its cells queued, checks that they are discarded and counted while the cells
-behind them keep moving, and then lets a silent link age out. ``make -C
-dv/unit/pk_link macros`` runs four of the tests with every RAM wrapper on the macro
-models, and ``make -C dv/unit/pk_link mesh`` runs the reduced mesh build.
+behind them keep moving, and then lets a silent link age out.
+
+The following table gives the pool tests.
+
+==================  ===============================================================
+Test                Checks
+==================  ===============================================================
+``pool_burst``      device 5 (link 3 only) offered far more than its pool beside
+                    device 2 (every link), whatever the ready bits say: the input
+                    takes every cell in its cycle, device 5's pool runs out, and
+                    device 2 keeps 85 % of the room on links 0 to 2
+``pool_surplus``    random bursts through pk_seg: units reserved equal cells
+                    packed plus units returned by pk_seg
+``pool_link_down``  link 3 drops with device 5's cells queued and 40 more reserved
+                    and handed over afterwards: all are discarded and counted, every
+                    unit comes back, and the input never waits
+``pool_move``       device 5 fills the pool of link 3 and then becomes reachable
+                    over every link: it waits on ``POOL_NONE`` until its cells on
+                    link 3 have left, and no cell of a context arrives on a link
+                    behind a later one (the test fails with the wait removed)
+``pool_plane``      devices 3 to 14 are reached over every link until link 1 stops
+                    announcing them in one update: in the cycle they leave the group
+                    pool they are on at least three links with at most 6 on one,
+                    and links 0, 2 and 3 each carry at least 15 % of their cells
+``pool_spread``     device 5, reached over links 2 and 3 only, offered a cell in
+                    every cycle: it gets at least 85 % of the room on both links,
+                    and no cell of its contexts leaves more than 600 cycles after a
+                    later one
+``pool_skew``       devices 5 and 6 fill the pool of link 2, then link 3 reaches
+                    device 5 as well: device 5 moves to link 3, and no cell of its
+                    contexts leaves more than 600 cycles after a later one (the test
+                    fails with the check against K removed)
+==================  ===============================================================
+
+``make -C dv/unit/pk_link macros`` runs five of the tests with every RAM wrapper on
+the macro models, and ``make -C dv/unit/pk_link mesh`` runs the reduced mesh build.

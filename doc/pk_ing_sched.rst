@@ -19,7 +19,12 @@ burst running, from either lane.
 
 A destination whose device is not ready (``i_dev_ready`` from pk_ftx and
 ``i_peer_synced`` from pk_ctl) is parked on its device and returns when the
-device is ready again, so a blocked device holds up no other destination.
+device is ready again, so a blocked device holds up no other destination. A
+destination whose device is ready but whose cell pool has no room for a largest
+packet (``i_pool_open`` from pk_buf, the pool from ``i_dev_pool``), or whose pool's
+turn in pk_buf another device holds, is parked on the pool. The pool's destinations return in the order in which they were parked
+once the pool opens, so the devices of one pool share it by destination ports,
+and a full pool draws no requests.
 
 The scheduler issues one burst request per cycle while destinations are
 queued and pk_voq takes the requests.
@@ -36,11 +41,24 @@ Port                           Dir    Type                   Function
 ``i_elig``                     in     ``elig_evt_t``         VOQ, device, eligible, reserved, burst done
 ``o_burst_req_valid/i_ready``  out    handshake              burst requests to pk_voq
 ``o_burst_req``                out    ``burst_req_t``        VOQ of the burst
-``i_dev_ready``                in     one bit per device     device has a usable link and queue room
+``i_dev_ready``                in     one bit per device     device has a usable link and a live pool
 ``i_peer_synced``              in     one bit per device     device synchronized
-``o_stats``                    out    ``ing_sched_stats_t``  burst started, destination parked, a cycle
-                                                             after the decision
+``i_dev_pool``                 in     4 bits per device      cell pool of the device, from pk_ftx
+``i_pool_open``                in     one bit per pool       pool has room for 41 cells, from pk_buf
+``i_pool_owner_valid``         in     one bit per pool       a device holds the pool's turn, from pk_buf
+``i_pool_owner``               in     7 bits per pool        device that holds the turn
+``o_stats``                    out    ``ing_sched_stats_t``  burst started, destination parked on a
+                                                             device or a pool, a cycle after the
+                                                             decision
 =============================  =====  =====================  ===========================================
+
+Every input enters through a register. The ready bit, the pool and whether the
+pool is open to the device then pass one more register together per device, so
+the pick decision reads all three from the same cycle. A pool is open to a device
+when ``i_pool_open`` is set and no other device holds pk_buf's turn on it (pk_buf
+document, section 5.3), because pk_buf refuses the bursts of the others until the
+owner starts. A device whose pool code has no pool (``POOL_NONE``) counts as not
+ready.
 
 Every output comes straight from a flop. The request queue (``pk_fifo``) holds its
 oldest entry in its own register, so ``o_burst_req_valid`` and ``o_burst_req`` are
@@ -64,16 +82,20 @@ State                          Entries         Content                          
 Destination bitmaps, 2 copies  VOQ ports       8 classes per lane, device              RAM
 Class pointers                 VOQ ports       3 bits per lane                         RAM
 Lane FIFOs, one per lane       VOQ ports       destination                             RAM FIFO
-Parked-lane links              2 x VOQ ports   next parked lane of the same device     RAM
+Parked-lane links              2 x VOQ ports   next parked lane of the same list       RAM
 Busy, queued per lane          VOQ ports       1 bit each                              flops
-Device lists                   devices         head, tail, non-empty                   flops
+Parking lists                  devices + 14    head, tail, non-empty                   flops
+Device state, 2 stages         devices         ready, pool, pool open                  flops
+Pool state                     14              open, turn, left by a device, pace,     flops
+                                               first lane since closed
 Request queue                  4               VOQ                                     flops
 =============================  ==============  ======================================  ==========
 
 The event pipeline writes both bitmap copies, reads one and applies the event
 in a read-modify-write of four stages. The pick pipeline reads the other copy
 and the pointers. A destination lane is in at most one FIFO or device list at
-a time, so each FIFO holds at most the VOQ port count.
+a time, so each FIFO holds at most the VOQ port count. The same holds for the
+lists, so one link RAM serves the device and the pool lists.
 
 The busy and queued bits stay in flops, because the event and the pick pipeline
 both change them in one cycle, which a one-write RAM cannot take. Each change is
@@ -107,14 +129,15 @@ Stage    Action
          then best-effort FIFO; reads of bitmaps and pointers
 1        wait for the reads
 2        decision: drop, park, or request the next class after the pointer
-3        write of the class pointer
+3        write of the class pointer, a parked lane joins its list
 =======  ===================================================================
 
 Stage 2 drops the lane when its destination has a burst running or the lane
-has no eligible class, parks it when its device is not ready, and otherwise
-pushes the request and marks the destination busy. A request waits in a queue
-of four, and a pick starts only when it holds a slot there, so the pipeline
-never stalls. From an event on an idle destination to its request takes seven
+has no eligible class. It parks the lane on its device's list when the device
+is not ready, and on its pool's list when the device is ready and the pool is
+not open to it. Otherwise it pushes the request and marks the destination busy. A
+request waits in a queue of four, and a pick starts only when it holds a slot
+there, so the pipeline never stalls. From an event on an idle destination to its request takes seven
 cycles when the FIFOs are empty.
 
 The push into a lane FIFO is registered at stage 3, a cycle after the lane is
@@ -125,24 +148,88 @@ but not yet in its FIFO cannot be picked, which only delays it by one cycle.
 5 Parking
 =========
 
-Each device keeps a linked list of its parked destination lanes, with head
-and tail in flops and the links in a RAM. A search over the devices that are
-ready and have parked lanes, pipelined by one register, picks the next device
-round-robin. A walker detaches that device's whole list and offers its lanes
-to the pick stage one every two cycles, ahead of the best-effort FIFO and
-behind the reserved FIFO. A lane whose device has become not ready again is
-parked anew.
+A parked lane waits on one of the linked lists, list d for device d while the
+device is not ready and list ``DEVICES`` + p for the lanes of ready devices whose
+pool p is not open to them. Heads, tails and non-empty bits are flops and the links a
+RAM. A search over the lists that can be walked picks the next one round-robin.
+It is pipelined by one register, and its result is registered once more. The
+lists that can be walked are:
 
-A lane parked on device d is therefore offered again within two cycles per
-lane parked on the ready devices walked before it, plus four cycles, once d
-is ready and the reserved FIFO is empty. No step searches a RAM or loops over
-the destinations.
+- a device list when its device is ready
+- a pool list when its pool is open and its pace has run out, or when a device
+  has left the pool since the list was last walked
+
+A walker detaches the whole list and offers its lanes to the pick stage, one
+every two cycles, ahead of the best-effort FIFO and behind the reserved FIFO.
+Each lane is decided again at stage 2, so it issues, or parks on the list that
+now applies to it.
+
+A pool opens with room for one largest packet, which one burst can take. A
+request reaches pk_buf's pop about 10 cycles after its decision, and the fall of
+``i_pool_open`` reaches the walker 3 cycles after that, so lanes offered every
+two cycles would all be issued before the close is seen. Until a lane of the
+pool's list has been issued since the pool opened, a walk of the list therefore
+hands out only its first lane. Once that lane is issued, the list waits
+``POOL_PACE`` (16) cycles, its pace, before it can be walked again, and a later
+walk hands out lanes until the pool closes. A lane that parks again lets the
+next walk follow at once.
+
+A walk of a pool list stops after its one lane, or when the pool closes. The
+walker then offers no further lane, and the lanes not yet offered go back to the
+head of the pool's list, ahead of the lanes parked since. If a park is in flight
+at that moment, picks wait for it (at most three cycles), because both write the
+links. The lanes of one pool are therefore offered in the order in which they
+were parked, and the devices sharing the pool get bursts in turn over their
+parked destinations. Two kinds of lane can lose their place: a lane taken by the
+walker in the cycle before the close, which reaches stage 2 after it, and a lane
+whose burst pk_buf refuses, which comes back through the best-effort FIFO. Both
+join the tail. A lane that is not parked and finds its pool open is issued from
+the best-effort FIFO as usual, even while lanes of the pool wait on its list.
+
+A device can leave a pool while its lanes wait on it, for instance when its link
+stalls with the pool full. The pool's list is then walked once to its end, open
+or not, so that those lanes reach their device's new pool. The lanes of devices
+still on the pool park on it again in the same order. Such a walk takes two cycles
+per lane of the list, and no other list is walked meanwhile.
+
+The following table gives the reaction times with the reserved FIFO empty.
+Cycle 0 is the first cycle in which the input has its new value.
+
+===========================  ==========================================================
+Input                        Effect
+===========================  ==========================================================
+``i_pool_open`` rises        the first lane of the pool's list has its request valid in
+                             cycle 7, the second one in cycle 29 if the pool is still
+                             open, the following ones every two cycles
+``i_dev_ready`` rises        the first lane of the device's list has its request valid
+                             in cycle 8, the following ones every two cycles
+``i_pool_open`` falls        no decision from cycle 2 on issues toward the pool, so at
+                             most two picked lanes issue after the fall, besides the
+                             requests already queued
+``i_dev_pool`` changes       the walk of the old pool's list starts in cycle 4, and its
+                             first lane has its request valid in cycle 8
+===========================  ==========================================================
+
+While a pool stays closed, its lanes wait on its list, and no request toward it is
+issued and no lane parked. A lane parked on a device list is offered to the pick
+stage again within two cycles per lane of the lists walked before it, plus five
+cycles, once its device is ready and the reserved FIFO is empty. On a pool list,
+the pace adds 16 cycles after the first lane issued in each opening. No step
+searches a RAM or loops over the destinations.
+
+A lane of another device that was issued before the turn reached the decision is
+refused by pk_buf and comes back through the best-effort FIFO, where it finds the
+pool closed to it and parks. The pool's list is still walked while the pool is
+open, so while the owner has no lane on it (its peer not synchronized, for
+instance), the lanes of the other devices are offered and park again, two cycles
+a lane, until the turn ends. That takes pick slots from the best-effort FIFO but
+issues no request.
 
 6 Requests That Meet
 ====================
 
 The following table gives the outcome where an event and a pick meet on one
-destination.
+destination, or where the device state changes under a pick or a walk.
 
 ===========================================  =========================================================
 Case                                         Outcome
@@ -155,10 +242,14 @@ Event clears the class stage 2 requests      The request goes out. pk_voq answer
                                              with a burst of no packets if the VOQ is not eligible.
 Event on a parked lane                       The lane stays parked, and is dropped when picked if it
                                              has no eligible class by then.
-Park and walk start on one device            The walk waits, and the lane joins the device's list.
-Device goes not ready under a decision       The ready bits are registered once, so a request can name
-                                             a device that went not ready two cycles before the
-                                             decision, and it may then wait in the request queue.
+Park and walk start on one list              The walk waits, and the lane joins the list.
+Device goes not ready or pool closes under   The device state reaches the decision through two
+a decision                                   registers, so a decision issues for the state of two
+                                             cycles before, and the request may then wait in the
+                                             request queue.
+Pool closes during a walk of its list        The walk stops, and its lanes not yet offered go back to
+                                             the head of the list.
+Device leaves a pool with parked lanes       The pool's list is walked once to its end, open or not.
 ===========================================  =========================================================
 
 7 Synthesis
@@ -166,35 +257,78 @@ Device goes not ready under a decision       The ready bits are registered once,
 
 The following table gives the figures of ``make synth UNIT=pk_ing_sched
 PROFILE=reduced`` and ``PROFILE=full`` at 600 MHz, slow corner, without wire delay.
-The reduced figures were measured before the table clear and the per-port update
-decodes of section 3 went in, and have not been measured since.
 
 ==========================  ==============  ==============
 Figure                      Reduced         Full
 ==========================  ==============  ==============
-Cells                       52,112          46,359
+Cells                       56,007          72,071
 Macros                      0               56 ``fakeregfile_128x64``
-Flops                       8,540           6,866
-Setup slack, netlist        +466.3 ps       -120.4 ps
-Setup slack, repaired       +342.0 ps       +335.0 ps
+Flops                       9,087           8,742
+Setup slack, netlist        +334.0 ps       -232.7 ps
+Setup slack, repaired       +160.8 ps       +154.0 ps
 Failing endpoints           0               0
 ==========================  ==============  ==============
 
-The full profile has fewer cells than the reduced one, because every table of
-1,024 ports is on macros while the 128-port tables of the reduced profile are in
-flops. Its synthesis took 35 minutes on a loaded machine, of which technology
-mapping took 378 seconds of processor time. An earlier run of the design before
-the changes of section 3 was stopped in technology mapping after 29 minutes.
-
-The worst full-profile path runs from the stage 2 pick register through the
-device's tail pointer to the write address of the parked-lane links (9 levels and
-21 buffers after repair). No path reported after repair has more than 16 levels.
-The request FIFO now holds its oldest entry in a register, so every output port
-comes straight from a flop. Neither profile has been synthesized since that change.
+Every table of 1,024 ports is on macros in the full profile, while the 128-port
+tables of the reduced profile are in flops. In both profiles the worst path after
+repair runs from the registered search result through the list's head pointer to
+the read of the parked-lane links (15 levels and 17 buffers in the full profile).
 
 8 Verification
 ==============
 
-pk_ing_sched has no unit testbench in the repository and is covered by the
-top-level tests. It passes Verilator lint and slang in both profiles and
-reads cleanly in yosys.
+The unit testbench is in ``dv/unit/pk_ing_sched``. ``make`` there builds it
+under Verilator with assertions on, in the reduced and the full profile and in
+the reduced profile with the RAM wrappers on the macro models, and runs each test
+from zero and from random initial flop values. A stand-in for pk_voq and pk_buf
+reports eligibility and takes every request. Ten cycles after a request it pops
+one packet if the device is ready and its pool open. For a pool that follows a
+room it pops packets of 7 cells while the room holds one, three at most, and
+keeps pk_buf's turn: the first device refused for room is the only one that may
+start until it pops, and the turn is driven on ``i_pool_owner``. It reports the burst 6 to 30 cycles later. A refused burst
+is reported 25 cycles after its request with the VOQ still eligible. The
+testbench checks that:
+
+- every request is valid three cycles after a cycle in which its device was
+  ready and its pool open to it, which covers the two input registers and the
+  decision, or under request backpressure, after some such cycle since the
+  fourth request before it
+- a destination has at most one burst, and no request names a VOQ without packets
+- a destination with an eligible class, no burst and a device able to start is
+  requested within 4 x VOQ ports + 600 cycles
+
+The following table lists the tests.
+
+================  ==============================================================
+Test              Stimulus and check
+================  ==============================================================
+``shared``        devices 2 and 3 on pool 5 with one and four destination ports:
+                  no request while the pool is closed, and the five lanes in the
+                  order they were parked once it opens. Then a room of 56 cells,
+                  one back every 8 cycles, open from 41: device 3 gets 76 to 84 %
+                  of the packets and every port 16 to 24 %, the room is used, at
+                  most 5 % of the bursts are refused, and lanes park at most 10 %
+                  more often than they are requested
+``closed``        devices 2 and 4 on pools 5 and 6, four ports each, bursts of
+                  device 2 refused while pool 5 is closed for 20,000 cycles: at
+                  most two requests toward it, none and no park after 100 cycles,
+                  device 4's request rate within 10 %, every lane back once the
+                  pool opens
+``device``        a device not ready on an open pool, then ready, and later not
+                  ready, then ready with its pool closed, then the pool opened:
+                  no request while either holds it back, lanes in parked order
+``open_unready``  lanes parked on a closed pool, the device not ready, the pool
+                  opened: no request; device ready: lanes in parked order
+``move``          lanes parked on a closed pool, the device placed on an open
+                  pool: lanes in parked order
+``random``        twelve devices with 1 to 12 ports on five pools, random
+                  packets, reserved classes, ready bits, placement (with
+                  ``POOL_NONE``), pools opened and closed, faster in every other
+                  round, turns held by random devices, and request
+                  backpressure, in rounds of 2,000 cycles of
+                  changes and 3,000 cycles with every device ready and every pool
+                  open; every packet is sent by the end
+================  ==============================================================
+
+The unit passes Verilator lint and slang in both profiles and reads cleanly in
+yosys.

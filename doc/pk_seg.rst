@@ -16,7 +16,7 @@ Beats of a packet that was dequeued toward a device before the device's last
 peer reset are discarded and never reach a cell (section 6).
 
 A cell is closed when its payload is full, or when the burst ends and the beat that
-follows it is not the first beat of a burst of the same context. "Follows at once"
+follows it is not the first beat of a burst of the same context and cell pool. "Follows at once"
 means that this beat is already in the input register when the burst's last beat is
 packed. A bubble after a burst end therefore closes the cell. A cell that is not
 full is padded with zeros to a 16-byte boundary and to at least 4 words, so a
@@ -62,6 +62,8 @@ Port                       Dir  Type                     Use
                                                         on every beat
 ``o_cell_valid/ready``     out  handshake                one whole cell per cycle to pk_ftx
 ``o_cell``                 out  ``cell_t``               cell, word 0 at bits [127:0]
+``o_cell_pool``            out  pool                     pool of the cell, with ``o_cell``
+``o_pool_ret_valid/ret``   out  ``pool_ret_t``           pool cells a packet did not use, to pk_buf
 ``i_tx_epoch``             in   per device, 2 bits       epoch stamped on cells to each device
 ``i_peer_reset_valid``     in   pulse                    restart the contexts of one device
 ``i_peer_reset_dev``       in   device id                device of the restart
@@ -193,10 +195,29 @@ guard time apart even when this device answers repeated full syncs whose acks
 are lost (control protocol, section 3.5), so eight of them take about seven guard
 times (57,344 cycles at the reset ``SYNC_GUARD``). pk_buf pops nothing for a reset
 device after the pulse, and the packets it has popped drain at the output rate.
-The windows approach that length only when pk_ftx holds pk_seg that long, which a
-link that stays up but returns no buffers would do.
+pk_ftx takes every cell in its cycle, so the windows stay short.
 
-7 Synthesis
+7 Cell pools
+============
+
+pk_buf reserves R cells in a pool of pk_ftx for every packet it pops (pk_buf
+document, section 5.3), and the beats carry the pool and, with the first beat, R.
+A cell is tagged with the pool of the beat that closes it (``o_cell_pool``), and
+because a cell stays open across a burst end only for a burst of the same context
+and pool, its bytes all belong to one pool. The unit returns the cells that a
+packet does not use on ``o_pool_ret``, one return per cycle from a register.
+
+A count of held units belongs to the open byte stream. A packet's first beat adds
+R to it, whether the beat is packed or dropped, and every cell emitted takes one
+from it. At a packet's last beat, packed or dropped, every held unit but the one of
+a cell left open goes back, and when an open cell is emptied at a peer reset its
+unit goes back too. A packet that starts at fill f adds at most ceil((L + 8) / 236)
+cells when f is zero, and at most one more when f is not, which the unit held for
+the open cell, so the count never goes below the cells still to come. After a
+packet's last beat it is 0 or 1. Assertions check both, and that a packet and an
+open cell keep one pool.
+
+8 Synthesis
 ===========
 
 The following table gives the figures of ``make synth UNIT=pk_seg PROFILE=reduced``
@@ -221,7 +242,7 @@ estimated port budget. A path of the same kind as at the reduced profile follows
 there, from the P1 beat's device into the write data of the state RAM (+328.4 ps,
 12 levels).
 
-8 Verification
+9 Verification
 ==============
 
 The link unit testbench (dv/unit/pk_link) drives random bursts of 1 to 9,216 byte
@@ -240,13 +261,20 @@ and for two devices in consecutive cycles. Its model keeps one byte stream per
 device and generation, checks each cell against the stream of the session its
 epoch names, and at the end requires every byte of each current session to have
 been sent and ``pkt_discarded`` to sum to the packets of older sessions that never
-left whole. The ``open_cell`` test sends bursts of small packets so that the open
-cell holds whole packets at the reset. ``make`` there runs both tests from zero and
-from random initial flops. The following table gives the results.
+left whole. Each burst carries its device's pool and the cells reserved for each
+packet as pk_buf computes them, with the packet overhead at zero in half the
+packets, and a device moves to another pool in one burst of four. Every byte of a
+cell must come from a burst of that cell's pool, and per pool the cells sent plus
+the units returned must never exceed the units reserved and must equal them at the
+end. The ``open_cell`` test sends bursts of small packets so that the open cell
+holds whole packets at the reset, and half of its bursts to the first device follow
+each other directly, so that an open cell meets a change of pool. ``make`` there
+runs both tests from zero and from random initial flops. The following table gives
+the results.
 
 =============  =============  =======  ================================================
 Test           Initial flops  Resets   Result
 =============  =============  =======  ================================================
-``discard``    zero, random   429      pass, 6,110 packets discarded, 348 sessions
-``open_cell``  zero, random   200      pass, 2,388 packets discarded, 201 sessions
+``discard``    zero, random   425      pass, 5,810 packets discarded, 331 sessions
+``open_cell``  zero, random   200      pass, 3,346 packets discarded, 201 sessions
 =============  =============  =======  ================================================

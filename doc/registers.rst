@@ -41,7 +41,7 @@ Offset   Name                       Bits      Reset        Function
 0x0018   ``STATUS_INTERVAL``        [15:0]    64           cycles between flow-status walker steps
 0x001C   ``KEEPALIVE``              [15:0]    256          cycles between credit frames on a quiet link
 0x0020   ``LINK_CREDITS``           [15:0]    0x0410       [7:0] data, [15:8] control cell credits
-0x0024   ``SPRAY_THRESHOLD``        [7:0]     32           spray queue cells that clear device ready
+0x0024   ``SPRAY_THRESHOLD``        [7:0]     32           read and written, no effect
 0x0028   ``REACH_AGE``              [15:0]    4096         cycles before a silent link ages out
 0x002C   ``LOSS_TIMEOUT``           [15:0]    1200         reorder loss timeout in cycles
 0x0030   ``LOSS_TICK``              [15:0]    200          reorder age tick in cycles

@@ -890,9 +890,9 @@ Test                    Stimulus and checks                                     
                         at least 97 % of the offered rate, and every packet
                         between 1 and 2 accepted from the window before on
                         must be delivered.
-``reach_partial_rate``  the fabric elements of every link but one (random,      requirements, isolation;     fails (seeds 61 to 63,
-                        ``+reach_link``) leave device 2 out of their            pk_ftx document, section     both states, -35.7 to
-                        announcements and have no route to it, and announce     3.3                          -39.2 %), known issue;
+``reach_partial_rate``  the fabric elements of every link but one (random,      requirements, isolation;     passes (seeds 61 to
+                        ``+reach_link``) leave device 2 out of their            pk_ftx document, section     63, both states,
+                        announcements and have no route to it, and announce     3.3                          -0.44 to +0.23 %);
                         device 3 on all four. Device 1 sends 1,500-byte                                      passes with device 2
                         packets of class 0 or 1 at random to four ports of                                   on every link at 80
                         device 3 at 100 Gb/s (``+rate``), and after a window                                 Gb/s (seed 64, -0.11
@@ -926,14 +926,14 @@ Test                    Stimulus and checks                                     
                         in every 5,000 cycles (``+slice``). With
                         ``+reach_link=-1`` both are on every link and must get
                         97 % of their offers.
-``reach_stall_link``    the fabric elements announce device 2 on two links      requirements, isolation;     fails (seeds 72, 74
+``reach_stall_link``    the fabric elements announce device 2 on two links      requirements, isolation;     passes (seeds 72, 74
                         (random, ``+reach_link``, ``+other_link``) and device   pk_ftx document, sections    and 75, both states,
-                        3 on all four. Device 1 sends 1,500-byte packets of     3.1 and 3.2                  1 to 19 packets to
-                        class 0 or 1 at 100 Gb/s to four ports of device 3                                   device 2 lost), known
-                        (``+rate``) and at 20 Gb/s to four ports of device 2                                 issue; passes without
-                        (``+rate2``). After a window of 30,000 cycles the                                    the stall (seed 78)
-                        fabric element of one of device 2's links frees no
-                        data buffer for 30,000 cycles (``+stall``), so device
+                        3 on all four. Device 1 sends 1,500-byte packets of     3.1 and 3.2                  device 3 +0.01 to
+                        class 0 or 1 at 100 Gb/s to four ports of device 3                                   +0.29 %, device 2
+                        (``+rate``) and at 20 Gb/s to four ports of device 2                                 19.42 to 19.98 of 20
+                        (``+rate2``). After a window of 30,000 cycles the                                    Gb/s); passes
+                        fabric element of one of device 2's links frees no                                   without the stall
+                        data buffer for 30,000 cycles (``+stall``), so device                                (seed 78)
                         1 has no data credit on it, and a second window runs
                         from 2,000 cycles into the stall (``+lead``) to its
                         end. Device 3's rate must change by less than 1 %,

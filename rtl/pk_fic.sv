@@ -151,6 +151,19 @@ module pk_fic
   reach_upd_t                   reach;
   logic [DEVICES-1:0][LINKS-1:0] usable_links;
   logic [DEVICES-1:0]           dev_ready;
+
+  // Cell pools
+  logic [DEVICES-1:0][POOL_W-1:0] dev_pool;
+  logic [MAX_POOLS-1:0]           pool_live;
+  logic [MAX_POOLS-1:0][1:0]      pool_free;
+  logic [MAX_POOLS-1:0]           pool_open;
+  logic [MAX_POOLS-1:0]           pool_idle;
+  logic [MAX_POOLS-1:0][POOL_ROOM_W-1:0] pool_room;
+  logic [MAX_POOLS-1:0]           pool_owner_valid;
+  logic [MAX_POOLS-1:0][DEV_W-1:0] pool_owner;
+  logic                           pool_ret_valid;
+  pool_ret_t                      pool_ret;
+  logic [POOL_W-1:0]              seg_cell_pool;
   logic                         rx_cell_valid;
   logic                         rx_cell_ready;
   rx_cell_t                     rx_cell;
@@ -312,6 +325,16 @@ module pk_fic
     .o_seg               (seg_beat),
     .i_peer_reset_valid  (peer_reset_valid),
     .i_peer_reset_dev    (peer_reset_dev),
+    .i_dev_pool          (dev_pool),
+    .i_pool_live         (pool_live),
+    .i_pool_free         (pool_free),
+    .i_pool_ret_valid    (pool_ret_valid),
+    .i_pool_ret          (pool_ret),
+    .o_pool_open         (pool_open),
+    .o_pool_idle         (pool_idle),
+    .o_pool_room         (pool_room),
+    .o_pool_owner_valid  (pool_owner_valid),
+    .o_pool_owner        (pool_owner),
     .o_stats             (buf_stats)
   );
 
@@ -367,6 +390,10 @@ module pk_fic
     .o_burst_req         (burst_req),
     .i_dev_ready         (dev_ready),
     .i_peer_synced       (peer_synced),
+    .i_dev_pool          (dev_pool),
+    .i_pool_open         (pool_open),
+    .i_pool_owner_valid  (pool_owner_valid),
+    .i_pool_owner        (pool_owner),
     .o_stats             (ing_sched_stats)
   );
 
@@ -382,6 +409,9 @@ module pk_fic
     .o_cell_valid        (seg_cell_valid),
     .i_cell_ready        (seg_cell_ready),
     .o_cell              (seg_cell),
+    .o_cell_pool         (seg_cell_pool),
+    .o_pool_ret_valid    (pool_ret_valid),
+    .o_pool_ret          (pool_ret),
     .i_tx_epoch          (tx_epoch),
     .i_peer_reset_valid  (peer_reset_valid),
     .i_peer_reset_dev    (peer_reset_dev),
@@ -404,6 +434,7 @@ module pk_fic
     .i_cell_valid        (seg_cell_valid),
     .o_cell_ready        (seg_cell_ready),
     .i_cell              (seg_cell),
+    .i_cell_pool         (seg_cell_pool),
     .i_ctrl_valid        (ctrl_tx_valid),
     .o_ctrl_ready        (ctrl_tx_ready),
     .i_ctrl              (ctrl_tx),
@@ -420,6 +451,12 @@ module pk_fic
     .o_lb_cell           (lb_cell),
     .o_usable_links      (usable_links),
     .o_dev_ready         (dev_ready),
+    .o_pool_free         (pool_free),
+    .i_pool_open         (pool_open),
+    .i_pool_idle         (pool_idle),
+    .i_pool_room         (pool_room),
+    .o_dev_pool          (dev_pool),
+    .o_pool_live         (pool_live),
     .o_stats             (ftx_stats)
   );
 

@@ -46,6 +46,18 @@ module pk_buf
   input logic             i_peer_reset_valid,
   input logic [DEV_W-1:0] i_peer_reset_dev,
 
+  // Cell pools of pk_ftx, and the units that pk_seg did not use
+  input  logic      [BUILD.devices-1:0][     POOL_W-1:0] i_dev_pool,
+  input  logic      [    MAX_POOLS-1:0]                  i_pool_live,
+  input  logic      [    MAX_POOLS-1:0][            1:0] i_pool_free,
+  input  logic                                           i_pool_ret_valid,
+  input  pool_ret_t                                      i_pool_ret,
+  output logic      [    MAX_POOLS-1:0]                  o_pool_open,
+  output logic      [    MAX_POOLS-1:0]                  o_pool_idle,
+  output logic      [    MAX_POOLS-1:0][POOL_ROOM_W-1:0] o_pool_room,
+  output logic      [    MAX_POOLS-1:0]                  o_pool_owner_valid,
+  output logic      [    MAX_POOLS-1:0][      DEV_W-1:0] o_pool_owner,
+
   output buf_stats_t o_stats
 );
 
@@ -64,7 +76,7 @@ module pk_buf
   localparam int unsigned BANK_W      = $clog2(BANKS);
   localparam int unsigned COUNT_W     = DESC_ADDR_W + 1;
   localparam int unsigned COST_W      = LEN_W + 1;
-  localparam int unsigned LIST_LINK_W = DESC_ADDR_W + COST_W;
+  localparam int unsigned LIST_LINK_W = DESC_ADDR_W + COST_W + PKT_CELLS_W;
   localparam int unsigned HEAD_W      = LIST_LINK_W + 1;
   localparam int unsigned ENQ_VIEW_W  = COUNT_W + 2 * LIST_LINK_W;
   localparam int unsigned LIST_W      = COUNT_W + 2 * DESC_ADDR_W + 2 * LIST_LINK_W;
@@ -180,6 +192,8 @@ module pk_buf
   logic [      DEV_W-1:0]             pkt_dst_dev;
   logic [     PORT_W-1:0]             pkt_dst_port;
   logic [  VOQ_GEN_W-1:0]             pkt_gen;
+  logic [     POOL_W-1:0]             pkt_pool;
+  logic [PKT_CELLS_W-1:0]             pkt_cells;
   logic                               pkt_release;
 
   // Reference counts
@@ -425,9 +439,21 @@ module pk_buf
     .o_pkt_dst_dev      (pkt_dst_dev),
     .o_pkt_dst_port     (pkt_dst_port),
     .o_pkt_gen          (pkt_gen),
+    .o_pkt_pool         (pkt_pool),
+    .o_pkt_cells        (pkt_cells),
     .i_pkt_release      (pkt_release),
     .i_peer_reset_valid (i_peer_reset_valid),
-    .i_peer_reset_dev   (i_peer_reset_dev)
+    .i_peer_reset_dev   (i_peer_reset_dev),
+    .i_dev_pool         (i_dev_pool),
+    .i_pool_live        (i_pool_live),
+    .i_pool_free        (i_pool_free),
+    .i_pool_ret_valid   (i_pool_ret_valid),
+    .i_pool_ret         (i_pool_ret),
+    .o_pool_open        (o_pool_open),
+    .o_pool_idle        (o_pool_idle),
+    .o_pool_room        (o_pool_room),
+    .o_pool_owner_valid (o_pool_owner_valid),
+    .o_pool_owner       (o_pool_owner)
   );
 
   pk_ram_1r1w #(
@@ -490,6 +516,8 @@ module pk_buf
     .i_pkt_dst_dev           (pkt_dst_dev),
     .i_pkt_dst_port          (pkt_dst_port),
     .i_pkt_gen               (pkt_gen),
+    .i_pkt_pool              (pkt_pool),
+    .i_pkt_cells             (pkt_cells),
     .o_pkt_release           (pkt_release),
     .o_refs_rd_en            (refs_rd_en),
     .o_refs_rd_page          (refs_rd_page),

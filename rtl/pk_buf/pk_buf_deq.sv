@@ -16,7 +16,7 @@ module pk_buf_deq
   localparam int unsigned PAGE_ADDR_W = $clog2(PAGES),
   localparam int unsigned COUNT_W     = DESC_ADDR_W + 1,
   localparam int unsigned COST_W      = LEN_W + 1,
-  localparam int unsigned LIST_LINK_W = DESC_ADDR_W + COST_W,
+  localparam int unsigned LIST_LINK_W = DESC_ADDR_W + COST_W + PKT_CELLS_W,
   localparam int unsigned HEAD_W      = LIST_LINK_W + 1,
   localparam int unsigned ENQ_VIEW_W  = COUNT_W + 2 * LIST_LINK_W,
   localparam int unsigned RECORD_W    = PAGE_ADDR_W + LEN_W + PORT_W + PKT_PAGES_W + 1
@@ -72,7 +72,21 @@ module pk_buf_deq
   output logic [   DEV_W-1:0] o_pkt_dst_dev,
   output logic [  PORT_W-1:0] o_pkt_dst_port,
   output logic [VOQ_GEN_W-1:0] o_pkt_gen,
+  output logic [   POOL_W-1:0] o_pkt_pool,
+  output logic [PKT_CELLS_W-1:0] o_pkt_cells,
   input  logic                i_pkt_release,
+
+  // Cell pools of pk_ftx
+  input  logic      [  DEVICES-1:0][     POOL_W-1:0] i_dev_pool,
+  input  logic      [MAX_POOLS-1:0]                  i_pool_live,
+  input  logic      [MAX_POOLS-1:0][            1:0] i_pool_free,
+  input  logic                                       i_pool_ret_valid,
+  input  pool_ret_t                                  i_pool_ret,
+  output logic      [MAX_POOLS-1:0]                  o_pool_open,
+  output logic      [MAX_POOLS-1:0]                  o_pool_idle,
+  output logic      [MAX_POOLS-1:0][POOL_ROOM_W-1:0] o_pool_room,
+  output logic      [MAX_POOLS-1:0]                  o_pool_owner_valid,
+  output logic      [MAX_POOLS-1:0][      DEV_W-1:0] o_pool_owner,
 
   // Peer resets
   input logic             i_peer_reset_valid,
@@ -94,6 +108,7 @@ module pk_buf_deq
   typedef struct packed {
     logic [DESC_ADDR_W-1:0] desc;
     logic [COST_W-1:0]      cost;
+    logic [PKT_CELLS_W-1:0] cells;
   } link_t;
 
   // Head of a sub-list after its last pop. Valid is clear when the next
@@ -132,6 +147,7 @@ module pk_buf_deq
     logic [PORT_W-1:0]     dst_port;
     logic [VOQ_GEN_W-1:0]  gen;
     logic                  stale;     // destination reset since the burst started
+    logic [POOL_W-1:0]     pool;
   } info_t;
 
   // Every write to view state in one cycle
@@ -173,6 +189,8 @@ module pk_buf_deq
     logic [DEV_W-1:0]      dst_dev;
     logic [PORT_W-1:0]     dst_port;
     logic [VOQ_GEN_W-1:0]  gen;
+    logic [POOL_W-1:0]     pool;
+    logic [PKT_CELLS_W-1:0] cells;
   } op_t;
 
   // ---------------------------------------------------------------------------
@@ -314,6 +332,47 @@ module pk_buf_deq
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Cell pools
+  // ---------------------------------------------------------------------------
+
+  // A packet is popped only while its pool in pk_ftx has room for all the
+  // cells it can make, and the room is taken at the pop. The placement, the
+  // pool state and the returns enter through one register each.
+  localparam int unsigned POOL_CODES = 2 ** POOL_W;
+  localparam int unsigned POOLS      = cell_pools(BUILD);
+
+  logic [    DEVICES-1:0][     POOL_W-1:0] dev_pool_r;
+  logic [ POOL_CODES-1:0]                  live_r;
+  logic [  MAX_POOLS-1:0][            1:0] free_r;
+  logic                                    ret_valid_r;
+  pool_ret_t                               ret_r;
+  logic [ POOL_CODES-1:0][POOL_ROOM_W-1:0] room_r;
+  logic [ POOL_CODES-1:0][POOL_ROOM_W-1:0] room_nxt;
+  logic [POOL_ROOM_W-1:0]                  act_room_r;
+  logic                                    act_ok_r;
+  logic                                    act_turn_r;
+  logic                                    act_first_r;
+  logic [  MAX_POOLS-1:0]                  open_r;
+  logic [  MAX_POOLS-1:0]                  idle_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      live_r      <= '0;
+      free_r      <= '0;
+      ret_valid_r <= 1'b0;
+    end else begin
+      live_r      <= POOL_CODES'(i_pool_live);
+      free_r      <= i_pool_free;
+      ret_valid_r <= i_pool_ret_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    dev_pool_r <= i_dev_pool;
+    ret_r      <= i_pool_ret;
+  end
+
+  // ---------------------------------------------------------------------------
   // Burst accept and view fetch
   // ---------------------------------------------------------------------------
 
@@ -342,6 +401,7 @@ module pk_buf_deq
     accept_info.dst_dev = i_burst.dst_dev;
     accept_info.dst_port = i_burst.dst_port;
     accept_info.gen = i_burst.gen;
+    accept_info.pool = dev_pool_r[i_burst.dst_dev[DEV_AW-1:0]];
     accept_info.stale = 1'b0;
 
     stored_view.deq = i_view_deq_rd_data;
@@ -480,6 +540,17 @@ module pk_buf_deq
   view_t                     view_upd;
   info_t                     info_upd;
   link_t                     held_link;
+  logic [PKT_CELLS_W-1:0]    cells_ret;
+  logic [PKT_CELLS_W-1:0]    cells_held;
+  logic [PKT_CELLS_W-1:0]    head_cells;
+  logic                      room_ok;
+  logic                      fits_ret;
+  logic                      fits_held;
+  logic                      keep;
+  logic                      ended_short;
+  logic                      short_tail;
+  logic                      first_short;
+  logic                      take;
 
   always_comb begin
     for (int head = 0; head < 2; head++) begin
@@ -498,7 +569,28 @@ module pk_buf_deq
     bal_after      = ret_hit[sub] ? bal_after_ret : bal_after_held;
 
     balance_ok     = !act_info_r.stale && (act_info_r.flush || !act_info_r.bal_m1[BAL_W]);
-    pop            = active_r && exists && balance_ok && (pq_slots_r != '0);
+
+    // A burst starts only while its pool takes bursts, is still its
+    // device's and has room for the first packet, and no other device holds
+    // the pool's turn. Each pop needs room for its own packet, compared for
+    // both candidate heads like the balance. The room shrinks only at a pop,
+    // so a burst that stops short of room does so in the cycle after its
+    // last pop, and that packet, still in stage B, takes the burst end. A
+    // pool that stops taking bursts ends a running one at its next pop.
+    cells_ret      = c_next.cells;
+    cells_held     = held_link.cells;
+    head_cells     = ret_hit[sub] ? cells_ret : cells_held;
+    fits_ret       = POOL_ROOM_W'(cells_ret) <= act_room_r;
+    fits_held      = POOL_ROOM_W'(cells_held) <= act_room_r;
+    keep           = act_info_r.flush || act_ok_r;
+    room_ok        = act_info_r.flush || ((!act_first_r || (act_ok_r && act_turn_r))
+                                          && (ret_hit[sub] ? fits_ret : fits_held));
+
+    pop            = active_r && exists && balance_ok && room_ok && (pq_slots_r != '0);
+    take           = pop && !act_info_r.flush;
+    short_tail     = !pop && active_r && exists && balance_ok && !room_ok && !act_first_r;
+    first_short    = !pop && active_r && exists && balance_ok && !act_info_r.flush && act_first_r && act_ok_r
+                     && act_turn_r && !room_ok;
 
     list_hit       = i_list_wr_valid && (i_list_wr_voq == act_info_r.voq);
     enq_next       = list_hit ? list_event.count : act_view_r.enq;
@@ -506,9 +598,11 @@ module pk_buf_deq
     more           = (enq_next != deq_next);
 
     if (pop) begin
-      finish = !(more && (act_info_r.flush || !bal_after[BAL_W]));
+      finish = !(more && (act_info_r.flush || !bal_after[BAL_W]) && keep);
+      ended_short  = more && !act_info_r.flush && !bal_after[BAL_W] && !keep;
     end else begin
-      finish = active_r && !(exists && balance_ok);
+      finish = active_r && !(exists && balance_ok && room_ok);
+      ended_short  = active_r && exists && balance_ok && !room_ok;
     end
 
     view_upd = act_view_r;
@@ -546,6 +640,196 @@ module pk_buf_deq
     end
   end
 
+  // Room of every pool after this cycle's returns, then after its pop. The
+  // room, liveness and turn of the next active burst are selected from flops
+  // for the active and the waiting burst alike, and the pop and the load
+  // come last, because both arrive late from the pop decision.
+  logic [ POOL_CODES-1:0][POOL_ROOM_W-1:0] room_base;
+  logic [POOL_ROOM_W-1:0]                  act_base;
+  logic [POOL_ROOM_W-1:0]                  slot_base;
+  logic                                    same_pool;
+  logic [POOL_ROOM_W-1:0]                  room_stay;
+  logic [POOL_ROOM_W-1:0]                  room_load;
+  logic                                    ok_stay;
+  logic                                    ok_load;
+
+  always_comb begin
+    for (int unsigned p = 0; p < POOL_CODES; p++) begin
+      room_base[p] = room_r[p];
+      if (p < MAX_POOLS) begin
+        room_base[p] = room_base[p] + POOL_ROOM_W'(free_r[p]);
+      end
+      if (ret_valid_r && ret_r.pool == POOL_W'(p)) begin
+        room_base[p] = room_base[p] + POOL_ROOM_W'(ret_r.cells);
+      end
+      room_nxt[p] = room_base[p];
+      if (take && act_info_r.pool == POOL_W'(p)) begin
+        room_nxt[p] = room_base[p] - POOL_ROOM_W'(head_cells);
+      end
+    end
+
+    act_base = room_base[act_info_r.pool];
+    slot_base = room_base[slot_info_r[0].pool];
+    same_pool = slot_info_r[0].pool == act_info_r.pool;
+    room_stay = take ? act_base - POOL_ROOM_W'(head_cells) : act_base;
+    room_load = (take && same_pool) ? slot_base - POOL_ROOM_W'(head_cells) : slot_base;
+    ok_stay   = live_r[act_info_r.pool]
+                && dev_pool_r[act_info_r.dst_dev[DEV_AW-1:0]] == act_info_r.pool;
+    ok_load   = live_r[slot_info_r[0].pool]
+                && dev_pool_r[slot_info_r[0].dst_dev[DEV_AW-1:0]] == slot_info_r[0].pool;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int unsigned p = 0; p < POOL_CODES; p++) begin
+        room_r[p] <= POOL_ROOM_W'(pool_cells(BUILD, p));
+      end
+      act_room_r  <= '0;
+      act_ok_r    <= 1'b0;
+      act_first_r <= 1'b1;
+      open_r      <= '0;
+      idle_r      <= '0;
+    end else begin
+      room_r      <= room_nxt;
+      act_room_r  <= load ? room_load : room_stay;
+      act_ok_r    <= load ? ok_load : ok_stay;
+      act_first_r <= load || (act_first_r && !pop);
+      for (int unsigned p = 0; p < MAX_POOLS; p++) begin
+        open_r[p] <= p < POOLS && room_nxt[p] >= POOL_ROOM_W'(PKT_CELLS_MAX);
+        idle_r[p] <= p < POOLS && room_nxt[p] == POOL_ROOM_W'(pool_cells(BUILD, p));
+      end
+    end
+  end
+
+  // Turns. A burst that finds no room for its first packet makes its device
+  // the pool's owner, if the pool has none. Until the owner gives up its
+  // claim, no other device's burst may start on the pool, so the room grows
+  // until the owner's packet fits, however small the packets of the others
+  // are. TURN_CYCLES is only a last resort, counted while the pool is open,
+  // because a link pool can take longer than that to regain a largest
+  // packet's room.
+  localparam int unsigned TURN_CYCLES = 512;
+  localparam int unsigned TURN_W = $clog2(TURN_CYCLES + 1);
+
+  logic [POOL_CODES-1:0]             owner_valid_r;
+  logic [POOL_CODES-1:0][DEV_AW-1:0] owner_r;
+  logic [POOL_CODES-1:0][TURN_W-1:0] turn_age_r;
+  logic [POOL_CODES-1:0]             turn_end;
+  logic [POOL_CODES-1:0]             turn_held;
+  logic [POOL_CODES-1:0]             turn_claim;
+  logic [POOL_CODES-1:0]             turn_open;
+  logic                              turn_stay;
+  logic                              turn_load;
+
+  // End events, registered. The active burst reports its device once, at
+  // its first pop or when it ends without one for a reason other than room
+  // (empty list, no balance, stale generation, pool dead or left).
+  logic                              act_end_valid_r;
+  logic [    DEV_AW-1:0]             act_end_dev_r;
+  logic                              reset_end_valid_r;
+  logic [    DEV_AW-1:0]             reset_end_dev_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      act_end_valid_r   <= 1'b0;
+      reset_end_valid_r <= 1'b0;
+    end else begin
+      act_end_valid_r   <= active_r && act_first_r && !act_info_r.flush
+                           && (take || !exists || !balance_ok || !act_ok_r);
+      reset_end_valid_r <= peer_reset;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    act_end_dev_r   <= act_info_r.dst_dev[DEV_AW-1:0];
+    reset_end_dev_r <= i_peer_reset_dev[DEV_AW-1:0];
+  end
+
+  // Owner placement, one pool per cycle. An owner that pk_ftx has moved off
+  // the pool may issue no burst for a long time, so the placement itself is
+  // checked, and a pool that takes no bursts drops its turn. One device
+  // select serves every pool at the cost of a round of the pools.
+  logic [POOL_W-1:0] scan_r;
+  logic              left_valid_r;
+  logic [POOL_W-1:0] left_pool_r;
+  logic [DEV_AW-1:0] left_dev_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      scan_r       <= '0;
+      left_valid_r <= 1'b0;
+    end else begin
+      scan_r <= (scan_r == POOL_W'(POOLS - 1)) ? '0 : scan_r + 1'b1;
+      left_valid_r <= owner_valid_r[scan_r]
+                      && (!live_r[scan_r] || dev_pool_r[owner_r[scan_r]] != scan_r);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    left_pool_r <= scan_r;
+    left_dev_r  <= owner_r[scan_r];
+  end
+
+  // Turn ends. A flush of one of the owner's VOQs, or a burst of the owner
+  // for another pool, counts one cycle after its acceptance.
+  always_comb begin
+    for (int unsigned p = 0; p < POOL_CODES; p++) begin
+      turn_end[p]   = turn_age_r[p] == TURN_W'(TURN_CYCLES)
+                      || (act_end_valid_r && owner_r[p] == act_end_dev_r)
+                      || (reset_end_valid_r && owner_r[p] == reset_end_dev_r)
+                      || (left_valid_r && left_pool_r == POOL_W'(p) && owner_r[p] == left_dev_r)
+                      || (bl1_valid_r && owner_r[p] == bl1_info_r.dst_dev[DEV_AW-1:0]
+                          && (bl1_info_r.flush || bl1_info_r.pool != POOL_W'(p)));
+      turn_held[p] = owner_valid_r[p] && !turn_end[p];
+      turn_claim[p] = first_short && act_info_r.pool == POOL_W'(p);
+    end
+    turn_open = POOL_CODES'(open_r);
+    turn_stay = !turn_held[act_info_r.pool]
+                || owner_r[act_info_r.pool] == act_info_r.dst_dev[DEV_AW-1:0];
+    turn_load = !turn_held[slot_info_r[0].pool]
+                || owner_r[slot_info_r[0].pool] == slot_info_r[0].dst_dev[DEV_AW-1:0];
+  end
+
+  // A refusal in the cycle a turn ends hands the turn to the refused device
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      owner_valid_r <= '0;
+      turn_age_r    <= '0;
+      act_turn_r    <= 1'b0;
+    end else begin
+      for (int unsigned p = 0; p < POOL_CODES; p++) begin
+        if (turn_held[p]) begin
+          turn_age_r[p] <= turn_age_r[p] + TURN_W'(turn_open[p]);
+        end else if (turn_claim[p]) begin
+          owner_valid_r[p] <= 1'b1;
+          turn_age_r[p]    <= '0;
+        end else begin
+          owner_valid_r[p] <= 1'b0;
+        end
+      end
+      act_turn_r <= load ? turn_load : turn_stay;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int unsigned p = 0; p < POOL_CODES; p++) begin
+      if (!turn_held[p] && turn_claim[p]) begin
+        owner_r[p] <= act_info_r.dst_dev[DEV_AW-1:0];
+      end
+    end
+  end
+
+  assign o_pool_open = open_r;
+  assign o_pool_idle = idle_r;
+
+  always_comb begin
+    for (int unsigned p = 0; p < MAX_POOLS; p++) begin
+      o_pool_room[p]        = room_r[p];
+      o_pool_owner_valid[p] = owner_valid_r[p];
+      o_pool_owner[p]       = DEV_W'(owner_r[p]);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (load) begin
       act_info_r <= mark_reset(slot_info_r[0]);
@@ -580,6 +864,8 @@ module pk_buf_deq
     a_op.dst_dev        = act_info_r.dst_dev;
     a_op.dst_port       = act_info_r.dst_port;
     a_op.gen            = act_info_r.gen;
+    a_op.pool           = act_info_r.pool;
+    a_op.cells          = act_info_r.flush ? '0 : head_cells;
   end
 
   // The link of element m + 2 is in the table read of stage A if it was
@@ -595,6 +881,9 @@ module pk_buf_deq
     b_op.linked = (b_enq != b_r.deq) && (b_enq != b_r.deq + 1'b1);
     b_op.forward_hit[1] = i_link_wr_valid && (i_link_wr_desc == b_r.link.desc);
     b_op.forward[1] = link_t'(i_link_wr_data);
+    if (short_tail) begin
+      b_op.finish = 1'b1;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -655,6 +944,8 @@ module pk_buf_deq
   assign o_pkt_dst_dev   = c_r.dst_dev;
   assign o_pkt_dst_port  = c_r.dst_port;
   assign o_pkt_gen       = c_r.gen;
+  assign o_pkt_pool      = c_r.pool;
+  assign o_pkt_cells     = c_r.cells;
 
   // ---------------------------------------------------------------------------
   // Burst reports
@@ -782,6 +1073,30 @@ module pk_buf_deq
   a_packet_count_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) c_pop_r |-> (acc_packets_r != '1))
   else $error("pk_buf_deq: burst packet count overflows");
+
+  for (genvar p = 0; p < POOL_CODES; p++) begin : g_pool_checks
+    a_room_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(room_r[p]) <= int'(pool_cells(BUILD, p)))
+    else $error("pk_buf_deq: pool %0d has more room than cells", p);
+
+    a_turn_bounded :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      owner_valid_r[p] |-> int'(turn_age_r[p]) <= int'(TURN_CYCLES))
+    else $error("pk_buf_deq: turn of pool %0d outlived its limit", p);
+  end
+
+  a_pool_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ended_short |-> finish && !act_info_r.flush)
+  else $error("pk_buf_deq: burst cut by its pool goes on");
+
+  a_room_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    take |-> POOL_ROOM_W'(head_cells) <= act_room_r && act_room_r == room_r[act_info_r.pool])
+  else $error("pk_buf_deq: packet popped without room in its pool");
+
+  a_short_tail :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) short_tail |-> b_pop_r && b_r.voq == act_info_r.voq)
+  else $error("pk_buf_deq: burst stopped by its pool away from its last pop");
 
   a_queue_slots :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

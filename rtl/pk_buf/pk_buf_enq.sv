@@ -14,7 +14,7 @@ module pk_buf_enq
   localparam int unsigned PAGE_ADDR_W = $clog2(PAGES),
   localparam int unsigned COUNT_W     = DESC_ADDR_W + 1,
   localparam int unsigned COST_W      = LEN_W + 1,
-  localparam int unsigned LIST_LINK_W = DESC_ADDR_W + COST_W,
+  localparam int unsigned LIST_LINK_W = DESC_ADDR_W + COST_W + PKT_CELLS_W,
   localparam int unsigned LIST_W      = COUNT_W + 2 * DESC_ADDR_W + 2 * LIST_LINK_W,
   localparam int unsigned RECORD_W    = PAGE_ADDR_W + LEN_W + PORT_W + PKT_PAGES_W + 1
 ) (
@@ -66,6 +66,7 @@ module pk_buf_enq
   typedef struct packed {
     logic [DESC_ADDR_W-1:0] desc;
     logic [COST_W-1:0]      cost;
+    logic [PKT_CELLS_W-1:0] cells;
   } link_t;
 
   // Enqueue-side state of a VOQ list. Element n of the VOQ goes to sub-list
@@ -229,6 +230,22 @@ module pk_buf_enq
     end
   end
 
+  // Cells a packet can make in its pool: its cost covers the length, and the
+  // packet header and the cell payload come from the cell format. The count
+  // goes with the cost in the link, so the pop needs no compare chain.
+  localparam int unsigned COST_SUM_W = COST_W + 1;
+
+  function automatic logic [PKT_CELLS_W-1:0] pkt_cells(logic [COST_W-1:0] cost);
+    logic [PKT_CELLS_W-1:0] cells;
+    cells = PKT_CELLS_W'(1);
+    for (int unsigned k = 1; k < PKT_CELLS_MAX; k++) begin
+      if (COST_SUM_W'(cost) + COST_SUM_W'(PKT_HDR_BYTES) > COST_SUM_W'(k * CELL_MAX_PAYLOAD)) begin
+        cells = PKT_CELLS_W'(k + 1);
+      end
+    end
+    return cells;
+  endfunction
+
   // Stage 2 decides where the descriptor goes. An element whose sub-list is
   // empty, counting every pop up to the previous cycle, becomes that
   // sub-list's first. Any other element is linked behind the sub-list tail.
@@ -259,7 +276,7 @@ module pk_buf_enq
     backlog               = list.count - deq;
     sub                   = list.count[0];
     empty_sub             = (backlog[COUNT_W-1:1] == '0);
-    new_link              = '{desc: s2_r.desc, cost: s2_r.cost};
+    new_link              = '{desc: s2_r.desc, cost: s2_r.cost, cells: pkt_cells(s2_r.cost)};
 
     s3_nxt                = '0;
     s3_nxt.voq            = s2_r.voq;

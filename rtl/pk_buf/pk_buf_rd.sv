@@ -25,6 +25,8 @@ module pk_buf_rd
   input  logic [   DEV_W-1:0] i_pkt_dst_dev,
   input  logic [  PORT_W-1:0] i_pkt_dst_port,
   input  logic [VOQ_GEN_W-1:0] i_pkt_gen,
+  input  logic [   POOL_W-1:0] i_pkt_pool,
+  input  logic [PKT_CELLS_W-1:0] i_pkt_cells,
   output logic                o_pkt_release,
 
   // Reference count tables
@@ -102,6 +104,8 @@ module pk_buf_rd
     logic [DEV_W-1:0]     dst_dev;
     logic [PORT_W-1:0]    dst_port;
     logic [VOQ_GEN_W-1:0] gen;
+    logic [POOL_W-1:0]    pool;
+    logic [PKT_CELLS_W-1:0] cells;
     logic                 taken_held;
     logic [MC_REFS_W-1:0] taken;
   } ref_op_t;
@@ -121,6 +125,8 @@ module pk_buf_rd
     logic [DEV_W-1:0]       dst_dev;
     logic [PORT_W-1:0]      dst_port;
     logic [VOQ_GEN_W-1:0]   gen;
+    logic [POOL_W-1:0]      pool;
+    logic [PKT_CELLS_W-1:0] cells;
   } entry_t;
 
   typedef struct packed {
@@ -143,6 +149,8 @@ module pk_buf_rd
     logic [LEN_W-1:0]      length;
     logic                  mc;
     logic [VOQ_GEN_W-1:0]  gen;
+    logic [POOL_W-1:0]     pool;
+    logic [PKT_CELLS_W-1:0] cells;
   } meta_t;
 
   localparam int unsigned ENTRY_W = $bits(entry_t);
@@ -179,6 +187,8 @@ module pk_buf_rd
     r0_op.dst_dev   = i_pkt_dst_dev;
     r0_op.dst_port  = i_pkt_dst_port;
     r0_op.gen       = i_pkt_gen;
+    r0_op.pool      = i_pkt_pool;
+    r0_op.cells     = i_pkt_cells;
     if (r3_count_write && (o_taken_wr_page == r0_op.record.first_page)) begin
       r0_op.taken_held = 1'b1;
       r0_op.taken      = r3_r.taken;
@@ -225,6 +235,8 @@ module pk_buf_rd
     r3_nxt.entry.dst_dev    = r2_r.dst_dev;
     r3_nxt.entry.dst_port   = r2_r.dst_port;
     r3_nxt.entry.gen        = r2_r.gen;
+    r3_nxt.entry.pool       = r2_r.pool;
+    r3_nxt.entry.cells      = r2_r.cells;
     r3_nxt.taken_write      = r2_r.record.mc;
     r3_nxt.taken            = last_reader ? '0 : taken_next;
     r3_nxt.page_rel.mc      = r2_r.record.mc;
@@ -481,6 +493,8 @@ module pk_buf_rd
     issue_meta.length    = cur_r.length;
     issue_meta.mc        = cur_r.mc;
     issue_meta.gen       = cur_r.gen;
+    issue_meta.pool      = cur_r.pool;
+    issue_meta.cells     = cur_r.cells;
   end
 
   // The beat's metadata follows its read at the fixed read delay
@@ -538,6 +552,8 @@ module pk_buf_rd
     o_seg.length    = out_meta.length;
     o_seg.mc        = out_meta.mc;
     o_seg.gen       = out_meta.gen;
+    o_seg.pool      = out_meta.pool;
+    o_seg.cells     = out_meta.cells;
   end
 
   // ---------------------------------------------------------------------------

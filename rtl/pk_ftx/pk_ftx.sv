@@ -18,10 +18,11 @@ module pk_ftx
   input  tbl_req_t i_tbl_req,
   output tbl_rsp_t o_tbl_rsp,
 
-  // Data cells from pk_seg
-  input  logic  i_cell_valid,
-  output logic  o_cell_ready,
-  input  cell_t i_cell,
+  // Data cells from pk_seg, each with the pool that pk_buf reserved for it
+  input  logic              i_cell_valid,
+  output logic              o_cell_ready,
+  input  cell_t             i_cell,
+  input  logic [POOL_W-1:0] i_cell_pool,
 
   // Control cells from pk_ctl
   input  logic       i_ctrl_valid,
@@ -49,6 +50,14 @@ module pk_ftx
   output logic [DEVICES-1:0][LINKS-1:0] o_usable_links,
   output logic [DEVICES-1:0]            o_dev_ready,
 
+  // Cell pools of pk_buf
+  output logic [MAX_POOLS-1:0][            1:0] o_pool_free,
+  input  logic [MAX_POOLS-1:0]                  i_pool_open,
+  input  logic [MAX_POOLS-1:0]                  i_pool_idle,
+  input  logic [MAX_POOLS-1:0][POOL_ROOM_W-1:0] i_pool_room,
+  output logic [  DEVICES-1:0][     POOL_W-1:0] o_dev_pool,
+  output logic [MAX_POOLS-1:0]                  o_pool_live,
+
   output ftx_stats_t o_stats
 );
 
@@ -61,16 +70,15 @@ module pk_ftx
   localparam int unsigned DEV_IDX_W        = $clog2(DEVICES);
   localparam int unsigned LINK_IDX_W       = $clog2(LINKS);
   localparam int unsigned GROUP_IDX_W      = (GROUPS > 1) ? $clog2(GROUPS) : 1;
-  localparam int unsigned SPRAY_CELLS      = 64;
-  localparam int unsigned SIDE_CELLS       = 32;
-  localparam int unsigned SIDE_READY_CELLS = 8;
-  localparam int unsigned SIDE_SHARE_CELLS = 16;
-  localparam int unsigned STORE_CELLS      = GROUPS * SPRAY_CELLS + (MESH ? 0 : LINKS * SIDE_SHARE_CELLS);
+  localparam int unsigned POOLS            = cell_pools(BUILD);
+  localparam int unsigned SPRAY_CELLS      = group_pool_cells(BUILD);
+  localparam int unsigned SIDE_CELLS       = LINK_POOL_CELLS;
+  localparam int unsigned STORE_CELLS      = store_cells(BUILD);
   localparam int unsigned STORE_SLOT_W     = $clog2(STORE_CELLS);
   localparam int unsigned SPRAY_CNT_W      = $clog2(SPRAY_CELLS + 1);
   localparam int unsigned SIDE_CNT_W       = $clog2(SIDE_CELLS + 1);
 
-  localparam logic [LINK_IDX_W-1:0] LAST_LINK = LINK_IDX_W'(LINKS - 1);
+  localparam logic [POOL_W-1:0]     LB_POOL   = POOL_W'(POOL_LOOPBACK);
 
   typedef logic [LINKS-1:0] link_mask_t;
 
@@ -87,8 +95,9 @@ module pk_ftx
 
   // Input classification entry. A mesh cell for no peer has no slot.
   typedef struct packed {
-    logic      lost;
-    cell_ref_t stored;
+    logic              lost;
+    logic [POOL_W-1:0] pool;
+    cell_ref_t         stored;
   } meta_t;
 
   // Links of each spray group
@@ -105,6 +114,14 @@ module pk_ftx
 
   function automatic int unsigned group_of(int unsigned link);
     return MESH ? link / MESH_LINKS_PER_PEER : 0;
+  endfunction
+
+  function automatic logic [POOL_W-1:0] group_pool(int unsigned group);
+    return POOL_W'(1 + group);
+  endfunction
+
+  function automatic logic [POOL_W-1:0] link_pool(int unsigned link);
+    return POOL_W'(1 + GROUPS + link);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -137,9 +154,11 @@ module pk_ftx
   // ---------------------------------------------------------------------------
 
   link_mask_t                                active;
+  link_mask_t                                starved;
+  link_mask_t                                stalled;
   link_mask_t                                start_ok;
   link_mask_t                                link_start;
-  logic       [CELL_WORDS_W-1:0]             start_words;
+  logic       [       LINKS-1:0][CELL_WORDS_W-1:0] link_words;
   link_mask_t                                word_valid;
   logic       [       LINKS-1:0][WORD_W-1:0] word_data;
   link_mask_t                                ctq_push;
@@ -155,14 +174,16 @@ module pk_ftx
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_dev_id      (cfg_r.dev_id),
-      .i_keepalive   (cfg_r.keepalive),
+      .i_keepalive_nxt(i_cfg.keepalive),
       .i_data_credits(cfg_r.link_data_credits),
       .i_ctrl_credits(cfg_r.link_ctrl_credits),
       .i_link_up     (link_up_r[l]),
       .o_active      (active[l]),
+      .o_starved     (starved[l]),
+      .o_stalled     (stalled[l]),
       .o_start_ok    (start_ok[l]),
       .i_start       (link_start[l]),
-      .i_start_words (start_words),
+      .i_start_words (link_words[l]),
       .i_word_valid  (word_valid[l]),
       .i_word        (word_data[l]),
       .i_ctrl_valid  (ctq_push[l]),
@@ -249,6 +270,8 @@ module pk_ftx
   logic      [  LINK_IDX_W-1:0] start_link;
   logic                         transfer_done;
   logic      [STORE_SLOT_W-1:0] transfer_slot;
+  logic      [      POOL_W-1:0] transfer_pool;
+  logic      [      POOL_W-1:0] start_pool;
 
   pk_ftx_store #(
     .LINKS(LINKS),
@@ -263,8 +286,10 @@ module pk_ftx
     .i_start_slot (start_ref.slot),
     .i_start_words(start_ref.words),
     .i_start_link (start_link),
+    .i_start_pool (start_pool),
     .o_free_valid (transfer_done),
     .o_free_slot  (transfer_slot),
+    .o_free_pool  (transfer_pool),
     .o_word_valid (word_valid),
     .o_word       (word_data)
   );
@@ -321,21 +346,23 @@ module pk_ftx
   // Input
   // ---------------------------------------------------------------------------
 
+  // pk_buf reserved a place in the cell's pool before it popped the packet,
+  // so the cell never waits for a queue of its own destination. A cell of
+  // the loopback pool goes to the loopback queue, any other to the store.
   logic  in_ready_r;
   logic  in_take;
-  logic  in_own;
+  logic  in_to_lb;
   logic  in_peer;
   logic  in_lost;
   logic  meta_push;
   logic  meta_ready_nxt;
   logic  lb_push;
-  logic  lb_room_nxt;
   meta_t in_meta;
 
   assign o_cell_ready = in_ready_r;
 
   assign in_take      = i_cell_valid && in_ready_r;
-  assign in_own       = i_cell.dst_dev == cfg_r.dev_id;
+  assign in_to_lb     = i_cell_pool == LB_POOL;
 
   always_comb begin
     in_peer = 1'b0;
@@ -345,25 +372,28 @@ module pk_ftx
   end
 
   assign in_lost     = MESH && !in_peer;
-  assign store_write = in_take && !in_own && !in_lost;
-  assign meta_push   = in_take && !in_own;
-  assign lb_push     = in_take && in_own;
+  assign store_write = in_take && !in_to_lb && !in_lost;
+  assign meta_push   = in_take && !in_to_lb;
+  assign lb_push     = in_take && in_to_lb;
 
   always_comb begin
     in_meta              = '0;
     in_meta.lost         = in_lost;
+    in_meta.pool         = i_cell_pool;
     in_meta.stored.slot  = next_slot_r;
     in_meta.stored.dev   = i_cell.dst_dev[DEV_IDX_W-1:0];
     in_meta.stored.words = i_cell.words;
   end
 
-  // The input is ready when a slot, a classification entry and a loopback
-  // credit are all sure to be there, whatever the cell
+  // The input is ready when a classification entry is sure to be free. The
+  // pools hold no more cells than the store has slots, and a released slot
+  // is back in the allocator before its unit can bring a new cell, so the
+  // slot is not waited for (a_slot_ready checks it).
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       in_ready_r <= 1'b0;
     end else begin
-      in_ready_r <= next_valid_nxt && meta_ready_nxt && lb_room_nxt;
+      in_ready_r <= meta_ready_nxt;
     end
   end
 
@@ -378,15 +408,9 @@ module pk_ftx
   meta_t                                   meta_head;
   logic       [$clog2(META_ENTRIES+1)-1:0] meta_count;
   logic       [$clog2(META_ENTRIES+1)-1:0] meta_count_nxt;
-  logic                                    meta_fifo_valid;
-  logic                                    meta_fifo_pop;
-  meta_t                                   meta_fifo_head;
-  logic       [             DEV_IDX_W-1:0] meta_dev;
-  link_mask_t                              meta_links;
-  link_mask_t                              meta_route;
-  logic       [                GROUPS-1:0] meta_group_hit;
+  logic                                    meta_to_group;
   logic       [           GROUP_IDX_W-1:0] meta_group;
-  logic                                    meta_shared;
+  logic       [            LINK_IDX_W-1:0] meta_link;
   logic                                    meta_discard;
 
   // verilator lint_off UNUSEDSIGNAL
@@ -403,55 +427,33 @@ module pk_ftx
     .i_valid(meta_push),
     .o_ready(meta_fifo_ready),
     .i_data (in_meta),
-    .o_valid(meta_fifo_valid),
-    .i_ready(meta_fifo_pop),
-    .o_data (meta_fifo_head),
+    .o_valid(meta_valid),
+    .i_ready(meta_pop),
+    .o_data (meta_head),
     .o_count(meta_count)
   );
 
-  // The head holds its device's links, so that the queue choice does not
-  // wait for the table lookup
-  logic meta_head_ready;
-
-  pk_ftx_head #(
-    .WIDTH  ($bits(meta_t)),
-    .KEYS   (DEVICES),
-    .KEY_LSB(CELL_WORDS_W),
-    .MASK_W (LINKS)
-  ) u_meta_head (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_table(dev_links),
-    .i_valid(meta_fifo_valid),
-    .o_ready(meta_head_ready),
-    .i_data (meta_fifo_head),
-    .o_valid(meta_valid),
-    .i_pop  (meta_pop),
-    .o_data (meta_head),
-    .o_mask (meta_links)
-  );
-
-  assign meta_fifo_pop  = meta_fifo_valid && meta_head_ready;
-  assign meta_count_nxt = meta_count + ($bits(meta_count))'(meta_push) - ($bits(meta_count))'(meta_fifo_pop);
+  assign meta_count_nxt = meta_count + ($bits(meta_count))'(meta_push) - ($bits(meta_count))'(meta_pop);
   assign meta_ready_nxt = meta_count_nxt < ($bits(meta_count))'(META_ENTRIES);
 
-  assign meta_dev       = meta_head.stored.dev;
-  assign meta_route     = meta_links & active;
-
+  // The pool names the queue: a group pool its group queue, a link pool
+  // that link's side queue
   always_comb begin
-    meta_group = '0;
+    meta_to_group = 1'b0;
+    meta_group    = '0;
+    meta_link     = '0;
     for (int unsigned g = 0; g < GROUPS; g++) begin
-      meta_group_hit[g] = !MESH || cfg_r.mesh_peer[g] == DEV_W'(meta_dev);
-      if (meta_group_hit[g]) begin
-        meta_group = GROUP_IDX_W'(g);
+      if (meta_head.pool == group_pool(g)) begin
+        meta_to_group = 1'b1;
+        meta_group    = GROUP_IDX_W'(g);
+      end
+    end
+    for (int unsigned l = 0; l < LINKS; l++) begin
+      if (meta_head.pool == link_pool(l)) begin
+        meta_link = LINK_IDX_W'(l);
       end
     end
   end
-
-  // A device that every announcing link reaches shares the group queue.
-  // One that lacks some links queues on one of its own links instead, so
-  // that its cells never block the group queue.
-  assign meta_shared = MESH || meta_route == '0 || meta_route == live;
 
   // ---------------------------------------------------------------------------
   // Spray group queues
@@ -463,13 +465,15 @@ module pk_ftx
   logic      [GROUPS-1:0]                  gq_pop;
   cell_ref_t [GROUPS-1:0]                  gq_head;
   link_mask_t [GROUPS-1:0]                 gq_links;
-  logic      [GROUPS-1:0][SPRAY_CNT_W-1:0] gq_count;
 
   for (genvar g = 0; g < GROUPS; g++) begin : g_group
     logic                   fifo_valid;
     logic                   fifo_pop;
     cell_ref_t              fifo_head;
+    // verilator lint_off UNUSEDSIGNAL
+    // The pool bounds the queue
     logic [SPRAY_CNT_W-1:0] fifo_count;
+    // verilator lint_on UNUSEDSIGNAL
 
     pk_fifo_ram #(
       .WIDTH       (REF_W),
@@ -505,28 +509,18 @@ module pk_ftx
       .o_data (gq_head[g]),
       .o_mask (gq_links[g])
     );
-
-    assign gq_count[g] = fifo_count + SPRAY_CNT_W'(gq_valid[g]);
   end
 
   // ---------------------------------------------------------------------------
   // Side queues, one per link
   // ---------------------------------------------------------------------------
 
-  link_mask_t                  side_push;
-  link_mask_t                  side_ready;
-  // verilator lint_off UNUSEDSIGNAL
-  // The mesh build has no side queues to pop
-  link_mask_t                  side_pop;
-  // verilator lint_on UNUSEDSIGNAL
-  cell_ref_t  [     LINKS-1:0] side_head;
-  link_mask_t                  side_reach;
-  link_mask_t                  side_low;
-  logic       [LINK_IDX_W-1:0] side_ptr_r;
-  link_mask_t                  side_cand;
-  link_mask_t                  side_vec;
-  logic                        side_found;
-  logic       [LINK_IDX_W-1:0] side_pick;
+  link_mask_t                             side_push;
+  link_mask_t                             side_ready;
+  link_mask_t                             side_pop;
+  cell_ref_t  [LINKS-1:0]                 side_head;
+  link_mask_t                             side_reach;
+  logic       [LINKS-1:0][SIDE_CNT_W-1:0] side_count;
 
   if (!MESH) begin : g_side
     for (genvar l = 0; l < LINKS; l++) begin : g_queue
@@ -575,45 +569,24 @@ module pk_ftx
         assign reach_column[d] = reach[d][l];
       end
 
-      assign side_low[l] = fifo_count + SIDE_CNT_W'(side_valid[l]) <= SIDE_CNT_W'(SIDE_READY_CELLS);
+      assign side_count[l] = fifo_count + SIDE_CNT_W'(side_valid[l]);
     end
   end else begin : g_no_side
     assign side_ready = '0;
     assign side_valid = '0;
     assign side_reach = '0;
-    assign side_low   = '0;
+    assign side_count = '0;
     for (genvar l = 0; l < LINKS; l++) begin : g_head
       assign side_head[l] = '0;
     end
   end
 
-  // Queues below the ready threshold are preferred
-  assign side_cand = meta_route & side_ready;
-  assign side_vec  = ((side_cand & side_low) != '0) ? (side_cand & side_low) : side_cand;
-
-  // verilator lint_off UNUSEDSIGNAL
-  // Combinational instance, valid follows the input
-  logic side_pick_valid;
-  // verilator lint_on UNUSEDSIGNAL
-
-  pk_find_next #(
-    .N       (LINKS),
-    .PIPELINE(0)
-  ) u_side_pick (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_valid(1'b1),
-    .i_vec  (side_vec),
-    .i_start(side_ptr_r),
-    .o_valid(side_pick_valid),
-    .o_found(side_found),
-    .o_index(side_pick)
-  );
-
   // ---------------------------------------------------------------------------
   // Classification dispatch
   // ---------------------------------------------------------------------------
 
+  // The head always leaves in its cycle: its queue has room for every cell
+  // of its pool, and a mesh cell for no peer takes the first discard
   always_comb begin
     gq_push   = '0;
     side_push = '0;
@@ -621,21 +594,13 @@ module pk_ftx
     if (meta_valid) begin
       if (meta_head.lost) begin
         meta_pop = meta_discard;
-      end else if (meta_shared) begin
-        gq_push[meta_group] = gq_ready[meta_group];
-        meta_pop            = gq_ready[meta_group];
-      end else if (side_found) begin
-        side_push[side_pick] = 1'b1;
+      end else if (meta_to_group) begin
+        gq_push[meta_group] = 1'b1;
+        meta_pop            = 1'b1;
+      end else begin
+        side_push[meta_link] = 1'b1;
         meta_pop             = 1'b1;
       end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      side_ptr_r <= '0;
-    end else if (side_push != '0) begin
-      side_ptr_r <= (side_pick == LAST_LINK) ? '0 : side_pick + 1'b1;
     end
   end
 
@@ -648,24 +613,33 @@ module pk_ftx
   // robin among those that can start a transfer and have a waiting cell.
   link_mask_t [     GROUPS-1:0] group_route;
   logic       [     GROUPS-1:0] no_route;
+  // A group cell whose device some live links no longer reach is dropped
+  // like one with no route, because it would wait at the head for those
+  // links while the cells behind it are held
+  logic       [     GROUPS-1:0] group_partial;
   link_mask_t                   group_want;
   link_mask_t                   side_want;
   link_mask_t                   side_stale;
   link_mask_t                   side_turn_r;
   link_mask_t                   start_cand;
-  logic       [ LINK_IDX_W-1:0] start_ptr_r;
+  link_mask_t                   start_after_r;
+  link_mask_t                   start_late;
+  link_mask_t                   start_grant;
+  link_mask_t                   start_seen;
   logic                         start_found;
   logic       [ LINK_IDX_W-1:0] start_pick;
-  logic                         start_side;
-  logic       [GROUP_IDX_W-1:0] start_group;
+  link_mask_t                   side_sel;
+  logic       [     GROUPS-1:0] group_start;
+  cell_ref_t  [      LINKS-1:0] link_ref;
 
   always_comb begin
     for (int unsigned g = 0; g < GROUPS; g++) begin
-      group_route[g] = gq_valid[g] ? (gq_links[g] & active & GROUP_LINKS[g]) : '0;
-      no_route[g]    = gq_valid[g] && group_route[g] == '0;
+      group_route[g]   = gq_valid[g] ? (gq_links[g] & active & GROUP_LINKS[g]) : '0;
+      group_partial[g] = !MESH && gq_valid[g] && group_route[g] != '0 && group_route[g] != live;
+      no_route[g]      = gq_valid[g] && group_route[g] == '0;
     end
     for (int unsigned l = 0; l < LINKS; l++) begin
-      group_want[l] = group_route[group_of(l)][l];
+      group_want[l] = group_route[group_of(l)][l] && !group_partial[group_of(l)];
       side_stale[l] = !MESH && side_valid[l] && active[l] && !side_reach[l];
       side_want[l]  = side_valid[l] && !side_stale[l];
     end
@@ -673,59 +647,67 @@ module pk_ftx
 
   assign start_cand = start_ok & (group_want | side_want);
 
+  // Round robin as a one-hot grant: the first candidate after the last
+  // start, else the first one. Each link selects its own head, so nothing
+  // waits for an index of the grant.
+  assign start_late  = start_cand & start_after_r;
+  assign start_grant = (start_late != '0) ? (start_late & (~start_late + 1'b1)) : (start_cand & (~start_cand + 1'b1));
+  assign start_found = start_cand != '0;
+
   always_comb begin
-    start_group = '0;
+    start_pick = '0;
+    start_seen = '0;
     for (int unsigned l = 0; l < LINKS; l++) begin
-      if (start_pick == LINK_IDX_W'(l)) begin
-        start_group = GROUP_IDX_W'(group_of(l));
+      if (start_grant[l]) begin
+        start_pick = start_pick | LINK_IDX_W'(l);
+      end
+      if (l > 0) begin
+        start_seen[l] = start_seen[l-1] || start_grant[l-1];
       end
     end
   end
 
-  // verilator lint_off UNUSEDSIGNAL
-  // Combinational instance, valid follows the input
-  logic start_pick_valid;
-  // verilator lint_on UNUSEDSIGNAL
-
-  pk_find_next #(
-    .N       (LINKS),
-    .PIPELINE(0)
-  ) u_start_pick (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_valid(1'b1),
-    .i_vec  (start_cand),
-    .i_start(start_ptr_r),
-    .o_valid(start_pick_valid),
-    .o_found(start_found),
-    .o_index(start_pick)
-  );
-
   // A link that both its side queue and the group queue want alternates
   // between them
-  assign start_side  = side_want[start_pick] && (side_turn_r[start_pick] || !group_want[start_pick]);
-  assign start_valid = start_found;
-  assign start_link  = start_pick;
-  assign start_ref   = start_side ? side_head[start_pick] : gq_head[start_group];
-  assign start_words = start_ref.words;
-
   always_comb begin
-    link_start = '0;
-    if (start_found) begin
-      link_start[start_pick] = 1'b1;
+    for (int unsigned l = 0; l < LINKS; l++) begin
+      side_sel[l]   = side_want[l] && (side_turn_r[l] || !group_want[l]);
+      link_ref[l]   = side_sel[l] ? side_head[l] : gq_head[group_of(l)];
+      link_words[l] = link_ref[l].words;
     end
   end
 
+  always_comb begin
+    start_ref   = '0;
+    start_pool  = '0;
+    group_start = '0;
+    for (int unsigned l = 0; l < LINKS; l++) begin
+      if (start_grant[l]) begin
+        start_ref  = start_ref | link_ref[l];
+        start_pool = start_pool | (side_sel[l] ? link_pool(l) : group_pool(group_of(l)));
+        if (!side_sel[l]) begin
+          group_start[group_of(l)] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign start_valid = start_found;
+  assign start_link  = start_pick;
+  assign link_start  = start_grant;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      start_ptr_r <= '0;
-      side_turn_r <= '0;
+      start_after_r <= '0;
+      side_turn_r   <= '0;
     end else if (start_found) begin
-      start_ptr_r <= (start_pick == LAST_LINK) ? '0 : start_pick + 1'b1;
-      if (start_side) begin
-        side_turn_r[start_pick] <= 1'b0;
-      end else if (side_want[start_pick]) begin
-        side_turn_r[start_pick] <= 1'b1;
+      start_after_r <= start_seen;
+      for (int unsigned l = 0; l < LINKS; l++) begin
+        if (start_grant[l] && side_sel[l]) begin
+          side_turn_r[l] <= 1'b0;
+        end else if (start_grant[l] && side_want[l]) begin
+          side_turn_r[l] <= 1'b1;
+        end
       end
     end
   end
@@ -734,8 +716,8 @@ module pk_ftx
   // Discards and slot release
   // ---------------------------------------------------------------------------
 
-  // One discard per cycle: group heads first, then side heads, then a mesh
-  // cell for no peer
+  // One discard per cycle: a mesh cell for no peer first, so that the input
+  // never waits, then group heads, then side heads
   localparam int unsigned DISCARDS = GROUPS + LINKS + 1;
 
   logic       [DISCARDS-1:0] discard_req;
@@ -743,18 +725,18 @@ module pk_ftx
   link_mask_t                side_discard;
   logic       [  GROUPS-1:0] group_discard;
 
-  assign discard_req   = {meta_valid && meta_head.lost, side_stale, no_route};
+  assign discard_req   = {side_stale, no_route | group_partial, meta_valid && meta_head.lost};
   assign discard_grant = discard_req & (~discard_req + 1'b1);
-  assign group_discard = discard_grant[GROUPS-1:0];
-  assign side_discard  = discard_grant[GROUPS+:LINKS];
-  assign meta_discard  = discard_grant[DISCARDS-1];
+  assign meta_discard  = discard_grant[0];
+  assign group_discard = discard_grant[1+:GROUPS];
+  assign side_discard  = discard_grant[1+GROUPS+:LINKS];
 
   always_comb begin
     for (int unsigned g = 0; g < GROUPS; g++) begin
-      gq_pop[g] = group_discard[g] || (start_found && !start_side && start_group == GROUP_IDX_W'(g));
+      gq_pop[g] = group_discard[g] || group_start[g];
     end
     for (int unsigned l = 0; l < LINKS; l++) begin
-      side_pop[l] = side_discard[l] || side_drain[l] || (start_found && start_side && start_pick == LINK_IDX_W'(l));
+      side_pop[l] = side_discard[l] || side_drain[l] || (start_grant[l] && side_sel[l]);
     end
   end
 
@@ -781,7 +763,7 @@ module pk_ftx
   // Control input and loopback
   // ---------------------------------------------------------------------------
 
-  logic lb_low;
+  logic lb_free;
 
   pk_ftx_lb #(
     .LINKS(LINKS)
@@ -797,8 +779,7 @@ module pk_ftx
     .i_data_push     (lb_push),
     .i_data          (i_cell.data),
     .i_data_words    (i_cell.words),
-    .o_data_room_nxt (lb_room_nxt),
-    .o_data_low      (lb_low),
+    .o_data_free     (lb_free),
     .i_lb_data_return(i_lb_data_return),
     .i_lb_ctrl_return(i_lb_ctrl_return),
     .o_lb_valid      (o_lb_valid),
@@ -806,46 +787,84 @@ module pk_ftx
   );
 
   // ---------------------------------------------------------------------------
-  // Usable links and device ready bits
+  // Pool returns
   // ---------------------------------------------------------------------------
 
-  logic [DEVICES-1:0][LINKS-1:0] usable_r;
-  logic [DEVICES-1:0]            dev_ready_r;
-  logic [ GROUPS-1:0]            group_low;
+  // One unit goes back to pk_buf for every cell that leaves its queue and
+  // releases its slot. A pool takes at most two in one cycle: a transfer
+  // end and one discard or link drain.
+  logic [MAX_POOLS-1:0][1:0] pool_free_r;
+  logic [MAX_POOLS-1:0][1:0] pool_free_nxt;
 
-  for (genvar g = 0; g < GROUPS; g++) begin : g_low
-    assign group_low[g] = gq_count[g] <= SPRAY_CNT_W'(cfg_r.spray_threshold);
+  always_comb begin
+    pool_free_nxt = '0;
+    if (transfer_done) begin
+      pool_free_nxt[transfer_pool] = pool_free_nxt[transfer_pool] + 2'd1;
+    end
+    if (meta_discard) begin
+      pool_free_nxt[meta_head.pool] = pool_free_nxt[meta_head.pool] + 2'd1;
+    end
+    for (int unsigned g = 0; g < GROUPS; g++) begin
+      if (group_discard[g]) begin
+        pool_free_nxt[group_pool(g)] = pool_free_nxt[group_pool(g)] + 2'd1;
+      end
+    end
+    for (int unsigned l = 0; l < LINKS; l++) begin
+      if (!MESH && (side_discard[l] || side_drain[l])) begin
+        pool_free_nxt[link_pool(l)] = pool_free_nxt[link_pool(l)] + 2'd1;
+      end
+    end
+    if (lb_free) begin
+      pool_free_nxt[LB_POOL] = pool_free_nxt[LB_POOL] + 2'd1;
+    end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      usable_r    <= '0;
-      dev_ready_r <= '0;
+      pool_free_r <= '0;
     end else begin
-      for (int unsigned d = 0; d < DEVICES; d++) begin
-        usable_r[d] <= route[d];
-        if (DEV_W'(d) == cfg_r.dev_id) begin
-          dev_ready_r[d] <= lb_low;
-        end else if (route[d] == '0) begin
-          dev_ready_r[d] <= 1'b0;
-        end else if (MESH) begin
-          dev_ready_r[d] <= 1'b0;
-          for (int unsigned g = 0; g < GROUPS; g++) begin
-            if (cfg_r.mesh_peer[g] == DEV_W'(d) && group_low[g]) begin
-              dev_ready_r[d] <= 1'b1;
-            end
-          end
-        end else if (route[d] == live) begin
-          dev_ready_r[d] <= group_low[0];
-        end else begin
-          dev_ready_r[d] <= (route[d] & side_low) != '0;
-        end
-      end
+      pool_free_r <= pool_free_nxt;
+    end
+  end
+
+  assign o_pool_free = pool_free_r;
+
+  // ---------------------------------------------------------------------------
+  // Usable links, pools and device ready bits
+  // ---------------------------------------------------------------------------
+
+  logic [DEVICES-1:0][LINKS-1:0] usable_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      usable_r <= '0;
+    end else begin
+      usable_r <= route;
     end
   end
 
   assign o_usable_links = usable_r;
-  assign o_dev_ready    = dev_ready_r;
+
+  pk_ftx_pool #(
+    .BUILD(BUILD)
+  ) u_pool (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_dev_id    (cfg_r.dev_id),
+    .i_dev_links (dev_links),
+    .i_active    (active),
+    .i_starved   (starved),
+    .i_stalled   (stalled),
+    .i_live      (live),
+    .i_side_count(side_count),
+    .i_side_pop  (side_pop),
+    .i_pool_open (i_pool_open),
+    .i_pool_idle (i_pool_idle),
+    .i_pool_room (i_pool_room),
+    .o_dev_pool  (o_dev_pool),
+    .o_pool_live (o_pool_live),
+    .o_dev_ready (o_dev_ready)
+  );
 
   // ---------------------------------------------------------------------------
   // Statistics
@@ -898,6 +917,22 @@ module pk_ftx
   a_meta_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) meta_push |-> meta_fifo_ready)
   else $error("pk_ftx: classification entry without room");
+
+  a_cell_pool :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cell_valid |-> 32'(i_cell_pool) < POOLS)
+  else $error("pk_ftx: cell for a pool beyond the build");
+
+  a_group_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (gq_push & ~gq_ready) == '0)
+  else $error("pk_ftx: group queue full, more cells than its pool");
+
+  a_side_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (side_push & ~side_ready) == '0)
+  else $error("pk_ftx: side queue full, more cells than its pool");
+
+  a_meta_moves :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) meta_valid |-> meta_pop)
+  else $error("pk_ftx: classification head waited");
 
   a_start_ok :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (link_start & ~start_ok) == '0)

@@ -26,10 +26,8 @@ module pk_ftx_lb
   input logic [      CELL_W-1:0] i_data,
   input logic [CELL_WORDS_W-1:0] i_data_words,
 
-  // A data cell taken in the next cycle is sure to find a credit
-  output logic o_data_room_nxt,
-  // Loopback cells in pk_frx staging are few enough for new bursts
-  output logic o_data_low,
+  // A cell left the loopback queue, which returns its pool unit
+  output logic o_data_free,
 
   // Loopback to pk_frx and its credit returns
   input  logic     i_lb_data_return,
@@ -40,7 +38,6 @@ module pk_ftx_lb
 
   localparam int unsigned LB_DATA_W      = $clog2(FRX_DATA_CELLS + 1);
   localparam int unsigned LB_CTRL_W      = $clog2(FRX_CTRL_CELLS + 1);
-  localparam int unsigned LB_READY_CELLS = FRX_DATA_CELLS / 2;
 
   // ---------------------------------------------------------------------------
   // Control input
@@ -124,21 +121,73 @@ module pk_ftx_lb
   assign o_ctrl_ready = ctrl_ready_r;
 
   // ---------------------------------------------------------------------------
-  // Loopback
+  // Loopback queue
   // ---------------------------------------------------------------------------
 
-  // A cell for the own device goes straight to the loopback register in the
-  // cycle after it is taken. The input takes a cell only while a credit of
-  // the loopback staging in pk_frx is sure to be free, so that staging is
-  // the only loopback queue.
-  logic     [LB_DATA_W-1:0] lb_data_out_r;
-  logic     [LB_DATA_W-1:0] lb_data_out_nxt;
-  logic                     lb_valid_r;
-  lb_cell_t                 lb_cell_r;
+  // Cells for the own device wait here for a credit of the loopback staging
+  // in pk_frx. pk_buf reserves a place for each before it pops the packet,
+  // so a write always finds room and the input never waits for the loopback.
+  localparam int unsigned LBQ_W       = CELL_W + CELL_WORDS_W;
+  localparam int unsigned LBQ_ADDR_W  = $clog2(LB_POOL_CELLS);
+  localparam int unsigned LBQ_COUNT_W = $clog2(LB_POOL_CELLS + 1);
 
-  assign lb_data_out_nxt = lb_data_out_r + LB_DATA_W'(i_data_push) - LB_DATA_W'(i_lb_data_return);
-  assign o_data_room_nxt = lb_data_out_nxt < LB_DATA_W'(FRX_DATA_CELLS) && !lb_claim_nxt;
-  assign o_data_low      = lb_data_out_r <= LB_DATA_W'(LB_READY_CELLS);
+  localparam logic [LBQ_ADDR_W-1:0] LBQ_LAST = LBQ_ADDR_W'(LB_POOL_CELLS - 1);
+
+  logic [ LBQ_ADDR_W-1:0] lbq_wr_ptr_r;
+  logic [ LBQ_ADDR_W-1:0] lbq_rd_ptr_r;
+  logic [LBQ_COUNT_W-1:0] lbq_count_r;
+  logic [      LBQ_W-1:0] lbq_rd_data;
+  logic                   lbq_read;
+  logic                   lbq_read_d1_r;
+  logic [  LB_DATA_W-1:0] lb_data_out_r;
+
+  // The row select drives the read word in the cycle after the read, and
+  // the loopback register takes it then
+  pk_ram_1r1w #(
+    .WIDTH       (LBQ_W),
+    .DEPTH       (LB_POOL_CELLS),
+    .FORCE_MACROS(1'b1),
+    .OUTPUT_REG  (1'b0)
+  ) u_lbq (
+    .i_clk    (i_clk),
+    .i_wr_en  (i_data_push),
+    .i_wr_addr(lbq_wr_ptr_r),
+    .i_wr_data({i_data_words, i_data}),
+    .i_rd_en  (lbq_read),
+    .i_rd_addr(lbq_rd_ptr_r),
+    .o_rd_data(lbq_rd_data)
+  );
+
+  // A control cell that claims the register goes first
+  assign lbq_read    = lbq_count_r != '0 && lb_data_out_r < LB_DATA_W'(FRX_DATA_CELLS) && !lb_claim_nxt;
+  assign o_data_free = lbq_read;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lbq_wr_ptr_r  <= '0;
+      lbq_rd_ptr_r  <= '0;
+      lbq_count_r   <= '0;
+      lbq_read_d1_r <= 1'b0;
+    end else begin
+      if (i_data_push) begin
+        lbq_wr_ptr_r <= (lbq_wr_ptr_r == LBQ_LAST) ? '0 : lbq_wr_ptr_r + 1'b1;
+      end
+      if (lbq_read) begin
+        lbq_rd_ptr_r <= (lbq_rd_ptr_r == LBQ_LAST) ? '0 : lbq_rd_ptr_r + 1'b1;
+      end
+      lbq_count_r   <= lbq_count_r + LBQ_COUNT_W'(i_data_push) - LBQ_COUNT_W'(lbq_read);
+      lbq_read_d1_r <= lbq_read;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Loopback output
+  // ---------------------------------------------------------------------------
+
+  // A data credit is taken at the queue read and comes back with each
+  // return pulse from pk_frx
+  logic     lb_valid_r;
+  lb_cell_t lb_cell_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -148,20 +197,20 @@ module pk_ftx_lb
       lb_valid_r    <= 1'b0;
     end else begin
       lb_claim_r    <= lb_claim_nxt;
-      lb_data_out_r <= lb_data_out_nxt;
+      lb_data_out_r <= lb_data_out_r + LB_DATA_W'(lbq_read) - LB_DATA_W'(i_lb_data_return);
       lb_ctrl_out_r <= lb_ctrl_out_r + LB_CTRL_W'(lb_claim_r) - LB_CTRL_W'(i_lb_ctrl_return);
-      lb_valid_r    <= lb_claim_r || i_data_push;
+      lb_valid_r    <= lb_claim_r || lbq_read_d1_r;
     end
   end
 
   // The register loads in every cycle, because the valid flop alone marks a
   // cell and pk_frx takes it in its cycle. A control cell leaves the bits
-  // above its four words as they come from the data input, because pk_frx
-  // reads no more of it, and the select on them is saved.
+  // above its four words as the queue word has them, because pk_frx reads
+  // no more of it, and the select on them is saved.
   always_ff @(posedge i_clk) begin
-    lb_cell_r.data[CTRL_CELL_W-1:0]      <= lb_claim_r ? skid_r.data : i_data[CTRL_CELL_W-1:0];
-    lb_cell_r.data[CELL_W-1:CTRL_CELL_W] <= i_data[CELL_W-1:CTRL_CELL_W];
-    lb_cell_r.words                      <= lb_claim_r ? CELL_WORDS_W'(CTRL_CELL_WORDS) : i_data_words;
+    lb_cell_r.data[CTRL_CELL_W-1:0]      <= lb_claim_r ? skid_r.data : lbq_rd_data[CTRL_CELL_W-1:0];
+    lb_cell_r.data[CELL_W-1:CTRL_CELL_W] <= lbq_rd_data[CELL_W-1:CTRL_CELL_W];
+    lb_cell_r.words                      <= lb_claim_r ? CELL_WORDS_W'(CTRL_CELL_WORDS) : lbq_rd_data[CELL_W+:CELL_WORDS_W];
     lb_cell_r.ctrl                       <= lb_claim_r;
   end
 
@@ -191,10 +240,13 @@ module pk_ftx_lb
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_ctq_push & ~i_ctq_ready) == '0)
   else $error("pk_ftx_lb: control buffer written without room");
 
-  a_data_credit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_data_push |-> !lb_claim_r && lb_data_out_r < LB_DATA_W'(FRX_DATA_CELLS))
-  else $error("pk_ftx_lb: loopback cell without a credit");
+  a_lbq_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_data_push |-> lbq_count_r < LBQ_COUNT_W'(LB_POOL_CELLS))
+  else $error("pk_ftx_lb: loopback cell beyond its pool");
+
+  a_lb_one_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(lb_claim_r && lbq_read_d1_r))
+  else $error("pk_ftx_lb: control and data cell for the loopback register in one cycle");
 
   a_lb_credit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -8,13 +8,16 @@ module pk_ftx_link
   input logic             i_clk,
   input logic             i_rst_n,
   input logic [DEV_W-1:0] i_dev_id,
-  input logic [     15:0] i_keepalive,
+  // Keepalive interval as the configuration register will hold it next cycle
+  input logic [     15:0] i_keepalive_nxt,
   input logic [      7:0] i_data_credits,
   input logic [      7:0] i_ctrl_credits,
 
-  // Link status
+  // Link status, and a link that has had no data credit for a while or long
   input  logic i_link_up,
   output logic o_active,
+  output logic o_starved,
+  output logic o_stalled,
 
   // Transfers from the cell store, one word per cycle
   output logic                    o_start_ok,
@@ -115,15 +118,24 @@ module pk_ftx_link
     .o_count(txq_count)
   );
 
-  // Words still to come, and the write port held by the transfer under way
-  assign busy_nxt = i_start ? i_start_words - 1'b1 : (busy_r != '0) ? busy_r - 1'b1 : '0;
+  // Words still to come, and the write port held by the transfer under way.
+  // Both sums are formed before the start is known, as the start arrives
+  // late from the round robin.
+  logic [TX_CNT_W-1:0] reserved_kept;
+  logic [TX_CNT_W-1:0] reserved_started;
+  logic                busy_done;
+
+  assign busy_nxt         = i_start ? i_start_words - 1'b1 : (busy_r != '0) ? busy_r - 1'b1 : '0;
+  assign busy_done        = i_start ? i_start_words == CELL_WORDS_W'(1'b1) : busy_r <= CELL_WORDS_W'(1'b1);
+  assign reserved_kept    = reserved_r - TX_CNT_W'(i_word_valid);
+  assign reserved_started = reserved_kept + TX_CNT_W'(i_start_words);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       reserved_r <= '0;
       busy_r     <= '0;
     end else begin
-      reserved_r <= reserved_r + (i_start ? TX_CNT_W'(i_start_words) : '0) - TX_CNT_W'(i_word_valid);
+      reserved_r <= i_start ? reserved_started : reserved_kept;
       busy_r     <= busy_nxt;
     end
   end
@@ -178,6 +190,9 @@ module pk_ftx_link
   logic         [LINK_CNT_W-1:0] told_ctrl_sent_r;
   logic         [          15:0] keepalive_r;
   logic                          start_ok_r;
+  logic                          keepalive_due_r;
+  logic                          returned_changed_r;
+  logic                          sent_changed_r;
   logic                          data_credit;
   logic                          tx_room;
   logic                          ctrl_credit_r;
@@ -196,11 +211,43 @@ module pk_ftx_link
     if (!i_rst_n) begin
       start_ok_r <= 1'b0;
     end else begin
-      start_ok_r <= active && busy_nxt == '0 && data_credit && tx_room;
+      start_ok_r <= active && busy_done && data_credit && tx_room;
     end
   end
 
   assign o_start_ok = start_ok_r;
+
+  // A link that has returned no data credit for STALL_CYCLES is left out of
+  // the placement of devices on links, so that their new cells go to a link
+  // that moves, and one without credit for STARVE_CYCLES takes no device
+  // that moves between links. It counts again from the first credit back.
+  localparam int unsigned STARVE_CYCLES = 64;
+  localparam int unsigned STALL_CYCLES  = 1024;
+  localparam int unsigned STALL_W       = $clog2(STALL_CYCLES + 1);
+
+  logic [STALL_W-1:0] stall_count_r;
+  logic [STALL_W-1:0] stall_count_nxt;
+  logic               starved_r;
+  logic               stalled_r;
+
+  always_comb begin
+    stall_count_nxt = stall_count_r;
+    if (!i_rst_n || !active || data_credit) begin
+      stall_count_nxt = '0;
+    end else if (stall_count_r != STALL_W'(STALL_CYCLES)) begin
+      stall_count_nxt = stall_count_r + 1'b1;
+    end
+  end
+
+  // Both flags come from the next count, so they are flops without lag
+  always_ff @(posedge i_clk) begin
+    stall_count_r <= stall_count_nxt;
+    starved_r     <= stall_count_nxt >= STALL_W'(STARVE_CYCLES);
+    stalled_r     <= stall_count_nxt == STALL_W'(STALL_CYCLES);
+  end
+
+  assign o_starved = starved_r;
+  assign o_stalled = stalled_r;
 
   // The control credit is registered as well. A control cell keeps the
   // serializer busy for three more loads, which covers the lag.
@@ -255,10 +302,9 @@ module pk_ftx_link
   assign ctrl_go = ctq_valid && ctrl_credit_r;
   assign data_go = txq_valid;
 
-  assign returned_changed = credit_r.own_data_returned != told_data_returned_r
-                         || credit_r.own_ctrl_returned != told_ctrl_returned_r;
-  assign sent_changed = data_sent_r != told_data_sent_r || ctrl_sent_r != told_ctrl_sent_r;
-  assign keepalive_due = i_keepalive != '0 && keepalive_r >= i_keepalive;
+  assign returned_changed = returned_changed_r;
+  assign sent_changed     = sent_changed_r;
+  assign keepalive_due    = keepalive_due_r;
 
   // A frame that returns credit goes ahead of cells, but never twice in a
   // row while a cell waits. One that only reports sent counts uses idle time.
@@ -364,41 +410,70 @@ module pk_ftx_link
   assign o_tx_valid = out_valid_r;
   assign o_tx_data  = out_data_r;
 
-  // Counters restart whenever the link is out of service
+  // Counters restart whenever the link is out of service. The frame triggers
+  // are flops set from the next counter values, which keeps the compares
+  // off the path into the word select and the CRC.
+  logic                  counters_clear;
+  logic                  frame_load;
+  logic [LINK_CNT_W-1:0] data_sent_nxt;
+  logic [LINK_CNT_W-1:0] ctrl_sent_nxt;
+  logic [LINK_CNT_W-1:0] told_data_returned_nxt;
+  logic [LINK_CNT_W-1:0] told_ctrl_returned_nxt;
+  logic [LINK_CNT_W-1:0] told_data_sent_nxt;
+  logic [LINK_CNT_W-1:0] told_ctrl_sent_nxt;
+  logic [          15:0] keepalive_nxt;
+
+  assign counters_clear = !i_rst_n || !active;
+  assign frame_load     = load && send_frame;
+
+  always_comb begin
+    data_sent_nxt          = last_data ? data_sent_r + 1'b1 : data_sent_r;
+    ctrl_sent_nxt          = last_ctrl ? ctrl_sent_r + 1'b1 : ctrl_sent_r;
+    told_data_returned_nxt = frame_load ? credit_r.own_data_returned : told_data_returned_r;
+    told_ctrl_returned_nxt = frame_load ? credit_r.own_ctrl_returned : told_ctrl_returned_r;
+    told_data_sent_nxt     = frame_load ? data_sent_r : told_data_sent_r;
+    told_ctrl_sent_nxt     = frame_load ? ctrl_sent_r : told_ctrl_sent_r;
+    keepalive_nxt          = frame_load ? '0 : (keepalive_r != '1) ? keepalive_r + 1'b1 : keepalive_r;
+    if (counters_clear) begin
+      data_sent_nxt          = '0;
+      ctrl_sent_nxt          = '0;
+      told_data_returned_nxt = '0;
+      told_ctrl_returned_nxt = '0;
+      told_data_sent_nxt     = '0;
+      told_ctrl_sent_nxt     = '0;
+      keepalive_nxt          = '0;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !active) begin
-      data_assigned_r      <= '0;
-      data_sent_r          <= '0;
-      ctrl_started_r       <= '0;
-      ctrl_sent_r          <= '0;
-      told_data_returned_r <= '0;
-      told_ctrl_returned_r <= '0;
-      told_data_sent_r     <= '0;
-      told_ctrl_sent_r     <= '0;
-      keepalive_r          <= '0;
+    returned_changed_r <= i_credit.own_data_returned != told_data_returned_nxt
+                          || i_credit.own_ctrl_returned != told_ctrl_returned_nxt;
+    sent_changed_r     <= data_sent_nxt != told_data_sent_nxt || ctrl_sent_nxt != told_ctrl_sent_nxt;
+    keepalive_due_r    <= i_keepalive_nxt != '0 && keepalive_nxt >= i_keepalive_nxt;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (counters_clear) begin
+      data_assigned_r <= '0;
+      ctrl_started_r  <= '0;
     end else begin
       if (i_start) begin
         data_assigned_r <= data_assigned_r + 1'b1;
       end
-      if (last_data) begin
-        data_sent_r <= data_sent_r + 1'b1;
-      end
       if (load && start_ctrl) begin
         ctrl_started_r <= ctrl_started_r + 1'b1;
       end
-      if (last_ctrl) begin
-        ctrl_sent_r <= ctrl_sent_r + 1'b1;
-      end
-      if (load && send_frame) begin
-        told_data_returned_r <= credit_r.own_data_returned;
-        told_ctrl_returned_r <= credit_r.own_ctrl_returned;
-        told_data_sent_r     <= data_sent_r;
-        told_ctrl_sent_r     <= ctrl_sent_r;
-        keepalive_r          <= '0;
-      end else if (keepalive_r != '1) begin
-        keepalive_r <= keepalive_r + 1'b1;
-      end
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    data_sent_r          <= data_sent_nxt;
+    ctrl_sent_r          <= ctrl_sent_nxt;
+    told_data_returned_r <= told_data_returned_nxt;
+    told_ctrl_returned_r <= told_ctrl_returned_nxt;
+    told_data_sent_r     <= told_data_sent_nxt;
+    told_ctrl_sent_r     <= told_ctrl_sent_nxt;
+    keepalive_r          <= keepalive_nxt;
   end
 
   // ---------------------------------------------------------------------------

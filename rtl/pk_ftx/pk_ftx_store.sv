@@ -23,10 +23,12 @@ module pk_ftx_store
   input logic [  SLOT_IDX_W-1:0] i_start_slot,
   input logic [CELL_WORDS_W-1:0] i_start_words,
   input logic [  LINK_IDX_W-1:0] i_start_link,
+  input logic [      POOL_W-1:0] i_start_pool,
 
-  // Slot whose last lane has been read
+  // Slot whose last lane has been read, and the pool it returns to
   output logic                  o_free_valid,
   output logic [SLOT_IDX_W-1:0] o_free_slot,
+  output logic [    POOL_W-1:0] o_free_pool,
 
   // One word per cycle into each link's transmit FIFO
   output logic [LINKS-1:0]             o_word_valid,
@@ -42,6 +44,7 @@ module pk_ftx_store
     logic [SLOT_IDX_W-1:0]   slot;
     logic [CELL_WORDS_W-1:0] words;
     logic [LINK_IDX_W-1:0]   link;
+    logic [POOL_W-1:0]       pool;
   } transfer_t;
 
   // ---------------------------------------------------------------------------
@@ -70,15 +73,18 @@ module pk_ftx_store
     stage_r[0].slot  <= i_start_slot;
     stage_r[0].words <= i_start_words;
     stage_r[0].link  <= i_start_link;
+    stage_r[0].pool  <= i_start_pool;
     for (int unsigned s = 1; s < STAGES; s++) begin
       stage_r[s].slot  <= stage_r[s-1].slot;
       stage_r[s].words <= stage_r[s-1].words;
       stage_r[s].link  <= stage_r[s-1].link;
+      stage_r[s].pool  <= stage_r[s-1].pool;
     end
   end
 
   assign o_free_valid = stage_r[LANES-1].valid;
   assign o_free_slot  = stage_r[LANES-1].slot;
+  assign o_free_pool  = stage_r[LANES-1].pool;
 
   // ---------------------------------------------------------------------------
   // Lanes

@@ -20,9 +20,13 @@ module pk_ing_sched
   input  logic       i_burst_req_ready,
   output burst_req_t o_burst_req,
 
-  // Device state from pk_ftx and pk_ctl
-  input logic [DEVICES-1:0] i_dev_ready,
-  input logic [DEVICES-1:0] i_peer_synced,
+  // Device and pool state from pk_ftx, pk_ctl and pk_buf
+  input logic [  DEVICES-1:0]             i_dev_ready,
+  input logic [  DEVICES-1:0]             i_peer_synced,
+  input logic [  DEVICES-1:0][POOL_W-1:0] i_dev_pool,
+  input logic [MAX_POOLS-1:0]             i_pool_open,
+  input logic [MAX_POOLS-1:0]             i_pool_owner_valid,
+  input logic [MAX_POOLS-1:0][ DEV_W-1:0] i_pool_owner,
 
   output ing_sched_stats_t o_stats
 );
@@ -35,11 +39,15 @@ module pk_ing_sched
   localparam int unsigned PORT_IDX_W = $clog2(PORTS);
   localparam int unsigned DEV_IDX_W = $clog2(DEVICES);
   localparam int unsigned LANES = 2;
-  localparam int unsigned NODES = LANES * PORTS;
-  localparam int unsigned NODE_W = PORT_IDX_W + 1;
   localparam int unsigned OUT_DEPTH = 4;
   localparam int unsigned CREDIT_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned FIFO_CNT_W = $clog2(PORTS + 1);
+
+  // Parked lanes wait on a list of their device, or of their pool when the
+  // device is ready and the pool is full
+  localparam int unsigned LISTS = DEVICES + MAX_POOLS;
+  localparam int unsigned LIST_W = $clog2(LISTS);
+  localparam int unsigned POOL_CODES = 2 ** POOL_W;
 
   // Lane 1 holds the reserved-flow classes and is served first
   localparam logic LANE_BEST = 1'b0;
@@ -75,16 +83,86 @@ module pk_ing_sched
 
   // A destination has at most one burst running. Each lane of it is either
   // queued (in its lane FIFO, parked or being unparked) or not.
-  logic [  PORTS-1:0]            busy_r;
-  logic [  LANES-1:0][PORTS-1:0] queued_r;
-  logic [DEVICES-1:0]            ready_r;
+  logic [     PORTS-1:0]              busy_r;
+  logic [     LANES-1:0][  PORTS-1:0] queued_r;
+
+  // ---------------------------------------------------------------------------
+  // Device and pool state
+  // ---------------------------------------------------------------------------
+
+  // The inputs enter through one register. A second one holds the ready bit,
+  // the pool and the pool's room of each device, all of the same cycle, for
+  // the pick decision. A device on a pool code without a list (POOL_NONE)
+  // counts as not ready. While another device holds pk_buf's turn on the
+  // pool, the pool counts as closed for the device, whose bursts pk_buf would
+  // refuse.
+  logic [   DEVICES-1:0]              ready_in_r;
+  logic [   DEVICES-1:0][ POOL_W-1:0] pool_in_r;
+  logic [ MAX_POOLS-1:0]              open_r;
+  logic [ MAX_POOLS-1:0]              owner_valid_r;
+  logic [ MAX_POOLS-1:0][  DEV_W-1:0] owner_r;
+  logic [   DEVICES-1:0]              ready_r;
+  logic [   DEVICES-1:0][ POOL_W-1:0] pool_r;
+  logic [   DEVICES-1:0]              open_dev_r;
+  logic [   DEVICES-1:0]              listed;
+  logic [   DEVICES-1:0]              open_dev;
+  logic [ MAX_POOLS-1:0]              leave;
+  logic [POOL_CODES-1:0]              open_code;
+  logic [POOL_CODES-1:0]              owner_valid_code;
+  logic [POOL_CODES-1:0][DEVICES-1:0] owner_is;
+
+  // Codes without a pool read as closed
+  assign open_code        = POOL_CODES'(open_r);
+  assign owner_valid_code = POOL_CODES'(owner_valid_r);
+
+  // Each pool's owner decoded, so that a device selects one bit of its pool
+  always_comb begin
+    owner_is = '0;
+    for (int unsigned p = 0; p < MAX_POOLS; p++) begin
+      for (int unsigned d = 0; d < DEVICES; d++) begin
+        owner_is[p][d] = owner_r[p] == DEV_W'(d);
+      end
+    end
+  end
+
+  always_comb begin
+    leave = '0;
+    for (int unsigned d = 0; d < DEVICES; d++) begin
+      listed[d]   = pool_in_r[d] < POOL_W'(MAX_POOLS);
+      open_dev[d] = open_code[pool_in_r[d]];
+      if (owner_valid_code[pool_in_r[d]] && !owner_is[pool_in_r[d]][d]) begin
+        open_dev[d] = 1'b0;
+      end
+      for (int unsigned p = 0; p < MAX_POOLS; p++) begin
+        if ((pool_r[d] == POOL_W'(p)) && (pool_in_r[d] != POOL_W'(p))) begin
+          leave[p] = 1'b1;
+        end
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ready_r <= '0;
+      ready_in_r    <= '0;
+      pool_in_r     <= '0;
+      open_r        <= '0;
+      owner_valid_r <= '0;
+      ready_r       <= '0;
+      pool_r        <= '0;
+      open_dev_r    <= '0;
     end else begin
-      ready_r <= i_dev_ready & i_peer_synced;
+      ready_in_r    <= i_dev_ready & i_peer_synced;
+      pool_in_r     <= i_dev_pool;
+      open_r        <= i_pool_open;
+      owner_valid_r <= i_pool_owner_valid;
+      ready_r       <= ready_in_r & listed;
+      pool_r        <= pool_in_r;
+      open_dev_r    <= open_dev;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    owner_r <= i_pool_owner;
   end
 
   // ---------------------------------------------------------------------------
@@ -264,14 +342,19 @@ module pk_ing_sched
   // destination returning from parking, then the best-effort FIFO. Stage 2
   // decides, and stage 3 writes the class pointer.
   typedef struct packed {
-    node_t    node;
-    logic     dest_held;
-    dest_t    dest;
-    logic     pointer_held;
-    pointer_t pointer;
+    node_t             node;
+    logic              paced;
+    logic [POOL_W-1:0] pool;
+    logic              dest_held;
+    dest_t             dest;
+    logic              pointer_held;
+    pointer_t          pointer;
   } pick_t;
 
   logic                      walk_valid;
+  logic                      walk_paced;
+  logic     [    POOL_W-1:0] walk_pool;
+  logic                      pick_hold;
   node_t                     walk_node;
   logic                      walk_take;
   logic     [  CREDIT_W-1:0] credit_r;
@@ -290,7 +373,9 @@ module pk_ing_sched
   logic     [     PTR_W-1:0] pointer_rd_data;
 
   always_comb begin
-    pick = (credit_r != '0) && (fifo_valid[LANE_RESERV] || walk_valid || fifo_valid[LANE_BEST]);
+    // No pick while a stopped walk waits for a park to land
+    pick = (credit_r != '0) && !pick_hold &&
+           (fifo_valid[LANE_RESERV] || walk_valid || fifo_valid[LANE_BEST]);
     fifo_pop = '0;
     walk_take = 1'b0;
     pick_node = '0;
@@ -307,8 +392,10 @@ module pk_ing_sched
       fifo_pop[LANE_BEST] = pick;
     end
 
-    p0_pick      = '0;
-    p0_pick.node = pick_node;
+    p0_pick       = '0;
+    p0_pick.node  = pick_node;
+    p0_pick.paced = walk_take && walk_paced;
+    p0_pick.pool  = walk_pool;
     if (e3_valid_r && (e3_port_r == pick_node.port)) begin
       p0_pick.dest_held = 1'b1;
       p0_pick.dest      = e3_dest_r;
@@ -365,6 +452,7 @@ module pk_ing_sched
   logic                   class_found;
   logic     [   TC_W-1:0] class_index;
   outcome_e               outcome;
+  logic     [ LIST_W-1:0] park_list;
 
   always_comb begin
     if (e3_valid_r && (e3_port_r == p2_r.node.port)) begin
@@ -398,10 +486,17 @@ module pk_ing_sched
 
     if (busy_r[p2_r.node.port] || !class_found) begin
       outcome = PICK_DROP;
-    end else if (!ready_r[pick_dest.dev]) begin
+    end else if (!ready_r[pick_dest.dev] || !open_dev_r[pick_dest.dev]) begin
       outcome = PICK_PARK;
     end else begin
       outcome = PICK_ISSUE;
+    end
+
+    // Device list while the device is not ready, else its pool's list
+    if (ready_r[pick_dest.dev]) begin
+      park_list = LIST_W'(DEVICES) + LIST_W'(pool_r[pick_dest.dev]);
+    end else begin
+      park_list = LIST_W'(pick_dest.dev);
     end
 
     pointer_new                      = pick_pointer;
@@ -554,163 +649,26 @@ module pk_ing_sched
   // Parking
   // ---------------------------------------------------------------------------
 
-  // Each device keeps a linked list of its parked destination lanes. When
-  // the device is ready, a walker detaches the whole list and hands its
-  // lanes back to the pick stage, one every two cycles. A search over the
-  // devices, pipelined by one register, finds the next device to walk.
-  logic  [  DEVICES-1:0] parked_r;
-  node_t                 head_r    [DEVICES];
-  node_t                 tail_r    [DEVICES];
-  node_t                 park_node;
-  logic  [DEV_IDX_W-1:0] park_dev;
-
-  assign park_node = p2_r.node;
-  assign park_dev  = pick_dest.dev;
-
-  logic                  walk_active_r;
-  logic                  out_valid_r;
-  node_t                 out_node_r;
-  node_t                 walk_tail_r;
-  logic                  next_valid_r;
-  node_t                 next_node_r;
-  logic                  read_d1_r;
-  logic                  read_d2_r;
-  logic  [   NODE_W-1:0] park_rd_data;
-  logic  [DEV_IDX_W-1:0] search_start_r;
-  logic                  search_valid;
-  logic                  search_found;
-  logic  [DEV_IDX_W-1:0] search_index;
-  logic                  start;
-  logic  [  DEVICES-1:0] candidates;
-  node_t                 load_node;
-  logic                  load;
-  logic                  read_issue;
-  node_t                 arrived;
-
-  assign candidates = ready_r & parked_r;
-  assign arrived    = node_t'(park_rd_data);
-
-  pk_find_next #(
-    .N       (DEVICES),
-    .PIPELINE(1)
-  ) u_search (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_valid(!walk_active_r),
-    .i_vec  (candidates),
-    .i_start(search_start_r),
-    .o_valid(search_valid),
-    .o_found(search_found),
-    .o_index(search_index)
-  );
-
-  // The search result is a cycle old, so the device is checked again. A
-  // device that parks a lane in this cycle is left for a later search.
-  assign start = !walk_active_r && search_valid && search_found && candidates[search_index] &&
-                 !(park && (park_dev == search_index));
-
-  always_comb begin
-    load      = 1'b0;
-    load_node = '0;
-    if (start) begin
-      load      = 1'b1;
-      load_node = head_r[search_index];
-    end else if (walk_active_r && (walk_take || !out_valid_r) &&
-                 !(walk_take && (out_node_r == walk_tail_r))) begin
-      if (next_valid_r) begin
-        load      = 1'b1;
-        load_node = next_node_r;
-      end else if (read_d2_r) begin
-        load      = 1'b1;
-        load_node = arrived;
-      end
-    end
-    read_issue = load && (start ? (head_r[search_index] != tail_r[search_index]) :
-                                  (load_node != walk_tail_r));
-  end
-
-  assign walk_valid = out_valid_r;
-  assign walk_node  = out_node_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      walk_active_r  <= 1'b0;
-      out_valid_r    <= 1'b0;
-      next_valid_r   <= 1'b0;
-      read_d1_r      <= 1'b0;
-      read_d2_r      <= 1'b0;
-      search_start_r <= '0;
-    end else begin
-      read_d1_r <= read_issue;
-      read_d2_r <= read_d1_r;
-      if (start) begin
-        walk_active_r  <= 1'b1;
-        search_start_r <= search_index + 1'b1;
-      end else if (walk_take && (out_node_r == walk_tail_r)) begin
-        walk_active_r <= 1'b0;
-      end
-
-      if (load) begin
-        out_valid_r <= 1'b1;
-      end else if (walk_take) begin
-        out_valid_r <= 1'b0;
-      end
-
-      // An arriving node waits while the current one is not taken
-      if (load && next_valid_r && !start) begin
-        next_valid_r <= read_d2_r;
-      end else if (read_d2_r && !(load && !next_valid_r)) begin
-        next_valid_r <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (load) begin
-      out_node_r <= load_node;
-    end
-    if (start) begin
-      walk_tail_r <= tail_r[search_index];
-    end
-    if (read_d2_r && !(load && !next_valid_r && !start)) begin
-      next_node_r <= arrived;
-    end
-  end
-
-  // Device lists
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      parked_r <= '0;
-    end else begin
-      if (start) begin
-        parked_r[search_index] <= 1'b0;
-      end
-      if (park) begin
-        parked_r[park_dev] <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (park) begin
-      tail_r[park_dev] <= park_node;
-      if (!parked_r[park_dev]) begin
-        head_r[park_dev] <= park_node;
-      end
-    end
-  end
-
-  pk_ram_1r1w #(
-    .WIDTH(NODE_W),
-    .DEPTH(NODES)
-  ) u_park_next (
-    .i_clk    (i_clk),
-    .i_wr_en  (park && parked_r[park_dev]),
-    .i_wr_addr(tail_r[park_dev]),
-    .i_wr_data(park_node),
-    .i_rd_en  (read_issue),
-    .i_rd_addr(load_node),
-    .o_rd_data(park_rd_data)
+  pk_ing_sched_park #(
+    .DEVICES(DEVICES),
+    .PORTS  (PORTS)
+  ) u_park (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_ready      (ready_r),
+    .i_open       (open_r),
+    .i_leave      (leave),
+    .i_park       (park),
+    .i_park_node  (p2_r.node),
+    .i_park_list  (park_list),
+    .i_paced_issue(issue && p2_r.paced),
+    .i_paced_pool (p2_r.pool),
+    .o_walk_valid (walk_valid),
+    .o_walk_node  (walk_node),
+    .o_walk_paced (walk_paced),
+    .o_walk_pool  (walk_pool),
+    .i_walk_take  (walk_take),
+    .o_pick_hold  (pick_hold)
   );
 
   // ---------------------------------------------------------------------------
@@ -744,17 +702,30 @@ module pk_ing_sched
       "pk_ing_sched: port %0d lane %0d picked while not queued", p2_r.node.port, p2_r.node.lane
     );
 
-  a_walk_keeps_place :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(walk_active_r && !out_valid_r && !next_valid_r && !read_d1_r && !read_d2_r))
-  else $error("pk_ing_sched: parked list walk lost its place");
-
   // Each lane of a port is in at most one list or FIFO, so the FIFOs never
   // hold more than the ports
   a_fifo_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (int'(fifo_count[0]) <= int'(PORTS)) && (int'(fifo_count[1]) <= int'(PORTS)))
   else $error("pk_ing_sched: lane FIFO holds more than the ports");
+
+  // A ready device always has a pool with a list
+  a_pool_listed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (park && ready_r[pick_dest.dev]) |-> (pool_r[pick_dest.dev] < POOL_W'(MAX_POOLS)))
+  else $error("pk_ing_sched: lane parked on pool %0d, which has no list", pool_r[pick_dest.dev]);
+
+  // Every queued lane is in exactly one FIFO, list, walk or pick stage
+  int lanes_placed;
+
+  always_comb begin
+    lanes_placed = int'(fifo_count[0]) + int'(fifo_count[1]) + int'(push_r[0]) + int'(push_r[1]) +
+                   int'(p1_valid_r) + int'(p2_valid_r) + u_park.lanes_held;
+  end
+
+  a_lanes_placed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lanes_placed == $countones(queued_r))
+  else $error("pk_ing_sched: %0d lanes queued, %0d placed", $countones(queued_r), lanes_placed);
 
   a_no_event_while_clearing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) init_r |-> !i_elig_valid)

@@ -21,9 +21,14 @@ module pk_seg
   input  seg_beat_t i_beat,
 
   // Cells to pk_ftx
-  output logic  o_cell_valid,
-  input  logic  i_cell_ready,
-  output cell_t o_cell,
+  output logic              o_cell_valid,
+  input  logic              i_cell_ready,
+  output cell_t             o_cell,
+  output logic [POOL_W-1:0] o_cell_pool,
+
+  // Pool units that a packet's cells did not use, back to pk_buf
+  output logic      o_pool_ret_valid,
+  output pool_ret_t o_pool_ret,
 
   // Peer state from pk_ctl
   input logic [DEVICES-1:0][EPOCH_W-1:0] i_tx_epoch,
@@ -75,6 +80,7 @@ module pk_seg
     logic                 emit;
     logic                 emit_full;
     logic                 clear;        // empty the open cell
+    logic [POOL_W-1:0]    pool;
     cell_hdr_t            hdr;
   } job_t;
 
@@ -401,7 +407,8 @@ module pk_seg
   assign total       = SUM_W'(fill_r) + SUM_W'(chunk_bytes);
   assign full        = total >= SUM_W'(CELL_MAX_PAYLOAD);
   assign remain      = full ? FILL_W'(total - SUM_W'(CELL_MAX_PAYLOAD)) : FILL_W'(total);
-  assign next_same   = s0_valid_r && context_of(s0_beat_r.dst_dev, s0_beat_r.tc) == p1_ctx;
+  assign next_same   = s0_valid_r && context_of(s0_beat_r.dst_dev, s0_beat_r.tc) == p1_ctx
+                       && s0_beat_r.pool == p1_beat_r.pool;
   assign close       = p1_beat_r.burst_end && !next_same;
   assign close_cell  = close && remain != '0;
   assign epoch       = tx_epoch_r[p1_beat_r.dst_dev[DEV_IDX_W-1:0]];
@@ -445,6 +452,7 @@ module pk_seg
     job.valid   = 1'b1;
     job.rotated = rotate_payload(PAYLOAD_W'(chunk), fill_r);
     job.fill    = fill_r;
+    job.pool    = p1_beat_r.pool;
     if (full) begin
       job.emit      = 1'b1;
       job.emit_full = 1'b1;
@@ -544,6 +552,69 @@ module pk_seg
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Pool units
+  // ---------------------------------------------------------------------------
+
+  // pk_buf reserved the cells of each packet in its pool before the pop.
+  // The units not yet spent on a cell are held for the open stream, and
+  // each packet end, packed or dropped, returns all of them but the one of
+  // a cell that stays open. Emptying an open cell returns its unit too.
+  localparam int unsigned HELD_W = PKT_CELLS_W + 1;
+
+  logic      [HELD_W-1:0] held_r;
+  logic      [HELD_W-1:0] held_in;
+  logic      [HELD_W-1:0] held_used;
+  logic      [HELD_W-1:0] held_nxt;
+  logic      [HELD_W-1:0] held_open;
+  logic      [POOL_W-1:0] stream_pool_r;
+  logic                   ret_valid_r;
+  pool_ret_t              ret_r;
+  pool_ret_t              ret_nxt;
+  logic                   ret_due;
+
+  assign held_in   = held_r + ((p1_take && p1_beat_r.sop) ? HELD_W'(p1_beat_r.cells) : '0);
+  assign held_used = p1_commit ? HELD_W'(full) + HELD_W'(close_cell) : '0;
+  assign held_open = HELD_W'(fill_nxt != '0);
+
+  always_comb begin
+    held_nxt     = held_in - held_used;
+    ret_due      = 1'b0;
+    ret_nxt      = '0;
+    ret_nxt.pool = p1_beat_r.pool;
+    if (p1_take && p1_beat_r.eop) begin
+      ret_due       = held_nxt != held_open;
+      ret_nxt.cells = held_nxt - held_open;
+      held_nxt      = held_open;
+    end else if (abandon) begin
+      ret_due       = held_r != '0;
+      ret_nxt.pool  = stream_pool_r;
+      ret_nxt.cells = held_r;
+      held_nxt      = '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_r        <= '0;
+      stream_pool_r <= '0;
+      ret_valid_r   <= 1'b0;
+    end else begin
+      held_r      <= held_nxt;
+      ret_valid_r <= ret_due;
+      if (p1_take && p1_beat_r.sop) begin
+        stream_pool_r <= p1_beat_r.pool;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    ret_r <= ret_nxt;
+  end
+
+  assign o_pool_ret_valid = ret_valid_r;
+  assign o_pool_ret       = ret_r;
+
   // Discarded packets: a packet counts at its first dropped beat, and the
   // packets that end in an emptied cell count when it is emptied. The beats
   // of a packet arrive together and its tag only ages, so once one beat is
@@ -598,6 +669,7 @@ module pk_seg
   // ---------------------------------------------------------------------------
 
   job_t                 p2_r;
+  logic [   POOL_W-1:0] out_pool_r;
   logic [PAYLOAD_W-1:0] keep;
   logic [PAYLOAD_W-1:0] merged;
   logic [PAYLOAD_W-1:0] spill;
@@ -611,6 +683,7 @@ module pk_seg
         p2_r       <= '0;
         p2_r.valid <= 1'b1;
         p2_r.emit  <= 1'b1;
+        p2_r.pool  <= stream_pool_r;
         p2_r.hdr   <= close_hdr_r;
       end else if (abandon_pending_r) begin
         p2_r       <= '0;
@@ -660,11 +733,13 @@ module pk_seg
       out_cell_r.data    <= {{CELL_PAD_W{1'b0}}, merged, p2_r.hdr};
       out_cell_r.words   <= CELL_WORDS_W'(p2_r.hdr.words);
       out_cell_r.dst_dev <= p2_r.hdr.dst_dev;
+      out_pool_r         <= p2_r.pool;
     end
   end
 
   assign o_cell_valid = out_valid_r;
   assign o_cell       = out_cell_r;
+  assign o_cell_pool  = out_pool_r;
 
   // ---------------------------------------------------------------------------
   // Statistics
@@ -748,6 +823,23 @@ module pk_seg
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     32'(open_ends_r) <= 1 + (CELL_MAX_PAYLOAD - 1) / (PKT_HDR_BYTES + MIN_PKT_BYTES))
   else $error("pk_seg: more packet ends than fit an open cell");
+
+  a_held_covers :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) held_in >= held_used)
+  else $error("pk_seg: cell without a reserved pool unit");
+
+  a_held_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) p1_take && p1_beat_r.eop |-> held_in - held_used >= held_open)
+  else $error("pk_seg: open cell without a reserved pool unit");
+
+  a_held_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) p1_take && p1_beat_r.sop |-> held_r == HELD_W'(fill_r != '0))
+  else $error("pk_seg: pool units held across a packet end");
+
+  a_one_pool :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    p1_take && (!p1_beat_r.sop || fill_r != '0) |-> p1_beat_r.pool == stream_pool_r)
+  else $error("pk_seg: pool changed within a packet or an open cell");
 
   a_no_wrap_open :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) p2_r.valid && !p2_r.emit_full |-> spill == '0)

@@ -151,6 +151,63 @@ package pk_pkg;
   localparam logic [7:0] NO_FIRST_HEADER = 8'hFF;
 
   // ---------------------------------------------------------------------------
+  // Cell pools
+  // ---------------------------------------------------------------------------
+
+  // pk_buf reserves queue room in pk_ftx for every packet before it pops it.
+  // Pool 0 is the loopback, pool 1 + g the spray group g, and pool
+  // 1 + groups + l the side queue of link l (fabric build only). A device
+  // on POOL_NONE may not start a burst.
+  localparam int unsigned POOL_W          = 4;
+  localparam int unsigned MAX_POOLS       = 14;
+  localparam int unsigned POOL_LOOPBACK   = 0;
+  localparam int unsigned POOL_ROOM_W     = 9;
+  localparam int unsigned PKT_CELLS_W     = 6;
+  localparam int unsigned PKT_CELLS_MAX   = (MAX_PKT_BYTES + 255 + PKT_HDR_BYTES + CELL_MAX_PAYLOAD - 1)
+                                            / CELL_MAX_PAYLOAD;
+  localparam int unsigned LB_POOL_CELLS   = 64;
+  localparam int unsigned LINK_POOL_CELLS = 56;
+  localparam int unsigned MESH_POOL_CELLS = 128;
+  localparam int unsigned POOL_NONE       = 15;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the topology, link and group counts of a build are read
+  function automatic int unsigned cell_pools(build_t build);
+    return 1 + build.groups + ((build.mesh != 0) ? 0 : build.links);
+  endfunction
+
+  // Group pool of the fabric build: the store rows left after the side queues
+  function automatic int unsigned group_pool_cells(build_t build);
+    if (build.mesh != 0) begin
+      return MESH_POOL_CELLS;
+    end
+    return ((build.links > 4) ? 768 : 384) - build.links * LINK_POOL_CELLS;
+  endfunction
+
+  function automatic int unsigned pool_cells(build_t build, int unsigned pool);
+    if (pool == POOL_LOOPBACK) begin
+      return LB_POOL_CELLS;
+    end else if (pool <= build.groups) begin
+      return group_pool_cells(build);
+    end else if (pool < cell_pools(build)) begin
+      return LINK_POOL_CELLS;
+    end
+    return 0;
+  endfunction
+
+  // Cell slots of the pk_ftx store: every pool but the loopback
+  function automatic int unsigned store_cells(build_t build);
+    return build.groups * group_pool_cells(build) + ((build.mesh != 0) ? 0 : build.links * LINK_POOL_CELLS);
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // pk_seg to pk_buf, units reserved for a packet and not used by its cells
+  typedef struct packed {
+    logic [POOL_W-1:0]       pool;
+    logic [PKT_CELLS_W:0]    cells;
+  } pool_ret_t;
+
+  // ---------------------------------------------------------------------------
   // Host stream sideband
   // ---------------------------------------------------------------------------
 
@@ -382,6 +439,8 @@ package pk_pkg;
     logic [LEN_W-1:0]       length;
     logic                   mc;
     logic [VOQ_GEN_W-1:0]   gen;            // tag of the packet's burst
+    logic [POOL_W-1:0]      pool;           // pool of the packet's burst
+    logic [PKT_CELLS_W-1:0] cells;          // pool units reserved for the packet
   } seg_beat_t;
 
   // ---------------------------------------------------------------------------

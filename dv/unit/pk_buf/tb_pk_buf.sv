@@ -60,6 +60,8 @@ module tb_pk_buf #(
     int      gen_expected;
     bit      gen_seen_known;
     int      gen_seen;
+    int      pool;
+    int      cells;
   endclass
 
   // One burst handed to the engine
@@ -102,6 +104,28 @@ module tb_pk_buf #(
   logic         [DEV_W-1:0] peer_reset_dev;
   buf_stats_t              stats;
 
+  // Pools, placed and returned by the testbench as pk_ftx and pk_seg do
+  localparam int POOLS = int'(cell_pools(BUILD));
+
+  logic [BUILD.devices-1:0][POOL_W-1:0] dev_pool;
+  logic [    MAX_POOLS-1:0]             pool_live;
+  logic [    MAX_POOLS-1:0][       1:0] pool_free;
+  logic                                 pool_ret_valid;
+  pool_ret_t                            pool_ret;
+  logic [    MAX_POOLS-1:0]             pool_open;
+  logic [    MAX_POOLS-1:0]             pool_idle;
+  logic [    MAX_POOLS-1:0][POOL_ROOM_W-1:0] pool_room;
+  logic [    MAX_POOLS-1:0]             pool_owner_valid;
+  logic [    MAX_POOLS-1:0][     DEV_W-1:0] pool_owner;
+  logic                                 pool_take;
+  logic                                 pool_ended;
+  logic [                 DEV_W-1:0]    pool_dev;
+
+  // Pops and bursts that their pool ended, seen inside the engine
+  assign pool_take  = u_dut.u_deq.take;
+  assign pool_ended = u_dut.u_deq.ended_short;
+  assign pool_dev   = u_dut.u_deq.act_info_r.dst_dev;
+
   pk_buf #(
     .BUILD(BUILD)
   ) u_dut (
@@ -130,6 +154,16 @@ module tb_pk_buf #(
     .o_seg           (seg),
     .i_peer_reset_valid(peer_reset_valid),
     .i_peer_reset_dev  (peer_reset_dev),
+    .i_dev_pool      (dev_pool),
+    .i_pool_live     (pool_live),
+    .i_pool_free     (pool_free),
+    .i_pool_ret_valid(pool_ret_valid),
+    .i_pool_ret      (pool_ret),
+    .o_pool_open     (pool_open),
+    .o_pool_idle     (pool_idle),
+    .o_pool_room     (pool_room),
+    .o_pool_owner_valid(pool_owner_valid),
+    .o_pool_owner    (pool_owner),
     .o_stats         (stats)
   );
 
@@ -160,6 +194,22 @@ module tb_pk_buf #(
   int      next_packet_id;
 
   bit      reset_request;
+
+  // Pool model: units that the packets out of the buffer still hold, to be
+  // returned one or two per cycle or all at once, the refusals seen per
+  // device, and the stall of the returns per pool
+  int      pool_owed         [MAX_POOLS];
+  int      pool_bulk         [       $];
+  int      bulk_pool         [       $];
+  int      refusals          [MAX_DEVICES];
+  int      refusals_total;
+  int      takes_dev         [MAX_DEVICES];
+  int      ends_dev          [MAX_DEVICES];
+  int      takes_total;
+  int      ret_stall_pct     [MAX_POOLS];
+  int      ret_every         [MAX_POOLS];
+  int      early_ends;
+  int      delivered_reset;
 
   // Peer resets: the generation of each device and the cycle of each of its
   // resets, the reset with index g ending generation g
@@ -266,6 +316,18 @@ module tb_pk_buf #(
   endfunction
 
   function automatic void reset_model();
+    for (int p = 0; p < MAX_POOLS; p++) pool_owed[p] = 0;
+    pool_bulk.delete();
+    bulk_pool.delete();
+    for (int dev = 0; dev < MAX_DEVICES; dev++) begin
+      refusals[dev]  = 0;
+      takes_dev[dev] = 0;
+      ends_dev[dev]  = 0;
+    end
+    takes_total     = 0;
+    delivered_reset = packets_delivered;
+    pool_free       = '0;
+    pool_ret_valid  = 1'b0;
     for (int voq = 0; voq < VOQS; voq++) begin
       lists[voq].delete();
       claim_index[voq] = 0;
@@ -441,9 +503,26 @@ module tb_pk_buf #(
     out_entry.gen_seen_known = 1'b1;
     out_entry.gen_seen       = int'(beat.gen);
     check_gen(out_entry);
+    if (beat.sop) begin
+      int cells;
+      cells = (pkt.length + OVERHEAD + PKT_HDR_BYTES + CELL_MAX_PAYLOAD - 1) / CELL_MAX_PAYLOAD;
+      if (int'(beat.cells) != cells || beat.pool != dev_pool[beat.dst_dev]) begin
+        fail($sformatf("packet %0d: pool %0d with %0d cells, expected pool %0d with %0d", pkt.id, beat.pool,
+                       beat.cells, dev_pool[beat.dst_dev], cells));
+      end
+      out_entry.pool  = int'(beat.pool);
+      out_entry.cells = int'(beat.cells);
+    end
     out_beat_index++;
     beats_seen++;
     if (beat.eop) begin
+      // Half of the packets give their units back at once, as surplus does
+      if (chance(50) && ret_every[out_entry.pool] == 0) begin
+        pool_bulk.push_back(out_entry.cells);
+        bulk_pool.push_back(out_entry.pool);
+      end else begin
+        pool_owed[out_entry.pool] += out_entry.cells;
+      end
       out_entry.delivered      = 1'b1;
       out_entry.end_seen_known = 1'b1;
       out_entry.end_seen       = beat.burst_end;
@@ -549,7 +628,13 @@ module tb_pk_buf #(
            ));
     end
     if (!report.empty && !sent.flush && balance > 0 && !cut) begin
-      fail($sformatf("VOQ %0d burst stopped with balance %0d and packets left", voq, balance));
+      // A burst may end early only because its pool was short
+      if (refusals[voq_dev(voq)] > 0) begin
+        refusals[voq_dev(voq)]--;
+        early_ends++;
+      end else begin
+        fail($sformatf("VOQ %0d burst stopped with balance %0d and packets left", voq, balance));
+      end
     end
     if (report.empty && (sent.flush || balance > 0) && claim_index[voq] < lists[voq].size() &&
         lists[voq][claim_index[voq]].enq_cycle < cycle - ENQ_VISIBLE_CYCLES - 4) begin
@@ -685,6 +770,38 @@ module tb_pk_buf #(
     end
     stats_dequeued += int'(stats.pkt_dequeued);
     stats_flushed += int'(stats.pkt_flushed);
+
+    // Pool events and returns
+    if (rst_n) begin
+      if (pool_ended) begin
+        refusals[pool_dev]++;
+        ends_dev[pool_dev]++;
+        refusals_total++;
+      end
+      if (pool_take) begin
+        takes_total++;
+        takes_dev[pool_dev]++;
+      end
+    end
+    pool_free      = '0;
+    pool_ret_valid = 1'b0;
+    for (int p = 0; p < MAX_POOLS; p++) begin
+      int units;
+      units = (pool_owed[p] < 2) ? pool_owed[p] : 2;
+      // A pool can also give one unit back every few cycles, as a link does
+      if (ret_every[p] > 0) begin
+        units = (cycle % ret_every[p] == 0 && pool_owed[p] > 0) ? 1 : 0;
+      end
+      if (units > 0 && !chance(ret_stall_pct[p])) begin
+        pool_free[p] = 2'(units);
+        pool_owed[p] -= units;
+      end
+    end
+    if (pool_bulk.size() > 0 && !chance(ret_stall_pct[bulk_pool[0]])) begin
+      pool_ret_valid = 1'b1;
+      pool_ret.pool  = POOL_W'(bulk_pool.pop_front());
+      pool_ret.cells = (PKT_CELLS_W + 1)'(pool_bulk.pop_front());
+    end
 
     // Output beats
     seg_ready = !chance(seg_stall_pct);
@@ -885,25 +1002,43 @@ module tb_pk_buf #(
             desc_valid) && cycle < limit && failures == 0) begin
       step();
     end
-    for (int voq = 0; voq < VOQS; voq++) begin
-      if (backlog(voq) > 0) begin
-        burst_c next;
-        next         = new();
-        next.voq     = voq;
-        next.flush   = chance(50);
-        next.balance = 1 << 22;
-        burst_queue.push_back(next);
+    // A burst can end short of its pool's room, so the VOQs are visited
+    // until they are empty
+    for (int round = 0; round < 64 && failures == 0; round++) begin
+      bit any;
+      any = 1'b0;
+      for (int voq = 0; voq < VOQS; voq++) begin
+        if (backlog(voq) > 0) begin
+          burst_c next;
+          next         = new();
+          next.voq     = voq;
+          next.flush   = chance(50);
+          next.balance = 1 << 22;
+          burst_queue.push_back(next);
+          any = 1'b1;
+        end
       end
-    end
-    while ((burst_queue.size() > 0 || burst_valid || bursts_sent.size() > 0) && cycle < limit &&
-           failures == 0) begin
-      step();
+      if (!any) break;
+      while ((burst_queue.size() > 0 || burst_valid || bursts_sent.size() > 0) && cycle < limit &&
+             failures == 0) begin
+        step();
+      end
     end
     // Then every claimed packet must come out and be released
     seg_stall_pct = 0;
     while (!all_out() && cycle < limit && failures == 0) begin
       step();
     end
+    // Every unit back in its pool
+    for (int p = 0; p < MAX_POOLS; p++) begin
+      ret_stall_pct[p] = 0;
+      ret_every[p]     = 0;
+    end
+    limit = cycle + 4000;
+    while ((pool_bulk.size() > 0 || pool_owed.sum() > 0) && cycle < limit && failures == 0) begin
+      step();
+    end
+    run_cycles(4);
     // Flushed chains are walked and freed behind their releases
     limit = cycle + 4000;
     while ((int'(free_pages) != PAGES || int'(free_descs) != DESCS) && cycle < limit &&
@@ -957,6 +1092,14 @@ module tb_pk_buf #(
     if (out_entry != null) begin
       fail("output stopped inside a packet");
     end
+    for (int p = 0; p < POOLS; p++) begin
+      if (!pool_idle[p]) begin
+        fail($sformatf("pool %0d: not every unit came back", p));
+      end
+    end
+    if (takes_total != packets_delivered - delivered_reset) begin
+      fail($sformatf("%0d packets taken from pools, %0d delivered", takes_total, packets_delivered - delivered_reset));
+    end
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -980,6 +1123,12 @@ module tb_pk_buf #(
     race_balance    = 1'b0;
     pulse_pct       = 0;
     pulse_devices   = 1;
+    for (int d = 0; d < int'(BUILD.devices); d++) dev_pool[d] = POOL_W'(1);
+    for (int p = 0; p < MAX_POOLS; p++) begin
+      pool_live[p]     = p < POOLS;
+      ret_stall_pct[p] = 0;
+      ret_every[p]     = 0;
+    end
   endfunction
 
   task automatic test_random(int cycles);
@@ -1285,6 +1434,310 @@ module tb_pk_buf #(
     end
   endtask
 
+  // Devices 0 and 1 share a link pool whose units come back slowly, device
+  // 2 has the group pool. Bursts to the link pool end on its room, and the
+  // group pool's device keeps being served. Then the link pool takes no
+  // burst for a while, and no packet of its devices may be popped.
+  task automatic test_pool(int cycles);
+    int taken_before[3];
+    dev_pool[0]       = POOL_W'(2);
+    dev_pool[1]       = POOL_W'(2);
+    ret_stall_pct[2]  = 85;
+    small_pct         = 20;
+    voq_span          = 3 * 32 * CLASSES;
+    gen_packets       = 1'b1;
+    gen_bursts        = 1'b1;
+    run_cycles(cycles / 4);
+    for (int d = 0; d < 3; d++) taken_before[d] = takes_dev[d];
+    run_cycles(cycles / 4);
+    if (ends_dev[0] + ends_dev[1] == 0 || early_ends == 0) begin
+      fail($sformatf("%0d bursts ended by the link pool, %0d early report ends", ends_dev[0] + ends_dev[1], early_ends));
+    end
+    if (takes_dev[2] == taken_before[2]) begin
+      fail("the device of the group pool was not served while the link pool was short");
+    end
+    pool_live[2] = 1'b0;
+    run_cycles(60);
+    for (int d = 0; d < 3; d++) taken_before[d] = takes_dev[d];
+    run_cycles(cycles / 4);
+    if (takes_dev[0] + takes_dev[1] != taken_before[0] + taken_before[1]) begin
+      fail("packets popped on a pool that takes no burst");
+    end
+    pool_live[2] = 1'b1;
+    run_cycles(cycles / 4);
+    drain();
+    final_checks();
+    $display("INFO pool: %0d packets taken, %0d bursts ended by their pool, %0d reported early", takes_total,
+             refusals_total, early_ends);
+  endtask
+
+  // Turn ends. Device 0 with 9,216-byte packets and device 1 with 1,500-byte
+  // packets share link pool 2, whose units are held back. Device 1 leaves 35
+  // units, device 0 is refused and takes the turn, and device 1 may then not
+  // start. Each case removes device 0's claim in its own way, and a burst of
+  // device 1 must start soon after.
+  localparam int TURN_POOL      = 2;
+  localparam int TURN_END_LIMIT = 24;
+
+  typedef enum int {
+    TURN_FLUSH,
+    TURN_RESET,
+    TURN_ZERO_BALANCE,
+    TURN_LEAVE,
+    TURN_MOVE
+  } turn_case_e;
+
+  task automatic wait_bursts(int max_cycles);
+    int limit;
+    limit = cycle + max_cycles;
+    while ((burst_queue.size() > 0 || burst_valid || bursts_sent.size() > 0) && cycle < limit &&
+           failures == 0) begin
+      step();
+    end
+  endtask
+
+  task automatic wait_pool_idle(int pool);
+    int limit;
+    limit = cycle + 4000;
+    while ((!all_out() || pool_bulk.size() > 0 || pool_owed.sum() > 0 || !pool_idle[pool]) &&
+           cycle < limit && failures == 0) begin
+      step();
+    end
+    if (!pool_idle[pool]) begin
+      fail($sformatf("pool %0d not idle before a turn case", pool));
+    end
+  endtask
+
+  function automatic bit voq_in_flight(int voq);
+    foreach (bursts_sent[index]) begin
+      if (bursts_sent[index].voq == voq) return 1'b1;
+    end
+    foreach (burst_queue[index]) begin
+      if (burst_queue[index].voq == voq) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic turn_case(turn_case_e kind, output int waited);
+    int     owner_voq;
+    int     other_voq;
+    int     taken;
+    int     event_cycle;
+    int     limit;
+    int     end_limit;
+    int     voqs       [$];
+    burst_c trigger;
+    owner_voq = (0 * 32 + 3) * CLASSES;
+    other_voq = (1 * 32 + 5) * CLASSES + 1;
+    waited    = -1;
+
+    // Packets on both VOQs, every unit of the pool back
+    seg_stall_pct           = 0;
+    ret_stall_pct[TURN_POOL] = 0;
+    wait_pool_idle(TURN_POOL);
+    voqs.push_back(owner_voq);
+    preload(voqs, 2, MAX_PKT_BYTES);
+    voqs.delete();
+    voqs.push_back(other_voq);
+    preload(voqs, 8, 1500);
+
+    // Three packets of device 1 hold 21 units, and none come back
+    ret_stall_pct[TURN_POOL] = 100;
+    queue_burst(other_voq, 3 * (1500 + OVERHEAD));
+    wait_bursts(400);
+    if (int'(pool_room[TURN_POOL]) != LINK_POOL_CELLS - 21) begin
+      fail($sformatf("turn case %s: pool room %0d, expected %0d", kind.name(), pool_room[TURN_POOL],
+                     LINK_POOL_CELLS - 21));
+    end
+
+    // Device 0 is refused and owns the turn, and device 1 is held off
+    queue_burst(owner_voq, 1 << 20);
+    wait_bursts(400);
+    if (!pool_owner_valid[TURN_POOL] || int'(pool_owner[TURN_POOL]) != 0) begin
+      fail($sformatf("turn case %s: device 0 does not own the turn of pool %0d", kind.name(), TURN_POOL));
+    end
+    taken = takes_dev[1];
+    queue_burst(other_voq, 1 << 20);
+    wait_bursts(400);
+    if (takes_dev[1] != taken) begin
+      fail($sformatf("turn case %s: device 1 started while device 0 owned the turn", kind.name()));
+    end
+
+    // The event that ends the turn
+    trigger = null;
+    case (kind)
+      TURN_FLUSH: begin
+        trigger       = new();
+        trigger.voq   = owner_voq;
+        trigger.flush = 1'b1;
+      end
+      TURN_ZERO_BALANCE: begin
+        trigger         = new();
+        trigger.voq     = owner_voq;
+        trigger.balance = 0;
+      end
+      TURN_MOVE: begin
+        dev_pool[0] = POOL_W'(TURN_POOL + 1);
+        run_cycles(2);
+        trigger         = new();
+        trigger.voq     = owner_voq;
+        trigger.balance = 1 << 20;
+      end
+      TURN_LEAVE: begin
+        dev_pool[0] = POOL_W'(POOL_NONE);
+        event_cycle = cycle + 1;
+      end
+      default: pulse_request = 0;
+    endcase
+    // The placement is checked one pool per cycle
+    end_limit = TURN_END_LIMIT + ((kind == TURN_LEAVE) ? POOLS : 0);
+    if (kind == TURN_LEAVE) begin
+      step();
+    end else if (trigger != null) begin
+      trigger.accept_cycle = -1;
+      burst_queue.push_back(trigger);
+      limit = cycle + 100;
+      while (trigger.accept_cycle < 0 && cycle < limit && failures == 0) begin
+        step();
+      end
+      event_cycle = trigger.accept_cycle;
+    end else begin
+      step();
+      event_cycle = pulse_cycles[0][pulse_cycles[0].size()-1];
+    end
+
+    // Device 1 offers bursts from the event on until one pops
+    limit = event_cycle + 600;
+    while (takes_dev[1] == taken && cycle < limit && failures == 0) begin
+      if (!voq_in_flight(other_voq)) begin
+        queue_burst(other_voq, 1 << 20);
+      end
+      step();
+    end
+    if (takes_dev[1] == taken) begin
+      fail($sformatf("turn case %s: device 1 did not start within %0d cycles", kind.name(), limit - event_cycle));
+    end else begin
+      waited = cycle - event_cycle;
+      if (waited > end_limit) begin
+        fail($sformatf("turn case %s: device 1 started %0d cycles after the event, limit %0d", kind.name(),
+                       waited, end_limit));
+      end
+    end
+
+    // Units back, both VOQs emptied
+    ret_stall_pct[TURN_POOL] = 0;
+    wait_bursts(2000);
+    begin
+      burst_c flush;
+      flush       = new();
+      flush.voq   = owner_voq;
+      flush.flush = 1'b1;
+      burst_queue.push_back(flush);
+      flush       = new();
+      flush.voq   = other_voq;
+      flush.flush = 1'b1;
+      burst_queue.push_back(flush);
+    end
+    wait_bursts(2000);
+    wait_pool_idle(TURN_POOL);
+    wait_pool_idle(TURN_POOL + 1);
+    dev_pool[0] = POOL_W'(TURN_POOL);
+  endtask
+
+  // A turn must outlast its age limit while the pool stays short. Device 1
+  // leaves 7 units of pool 2, which then regains one unit in 25 cycles, so
+  // device 0's packet of 40 units fits only after about 800 cycles. Device 1
+  // keeps a burst offered, device 0 offers one every 40 cycles as a refused
+  // VOQ comes back through the scheduler, and no packet of device 1 may pop
+  // before device 0's.
+  task automatic turn_hold(output int held);
+    int owner_voq;
+    int other_voq;
+    int taken;
+    int refused_at;
+    int offered_at;
+    int limit;
+    int voqs      [$];
+    owner_voq = (0 * 32 + 3) * CLASSES;
+    other_voq = (1 * 32 + 5) * CLASSES + 1;
+    held      = -1;
+
+    seg_stall_pct = 0;
+    wait_pool_idle(TURN_POOL);
+    voqs.push_back(owner_voq);
+    preload(voqs, 1, MAX_PKT_BYTES);
+    voqs.delete();
+    voqs.push_back(other_voq);
+    preload(voqs, 12, 1500);
+
+    ret_every[TURN_POOL] = 25;
+    queue_burst(other_voq, 7 * (1500 + OVERHEAD));
+    wait_bursts(400);
+    queue_burst(owner_voq, 1 << 20);
+    wait_bursts(400);
+    if (!pool_owner_valid[TURN_POOL] || int'(pool_owner[TURN_POOL]) != 0 ||
+        int'(pool_room[TURN_POOL]) >= 40) begin
+      fail($sformatf("turn hold: device 0 does not own the turn of pool %0d, or %0d units free", TURN_POOL,
+                     pool_room[TURN_POOL]));
+    end
+    refused_at = cycle;
+
+    taken      = takes_dev[1];
+    offered_at = cycle;
+    limit      = cycle + 3000;
+    while (backlog(owner_voq) > 0 && cycle < limit && failures == 0) begin
+      if (!voq_in_flight(other_voq)) begin
+        queue_burst(other_voq, 1 << 20);
+      end
+      if (!voq_in_flight(owner_voq) && cycle - offered_at >= 40) begin
+        queue_burst(owner_voq, 1 << 20);
+        offered_at = cycle;
+      end
+      step();
+      if (takes_dev[1] != taken) begin
+        fail($sformatf("turn hold: device 1 started %0d cycles after device 0 took the turn", cycle - refused_at));
+      end
+    end
+    if (backlog(owner_voq) > 0) begin
+      fail("turn hold: the packet of device 0 did not pop");
+    end
+    held = cycle - refused_at;
+    if (held <= 512) begin
+      fail($sformatf("turn hold: weak stimulus, the pool refilled in %0d cycles", held));
+    end
+
+    ret_every[TURN_POOL] = 0;
+    wait_bursts(2000);
+    begin
+      burst_c flush;
+      flush       = new();
+      flush.voq   = other_voq;
+      flush.flush = 1'b1;
+      burst_queue.push_back(flush);
+    end
+    wait_bursts(2000);
+    wait_pool_idle(TURN_POOL);
+  endtask
+
+  task automatic test_turn();
+    int waited[5];
+    int held;
+    dev_pool[0] = POOL_W'(TURN_POOL);
+    dev_pool[1] = POOL_W'(TURN_POOL);
+    for (int kind = TURN_FLUSH; kind <= TURN_MOVE && failures == 0; kind++) begin
+      turn_case(turn_case_e'(kind), waited[kind]);
+    end
+    if (failures == 0) begin
+      turn_hold(held);
+    end
+    drain();
+    final_checks();
+    $display("INFO turn: device 1 started %0d, %0d, %0d, %0d and %0d cycles after a flush, a peer reset, %s",
+             waited[0], waited[1], waited[2], waited[3], waited[4],
+             "a zero balance, a placement on no pool and a burst on another pool");
+    $display("INFO turn: device 0 kept its turn for %0d cycles until its packet fitted", held);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
@@ -1325,6 +1778,9 @@ module tb_pk_buf #(
     failures         = 0;
     next_packet_id   = 0;
     first_beat_cycle = -1;
+    refusals_total   = 0;
+    early_ends       = 0;
+    packets_delivered = 0;
     defaults();
     reset_dut(5);
     wait_init();
@@ -1336,6 +1792,8 @@ module tb_pk_buf #(
       "race":         test_race(cycles);
       "reset":        test_reset(cycles / 2);
       "peer_reset":   test_peer_reset(cycles);
+      "pool":         test_pool(cycles);
+      "turn":         test_turn();
       default:        fail($sformatf("unknown test %s", test));
     endcase
 

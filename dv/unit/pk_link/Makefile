@@ -7,11 +7,12 @@ BUILD   ?= $(ROOT)/build/link/tb
 LIB     ?= $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl/lib.f))
 SEED    ?= 1
 JOBS    ?= 2
-TESTS   := seg_rate peer_reset traffic corrupt flap no_route side_queue reset rx_stall
+TESTS   := seg_rate peer_reset traffic corrupt flap no_route side_queue reset rx_stall pool_burst pool_surplus \
+           pool_link_down pool_move pool_plane pool_spread pool_skew
 # The mesh build has no reachability, so its run leaves out those two tests
-MESH_TESTS := traffic corrupt flap reset rx_stall
+MESH_TESTS := traffic corrupt flap reset rx_stall pool_surplus
 # Runs on the macro models of the RAM wrappers
-MACRO_TESTS := seg_rate traffic flap side_queue
+MACRO_TESTS := seg_rate traffic flap side_queue pool_burst
 MODELS      := $(addprefix $(ROOT)/,$(shell cat $(ROOT)/syn/asap7/macro_models.f))
 
 RTL := $(ROOT)/rtl/pkg/pk_pkg.sv $(LIB) \

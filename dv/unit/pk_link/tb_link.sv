@@ -121,8 +121,24 @@ module tb_link;
   logic         [        1:0]                          rx_ctrl_ready;
   rx_ctrl_t     [        1:0]                          rx_ctrl;
 
+  // Pools as pk_buf keeps them: the testbench reserves a packet's cells
+  // before it hands the packet over, and takes the returns
+  logic         [        1:0][MAX_POOLS-1:0][       1:0] pool_free;
+  logic         [        1:0][MAX_POOLS-1:0]             pool_open;
+  logic         [        1:0][MAX_POOLS-1:0]             pool_idle;
+  logic         [        1:0][MAX_POOLS-1:0]             pool_live;
+  logic         [        1:0][MAX_POOLS-1:0][POOL_ROOM_W-1:0] pool_room_q;
+  logic         [        1:0][  DEVICES-1:0][POOL_W-1:0] dev_pool;
+  logic         [ POOL_W-1:0]                          seg_cell_pool;
+  logic         [ POOL_W-1:0]                          direct_a_pool;
+  logic         [ POOL_W-1:0]                          a_cell_pool;
+  logic         [ POOL_W-1:0]                          b_cell_pool;
+  logic                                                seg_ret_valid;
+  pool_ret_t                                           seg_ret;
+
   assign a_cell_valid   = direct_mode ? direct_a_valid : seg_cell_valid;
   assign a_cell         = direct_mode ? direct_a_cell : seg_cell;
+  assign a_cell_pool    = direct_mode ? direct_a_pool : seg_cell_pool;
   assign seg_cell_ready = !direct_mode && a_cell_ready;
 
   pk_seg #(
@@ -137,6 +153,9 @@ module tb_link;
     .o_cell_valid      (seg_cell_valid),
     .i_cell_ready      (seg_cell_ready),
     .o_cell            (seg_cell),
+    .o_cell_pool       (seg_cell_pool),
+    .o_pool_ret_valid  (seg_ret_valid),
+    .o_pool_ret        (seg_ret),
     .i_tx_epoch        (epoch),
     .i_peer_reset_valid(1'b0),
     .i_peer_reset_dev  ('0),
@@ -155,6 +174,7 @@ module tb_link;
     .i_cell_valid    (a_cell_valid),
     .o_cell_ready    (a_cell_ready),
     .i_cell          (a_cell),
+    .i_cell_pool     (a_cell_pool),
     .i_ctrl_valid    (a_ctrl_valid),
     .o_ctrl_ready    (a_ctrl_ready),
     .i_ctrl          (a_ctrl),
@@ -171,6 +191,12 @@ module tb_link;
     .o_lb_cell       (lb_cell[AT_A]),
     .o_usable_links  (usable_links[AT_A]),
     .o_dev_ready     (dev_ready[AT_A]),
+    .o_pool_free     (pool_free[AT_A]),
+    .i_pool_open     (pool_open[AT_A]),
+    .i_pool_idle     (pool_idle[AT_A]),
+    .i_pool_room     (pool_room_q[AT_A]),
+    .o_dev_pool      (dev_pool[AT_A]),
+    .o_pool_live     (pool_live[AT_A]),
     .o_stats         (ftx_stats[AT_A])
   );
 
@@ -212,6 +238,7 @@ module tb_link;
     .i_cell_valid    (b_cell_valid),
     .o_cell_ready    (b_cell_ready),
     .i_cell          (b_cell),
+    .i_cell_pool     (b_cell_pool),
     .i_ctrl_valid    (b_ctrl_valid),
     .o_ctrl_ready    (b_ctrl_ready),
     .i_ctrl          (b_ctrl),
@@ -228,6 +255,12 @@ module tb_link;
     .o_lb_cell       (lb_cell[AT_B]),
     .o_usable_links  (usable_links[AT_B]),
     .o_dev_ready     (dev_ready[AT_B]),
+    .o_pool_free     (pool_free[AT_B]),
+    .i_pool_open     (pool_open[AT_B]),
+    .i_pool_idle     (pool_idle[AT_B]),
+    .i_pool_room     (pool_room_q[AT_B]),
+    .o_dev_pool      (dev_pool[AT_B]),
+    .o_pool_live     (pool_live[AT_B]),
     .o_stats         (ftx_stats[AT_B])
   );
 
@@ -278,6 +311,9 @@ module tb_link;
     .o_cell_valid      (x_cell_valid),
     .i_cell_ready      (1'b1),
     .o_cell            (x_cell),
+    .o_cell_pool       (),
+    .o_pool_ret_valid  (),
+    .o_pool_ret        (),
     .i_tx_epoch        (epoch),
     .i_peer_reset_valid(x_peer_reset_valid),
     .i_peer_reset_dev  (x_peer_reset_dev),
@@ -335,6 +371,7 @@ module tb_link;
   longint unsigned                   ready_cycles      [          2] [                LINKS];
   longint unsigned                   word_cycles       [          2] [                LINKS];
   longint unsigned                   data_on_link      [          2] [                LINKS];
+  longint unsigned                   dev_on_link       [          2] [                   16] [LINKS];
   longint unsigned                   delivered         [          2];
   longint unsigned                   delivered_to      [MAX_DEVICES];
   longint unsigned                   ctrl_delivered    [          2];
@@ -388,6 +425,82 @@ module tb_link;
   seg_beat_t beat_q  [$];
   seg_beat_t x_beat_q[$];
 
+  // Pool rooms of both devices, the pool of the burst being handed to
+  // segmenter A, and cells reserved ahead for direct cells to one device
+  localparam int unsigned POOLS = cell_pools(BUILD);
+
+  int                pool_room    [2][MAX_POOLS];
+  int                seg_pool;
+  bit                seg_in_burst;
+  longint unsigned   seg_returned;
+  longint unsigned   ready_low;
+  int                ahead_left;
+  bit                check_ctx_order;
+  bit                ctx_seen     [2][LINKS][int];
+  logic [SEQ_W-1:0]  ctx_seq      [2][LINKS][int];
+  int                ahead_pct;
+  longint unsigned   seg_reserved;
+  longint unsigned   seg_cells;
+  int                ahead_dev;
+  logic [POOL_W-1:0] ahead_pool;
+
+  // Transmit cycle of every cell from A to one device, by context and
+  // sequence number, for the skew check
+  int                skew_dev;
+  longint unsigned   sent_at      [int][int];
+
+
+  function automatic int packet_cells(int length);
+    return (length + int'(cfg_a.pkt_overhead) + PKT_HDR_BYTES + CELL_MAX_PAYLOAD - 1) / CELL_MAX_PAYLOAD;
+  endfunction
+
+  function automatic void reset_pools();
+    for (int side = 0; side < 2; side++) begin
+      for (int p = 0; p < MAX_POOLS; p++) pool_room[side][p] = int'(pool_cells(BUILD, p));
+    end
+    seg_in_burst = 1'b0;
+    ahead_left   = 0;
+  endfunction
+
+  // A beat for segmenter A takes its packet's cells from the pool of its
+  // burst at the packet's first beat, as pk_buf does at the pop. The burst
+  // keeps its pool.
+  function automatic bit stamp_beat(input seg_beat_t b, output seg_beat_t stamped);
+    int cells;
+    stamped = b;
+    cells   = packet_cells(int'(b.length));
+    if (b.sop) begin
+      if (!seg_in_burst) seg_pool = int'(dev_pool[AT_A][b.dst_dev[$clog2(DEVICES)-1:0]]);
+      if (pool_room[AT_A][seg_pool] < cells) return 1'b0;
+      pool_room[AT_A][seg_pool] -= cells;
+      seg_reserved += longint'(cells);
+      seg_in_burst = 1'b1;
+    end
+    if (b.burst_end) seg_in_burst = 1'b0;
+    stamped.pool  = POOL_W'(seg_pool);
+    stamped.cells = PKT_CELLS_W'(cells);
+    return 1'b1;
+  endfunction
+
+  // One direct cell takes one unit of its device's pool
+  function automatic bit reserve_cell(int side, int d, output logic [POOL_W-1:0] pool);
+    pool = dev_pool[side][d];
+    if (pool_room[side][pool] < 1) return 1'b0;
+    pool_room[side][pool]--;
+    return 1'b1;
+  endfunction
+
+  task automatic check_pools_idle();
+    for (int side = 0; side < 2; side++) begin
+      for (int p = 0; p < POOLS; p++) begin
+        if (pool_room[side][p] != int'(pool_cells(BUILD, p))) begin
+          fail($sformatf("device %0d pool %0d has %0d of %0d units back", side, p, pool_room[side][p],
+                         pool_cells(BUILD, p)));
+        end
+      end
+    end
+  endtask
+
   function automatic int draw_length();
     int pick;
     pick = $urandom_range(99);
@@ -421,6 +534,8 @@ module tb_link;
         b.src_port  = PORT_W'($urandom());
         b.length    = LEN_W'(length);
         b.mc        = $urandom_range(7) == 0;
+        b.pool      = POOL_W'(1);
+        b.cells     = PKT_CELLS_W'(packet_cells(length));
         queue.push_back(b);
         left -= BEAT_BYTES;
       end
@@ -545,6 +660,10 @@ module tb_link;
         cell_wired[side][trk_tag[side][l]] = 1'b1;
         cell_order[side][l].push_back(trk_tag[side][l]);
         data_on_link[side][l]++;
+        dev_on_link[side][(trk_tag[side][l]>>17)&15][l]++;
+        if (side == AT_B && skew_dev == ((trk_tag[side][l] >> 17) & 15) && (trk_tag[side][l] >> 21) == int'(DEV_A)) begin
+          sent_at[(trk_tag[side][l]>>14)&7][trk_tag[side][l]&16'h3FFF] = cyc;
+        end
       end else if (kind == KIND_CTRL) begin
         trk_tag[side][l]                   = int'(word[63:32]);
         ctrl_wired[side][trk_tag[side][l]] = 1'b1;
@@ -646,8 +765,21 @@ module tb_link;
         void'(lb_order.pop_front());
       end
     end else begin
-      int l;
-      l = int'(got.link);
+      int        l;
+      int        ctx;
+      cell_hdr_t hdr;
+      l   = int'(got.link);
+      hdr = got.data[WORD_W-1:0];
+      ctx = int'(hdr.src_dev[3:0]) * 128 + int'(hdr.dst_dev[3:0]) * 8 + int'(hdr.tc);
+      if (check_ctx_order && ctx_seen[side][l].exists(ctx)) begin
+        int ahead;
+        ahead = int'(SEQ_W'(hdr.seq - ctx_seq[side][l][ctx]));
+        if (ahead == 0 || ahead >= (1 << (SEQ_W - 1))) begin
+          fail($sformatf("cell %08x of a context arrived on link %0d behind a later one", key, l));
+        end
+      end
+      ctx_seen[side][l][ctx] = 1'b1;
+      ctx_seq[side][l][ctx]  = hdr.seq;
       while (cell_order[side][l].size() > 0 && cell_order[side][l][0] != key) begin
         if (!cell_lost[side].exists(cell_order[side][l][0])) begin
           fail($sformatf("cell %08x missing before %08x on link %0d", cell_order[side][l][0], key, l));
@@ -717,9 +849,11 @@ module tb_link;
         fail("a port offered or accepted a transfer in reset");
       end
     end
+    if (!rst_n) reset_pools();
     if (!rst_n && reset_cycles == 0 && beat_q.size() > 0) begin
-      beat_valid   <= 1'b1;
-      beat         <= beat_q[0];
+      seg_beat_t stamped;
+      beat_valid   <= stamp_beat(beat_q[0], stamped);
+      beat         <= stamped;
       a_ctrl_valid <= 1'b1;
       a_ctrl       <= make_ctrl(LINKS);
       for (int side = 0; side < 2; side++) begin
@@ -749,6 +883,16 @@ module tb_link;
       end
 
       if (type_cooldown > 0) type_cooldown--;
+
+      // Pool returns
+      for (int side = 0; side < 2; side++) begin
+        for (int p = 0; p < MAX_POOLS; p++) pool_room[side][p] += int'(pool_free[side][p]);
+      end
+      if (seg_ret_valid) begin
+        pool_room[AT_A][seg_ret.pool] += int'(seg_ret.cells);
+        seg_returned += longint'(seg_ret.cells);
+      end
+      if (!a_cell_ready) ready_low++;
 
       // Link drops and returns take effect from the next cycle
       for (int l = 0; l < LINKS; l++) begin
@@ -830,8 +974,9 @@ module tb_link;
         last_progress = cyc;
       end
       if ((!beat_valid || beat_ready) && beat_q.size() > 0 && $urandom_range(99) >= gap_pct) begin
-        beat_valid <= 1'b1;
-        beat       <= beat_q[0];
+        seg_beat_t stamped;
+        beat_valid <= stamp_beat(beat_q[0], stamped);
+        beat       <= stamped;
       end else if (!beat_valid || beat_ready) begin
         beat_valid <= 1'b0;
       end
@@ -839,6 +984,7 @@ module tb_link;
         reason = model_a.check_cell(seg_cell, DEV_A, epoch[seg_cell.dst_dev[3:0]]);
         if (reason != "") fail({"segmenter A: ", reason});
         expect_cell(seg_cell.data);
+        seg_cells++;
       end
 
       // Lone segmenter
@@ -864,12 +1010,26 @@ module tb_link;
       end
       if (!direct_a_valid || a_cell_ready) begin
         direct_a_valid <= 1'b0;
-        if (direct_left > 0 && direct_dev.size() > 0) begin
-          int d;
-          d = direct_dev[$urandom_range(direct_dev.size()-1)];
-          if (!direct_honour_ready || dev_ready[AT_A][d]) begin
-            direct_a_valid <= 1'b1;
-            direct_a_cell  <= make_cell(AT_A, DEV_A, DEV_W'(d), CELL_MAX_WORDS);
+        // A device whose pool is short is passed over for the next one, as
+        // pk_buf ends that burst and goes on with the next
+        if (ahead_left > 0 && $urandom_range(99) < ahead_pct) begin
+          direct_a_valid <= 1'b1;
+          direct_a_cell  <= make_cell(AT_A, DEV_A, DEV_W'(ahead_dev), CELL_MAX_WORDS);
+          direct_a_pool  <= ahead_pool;
+          ahead_left--;
+        end else if (direct_left > 0 && direct_dev.size() > 0) begin
+          int first;
+          first = $urandom_range(direct_dev.size() - 1);
+          for (int k = 0; k < direct_dev.size(); k++) begin
+            int                d;
+            logic [POOL_W-1:0] pool;
+            d = direct_dev[(first + k) % direct_dev.size()];
+            if ((!direct_honour_ready || dev_ready[AT_A][d]) && reserve_cell(AT_A, d, pool)) begin
+              direct_a_valid <= 1'b1;
+              direct_a_cell  <= make_cell(AT_A, DEV_A, DEV_W'(d), CELL_MAX_WORDS);
+              direct_a_pool  <= pool;
+              break;
+            end
           end
         end
       end
@@ -882,8 +1042,12 @@ module tb_link;
       if (!b_cell_valid || b_cell_ready) begin
         b_cell_valid <= 1'b0;
         if (b_cells_left > 0 && $urandom_range(99) < b_cell_pct) begin
-          b_cell_valid <= 1'b1;
-          b_cell       <= make_cell(AT_B, DEV_B, DEV_A, $urandom_range(CELL_MAX_WORDS, CELL_MIN_WORDS));
+          logic [POOL_W-1:0] pool;
+          if (reserve_cell(AT_B, int'(DEV_A), pool)) begin
+            b_cell_valid <= 1'b1;
+            b_cell       <= make_cell(AT_B, DEV_B, DEV_A, $urandom_range(CELL_MAX_WORDS, CELL_MIN_WORDS));
+            b_cell_pool  <= pool;
+          end
         end
       end
 
@@ -922,6 +1086,13 @@ module tb_link;
       if (cyc - last_progress > WATCHDOG) begin
         fail("watchdog: no progress");
         finish_test();
+      end
+    end
+    for (int side = 0; side < 2; side++) begin
+      for (int p = 0; p < MAX_POOLS; p++) begin
+        pool_open[side][p] <= p < POOLS && pool_room[side][p] >= int'(PKT_CELLS_MAX);
+        pool_idle[side][p] <= p < POOLS && pool_room[side][p] == int'(pool_cells(BUILD, p));
+        pool_room_q[side][p] <= POOL_ROOM_W'(pool_room[side][p]);
       end
     end
     cyc <= cyc + 1;
@@ -980,6 +1151,7 @@ module tb_link;
         else unsent[(side==AT_A)?AT_B : AT_A]++;
       end
     end
+    check_pools_idle();
     for (int dev = 0; dev < 2; dev++) begin
       if (unsent[dev] != discards[dev]) begin
         fail($sformatf("device %0d: %0d cells never sent, %0d discards counted", dev, unsent[dev], discards[dev]));
@@ -1339,6 +1511,363 @@ module tb_link;
     reconcile();
   endtask
 
+  // Device 5 behind link 3 only, offered far more than its pool holds
+  // beside device 2 behind every link. Cells are offered whatever the ready
+  // bits say, as by bursts already past the scheduler. The input must take
+  // every cell in its cycle, device 5 must be held to its pool and device 2
+  // must keep links 0 to 2.
+  task automatic setup_partial();
+    bit [MAX_DEVICES-1:0] toward_a[LINKS];
+    bit [MAX_DEVICES-1:0] toward_b[LINKS];
+    for (int l = 0; l < LINKS; l++) begin
+      toward_a[l] = (MAX_DEVICES'(1) << DEV_B) | ((l == LINKS - 1) ? (MAX_DEVICES'(1) << 5) : '0);
+      toward_b[l] = MAX_DEVICES'(1) << DEV_A;
+    end
+    announce(toward_a, toward_b);
+  endtask
+
+  task automatic test_pool_burst();
+    longint unsigned to2;
+    longint unsigned to5;
+    longint unsigned room_sum;
+    longint unsigned low_before;
+    int              side_pool;
+    int              fewest;
+    setup_partial();
+    side_pool           = int'(dev_pool[AT_A][5]);
+    direct_mode         = 1'b1;
+    direct_honour_ready = 1'b0;
+    direct_dev          = {int'(DEV_B), 5, 5, 5, 5, 5, 5, 5};
+    direct_left         = 1000000;
+    run_cycles(1000);
+    if (dev_pool[AT_A][5] != POOL_W'(1 + BUILD.groups + LINKS - 1)) begin
+      fail($sformatf("device 5 placed on pool %0d", dev_pool[AT_A][5]));
+    end
+    side_pool  = int'(dev_pool[AT_A][5]);
+    low_before = ready_low;
+    to2        = delivered_to[DEV_B];
+    to5        = delivered_to[5];
+    room_sum   = 0;
+    fewest     = pool_room[AT_A][side_pool];
+    for (int l = 0; l < LINKS - 1; l++) room_sum -= ready_cycles[AT_B][l];
+    repeat (6000) begin
+      @(posedge clk);
+      if (pool_room[AT_A][side_pool] < fewest) fewest = pool_room[AT_A][side_pool];
+    end
+    for (int l = 0; l < LINKS - 1; l++) room_sum += ready_cycles[AT_B][l];
+    to2 = delivered_to[DEV_B] - to2;
+    to5 = delivered_to[5] - to5;
+    $display("INFO %s: %0d cells to device 2, %0d to device 5, %0d cells of room on links 0 to 2, input not ready in %0d cycles, device 5's pool down to %0d units of room",
+             test_name, to2, to5, room_sum / (CELL_MAX_WORDS + 1), ready_low - low_before, fewest);
+    if (ready_low != low_before) fail($sformatf("input not ready in %0d cycles", ready_low - low_before));
+    if (fewest > 0) fail("device 5 never filled its pool");
+    if (real'(to2) < 0.85 * real'(room_sum) / real'(CELL_MAX_WORDS + 1)) begin
+      fail("cells to the fully reachable device held back by the partly reachable one");
+    end
+    if (to5 == 0) fail("no cell reached the partly reachable device");
+    direct_left = 0;
+    drain(400000);
+    reconcile();
+    check_credits_idle();
+  endtask
+
+  // Random bursts through the segmenter: every unit reserved comes back as
+  // a cell that pk_ftx releases or as surplus from the segmenter
+  task automatic test_pool_surplus();
+    announce_default();
+    queue_traffic(300);
+    start_side_traffic(1500, 300);
+    drain(400000);
+    reconcile();
+    check_credits_idle();
+    if (seg_reserved != seg_cells + seg_returned) begin
+      fail($sformatf("segmenter: %0d units reserved, %0d cells, %0d returned", seg_reserved, seg_cells, seg_returned));
+    end
+    if (seg_returned == 0) fail("no surplus returned");
+    $display("INFO %s: %0d units reserved, %0d cells packed, %0d returned as surplus", test_name, seg_reserved,
+             seg_cells, seg_returned);
+  endtask
+
+  // Link 3 drops while device 5 has cells queued on it and more reserved on
+  // their way. They are discarded, every unit comes back, and the input
+  // never waits.
+  task automatic test_pool_link_down();
+    int              side_pool;
+    longint unsigned low_before;
+    longint unsigned to2;
+    setup_partial();
+    side_pool           = int'(dev_pool[AT_A][5]);
+    direct_mode         = 1'b1;
+    direct_honour_ready = 1'b1;
+    direct_dev          = {int'(DEV_B)};
+    direct_left         = 1000000;
+    run_cycles(500);
+    low_before                     = ready_low;
+    pool_room[AT_A][side_pool]    -= 40;
+    ahead_pool                     = POOL_W'(side_pool);
+    ahead_dev                      = 5;
+    ahead_pct                      = 10;
+    ahead_left                     = 40;
+    run_cycles(150);
+    drop_req[LINKS-1]              = 1'b1;
+    run_cycles(10);
+    to2 = delivered_to[DEV_B];
+    run_cycles(800);
+    if (ahead_left != 0) fail("reserved cells not all handed over");
+    if (pool_live[AT_A][side_pool]) fail("pool of a link that is down still live");
+    up_req[LINKS-1] = 1'b1;
+    run_cycles(1000);
+    if (delivered_to[DEV_B] - to2 < 200) fail("device 2 stalled while link 3 was down");
+    if (ready_low != low_before) fail($sformatf("input not ready in %0d cycles", ready_low - low_before));
+    direct_left = 0;
+    drain(400000);
+    reconcile();
+    $display("INFO %s: %0d cells discarded", test_name, discards[AT_A]);
+  endtask
+
+  // Device 5 fills the pool of link 3, its only link, and then becomes
+  // reachable over every link. It may not start on the group pool before
+  // the cells on link 3 have left, so no cell of one of its contexts ever
+  // arrives on a link behind a later one.
+  task automatic test_pool_move();
+    bit              [MAX_DEVICES-1:0] toward_a[LINKS];
+    bit              [MAX_DEVICES-1:0] toward_b[LINKS];
+    bit                                held;
+    longint unsigned                   to5;
+    setup_partial();
+    check_ctx_order     = 1'b1;
+    direct_mode         = 1'b1;
+    direct_honour_ready = 1'b0;
+    direct_dev          = {int'(DEV_B), 5, 5, 5};
+    direct_left         = 1000000;
+    run_cycles(1500);
+    if (pool_room[AT_A][1 + BUILD.groups + LINKS - 1] > 8) fail("device 5 did not fill the pool of its link");
+    for (int l = 0; l < LINKS; l++) begin
+      toward_a[l] = (MAX_DEVICES'(1) << DEV_B) | (MAX_DEVICES'(1) << 5);
+      toward_b[l] = MAX_DEVICES'(1) << DEV_A;
+      reach_map[AT_A][l] = toward_a[l];
+      reach_due[AT_A][l] = 1'b1;
+    end
+    held = 1'b0;
+    repeat (4000) begin
+      @(posedge clk);
+      if (dev_pool[AT_A][5] == POOL_W'(POOL_NONE)) begin
+        held = 1'b1;
+        if (dev_ready[AT_A][5]) fail("device 5 ready while it leaves its link pool");
+      end
+    end
+    if (!held) fail("device 5 moved off its link pool with cells queued there");
+    if (dev_pool[AT_A][5] != POOL_W'(1)) fail($sformatf("device 5 placed on pool %0d, not the group", dev_pool[AT_A][5]));
+    to5 = delivered_to[5];
+    run_cycles(2000);
+    if (delivered_to[5] == to5) fail("device 5 received nothing on the group pool");
+    direct_left = 0;
+    drain(400000);
+    reconcile();
+    $display("INFO %s: %0d cells to device 5", test_name, delivered_to[5]);
+  endtask
+
+  // Largest time by which a cell to skew_dev left after a later cell of its
+  // context, in cycles
+  function automatic longint worst_skew();
+    longint worst;
+    worst = 0;
+    foreach (sent_at[ctx]) begin
+      longint unsigned later;
+      int              seq;
+      later = '1;
+      if (!sent_at[ctx].last(seq)) continue;
+      do begin
+        if (sent_at[ctx][seq] > later && longint'(sent_at[ctx][seq] - later) > worst) begin
+          worst = longint'(sent_at[ctx][seq] - later);
+        end
+        if (sent_at[ctx][seq] < later) later = sent_at[ctx][seq];
+      end while (sent_at[ctx].prev(seq));
+    end
+    return worst;
+  endfunction
+
+  // Cells to device d by link over a window
+  function automatic longint unsigned sent_to(int d, int l);
+    return dev_on_link[AT_B][d][l];
+  endfunction
+
+  task automatic wait_group(int first, int last);
+    bit all;
+    do begin
+      @(posedge clk);
+      all = 1'b1;
+      for (int d = first; d <= last; d++) if (dev_pool[AT_A][d] != POOL_W'(1)) all = 1'b0;
+    end while (!all);
+  endtask
+
+  // Devices 3 to 14 behind every link, then link 1 stops announcing them
+  // all at once. They are placed on the other links in one cycle and must
+  // spread over them rather than all take one.
+  task automatic test_pool_plane();
+    bit              [MAX_DEVICES-1:0] toward_a  [LINKS];
+    bit              [MAX_DEVICES-1:0] toward_b  [LINKS];
+    bit              [MAX_DEVICES-1:0] dropped;
+    int                                placed    [LINKS];
+    longint unsigned                   carried   [LINKS];
+    longint unsigned                   total;
+    int                                used;
+    int                                most;
+    dropped = '0;
+    for (int d = 3; d <= 14; d++) dropped[d] = 1'b1;
+    for (int l = 0; l < LINKS; l++) begin
+      toward_a[l] = (MAX_DEVICES'(1) << DEV_B) | dropped;
+      toward_b[l] = MAX_DEVICES'(1) << DEV_A;
+    end
+    announce(toward_a, toward_b);
+
+    // Links announce one after the other, so devices are first placed on
+    // the first link heard and go back to the group once it has drained
+    fork
+      wait_group(3, 14);
+      run_cycles(6000);
+    join_any
+    disable fork;
+    for (int d = 3; d <= 14; d++) if (dev_pool[AT_A][d] != POOL_W'(1)) fail($sformatf("device %0d not on the group pool", d));
+
+    direct_mode         = 1'b1;
+    direct_honour_ready = 1'b1;
+    direct_dev          = {int'(DEV_B)};
+    for (int d = 3; d <= 14; d++) direct_dev.push_back(d);
+    direct_left = 1000000;
+    run_cycles(1000);
+
+    // The placement is read in the cycle in which the devices leave the
+    // group pool, before any move
+    reach_map[AT_A][1] = MAX_DEVICES'(1) << DEV_B;
+    reach_due[AT_A][1] = 1'b1;
+    fork
+      begin
+        bit left;
+        do begin
+          @(posedge clk);
+          left = 1'b1;
+          for (int d = 3; d <= 14; d++) if (dev_pool[AT_A][d] == POOL_W'(1)) left = 1'b0;
+        end while (!left);
+      end
+      run_cycles(400);
+    join_any
+    disable fork;
+    for (int l = 0; l < LINKS; l++) placed[l] = 0;
+    for (int d = 3; d <= 14; d++) begin
+      int p;
+      p = int'(dev_pool[AT_A][d]) - 1 - int'(BUILD.groups);
+      if (p < 0 || p >= LINKS || p == 1) fail($sformatf("device %0d placed on pool %0d", d, dev_pool[AT_A][d]));
+      else placed[p]++;
+    end
+    used = 0;
+    most = 0;
+    for (int l = 0; l < LINKS; l++) begin
+      if (placed[l] > 0) used++;
+      if (placed[l] > most) most = placed[l];
+    end
+    $display("INFO %s: devices per link %0d %0d %0d %0d", test_name, placed[0], placed[1], placed[2], placed[3]);
+    if (used < 3 || most > 6) fail("devices dropped by one link were not spread over the others");
+
+    // Group cells already given to link 1 still leave there
+    run_cycles(100);
+    for (int l = 0; l < LINKS; l++) begin
+      carried[l] = 0;
+      for (int d = 3; d <= 14; d++) carried[l] += sent_to(d, l);
+    end
+    run_cycles(4000);
+    total = 0;
+    for (int l = 0; l < LINKS; l++) begin
+      longint unsigned after;
+      after = 0;
+      for (int d = 3; d <= 14; d++) after += sent_to(d, l);
+      carried[l] = after - carried[l];
+      total += carried[l];
+    end
+    $display("INFO %s: cells to devices 3 to 14 by link %0d %0d %0d %0d", test_name, carried[0], carried[1], carried[2],
+             carried[3]);
+    if (carried[1] != 0) fail("cells sent on the link that no longer reaches their devices");
+    foreach (carried[l]) begin
+      if (l != 1 && real'(carried[l]) < 0.15 * real'(total)) fail($sformatf("link %0d carried too few side cells", l));
+    end
+    direct_left = 0;
+    drain(400000);
+    reconcile();
+  endtask
+
+  // Device 5 behind links 2 and 3 only, offered more than one link carries.
+  // It must move between the two pools and get nearly both links' room.
+  task automatic test_pool_spread();
+    bit              [MAX_DEVICES-1:0] toward_a [LINKS];
+    bit              [MAX_DEVICES-1:0] toward_b [LINKS];
+    longint unsigned                   to5;
+    longint unsigned                   room_sum;
+    longint                            skew;
+    for (int l = 0; l < LINKS; l++) begin
+      toward_a[l] = (MAX_DEVICES'(1) << DEV_B) | ((l >= 2) ? (MAX_DEVICES'(1) << 5) : '0);
+      toward_b[l] = MAX_DEVICES'(1) << DEV_A;
+    end
+    announce(toward_a, toward_b);
+    check_ctx_order     = 1'b1;
+    skew_dev            = 5;
+    direct_mode         = 1'b1;
+    direct_honour_ready = 1'b1;
+    direct_dev          = {5};
+    direct_left         = 1000000;
+    run_cycles(1500);
+    to5      = delivered_to[5];
+    room_sum = 0;
+    for (int l = 2; l < LINKS; l++) room_sum -= ready_cycles[AT_B][l];
+    run_cycles(8000);
+    for (int l = 2; l < LINKS; l++) room_sum += ready_cycles[AT_B][l];
+    to5  = delivered_to[5] - to5;
+    skew = worst_skew();
+    $display("INFO %s: %0d cells to device 5 of %0d cells of room on links 2 and 3 (%0d and %0d sent), worst skew %0d cycles",
+             test_name, to5, room_sum / (CELL_MAX_WORDS + 1), sent_to(5, 2), sent_to(5, 3), skew);
+    if (real'(to5) < 0.85 * real'(room_sum) / real'(CELL_MAX_WORDS + 1)) begin
+      fail("device 5 did not get the room of both its links");
+    end
+    if (skew > 600) fail($sformatf("a cell left %0d cycles after a later cell of its context", skew));
+    direct_left = 0;
+    drain(400000);
+    reconcile();
+  endtask
+
+  // Devices 5 and 6 fill the pool of link 2, their only link, and then
+  // link 3 also reaches device 5. Device 5 must move to link 3, but not
+  // before its cells on link 2 are within SKEW_CELLS of the front, so no
+  // cell of its contexts leaves more than 600 cycles after a later one.
+  task automatic test_pool_skew();
+    bit              [MAX_DEVICES-1:0] toward_a [LINKS];
+    bit              [MAX_DEVICES-1:0] toward_b [LINKS];
+    longint                            skew;
+    for (int l = 0; l < LINKS; l++) begin
+      toward_a[l] = (MAX_DEVICES'(1) << DEV_B) | ((l == 2) ? ((MAX_DEVICES'(1) << 5) | (MAX_DEVICES'(1) << 6)) : '0);
+      toward_b[l] = MAX_DEVICES'(1) << DEV_A;
+    end
+    announce(toward_a, toward_b);
+    check_ctx_order     = 1'b1;
+    skew_dev            = 5;
+    direct_mode         = 1'b1;
+    direct_honour_ready = 1'b1;
+    direct_dev          = {5, 6};
+    direct_left         = 1000000;
+    run_cycles(1500);
+    if (pool_room[AT_A][1 + BUILD.groups + 2] > 8) fail("devices 5 and 6 did not fill the pool of link 2");
+
+    reach_map[AT_A][3] = reach_map[AT_A][3] | (MAX_DEVICES'(1) << 5);
+    reach_due[AT_A][3] = 1'b1;
+    run_cycles(5000);
+    skew = worst_skew();
+    $display("INFO %s: device 5 cells on link 2 %0d, on link 3 %0d, worst skew %0d cycles", test_name, sent_to(5, 2),
+             sent_to(5, 3), skew);
+    if (sent_to(5, 3) == 0) fail("device 5 never moved to link 3");
+    if (skew > 600) fail($sformatf("a cell left %0d cycles after a later cell of its context", skew));
+    direct_left = 0;
+    drain(400000);
+    reconcile();
+  endtask
+
   // Receivers that stall in runs of 1 to 8 cycles (control 1 to 12). Data
   // cells arrive faster than they are taken, so staging stays full and every
   // cycle in which the receiver is ready must carry a cell.
@@ -1395,6 +1924,7 @@ module tb_link;
       malformed[side]  = 0;
       cut[side]        = 0;
       for (int l = 0; l < LINKS; l++) begin
+        ctx_seen[side][l].delete();
         cell_order[side][l].delete();
         ctrl_order[side][l].delete();
         line[side][l].delete();
@@ -1502,6 +2032,15 @@ module tb_link;
     direct_honour_ready = 1'b1;
     stall_runs          = 1'b0;
     next_ctrl_id        = 1;
+    seg_returned        = 0;
+    check_ctx_order     = 1'b0;
+    seg_reserved        = 0;
+    seg_cells           = 0;
+    ahead_pct           = 100;
+    ready_low           = 0;
+    seg_pool            = 0;
+    skew_dev            = -1;
+    reset_pools();
     tbl_valid           = 1'b0;
     tbl_req             = '0;
     for (int side = 0; side < 2; side++) begin
@@ -1529,6 +2068,7 @@ module tb_link;
         ready_cycles[side][l] = 0;
         word_cycles[side][l]  = 0;
         data_on_link[side][l] = 0;
+        for (int d = 0; d < 16; d++) dev_on_link[side][d][l] = 0;
       end
       for (int c = 0; c < MAX_DEVICES * CLASSES; c++) gen_seq[side][c] = 0;
     end
@@ -1562,6 +2102,13 @@ module tb_link;
       "reset":      test_reset();
       "rx_stall":   test_rx_stall();
       "peer_reset": test_peer_reset();
+      "pool_burst": test_pool_burst();
+      "pool_surplus": test_pool_surplus();
+      "pool_link_down": test_pool_link_down();
+      "pool_move": test_pool_move();
+      "pool_plane": test_pool_plane();
+      "pool_spread": test_pool_spread();
+      "pool_skew": test_pool_skew();
       default:      fail({"unknown test ", test_name});
     endcase
     finish_test();

@@ -14,6 +14,7 @@ module tb_pk_seg;
   localparam int               FIRST    = 2;
   localparam int               COUNT    = 3;
   localparam int               WATCHDOG = 20000;
+  localparam int               POOLS    = cell_pools(BUILD);
 
   // ---------------------------------------------------------------------------
   // Clock, reset and test control
@@ -46,6 +47,9 @@ module tb_pk_seg;
   logic                                  out_valid;
   logic                                  out_ready;
   cell_t                                 out_cell;
+  logic      [ POOL_W-1:0]               out_pool;
+  logic                                  ret_valid;
+  pool_ret_t                             ret;
   logic      [DEVICES-1:0][EPOCH_W-1:0]  epoch;
   logic                                  reset_valid;
   logic      [  DEV_W-1:0]               reset_dev;
@@ -63,11 +67,37 @@ module tb_pk_seg;
     .o_cell_valid      (out_valid),
     .i_cell_ready      (out_ready),
     .o_cell            (out_cell),
+    .o_cell_pool       (out_pool),
+    .o_pool_ret_valid  (ret_valid),
+    .o_pool_ret        (ret),
     .i_tx_epoch        (epoch),
     .i_peer_reset_valid(reset_valid),
     .i_peer_reset_dev  (reset_dev),
     .o_stats           (stats)
   );
+
+  // ---------------------------------------------------------------------------
+  // Pool of every stream byte
+  // ---------------------------------------------------------------------------
+
+  class pool_trace;
+    byte unsigned pools[MODEL_CTXS][$];
+
+    function void add(int c, int bytes, int pool);
+      repeat (bytes) pools[c].push_back(byte'(pool));
+    endfunction
+
+    // Every byte of a cell must come from a burst of the cell's pool
+    function string check(int c, int payload, int pool);
+      for (int b = 0; b < payload; b++) begin
+        int expect_pool;
+        if (pools[c].size() == 0) return "pool trace shorter than the stream";
+        expect_pool = int'(pools[c].pop_front());
+        if (expect_pool != pool) return $sformatf("cell in pool %0d holds bytes of pool %0d", pool, expect_pool);
+      end
+      return "";
+    endfunction
+  endclass
 
   // ---------------------------------------------------------------------------
   // Sessions
@@ -76,6 +106,7 @@ module tb_pk_seg;
   // One model per device and generation. The epoch of a device is its
   // generation modulo four, so a cell's epoch names its session.
   seg_model  sessions   [int];
+  pool_trace traces     [int];
   int        gen        [DEVICES];
   seg_beat_t beat_q     [$];
   int        session_q  [$];
@@ -84,6 +115,15 @@ module tb_pk_seg;
   int        resets     = 0;
   int        resets_hit = 0;
   longint    cells_checked = 0;
+
+  // Pool units per pool: reserved with a packet's first beat, then spent on
+  // a cell or returned
+  int        dev_pool   [DEVICES];
+  int        overhead   = 0;
+  longint    reserved   [POOLS];
+  longint    spent      [POOLS];
+  longint    returned   [POOLS];
+  longint    returns    = 0;
 
   function automatic int session_key(int dev, int generation);
     return dev * 4096 + generation;
@@ -94,6 +134,26 @@ module tb_pk_seg;
     key = session_key(dev, generation);
     if (!sessions.exists(key)) sessions[key] = new($sformatf("device %0d generation %0d", dev, generation));
     return sessions[key];
+  endfunction
+
+  function automatic pool_trace trace(int dev, int generation);
+    int key;
+    key = session_key(dev, generation);
+    if (!traces.exists(key)) traces[key] = new();
+    return traces[key];
+  endfunction
+
+  // Units that pk_buf reserves for a packet, from its cost (length plus
+  // the packet overhead register)
+  function automatic int packet_cells(int length);
+    return (length + overhead + PKT_HDR_BYTES + CELL_MAX_PAYLOAD - 1) / CELL_MAX_PAYLOAD;
+  endfunction
+
+  // A burst takes its device's pool, which now and then moves, so that
+  // bursts of one context meet on different pools
+  function automatic int burst_pool(int dev);
+    if ($urandom_range(3) == 0) dev_pool[dev] = $urandom_range(POOLS - 1, 1);
+    return dev_pool[dev];
   endfunction
 
   function automatic int draw_length();
@@ -107,11 +167,15 @@ module tb_pk_seg;
 
   // One burst to one context, tagged with the device's generation now
   function automatic void add_burst(int dev, int tc, int packets);
+    int pool;
+    pool = burst_pool(dev);
     for (int p = 0; p < packets; p++) begin
       int length;
       int left;
+      int cells;
       length = draw_length();
       left   = length;
+      cells  = packet_cells(length);
       while (left > 0) begin
         seg_beat_t b;
         b = '0;
@@ -127,6 +191,8 @@ module tb_pk_seg;
         b.length    = LEN_W'(length);
         b.mc        = $urandom_range(7) == 0;
         b.gen       = VOQ_GEN_W'(gen[dev]);
+        b.pool      = POOL_W'(pool);
+        b.cells     = PKT_CELLS_W'(cells);
         beat_q.push_back(b);
         session_q.push_back(gen[dev]);
         left -= BEAT_BYTES;
@@ -175,6 +241,10 @@ module tb_pk_seg;
       string reason;
       if (beat_valid && beat_ready) begin
         session(int'(beat.dst_dev), session_q[0]).add_beat(beat, OWN_DEV);
+        trace(int'(beat.dst_dev), session_q[0]).add(seg_model::context_of(beat.dst_dev, beat.tc),
+                                                    int'(beat.bytes) + (beat.sop ? PKT_HDR_BYTES : 0),
+                                                    int'(beat.pool));
+        if (beat.sop) reserved[beat.pool] += longint'(beat.cells);
         void'(beat_q.pop_front());
         void'(session_q.pop_front());
         last_progress = cyc;
@@ -202,9 +272,29 @@ module tb_pk_seg;
           fail($sformatf("cell to device %0d with epoch %0d of no recent session", dev, hdr.epoch));
         end else begin
           reason = session(dev, owner).check_cell(out_cell, OWN_DEV, hdr.epoch);
+          if (reason == "") begin
+            reason = trace(dev, owner).check(seg_model::context_of(hdr.dst_dev, hdr.tc), int'(hdr.payload_bytes),
+                                             int'(out_pool));
+          end
           if (reason != "") fail($sformatf("device %0d generation %0d: %s", dev, owner, reason));
         end
+        if (int'(out_pool) < POOLS) spent[out_pool]++;
+        else fail($sformatf("cell in pool %0d, beyond the build", out_pool));
         last_progress = cyc;
+      end
+
+      // Returns
+      if (ret_valid) begin
+        returns++;
+        if (ret.cells == '0) fail($sformatf("return of no units to pool %0d", ret.pool));
+        if (int'(ret.pool) < POOLS) returned[ret.pool] += longint'(ret.cells);
+        else fail($sformatf("return to pool %0d, beyond the build", ret.pool));
+      end
+      for (int p = 0; p < POOLS; p++) begin
+        if (spent[p] + returned[p] > reserved[p]) begin
+          fail($sformatf("pool %0d: %0d units spent and %0d returned, %0d reserved", p, spent[p], returned[p],
+                         reserved[p]));
+        end
       end
       out_ready <= $urandom_range(99) < ready_pct;
       discarded  += longint'(stats.pkt_discarded);
@@ -259,8 +349,18 @@ module tb_pk_seg;
     if (discarded != expected)
       fail($sformatf("%0d packets counted as discarded, %0d of the old sessions never left whole", discarded,
                      expected));
+
+    // Every unit back once the stream is drained
+    for (int p = 0; p < POOLS; p++) begin
+      if (spent[p] + returned[p] != reserved[p])
+        fail($sformatf("pool %0d: %0d units reserved, %0d spent on cells and %0d returned", p, reserved[p],
+                       spent[p], returned[p]));
+    end
     $display("INFO %s: %0d resets (%0d with beats of the device queued), %0d packets discarded, %0d sessions",
              test_name, resets, resets_hit, discarded, sessions.size());
+    $display("INFO %s: %0d pool units reserved, %0d spent on cells, %0d returned in %0d returns", test_name,
+             reserved.sum(), spent.sum(), returned.sum(), returns);
+    if (returns == 0) fail("weak stimulus: no pool units returned");
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -272,17 +372,26 @@ module tb_pk_seg;
   task automatic test_discard(int rounds);
     for (int r = 0; r < rounds && errors == 0; r++) begin
       int pick;
+      int dev;
+      int tc;
       while (beat_q.size() > 400) @(posedge clk);
+      overhead = ($urandom_range(1) == 0) ? 0 : $urandom_range(255);
+
+      // A third of the bursts follow one of the same context
       for (int k = 0; k < 6; k++) begin
-        add_burst(FIRST + $urandom_range(COUNT - 1), $urandom_range(CLASSES - 1), $urandom_range(8, 1));
+        if (k == 0 || $urandom_range(2) != 0) begin
+          dev = FIRST + $urandom_range(COUNT - 1);
+          tc  = $urandom_range(CLASSES - 1);
+        end
+        add_burst(dev, tc, $urandom_range(8, 1));
       end
+
       ready_pct = ($urandom_range(3) == 0) ? 10 : 90;
       run_cycles($urandom_range(120, 5));
       pick = $urandom_range(9);
       if (pick < 6) begin
         peer_reset(FIRST + $urandom_range(COUNT - 1));
       end else if (pick < 8) begin
-        int dev;
         dev = FIRST + $urandom_range(COUNT - 1);
         peer_reset(dev);
         run_cycles($urandom_range(2));
@@ -302,9 +411,12 @@ module tb_pk_seg;
   task automatic test_open_cell(int rounds);
     for (int r = 0; r < rounds && errors == 0; r++) begin
       while (beat_q.size() > 200) @(posedge clk);
+      overhead = ($urandom_range(1) == 0) ? 0 : $urandom_range(255);
       for (int k = 0; k < 4; k++) begin
         int tc;
-        tc = $urandom_range(1);
+        int pool;
+        tc   = $urandom_range(1);
+        pool = burst_pool(FIRST);
         for (int p = 0; p < 12; p++) begin
           int length;
           length = $urandom_range(20, 1);
@@ -320,11 +432,13 @@ module tb_pk_seg;
             x.tc        = TC_W'(tc);
             x.length    = LEN_W'(length);
             x.gen       = VOQ_GEN_W'(gen[FIRST]);
+            x.pool      = POOL_W'(pool);
+            x.cells     = PKT_CELLS_W'(packet_cells(length));
             beat_q.push_back(x);
             session_q.push_back(gen[FIRST]);
           end
         end
-        add_burst(FIRST + 1, 0, 2);
+        if ($urandom_range(1) == 0) add_burst(FIRST + 1, 0, 2);
       end
       ready_pct = 90;
       begin
@@ -357,6 +471,12 @@ module tb_pk_seg;
     reset_valid = 1'b0;
     reset_dev   = '0;
     foreach (gen[d]) gen[d] = 0;
+    foreach (dev_pool[d]) dev_pool[d] = 1 + d % (POOLS - 1);
+    foreach (reserved[p]) begin
+      reserved[p] = 0;
+      spent[p]    = 0;
+      returned[p] = 0;
+    end
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;

@@ -116,7 +116,7 @@ not built. Each figure names the make target that measured it.
 | Units at 600 MHz, reduced profile, present constraints (APB clock at 600 MHz, 167 ps clock uncertainty, input drive, output load) | 636,845 cells in all; every unit meets 600 MHz after repair; pk_reo (+18.3), pk_voq (+92.8), pk_ftx (+146.9), pk_egr_sched (+152.4) and pk_egr_tx (+154.7) miss the 200 ps target; eleven units within about 60,000 cells, pk_reo (81,656) over | `make synth`, `doc/timing.rst` |
 | Units at 600 MHz, full profile, earlier constraints | every unit but pk_reo has at least 200 ps of slack after repair (smallest +218.5); pk_reo misses by 14.2 ps (201,219 cells). With the present constraints pk_seg has +298.1 and pk_egr_sched +98.5 (200 ps target missed) | `make synth`, `doc/timing.rst` |
 | Two devices on the ASAP7 macro models | `main_random` passes with every RAM wrapper on the macro models | `make test-top` (`macros.list`) |
-| Mutants in CI | 13 rows of the library, pk_buf, pk_ing_rx and pk_seg: 11 killed, 1 waived, 1 listed survivor | `make mutants-ci` |
+| Mutants in CI | 13 rows of the library, pk_buf, pk_ing_rx and pk_seg: 12 killed, 1 waived | `make mutants-ci` |
 | CI wall time | 1,177 s for `make ci` on 8 cores in a clean clone, 412 runs passed and 46 known failures (aim ten minutes, missed) | `.ci/run` |
 
 ## Known issues
