@@ -89,14 +89,19 @@ seeds 81 to 83             packets at 100.5 Gb/s over 128 VOQs of eight classes,
 ``perf_fairness``          The port carries about 363 Gb/s, not 400, under 1.4:1 load, so the class
                            0 and 1 sources get 16.0 and 32.1 Gb/s against shares of 22.5 and 40 to
                            45 Gb/s, while the classes 2 and 3 come within 3.6 %.
-``perf_tput`` seeds 47     All-to-all traffic over 256 VOQs a device at reset values reaches 23.1
-and 48                     Gb/s at 64 bytes through the loopback (65: 8.9, 101: 20.9, 128: 26.7,
-                           129: 27.5, 146: 31.0, 256: 53.0, 257: 45.7, 1,500: 75.0, 9,216: 343.7,
-                           mix: 101.8, each the lower device of the two), limited by the egress
-                           device check (section 2).
-``perf_tput`` seed 49      All-to-all traffic to both devices reaches 5.9 Gb/s at 64 bytes (256:
-                           7.8, 1,500: 25.6, 9,216: 6.0), limited by the egress device check, with
-                           half of it crossing four links of 199.7 Gb/s.
+``perf_tput`` seeds 47     All-to-all traffic through the loopback misses 400 Gb/s below 9,216 bytes,
+and 48                     limited by the egress device check. Each entry runs its sizes one after
+                           another and measures each over one 6,000-cycle window from 3,000 cycles
+                           after the size starts. Between two sizes the sources stop for one window
+                           at most, which is shorter than the backlog of a size below 9,216 bytes
+                           takes to drain, so each later size starts behind that backlog. The entries
+                           measure short windows near the start of each size and not sustained rates,
+                           which section 2 gives.
+``perf_tput`` seed 49      All-to-all traffic to both devices (``+to_all``) misses 400 Gb/s at every
+                           size, limited by the egress device check, with half of it crossing four
+                           links of 199.7 Gb/s. The entry measures its sizes as seeds 47 and 48 do,
+                           so its figures are not sustained rates, and no sustained rate has been
+                           measured for this traffic.
 pk_egr_sched ``fairness``  In each of seven consecutive windows of 30,000 cycles the class 0 sources
                            get 20 or 21 credits against a share of 20.3, up to 3.2 % over. The
                            unit's Makefile lists the check as a known failure (section 2).
@@ -115,21 +120,67 @@ row names its command.
 ==========================================  ==================================================================
 Target                                      State
 ==========================================  ==================================================================
-Throughput, 400 Gb/s, 64 to 9,216 bytes,    missed. With every port and class of the destination in use (256
-uniform all-to-all                          VOQs a device) at reset values, the egress of the lower device
-                                            carries 195.5 Gb/s at 64 bytes, 253.3 at 128, 288.9 at 256, 333.7
-                                            at 1,500 and 304.5 for a random mix across the fabric at the full
-                                            profile, and meets the target only at 9,216 bytes with 402.7
-                                            (``perf_tput`` seeds 62 and 63, ``make perf``). Sent to both
-                                            devices it carries 87.9 Gb/s at 64 bytes (seed 66). Through the
-                                            loopback at the reduced profile it carries 23.1 Gb/s at 64 bytes
-                                            up to 343.7 at 9,216 (seeds 47 and 48, ``make test-top``, section
-                                            1). The egress device check (pk_egr_sched document, section 3.2)
-                                            lets only a few VOQs hold a credit at once, about twelve in the
-                                            reduced buffer, and an idle VOQ keeps its credit for
-                                            ``RTT_INTERVAL``, so traffic spread over 256 VOQs is held by that
-                                            check rather than by the port rates. No cell was dropped in the
-                                            fabric in these runs.
+Throughput, 400 Gb/s, 64 to 9,216 bytes,    missed. In ``perf_tput`` with ``+uniform`` each device offers 400
+uniform all-to-all                          Gb/s at its ingress, counting every packet at its length plus 20
+                                            bytes, and takes the 256 VOQs of the destination device in turn,
+                                            class outer and port inner, with random source ports and every
+                                            register at reset. The host bus takes at most 357.6 Gb/s of the
+                                            offer at 129 bytes and 398.4 Gb/s at 146 bytes. The random mix
+                                            (``+lens=0``) draws 35 % of its packets from 1 to 256 bytes and
+                                            sends a draw below 64 as 64 bytes, 25 % from 257 to 2,048 bytes,
+                                            15 % from 2,049 to 9,216 bytes, 10 % at 8 bytes less than 1 to 39
+                                            cell payloads of 236 bytes, give or take 2 bytes, 10 % at 64 bytes
+                                            and 5 % at 64, 128, 129 or 9,216 bytes. Each size is run alone
+                                            from reset in zero state, so it starts with empty queues and no
+                                            credit held. It is measured over two successive windows from
+                                            33,000 cycles after the traffic starts, of 90,000 cycles each at
+                                            the reduced profile and 30,000 cycles at the full profile. Each
+                                            figure gives the lowest and the highest egress over both devices,
+                                            both windows and the seeds run. Through the loopback at the
+                                            reduced profile (``+to_own``, seeds 47 to 49) the egress carries
+                                            15.4 to 17.8 Gb/s at 64 bytes, 28.4 to 32.0 at 129, 32.5 to 37.3
+                                            at 146, 154.0 to 215.7 at 256, 140.1 to 179.2 at 1,500, 400.0 at
+                                            9,216 and 105.5 to 125.3 for the mix. At the full profile it
+                                            carries 238.4 to 238.6 Gb/s at 64 bytes, 214.6 to 215.0 at 129,
+                                            235.5 to 236.3 at 146, 369.0 to 370.2 at 256, 383.2 to 420.0 at
+                                            1,500, 398.2 to 401.2 at 9,216 and 383.9 to 415.0 for the mix
+                                            across the fabric (seed 62), and 238.4 to 238.5 Gb/s at 64 bytes,
+                                            214.9 to 215.1 at 129, 237.2 to 237.8 at 146, 371.6 to 373.3 at
+                                            256, 397.7 to 416.4 at 1,500, 400.0 to 400.1 at 9,216 and 396.0 to
+                                            409.0 for the mix through the loopback (``+to_own``, seed 67), so
+                                            the lowest figures across the fabric also hold through the
+                                            loopback, which carries as much or more at every size. At 9,216
+                                            bytes the windows that show 400.0 Gb/s (every window of the
+                                            reduced profile and the first through the loopback at the full
+                                            profile) are reported as misses by less than the 0.1 Gb/s that the
+                                            test prints. A window can carry more than the 400 Gb/s offered
+                                            while a backlog left by the cycles before it drains (1,500 and
+                                            9,216 bytes and the mix at the full profile). Destinations drawn
+                                            at random are not measured, because the test takes them in turn,
+                                            and traffic to both devices (``+to_all``) is measured only by the
+                                            list entries of section 1. The reduced runs are built with ``make
+                                            -C dv/tb build`` and started as ``build/tb/rtl/Vtb_top
+                                            +test=perf_tput +seed=47 +uniform +to_own +lens=64 +warmup=33000
+                                            +window=90000 +verilator+rand+reset+0`` for each seed and size,
+                                            and again with ``+warmup=123000`` for the second window. The
+                                            full-profile runs are built with ``make -C dv/tb perf-build`` and
+                                            started as ``build/tb/full/Vtb_top +test=perf_tput +seed=62
+                                            +uniform +lens=64 +warmup=33000 +window=30000
+                                            +verilator+rand+reset+0``, with ``+seed=67 +to_own`` through the
+                                            loopback, and again with ``+warmup=63000``. The reduced runs of
+                                            seed 47 with the second window and both full-profile runs through
+                                            the loopback at 64 bytes were taken to their end checks, and every
+                                            admitted packet arrived in them. The full-profile run with the
+                                            later window fails the link count check, because device 1's
+                                            ``FTX_CELL_SENT`` of link 2 reads 66 control cells where the
+                                            fabric model counted 74 (device 2's ``FRX_CELL_RECEIVED`` of that
+                                            link the same). The cause has not been analysed. The other runs
+                                            were stopped after their window. In the reduced profile the egress
+                                            device check (pk_egr_sched document, section 3.2) lets only a few
+                                            VOQs hold a credit at once, about twelve in the reduced buffer,
+                                            and an idle VOQ keeps its credit for ``RTT_INTERVAL``, so traffic
+                                            spread over 256 VOQs is held by that check rather than by the port
+                                            rates. Admission drops the excess, and every drop is counted.
 Throughput over 16 VOQs                     missed below 9,216 bytes with four ports and four classes and
                                             the pause thresholds raised: 237.9 Gb/s at 64 bytes up to 397.7
                                             at 1,500 bytes (``perf_tput`` seed 41, ``make test-top``).
@@ -138,9 +189,11 @@ Throughput over 16 VOQs                     missed below 9,216 bytes with four p
                                             releases about 0.6 packets per cycle, and the credit loop
                                             follows that rate.
 129- to 146-byte packets at 400 Gb/s        cannot be met on a 1,024-bit bus, which takes each packet in two
-                                            beats (357.6 and 398.4 Gb/s at most). Measured over 16 VOQs:
-                                            217.8 and 236.6 Gb/s. All-to-all across the fabric at the full
-                                            profile: 195.4 and 213.0 Gb/s (``make perf``).
+                                            beats (357.6 and 398.4 Gb/s at most). Measured over 16 VOQs: 217.8
+                                            and 236.6 Gb/s. All-to-all at the full profile under the
+                                            conditions of the throughput row: 214.6 to 215.0 and 235.5 to
+                                            236.3 Gb/s across the fabric, and 214.9 to 215.1 and 237.2 to
+                                            237.8 Gb/s through the loopback.
 Fairness (1:2:4:8 within 3 % over 30,000-   missed in the scheduler unit test. Sixteen sources overload one
 cycle windows)                              port, and in each of seven consecutive 30,000-cycle windows the
                                             class 0 sources get 20 or 21 credits against a share of 20.3,

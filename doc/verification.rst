@@ -1047,8 +1047,15 @@ offers exactly its rate in line terms (400 Gb/s is 83.33 bytes per cycle at
 ingress and at the egress, between the ends of two packets, so no partial
 packet enters a figure and each end of a window is known to one cycle. A rate
 meets 400 Gb/s when its bytes fill the window less those two cycles. Sizes are
-measured one after another, and the sources stop between two sizes until the
-queues are empty.
+measured one after another. Between two sizes the sources stop until every
+packet sent has arrived or been counted as dropped and none has arrived for 500
+cycles, but for one window at most, and no register is written. All-to-all
+traffic below 9,216 bytes leaves a backlog in the ingress buffer that takes
+longer than that to drain. In the runs of section 5.3 that were taken to their
+end, the final drain of the test took 17,000 to 43,000 cycles after the window
+at the reduced profile (under 5,000 at 9,216 bytes) and 38,000 cycles at 64
+bytes at the full profile, so in the list entries each size after the first
+starts behind the backlog of the one before.
 
 The reset ``PAUSE_THRESHOLD`` lets a port hold one credit at a time (pk_egr_sched
 document, section 3.2), so each test raises the thresholds of the ports it uses.
@@ -1087,8 +1094,9 @@ Test                 Stimulus and measurement                                   
                      146 bytes the host-bus limit is printed beside the target.
                      With ``+uniform`` the traffic is all-to-all: each device
                      sends in turn over every port and class of the other
-                     device (``+to_own``: its own, ``+to_all``: both), 256
-                     VOQs a destination, with every register at reset.
+                     device (``+to_own``: its own, ``+to_all``: both), class
+                     outer and port inner, 256 VOQs a destination, with every
+                     register at reset.
 ``perf_context``     device 1 sends at 400 Gb/s to one port and class, one VOQ    one reorder context
                      and one reorder context, then four single packets on the     at 400 Gb/s
                      idle VOQ, which admission must take
@@ -1198,34 +1206,42 @@ scheduler now sends such a probe after the credit (pk_egr_sched unit test
 ``probe_order``); the full-profile runs have not been repeated.
 
 The following table gives the all-to-all figures of ``perf_tput`` with
-``+uniform`` on the present design, 256 VOQs a destination device with every
-register at reset. The reduced profile was measured through the loopback
-(``tests.list`` seeds 47 and 48) and to both devices (seed 49) over 6,000-cycle
-windows, and the full profile across the fabric (``perf.list`` seeds 62 and 63),
-through the loopback (seed 67) and to both devices (seed 66) over 10,000-cycle
-windows. Each figure is the egress of the lower device of the two. The runs from
-random initial state gave the same figures as those from zero state, and no cell
-was dropped in the fabric in any of them. At the reduced profile the ingress buffer
-fills, and admission drops the excess, with every drop counted.
+``+uniform`` on the present design, under the conditions and with the commands
+that the known issues, section 2, give. Each size was run alone from reset in
+zero state, so it starts with empty queues and no credit held, and each entry
+gives the lowest and the highest egress of the two devices over two successive
+windows from 33,000 cycles after the traffic starts. The windows are 90,000
+cycles at the reduced profile (seeds 47 to 49) and 30,000 cycles at the full
+profile, which was run across the fabric with seed 62 and through the loopback
+with seed 67.
 
-==========================  ======================  ======================  =============================
+==========================  ======================  ======================  ======================
 Size                        Reduced, loopback       Full, across fabric     Full, loopback
-==========================  ======================  ======================  =============================
-64 / 65 bytes               23.1 / 8.9 Gb/s         195.5 / 196.3 Gb/s      214.0 Gb/s at 64 bytes
-101 / 128 bytes             20.9 / 26.7 Gb/s        239.6 / 253.3 Gb/s      not run
-129 / 146 bytes             27.5 / 31.0 Gb/s        195.4 / 213.0 Gb/s      192.7 / 220.1 Gb/s
-256 / 257 bytes             53.0 / 45.7 Gb/s        288.9 / 243.7 Gb/s      314.3 Gb/s at 256 bytes
-1,500 / 9,216 bytes         75.0 / 343.7 Gb/s       333.7 / 402.7 Gb/s      311.7 / 400.0 Gb/s
-random mix                  101.8 Gb/s              304.5 Gb/s              not run
-==========================  ======================  ======================  =============================
+==========================  ======================  ======================  ======================
+64 bytes                    15.4 to 17.8 Gb/s       238.4 to 238.6 Gb/s     238.4 to 238.5 Gb/s
+129 bytes                   28.4 to 32.0 Gb/s       214.6 to 215.0 Gb/s     214.9 to 215.1 Gb/s
+146 bytes                   32.5 to 37.3 Gb/s       235.5 to 236.3 Gb/s     237.2 to 237.8 Gb/s
+256 bytes                   154.0 to 215.7 Gb/s     369.0 to 370.2 Gb/s     371.6 to 373.3 Gb/s
+1,500 bytes                 140.1 to 179.2 Gb/s     383.2 to 420.0 Gb/s     397.7 to 416.4 Gb/s
+9,216 bytes                 400.0 Gb/s              398.2 to 401.2 Gb/s     400.0 to 400.1 Gb/s
+random mix                  105.5 to 125.3 Gb/s     383.9 to 415.0 Gb/s     396.0 to 409.0 Gb/s
+==========================  ======================  ======================  ======================
 
-Sent to both devices, the reduced profile carries 5.9, 7.8, 25.6 and 6.0 Gb/s at
-64, 256, 1,500 and 9,216 bytes, with half the traffic on four links of 199.7
-Gb/s, and the full profile 87.9, 228.0, 266.5 and 400.3 Gb/s. Every size misses
-400 Gb/s except 9,216 bytes at the full profile. The egress device check of the
-scheduler lets only a few VOQs hold a credit at once, about twelve in the reduced
-buffer (pk_egr_sched document, section 3.2), and an idle VOQ keeps its credit for
-``RTT_INTERVAL``, so the rate is set by that check rather than by the port rates.
+Every size misses 400 Gb/s in at least one window, at 9,216 bytes by less than
+0.1 Gb/s at the reduced profile. Where a window carries more than 400 Gb/s, a
+backlog left by the cycles before it drains. The reduced runs of seed 47 with
+the second window and the full-profile runs through the loopback at 64 bytes
+were taken to their end checks, which pass but for a link cell count in one of
+them (known issues, section 2), and the other runs were stopped after their
+window. In the reduced profile the egress device check of the scheduler lets
+only a few VOQs hold a credit at once, about twelve in the reduced buffer
+(pk_egr_sched document, section 3.2), and an idle VOQ keeps its credit for
+``RTT_INTERVAL``, so the rate is set by that check rather than by the port
+rates. Destinations at random and traffic to both devices (``+to_all``) have not
+been measured over such windows. The list entries (``tests.list`` seeds 47 to
+49, ``perf.list`` seeds 62, 63, 66 and 67) measure their sizes one after
+another, over one window of 6,000 or 10,000 cycles each (section 5.1), so their
+figures are not sustained rates.
 
 5.4 Reference-model peer devices
 --------------------------------

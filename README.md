@@ -102,7 +102,7 @@ not built. Each figure names the make target that measured it.
 | Egress xoff | at most 6 packets start after xoff, the last by the seventh cycle | `make -C dv/unit/pk_egr_tx` |
 | Credit scheduler, one port at reset values | 4,069 credits in 100,000 cycles against 4,068.9 at the port rate | `make -C dv/unit/pk_egr_sched` |
 | Credit scheduler, 16 sources at 1:2:4:8, seven windows of 30,000 cycles | class 0 sources get 20 or 21 credits against a share of 20.3, worst +3.2 % (target 3 %, missed, listed) | `make -C dv/unit/pk_egr_sched` |
-| Throughput, all-to-all over 256 VOQs a device at reset values, through the loopback, reduced profile | 23.1 Gb/s at 64 B, 26.7 at 128 B, 53.0 at 256 B, 75.0 at 1,500 B, 343.7 at 9,216 B, 101.8 for a random mix, the lower device of the two (target 400, missed) | `make test-top` (`perf_tput` seeds 47 and 48) |
+| Throughput, all-to-all through the loopback, reduced profile: each device offered 400 Gb/s counting length plus 20 bytes a packet, the 256 VOQs of its own ports and classes taken in turn (class outer, port inner), registers at reset, each size run alone from reset with empty queues and no credit held, two successive 90,000-cycle windows from 33,000 cycles | lowest to highest of both devices, both windows and seeds 47 to 49: 15.4 to 17.8 Gb/s at 64 B, 28.4 to 32.0 at 129, 32.5 to 37.3 at 146, 154.0 to 215.7 at 256, 140.1 to 179.2 at 1,500, 400.0 at 9,216 and 105.5 to 125.3 for the random mix of known issues, section 2 (target 400, missed, at 9,216 B by less than 0.1) | `make -C dv/tb build`, then `build/tb/rtl/Vtb_top +test=perf_tput +seed=47 +uniform +to_own +lens=64 +warmup=33000 +window=90000 +verilator+rand+reset+0` for seeds 47 to 49 and each size (`+lens=0` the mix), and again with `+warmup=123000` |
 | Throughput over 16 VOQs (four ports, four classes, raised thresholds), through the loopback, reduced profile | 237.9 Gb/s at 64 B, 299.2 at 128 B, 372.1 at 256 B, 397.7 at 1,500 B, 400.1 at 9,216 B, 401.0 for a random mix | `make test-top` (`perf_tput` seed 41) |
 | 129 and 146 bytes over 16 VOQs | 217.8 and 236.6 Gb/s, against host-bus limits of 357.6 and 398.4 | `make test-top` (`perf_tput` seed 42) |
 | One reorder context | 399.9 Gb/s at 1,500 B, 198.8 Gb/s at 64 B | `make test-top` (`perf_context`) |
@@ -110,7 +110,7 @@ not built. Each figure names the make target that measured it.
 | Peer reset beside a healthy pair, three devices, 40 Gb/s each way between the pair | the pair's rates change by -0.11 to +0.61 % through the third device's reset (target under 1 %, met); at 60 Gb/s each way -5.0 % (missed, listed) | `make test-top` (`peer_reset_rate`, `three.list`) |
 | Fairness, eight sources at 1:2:4:8, one 30,000-cycle window | port carries about 363 Gb/s; classes 0 and 1 get 71 to 80 % of their share (target 3 %, missed) | `make test-top` (`perf_fairness`) |
 | Reserved flow of 80 Gb/s under 1.4:1 load | within 540 cycles against 328 + 1,200, but the port is not overloaded | `make test-top` (`perf_reserved`) |
-| Throughput, all-to-all over 256 VOQs a device at reset values, across the fabric, full profile | 195.5 Gb/s at 64 B, 253.3 at 128 B, 288.9 at 256 B, 333.7 at 1,500 B, 402.7 at 9,216 B, 304.5 for a random mix, the lower device of the two (target 400, met at 9,216 B only) | `make perf` (`perf_tput` seeds 62 and 63) |
+| Throughput, all-to-all, full profile, the same traffic with two successive 30,000-cycle windows from 33,000 cycles | lowest to highest of both devices and both windows, across the fabric (seed 62): 238.4 to 238.6 Gb/s at 64 B, 214.6 to 215.0 at 129, 235.5 to 236.3 at 146, 369.0 to 370.2 at 256, 383.2 to 420.0 at 1,500, 398.2 to 401.2 at 9,216 and 383.9 to 415.0 for the random mix of known issues, section 2; through the loopback (seed 67): 238.4 to 238.5 Gb/s at 64 B, 214.9 to 215.1 at 129, 237.2 to 237.8 at 146, 371.6 to 373.3 at 256, 397.7 to 416.4 at 1,500, 400.0 to 400.1 at 9,216 and 396.0 to 409.0 for the mix (target 400, missed in at least one window at every size) | `make -C dv/tb perf-build`, then `build/tb/full/Vtb_top +test=perf_tput +seed=62 +uniform +lens=64 +warmup=33000 +window=30000 +verilator+rand+reset+0` (`+seed=67 +to_own` through the loopback), and again with `+warmup=63000` |
 | Throughput over 16 VOQs across the fabric, full profile | 239 to 386 Gb/s from 64 to 9,216 B, measured before the admission fix | `make perf` (`perf_tput` seeds 51 to 53) |
 | Protocol models | pk_setup 34,844 states, pk_sync 670,001 states, no error | `make model` |
 | Units at 600 MHz, reduced profile, present constraints (APB clock at 600 MHz, 167 ps clock uncertainty, input drive, output load) | 636,845 cells in all; every unit meets 600 MHz after repair; pk_reo (+18.3), pk_voq (+92.8), pk_ftx (+146.9), pk_egr_sched (+152.4) and pk_egr_tx (+154.7) miss the 200 ps target; eleven units within about 60,000 cells, pk_reo (81,656) over | `make synth`, `doc/timing.rst` |
@@ -125,17 +125,19 @@ not built. Each figure names the make target that measured it.
 features not yet shown, the surviving mutants, and the weaknesses found in design and
 review. The main ones are these:
 
-- The throughput target is missed under all-to-all traffic. Spread over 256 VOQs a
-  device at reset values, the egress carries 195.5 Gb/s at 64 bytes across the
-  fabric at the full profile and 23.1 Gb/s through the loopback at the reduced one,
-  because the egress device check lets only a few VOQs hold a credit at once. Over
-  16 VOQs pk_reo's parser limits 64 bytes to 237.9 Gb/s. In 30,000-cycle windows the
-  scheduler unit test gives a class 0 source 21 credits against a share of 20.3 in
-  some windows (+3.2 %), so the fairness target is missed. Fairness and
-  reserved-flow latency are measured at the top level with two devices only, which
-  cannot load a port 4:1, and the reference-model peer devices are not built.
+- The throughput target is missed under all-to-all traffic. With 400 Gb/s offered to
+  the 256 VOQs of a device in turn, every register at reset, the egress sustains
+  238.4 Gb/s at 64 bytes across the fabric at the full profile and 15.4 Gb/s through
+  the loopback at the reduced one, where the egress device check lets only a few
+  VOQs hold a credit at once (known issues, section 2, gives the conditions and
+  every size). Over 16 VOQs pk_reo's parser limits 64 bytes to 237.9 Gb/s. In
+  30,000-cycle windows the scheduler unit test gives a class 0 source 21 credits
+  against a share of 20.3 in some windows (+3.2 %), so the fairness target is
+  missed. Fairness and reserved-flow latency are measured at the top level with two
+  devices only, which cannot load a port 4:1, and the reference-model peer devices
+  are not built.
 - `link_loss_all` and the mesh test `mesh_link_fail` fail (own-port traffic changes
-  when links are lost), and four mutant rows survive waiting for tests. When a peer
+  when links are lost), and one mutant row survives waiting for a test. When a peer
   is declared lost, packets in flight to it are neither delivered nor counted.
 - Synthesis (`make synth`): with the present constraints five units keep less
   than the 200 ps target after repair at the reduced profile, pk_reo least
