@@ -179,14 +179,14 @@ A12   A flow status or Setup of a peer's new session that  serious   session mar
 A13   A device that some links do not reach fills its      serious   pk_buf reserves each packet's cells in a pool of      top-level ``reach_partial_rate`` seeds 61 to 63
       side queue with bursts already past the scheduler,             pk_ftx (group queue, side queue of one link, or       (device 3 within 0.4 %), ``reach_shared_link``,
       and the head of pk_ftx's input then waits for it,              loopback queue) before it pops the packet; pk_ftx     ``reach_stall_link``, ``reach_plane_drop``
-      so the input stops for every device (device 3 loses            takes every cell in its cycle and returns a unit      seeds 91 to 94 and 96; pk_link ``pool_burst``,
+      so the input stops for every device (device 3 loses            takes every cell in its cycle and returns a unit      seeds 91, 92, 94 and 96; pk_link ``pool_burst``,
       36 to 39 % of its rate in ``reach_partial_rate``);             for each cell that leaves, and pk_seg returns what    ``pool_surplus``, ``pool_link_down``,
       the same holds for the loopback, the shared store              a packet did not use. pk_ing_sched parks a lane       ``pool_move``, ``pool_plane``, ``pool_spread``,
       and the mesh group queues                                      short of room on its pool's own list and issues       ``pool_skew``; pk_buf ``pool`` and ``turn``;
                                                                      one lane a pool opening; a turn per pool keeps        pk_ing_sched ``shared``, ``closed``, ``device``,
-                                                                     large packets from starving behind small ones. A      ``open_unready`` and ``move``. Two partly reachable
-                                                                     partly reachable device moves between link pools      devices on common links still lose 26 to 37 %
-                                                                     only within a skew bound of 11 cells. Worked          (``reach_plane_drop`` seed 95, known issue)
+                                                                     large packets from starving behind small ones. A      ``open_unready`` and ``move``. Partly reachable
+                                                                     partly reachable device moves between link pools      devices still lose up to 44 % after moves
+                                                                     only within a skew bound of 11 cells. Worked          (``reach_plane_drop`` seeds 93 and 95, known issue)
                                                                      through by a reviewer who did not write it, with
                                                                      cases of bursts larger than a pool, links stalled,
                                                                      lost and returning, peer reset and flush inside a

@@ -45,16 +45,18 @@ Test                       Reason
                            packet was once found neither delivered nor counted, and none of
                            these 42 runs shows it, so that failure is in no run of the lists and
                            its cause is not found.
-``reach_plane_drop`` seed  With devices 2 and 3 both left out by link 2 and offered 60 Gb/s each,
-95 (``+both``)             which their other three links carry (139.16 Gb/s), both fall to between 38
+``reach_plane_drop`` seeds With devices 2 and 3 both left out by link 2 and offered 60 Gb/s each,
+93 and 95 (``+both``)      which their other three links carry (139.16 Gb/s), both fall to between 38
                            and 45 Gb/s, and device 1's admission refuses packets once device 2 is
-                           loaded and none before. Under load each burst of a partly reachable device
-                           reserves its whole link pool (56 cells, eight 1,500-byte packets), so the
-                           device is held after every move until its old link has drained to within
-                           11 cells of the new one, about 1,200 cycles, while the new link idles
-                           (pk_ftx document, section 3.3). One device alone gets its rate by moving
-                           (seeds 91 to 93), and two devices block each other's moves. Figures from
-                           ``make -C dv/tb run-three``.
+                           loaded and none before (seed 95). Under load each burst of a partly
+                           reachable device reserves its whole link pool (56 cells, eight 1,500-byte
+                           packets), so the device is held after every move until its old link has
+                           drained to within 11 cells of the new one, about 1,200 cycles, while the
+                           new link idles (pk_ftx document, section 3.3). Two devices block each
+                           other's moves. Device 2 alone, left out by link 1 (seed 93), gets 51.11
+                           and 33.80 Gb/s of its 60 from zero and random state while device 3 keeps
+                           its rate, and seeds 91 and 92 pass. Figures from ``make -C dv/tb
+                           run-three``.
 ``reach_retry_cost``       With device 2 announced on one fabric link only and offered 1,500-byte
 seeds 81 to 83             packets at 100.5 Gb/s over 128 VOQs of eight classes, device 3's rate of
                            64-byte packets over 32 VOQs falls from 100.74 to 100.84 Gb/s alone to
