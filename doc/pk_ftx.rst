@@ -118,15 +118,20 @@ queue. When both wait for one link they alternate: after the group queue has use
 the link while its side queue waited, the side queue has the next turn. The data
 credit is taken when the transfer starts.
 
-The head of every queue, the classification FIFO included, sits in a register
-(pk_ftx_head) together with the links of its device, which are looked up in the
-reachability table as the head is loaded and again in every cycle it waits. The
-transfer choice thus reads only flops and the current up state of the links. The
-registered links trail the table by one cycle, the same as an announcement that
-arrives one cycle later. The head register is popped and reloaded from its queue
-in the same cycle, so a queue still gives one cell per cycle. It adds one cycle
-between a cell's classification and its earliest transfer, and one entry to every
-queue. The occupancy that a ready bit compares counts the head entry.
+The head of every group and side queue sits in a register (pk_ftx_head) together
+with the links of its device, which are looked up in the reachability table as the
+head is loaded and again in every cycle it waits. The transfer choice thus reads
+only flops and the current up state of the links. The registered links trail the
+table by one cycle, the same as an announcement that arrives one cycle later. The
+head register is popped and reloaded from its queue in the same cycle, so a queue
+still gives one cell per cycle. It adds one cycle between a cell's classification
+and its earliest transfer, and one entry to every queue. The side queue occupancy
+that placement compares (section 3.3) counts the head entry.
+
+The choice is formed twice in parallel, once with the group queue head and once
+with the side queues alone, and the check for a partly reachable group head
+(section 3.3) selects one of them. It chooses exactly the link that a single
+choice would.
 
 A transfer reads lane w of the cell's slot w + 1 cycles after its start and delivers
 the word to the link two cycles later, so the words of a cell arrive in order at one
@@ -216,9 +221,12 @@ devices moved onto a link  one per 32 cycles, about the time until the mover's f
 
 A device offered more than one link carries thus moves between its pools while their
 queues stay within about K cells of each other, and all of its links stay busy as
-long as its bursts put at most about 2K cells into a pool. Larger bursts, such as
-9,216-byte packets of 41 cells, leave one link idle while the other drains to within K
-cells of it.
+long as its bursts put at most about 2K cells into a pool. A burst takes packets
+while its pool has room (pk_buf document, section 5.3), so under load one burst fills
+the whole link pool (56 cells, eight 1,500-byte packets) at any packet size. After
+each move the device is then held until its old link has drained to within K cells of
+the new one, about 45 cell times, and the new link idles meanwhile. Two partly
+reachable devices on the same links block each other's moves in the same way.
 
 Device 5 reachable over link 3 only and devices 6 to 8 over all twelve links, each
 offered 100 Gb/s, show the effect. Device 5's cells wait in side queue 3 and never
@@ -296,6 +304,13 @@ starts only with 41 units of room, so 96 cover the full build. The reduced build
 gives the group the rest of three store rows. The store holds exactly the group and
 link pools, so a slot is always free for a cell that arrives.
 
+Two free slots, the next slot and a spare, are taken out of the free slot map ahead
+of the input, and a cell is written into the next slot. The map gives up its first
+free slot in every cycle in which the spare is empty, which depends on flops only,
+so the input handshake never reaches the map. A slot released in cycle t is back in
+the map in cycle t + 1. When it is the only free slot it becomes the next slot in
+cycle t + 2 and can take the cell of that cycle.
+
 The following table gives every array of the unit, its depth in the reduced and
 full fabric builds and the loop that sets the depth.
 
@@ -324,11 +339,13 @@ transfer stages        17 x ref       17          17         one per lane, and o
 queue head, flops      ref + links    1           1          per queue, section 3.2, a side queue head keeps
                                                              its own link's bit only
 free slot map          bits           384         768        one per store slot, read at once
+free slot prefetch,    slots          2           2          the next slot and a spare, so that the map
+flops                                                        clear is registered
 reachability table     devices x      16 x 4      128 x 12   one bit per device and link, read at once
                        links
 pool placement, flops  devices x 9    16          128        pool, link and hold bit per device, section 3.3
 move state, flops      links x        4           12         ``ahead``, the two timers and the pool compares
-                       (2 links + 17)                        per link, section 3.3
+                       (2 links+17)                          per link, section 3.3
 =====================  =============  ==========  =========  ==================================================
 
 A reference (``ref``) is the slot, the destination and the length. Every queue on a
@@ -401,7 +418,9 @@ and its length is read from the header word. A cell's words go out back to back,
 because the transfer writes one word per cycle behind the first and the serializer
 starts a cell only when its first word is there. The CRC is computed one word per
 cycle as the words are loaded (``pk_crc32_step``, 16 bytes, 12 for the last word)
-and placed in the last 4 bytes as the last word is loaded. The next frame is chosen
+and placed in the last 4 bytes as the last word is loaded. A credit frame is a
+single word, which is formed with its CRC one cycle ahead from the values its
+fields will hold, so it is loaded from a register. The next frame is chosen
 when the previous one has been loaded, without an idle cycle: a credit frame, then
 a control cell, then a data cell, by the rules below.
 
@@ -499,31 +518,45 @@ Field                  Pulse per
 The following table gives the figures of ``make synth UNIT=pk_ftx PROFILE=reduced``
 and ``PROFILE=full``. Slack is the worst setup slack at the slow corner, as
 synthesized and after the repair step of the target. Levels count the logic cells
-of the worst repaired path, buffers and inverters left out. The full row was
-measured before the transmit FIFO with two head registers of section 3.6. Both
-rows were measured before the cell pools of section 3.3, which add the loopback
-queue, the larger store and the placement, and have not been measured since.
+of the worst repaired path, buffers and inverters left out.
 
 =========  ==========  =======  ======  ===========  ==========  ======
 Profile    Cells       Flops    Macros  Slack        Slack       Levels
                                         (netlist)    (repaired)
 =========  ==========  =======  ======  ===========  ==========  ======
-reduced    54,210      10,570   49      +174.2       +377.3      19
-full       201,732     29,154   113     +84.4        +312.9      19
+reduced    69,810      11,575   147     -48.6        +333.1      15
+full       254,311     28,184   274     -669.1       +241.9      15
 =========  ==========  =======  ======  ===========  ==========  ======
 
-At the reduced profile the worst repaired paths run from ``cfg_r`` through the
-credit frame word and the CRC step into ``o_tx_data`` and ``crc_r`` (19 levels),
-and from ``cfg_r`` through the frame choice and the serializer's pop into the
-transmit FIFO's head registers and pointers (15 to 17 levels). The worst path of
-the netlist before repair runs from ``i_cell`` into the free slot map (8 levels).
+In both profiles the worst repaired path runs from the free slot map (``avail_r``)
+through the search for the first free slot into the spare slot (``spare_slot_r``),
+and both meet the 200 ps that a unit needs for layout (Pukaki-FIC Timing, section
+3). At the full profile the map clear follows at +296.4 ps, and the paths from a
+group queue head through the transfer choice into the queue counts and the link's
+reserved count at +320 ps and more. The input handshake only loads the next slot
+(``next_slot_r``) and does not reach the map. The netlist before repair fails on
+the fanout of ``next_slot_r`` at the full profile and on the store write from
+``i_cell_pool`` at the reduced profile, and repair buffers both.
 
-Most of the cells are per link and grow with the link count: the control buffer,
-the output word and a 128-bit CRC step per link, the select that routes the
-sixteen lanes of the store to the links, and the two head registers of each
-transmit FIFO. The 2,054-bit loopback register and the 2,048 lane output bits of
-the store come once. The transmit FIFO holds two head registers and no RAM output
-register (section 3.6), where a FIFO of the library would hold five words.
+The following table gives the largest parts of the reduced build. Each cell is
+counted with the register or macro input that it feeds first.
+
+=====================================================  =======  =========
+Part                                                   Flops    Cells
+=====================================================  =======  =========
+CRC step and word select of the links (``crc_r``)      128      11,617
+lane select of the store and transmit FIFO heads       1,024    11,123
+store lane outputs and row select                      2,048    9,316
+control buffers of the links                           2,048    7,948
+free slot map                                          384      3,610
+loopback register                                      2,054    3,194
+output words of the links                              512      2,124
+credit frames with their CRC                           128      1,360
+=====================================================  =======  =========
+
+Most of these grow with the link count. The transmit FIFO holds two head
+registers and no RAM output register (section 3.6), where a FIFO of the library
+would hold five words.
 
 10 Verification
 ===============

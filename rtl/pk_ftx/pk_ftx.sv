@@ -171,32 +171,32 @@ module pk_ftx
 
   for (genvar l = 0; l < LINKS; l++) begin : g_link
     pk_ftx_link u_link (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_dev_id      (cfg_r.dev_id),
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_dev_id_nxt   (i_cfg.dev_id),
       .i_keepalive_nxt(i_cfg.keepalive),
-      .i_data_credits(cfg_r.link_data_credits),
-      .i_ctrl_credits(cfg_r.link_ctrl_credits),
-      .i_link_up     (link_up_r[l]),
-      .o_active      (active[l]),
-      .o_starved     (starved[l]),
-      .o_stalled     (stalled[l]),
-      .o_start_ok    (start_ok[l]),
-      .i_start       (link_start[l]),
-      .i_start_words (link_words[l]),
-      .i_word_valid  (word_valid[l]),
-      .i_word        (word_data[l]),
-      .i_ctrl_valid  (ctq_push[l]),
-      .o_ctrl_ready  (ctq_ready[l]),
-      .i_ctrl        (ctq_cell),
-      .i_side_empty  (!side_valid[l]),
-      .o_side_pop    (side_drain[l]),
-      .i_credit      (i_link_credit[l]),
-      .o_tx_data     (o_tx_data[l]),
-      .o_tx_valid    (o_tx_valid[l]),
-      .i_tx_ready    (i_tx_ready[l]),
-      .o_cell_sent   (link_cell_sent[l]),
-      .o_discard     (link_discard[l])
+      .i_data_credits (cfg_r.link_data_credits),
+      .i_ctrl_credits (cfg_r.link_ctrl_credits),
+      .i_link_up      (link_up_r[l]),
+      .o_active       (active[l]),
+      .o_starved      (starved[l]),
+      .o_stalled      (stalled[l]),
+      .o_start_ok     (start_ok[l]),
+      .i_start        (link_start[l]),
+      .i_start_words  (link_words[l]),
+      .i_word_valid   (word_valid[l]),
+      .i_word         (word_data[l]),
+      .i_ctrl_valid   (ctq_push[l]),
+      .o_ctrl_ready   (ctq_ready[l]),
+      .i_ctrl         (ctq_cell),
+      .i_side_empty   (!side_valid[l]),
+      .o_side_pop     (side_drain[l]),
+      .i_credit       (i_link_credit[l]),
+      .o_tx_data      (o_tx_data[l]),
+      .o_tx_valid     (o_tx_valid[l]),
+      .i_tx_ready     (i_tx_ready[l]),
+      .o_cell_sent    (link_cell_sent[l]),
+      .o_discard      (link_discard[l])
     );
   end
 
@@ -258,6 +258,10 @@ module pk_ftx
   logic                         next_valid_r;
   logic                         next_valid_nxt;
   logic      [STORE_SLOT_W-1:0] next_slot_r;
+  logic                         next_load;
+  logic                         spare_valid_r;
+  logic                         spare_valid_nxt;
+  logic      [STORE_SLOT_W-1:0] spare_slot_r;
   logic                         refill;
   logic                         first_found;
   logic      [STORE_SLOT_W-1:0] first_free;
@@ -313,32 +317,68 @@ module pk_ftx
     .o_index(first_free)
   );
 
-  // The next slot is taken out of the free map ahead of the cell that will
-  // use it, so allocation needs no search after the input handshake
-  assign refill         = store_write || !next_valid_r;
-  assign next_valid_nxt = refill ? first_found : 1'b1;
+  // Two free slots, the next and a spare, are held out of the free map ahead
+  // of the cells that will use them. The map gives up its first free slot
+  // whenever the spare is empty, so neither the store write nor the map clear
+  // waits for the input handshake. Without a spare the next slot loads
+  // straight from the map, so a released slot reaches the input as early as
+  // with a single prefetched slot.
+  assign refill    = !spare_valid_r;
+  assign next_load = store_write || !next_valid_r;
 
   always_comb begin
-    avail_nxt = avail_r;
-    if (refill && first_found) begin
-      avail_nxt[first_free] = 1'b0;
+    next_valid_nxt  = next_valid_r;
+    spare_valid_nxt = spare_valid_r;
+    if (spare_valid_r) begin
+      spare_valid_nxt = !store_write;
+    end else if (next_load) begin
+      next_valid_nxt = first_found;
+    end else begin
+      spare_valid_nxt = first_found;
     end
-    avail_nxt = avail_nxt | freed;
+  end
+
+  // The free map clears the first free slot through a one-hot mask formed
+  // per group of 16 slots and across the groups, so that it does not wait
+  // for the index and its decode
+  localparam int unsigned SLOT_GROUP  = 16;
+  localparam int unsigned SLOT_GROUPS = STORE_CELLS / SLOT_GROUP;
+
+  logic [SLOT_GROUPS-1:0] slot_group_any;
+  logic [SLOT_GROUPS-1:0] slot_group_first;
+  logic [STORE_CELLS-1:0] first_mask;
+
+  always_comb begin
+    for (int unsigned g = 0; g < SLOT_GROUPS; g++) begin
+      slot_group_any[g] = avail_r[g*SLOT_GROUP+:SLOT_GROUP] != '0;
+    end
+    slot_group_first = slot_group_any & (~slot_group_any + 1'b1);
+    for (int unsigned g = 0; g < SLOT_GROUPS; g++) begin
+      logic [SLOT_GROUP-1:0] group_avail;
+      group_avail = avail_r[g*SLOT_GROUP+:SLOT_GROUP];
+      first_mask[g*SLOT_GROUP+:SLOT_GROUP] = (group_avail & (~group_avail + 1'b1)) & {SLOT_GROUP{slot_group_first[g]}};
+    end
+    avail_nxt = (refill ? avail_r & ~first_mask : avail_r) | freed;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      avail_r      <= '1;
-      next_valid_r <= 1'b0;
+      avail_r       <= '1;
+      next_valid_r  <= 1'b0;
+      spare_valid_r <= 1'b0;
     end else begin
-      avail_r      <= avail_nxt;
-      next_valid_r <= next_valid_nxt;
+      avail_r       <= avail_nxt;
+      next_valid_r  <= next_valid_nxt;
+      spare_valid_r <= spare_valid_nxt;
     end
   end
 
   always_ff @(posedge i_clk) begin
+    if (next_load) begin
+      next_slot_r <= spare_valid_r ? spare_slot_r : first_free;
+    end
     if (refill) begin
-      next_slot_r <= first_free;
+      spare_slot_r <= first_free;
     end
   end
 
@@ -617,13 +657,19 @@ module pk_ftx
   // like one with no route, because it would wait at the head for those
   // links while the cells behind it are held
   logic       [     GROUPS-1:0] group_partial;
+  logic                         group_blocked;
+  link_mask_t                   group_reach;
   link_mask_t                   group_want;
   link_mask_t                   side_want;
   link_mask_t                   side_stale;
   link_mask_t                   side_turn_r;
   link_mask_t                   start_cand;
+  link_mask_t                   start_cand_side;
   link_mask_t                   start_after_r;
   link_mask_t                   start_late;
+  link_mask_t                   start_late_side;
+  link_mask_t                   start_grant_all;
+  link_mask_t                   start_grant_side;
   link_mask_t                   start_grant;
   link_mask_t                   start_seen;
   logic                         start_found;
@@ -639,20 +685,31 @@ module pk_ftx
       no_route[g]      = gq_valid[g] && group_route[g] == '0;
     end
     for (int unsigned l = 0; l < LINKS; l++) begin
-      group_want[l] = group_route[group_of(l)][l] && !group_partial[group_of(l)];
-      side_stale[l] = !MESH && side_valid[l] && active[l] && !side_reach[l];
-      side_want[l]  = side_valid[l] && !side_stale[l];
+      group_reach[l] = group_route[group_of(l)][l];
+      group_want[l]  = group_reach[l] && !group_partial[group_of(l)];
+      side_stale[l]  = !MESH && side_valid[l] && active[l] && !side_reach[l];
+      side_want[l]   = side_valid[l] && !side_stale[l];
     end
   end
-
-  assign start_cand = start_ok & (group_want | side_want);
 
   // Round robin as a one-hot grant: the first candidate after the last
   // start, else the first one. Each link selects its own head, so nothing
   // waits for an index of the grant.
-  assign start_late  = start_cand & start_after_r;
-  assign start_grant = (start_late != '0) ? (start_late & (~start_late + 1'b1)) : (start_cand & (~start_cand + 1'b1));
-  assign start_found = start_cand != '0;
+  //
+  // The partial check of the fabric group arrives last, so the grant is
+  // formed both with the group head and with the side queues alone, and the
+  // check selects one of them. The mesh build has no partial heads.
+  assign group_blocked   = !MESH && group_partial[0];
+  assign start_cand      = start_ok & (group_reach | side_want);
+  assign start_cand_side = start_ok & side_want;
+  assign start_late      = start_cand & start_after_r;
+  assign start_late_side = start_cand_side & start_after_r;
+
+  assign start_grant_all  = (start_late != '0) ? (start_late & (~start_late + 1'b1)) : (start_cand & (~start_cand + 1'b1));
+  assign start_grant_side = (start_late_side != '0) ? (start_late_side & (~start_late_side + 1'b1))
+                                                    : (start_cand_side & (~start_cand_side + 1'b1));
+  assign start_grant      = group_blocked ? start_grant_side : start_grant_all;
+  assign start_found      = group_blocked ? start_cand_side != '0 : start_cand != '0;
 
   always_comb begin
     start_pick = '0;
@@ -909,6 +966,16 @@ module pk_ftx
   a_slot_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) store_write |-> next_valid_r && avail_r[next_slot_r] == 1'b0)
   else $error("pk_ftx: cell written without a free slot");
+
+  a_spare_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   spare_valid_r |-> next_valid_r && avail_r[spare_slot_r] == 1'b0 && spare_slot_r != next_slot_r)
+  else $error("pk_ftx: spare slot not held apart");
+
+  a_first_mask :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   first_mask == (first_found ? STORE_CELLS'(1) << first_free : '0))
+  else $error("pk_ftx: free map mask differs from the first free slot");
 
   a_free_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (freed & avail_r) == '0)

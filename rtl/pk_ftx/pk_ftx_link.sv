@@ -7,8 +7,9 @@ module pk_ftx_link
 (
   input logic             i_clk,
   input logic             i_rst_n,
-  input logic [DEV_W-1:0] i_dev_id,
-  // Keepalive interval as the configuration register will hold it next cycle
+  // Device id and keepalive interval as the configuration register will
+  // hold them next cycle
+  input logic [DEV_W-1:0] i_dev_id_nxt,
   input logic [     15:0] i_keepalive_nxt,
   input logic [      7:0] i_data_credits,
   input logic [      7:0] i_ctrl_credits,
@@ -56,6 +57,7 @@ module pk_ftx_link
   localparam logic [31:0] CRC_INIT   = 32'hFFFF_FFFF;
   localparam logic [4:0]  FULL_BYTES = 5'(WORD_BYTES);
   localparam logic [4:0]  LAST_BYTES = 5'(WORD_BYTES - CRC_BYTES);
+  localparam int unsigned BODY_W     = WORD_W - 8 * CRC_BYTES;
 
   // Words field of a cell header word
   // verilator lint_off UNUSEDSIGNAL
@@ -227,23 +229,28 @@ module pk_ftx_link
 
   logic [STALL_W-1:0] stall_count_r;
   logic [STALL_W-1:0] stall_count_nxt;
+  logic               stall_clear;
   logic               starved_r;
   logic               stalled_r;
 
+  assign stall_clear = !i_rst_n || !active || data_credit;
+
   always_comb begin
     stall_count_nxt = stall_count_r;
-    if (!i_rst_n || !active || data_credit) begin
+    if (stall_clear) begin
       stall_count_nxt = '0;
     end else if (stall_count_r != STALL_W'(STALL_CYCLES)) begin
       stall_count_nxt = stall_count_r + 1'b1;
     end
   end
 
-  // Both flags come from the next count, so they are flops without lag
+  // Both flags hold for the next count, so they are flops without lag. They
+  // compare the present count, one below, so that the late credit term only
+  // gates them.
   always_ff @(posedge i_clk) begin
     stall_count_r <= stall_count_nxt;
-    starved_r     <= stall_count_nxt >= STALL_W'(STARVE_CYCLES);
-    stalled_r     <= stall_count_nxt == STALL_W'(STALL_CYCLES);
+    starved_r     <= !stall_clear && stall_count_r >= STALL_W'(STARVE_CYCLES - 1);
+    stalled_r     <= !stall_clear && stall_count_r >= STALL_W'(STALL_CYCLES - 1);
   end
 
   assign o_starved = starved_r;
@@ -283,7 +290,8 @@ module pk_ftx_link
   logic                         send_frame;
   logic                         start_ctrl;
   logic                         start_data;
-  link_frame_t                  frame;
+  logic        [    BODY_W-1:0] frame_r;
+  logic        [          31:0] frame_crc_r;
   logic        [    WORD_W-1:0] ctrl_word;
   logic        [    WORD_W-1:0] word;
   logic                         first;
@@ -313,16 +321,6 @@ module pk_ftx_link
   assign start_ctrl = !busy_word_r && !send_frame && ctrl_go;
   assign start_data = !busy_word_r && !send_frame && !ctrl_go && data_go;
 
-  always_comb begin
-    frame               = '0;
-    frame.cell_type     = CELL_LINK;
-    frame.words         = 8'd1;
-    frame.src_dev       = i_dev_id;
-    frame.data_returned = credit_r.own_data_returned;
-    frame.data_sent     = data_sent_r;
-    frame.ctrl_returned = credit_r.own_ctrl_returned;
-    frame.ctrl_sent     = ctrl_sent_r;
-  end
 
   // Word select of the control head. The word count is zero between cells,
   // so a starting control cell takes its header through the same select.
@@ -335,20 +333,11 @@ module pk_ftx_link
     end
   end
 
-  always_comb begin
-    word = (busy_word_r ? is_ctrl_r : start_ctrl) ? ctrl_word : txq_head;
-    if (busy_word_r) begin
-      first = 1'b0;
-      last  = word_r == last_word_r;
-    end else if (send_frame) begin
-      word  = frame;
-      first = 1'b1;
-      last  = 1'b1;
-    end else begin
-      first = 1'b1;
-      last  = 1'b0;
-    end
-  end
+  // A credit frame is one word, built with its CRC a cycle ahead from the
+  // next counter values, so that only cell words pass the CRC step here
+  assign word  = (busy_word_r ? is_ctrl_r : start_ctrl) ? ctrl_word : txq_head;
+  assign first = !busy_word_r;
+  assign last  = busy_word_r && word_r == last_word_r;
 
   pk_crc32_step u_crc (
     .i_crc  (first ? CRC_INIT : crc_r),
@@ -402,8 +391,12 @@ module pk_ftx_link
 
   always_ff @(posedge i_clk) begin
     if (load) begin
-      crc_r      <= crc;
-      out_data_r <= last ? {~crc, word[WORD_W-CRC_BYTES*8-1:0]} : word;
+      crc_r <= crc;
+      if (send_frame) begin
+        out_data_r <= {~frame_crc_r, frame_r};
+      end else begin
+        out_data_r <= last ? {~crc, word[BODY_W-1:0]} : word;
+      end
     end
   end
 
@@ -464,6 +457,33 @@ module pk_ftx_link
         ctrl_started_r <= ctrl_started_r + 1'b1;
       end
     end
+  end
+
+  // Credit frame of the next cycle
+  link_frame_t frame_nxt;
+  logic [31:0] frame_crc_nxt;
+
+  always_comb begin
+    frame_nxt               = '0;
+    frame_nxt.cell_type     = CELL_LINK;
+    frame_nxt.words         = 8'd1;
+    frame_nxt.src_dev       = i_dev_id_nxt;
+    frame_nxt.data_returned = i_credit.own_data_returned;
+    frame_nxt.data_sent     = data_sent_nxt;
+    frame_nxt.ctrl_returned = i_credit.own_ctrl_returned;
+    frame_nxt.ctrl_sent     = ctrl_sent_nxt;
+  end
+
+  pk_crc32_step u_frame_crc (
+    .i_crc  (CRC_INIT),
+    .i_data (frame_nxt),
+    .i_bytes(LAST_BYTES),
+    .o_crc  (frame_crc_nxt)
+  );
+
+  always_ff @(posedge i_clk) begin
+    frame_r     <= frame_nxt[BODY_W-1:0];
+    frame_crc_r <= frame_crc_nxt;
   end
 
   always_ff @(posedge i_clk) begin

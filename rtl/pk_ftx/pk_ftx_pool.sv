@@ -214,6 +214,7 @@ module pk_ftx_pool
   logic        [DEVICES-1:0][ LINKS-1:0] route;
   logic        [DEVICES-1:0][ LINKS-1:0] moving;
   logic        [DEVICES-1:0]             own;
+  logic        [DEVICES-1:0]             placed;
   logic        [DEVICES-1:0]             keep;
   logic        [DEVICES-1:0]             full;
   logic        [DEVICES-1:0]             base_ready;
@@ -244,7 +245,8 @@ module pk_ftx_pool
       base_ready[d] = own[d] || route[d] != '0;
       full[d] = route[d] == live_r;
       on_link = !MESH && (hold_r[d] || (dev_pool_r[d] >= link_pool(0) && dev_pool_r[d] != NO_POOL));
-      keep[d] = !MESH && !own[d] && on_link && moving[d][link_r[d]];
+      placed[d] = !MESH && !own[d] && on_link;
+      keep[d] = placed[d] && moving[d][link_r[d]];
       move_cand[d] = keep[d] && (hold_r[d] || full[d] || better_any_r[link_r[d]]);
 
       if ((moving[d] & open_r & low_r) != '0) begin
@@ -368,28 +370,33 @@ module pk_ftx_pool
     scan_first_r <= FIRST_LINK[scan_index];
   end
 
-  // Selected state of the scanned device
+  // Selected state of the scanned device. The select reads flops and the
+  // placed bit only, and the link masks are applied behind it, because the
+  // 128-way select on top of the per-device terms is too deep for a cycle.
+  logic        s_placed;
   logic        s_keep;
   logic        s_hold;
   logic        s_full;
+  link_mask_t  s_links;
   link_mask_t  s_moving;
   link_index_t s_link;
 
   always_comb begin
-    s_keep   = 1'b0;
+    s_placed = 1'b0;
     s_hold   = 1'b0;
-    s_full   = 1'b0;
-    s_moving = '0;
+    s_links  = '0;
     s_link   = '0;
     for (int unsigned d = 0; d < DEVICES; d++) begin
       if (scan_dev_r[d]) begin
-        s_keep   = s_keep | keep[d];
+        s_placed = s_placed | placed[d];
         s_hold   = s_hold | hold_r[d];
-        s_full   = s_full | full[d];
-        s_moving = s_moving | moving[d];
+        s_links  = s_links | i_dev_links[d];
         s_link   = s_link | link_r[d];
       end
     end
+    s_moving = s_links & moving_r;
+    s_keep   = s_placed && s_moving[s_link];
+    s_full   = (s_links & active_r) == live_r;
   end
 
   logic                 pick_valid_r;
