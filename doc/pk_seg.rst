@@ -90,8 +90,9 @@ there. The following table gives the stages.
 Stage    Work
 =======  =====================================================================
 skid     beat that arrived while S0 was held
-S0       input register, and the read of the context state table
-P1       context state with forwarding, byte count, cell closing, headers, and
+S0       input register, the read of the context state table, and the length
+         of the chunk
+P1       context state with forwarding, cell closing, headers, pool units, and
          the chunk rotated to the fill of the open cell
 P2       rotated chunk merged into the open cell, cell emitted into the output
          register
@@ -99,12 +100,19 @@ P2       rotated chunk merged into the open cell, cell emitted into the output
 
 A chunk is the beat with the packet header placed ahead of it on a packet's first
 beat, at most 136 bytes. Bytes beyond the beat's count are cleared as the beat
-moves from S0 to P1. P1 keeps the fill of the open cell (0 to 235 bytes) and
-rotates the chunk by the fill, by whole bytes modulo the 236-byte payload, in eight
-steps of 1 to 128 bytes. Because a chunk is shorter than a payload, its bytes land
-from the fill upwards and, when the chunk fills the cell, wrap to the bottom. P2
-keeps the bytes at and above the fill for the open cell and takes the wrapped bytes
-below the fill as the start of the next cell.
+moves from S0 to P1, and the chunk's length L and the fill 236 - L at which it
+completes a cell are registered with it. P1 keeps the fill of the open cell (0 to
+235 bytes) and compares it with 236 - L to find a full cell and an exact fill,
+which keeps the addition of the chunk length off the paths into the sequence
+numbers and the pool units. A chunk holds at least one byte, so it leaves the open
+cell empty only when the fill equals 236 - L.
+
+P1 rotates the chunk by the fill, by whole bytes modulo the 236-byte payload, in
+eight steps of 1 to 128 bytes. Because a chunk is shorter than a payload, its
+bytes land from the fill upwards and, when the chunk fills the cell, wrap to the
+bottom. P1 also decodes the fill into a mask of the bytes at and above it. P2
+keeps the masked bytes for the open cell and takes the wrapped bytes below the
+fill as the start of the next cell.
 
 The context state table holds, per context, the 14-bit sequence number and the
 16-bit packet index. The following table gives the storage of the unit.
@@ -116,7 +124,10 @@ Context state, ``pk_ram_1r1w``   1,024 x 30 bits    128 x 30 bits   one entry pe
 Known-context flags, flops       1,024 bits         128 bits        one per context, cleared by
                                                                     device at once
 Beat registers, flops            3 x 1,077 bits     3 x 1,077 bits  skid, S0 and P1 stages
+Chunk length and fill, flops     16 bits            16 bits         P1 stage
+Known flag of the beat, flop     1 bit              1 bit           P1 stage
 Rotated chunk, flops             1,888 bits         1,888 bits      P2 stage
+Byte mask, flops                 236 bits           236 bits        P2 stage
 Open cell, flops                 1,888 bits         1,888 bits      the cell being filled
 Output cell, flops               2,060 bits         2,060 bits      output register
 Generations, flops               128 x 3 bits       16 x 3 bits     one per device
@@ -147,6 +158,11 @@ extra cycle once per burst.
 
 A beat's state read can miss the writes of the two beats ahead of it. P1 keeps the
 last two writes and takes the newer of a matching write over the table data.
+
+The known flag of the P1 beat's context sits in a register next to the beat. It is
+loaded from the flags as the beat leaves S0, set when the beat committed in that
+cycle has the same context, and cleared by every peer reset of the beat's device,
+so it always equals the flag of the context.
 
 A peer reset clears the known flags of the device's eight contexts and drops the
 matching kept writes, so the next read of those contexts yields zero. When a peer
@@ -205,7 +221,9 @@ document, section 5.3), and the beats carry the pool and, with the first beat, R
 A cell is tagged with the pool of the beat that closes it (``o_cell_pool``), and
 because a cell stays open across a burst end only for a burst of the same context
 and pool, its bytes all belong to one pool. The unit returns the cells that a
-packet does not use on ``o_pool_ret``, one return per cycle from a register.
+packet does not use on ``o_pool_ret``, one return per cycle from a register. A
+return is valid in the cycle after P1 takes the packet's last beat or empties the
+open cell.
 
 A count of held units belongs to the open byte stream. A packet's first beat adds
 R to it, whether the beat is packed or dropped, and every cell emitted takes one
@@ -229,18 +247,22 @@ corner, as synthesized and after the repair step of the target.
 Profile    Cells       Flops    Macros  Slack        Slack
                                         (netlist)    (repaired)
 =========  ==========  =======  ======  ===========  ==========
-reduced    59,877      9,539    1       +591.8       +480.0
-full       69,143      11,004   8       +162.7       +298.1
+reduced    63,073      9,836    1       +595.8       +593.9
+full       71,642      11,301   8       +363.1       +449.5
 =========  ==========  =======  ======  ===========  ==========
 
-Both profiles meet the 200 ps target after repair. At the reduced profile the
-worst path runs from the P1 beat's class through the context number, the compare
-with the two recent writes and the sequence increment into the recent writes (11
-levels). At the full profile it runs from ``i_peer_reset_dev`` through the read and
-increment of the device's generation into ``gen_r`` (10 levels), under the
-estimated port budget. A path of the same kind as at the reduced profile follows
-there, from the P1 beat's device into the write data of the state RAM (+328.4 ps,
-12 levels).
+Both profiles meet the 200 ps target after repair, and none of the ten worst
+register groups of either profile has more than 11 levels. In both profiles the
+worst repaired path runs from ``i_peer_reset_dev`` through the read and increment
+of the device's generation into ``gen_r`` (9 levels reduced, 8 full), under the
+estimated port budget. Between registers, the worst path at the full profile runs
+from the P1 beat's class through the context number, the compare with the two
+recent writes and the sequence increment into the write data of the state RAM
+(+624.2 ps, 10 levels) and into the recent writes (+636.8 ps, 11 levels). At the
+reduced profile it runs from the P1 beat through the rotation into the P2 job
+(+626.9 ps, 8 levels). The return of pool units and the open cell are not among the
+ten worst groups of either profile. The reduced profile is about 3,000 cells above
+the unit target of about 60,000 (timing document, section 4).
 
 9 Verification
 ==============

@@ -53,6 +53,7 @@ module pk_seg
   localparam int unsigned CHUNK_CNT_W = $clog2(CHUNK_BYTES + 1);
   localparam int unsigned FILL_W      = $clog2(CELL_MAX_PAYLOAD);
   localparam int unsigned SUM_W       = FILL_W + 1;
+  localparam int unsigned FILL_LOW_W  = FILL_W / 2;
   localparam int unsigned PAYLOAD_W   = 8 * CELL_MAX_PAYLOAD;
   localparam int unsigned CELL_PAD_W  = CELL_W - WORD_W - PAYLOAD_W;
   localparam int unsigned WORD_SHIFT  = $clog2(WORD_BYTES);
@@ -74,14 +75,14 @@ module pk_seg
   // One step of the packing datapath. A job places one chunk, already
   // rotated to the fill of the open cell, and emits at most one cell.
   typedef struct packed {
-    logic                 valid;
-    logic [PAYLOAD_W-1:0] rotated;
-    logic [FILL_W-1:0]    fill;
-    logic                 emit;
-    logic                 emit_full;
-    logic                 clear;        // empty the open cell
-    logic [POOL_W-1:0]    pool;
-    cell_hdr_t            hdr;
+    logic                        valid;
+    logic [       PAYLOAD_W-1:0] rotated;
+    logic [CELL_MAX_PAYLOAD-1:0] keep;         // bytes at and above the fill
+    logic                        emit;
+    logic                        emit_full;
+    logic                        clear;        // empty the open cell
+    logic [          POOL_W-1:0] pool;
+    cell_hdr_t                   hdr;
   } job_t;
 
   // verilator lint_off UNUSEDSIGNAL
@@ -103,6 +104,20 @@ module pk_seg
       end
     end
     return rotated;
+  endfunction
+
+  // Bytes at and above the fill, decoded in two levels from the halves of
+  // the fill. A compare per byte maps to one long shared chain otherwise.
+  function automatic logic [CELL_MAX_PAYLOAD-1:0] keep_mask(logic [FILL_W-1:0] fill);
+    logic [CELL_MAX_PAYLOAD-1:0] mask;
+    logic [          FILL_W-1:0] at;
+    for (int unsigned b = 0; b < CELL_MAX_PAYLOAD; b++) begin
+      at      = FILL_W'(b);
+      mask[b] = (at[FILL_W-1:FILL_LOW_W] > fill[FILL_W-1:FILL_LOW_W])
+                || (at[FILL_W-1:FILL_LOW_W] == fill[FILL_W-1:FILL_LOW_W]
+                    && at[FILL_LOW_W-1:0] >= fill[FILL_LOW_W-1:0]);
+    end
+    return mask;
   endfunction
 
   function automatic logic [7:0] cell_words(logic [FILL_W-1:0] payload);
@@ -326,6 +341,14 @@ module pk_seg
     end
   end
 
+  // The chunk's byte count and the fill at which it completes the cell are
+  // formed in S0, so that P1 compares registers instead of adding first
+  logic [CHUNK_CNT_W-1:0] s0_chunk_bytes;
+  logic [CHUNK_CNT_W-1:0] p1_chunk_bytes_r;
+  logic [     FILL_W-1:0] p1_full_fill_r;
+
+  assign s0_chunk_bytes = s0_beat_r.bytes + (s0_beat_r.sop ? CHUNK_CNT_W'(PKT_HDR_BYTES) : '0);
+
   always_ff @(posedge i_clk) begin
     if (s0_enter) begin
       s0_beat_r <= s0_in;
@@ -334,8 +357,10 @@ module pk_seg
       s0_state_r <= state_rd_data;
     end
     if (s0_to_p1) begin
-      p1_beat_r  <= s0_masked;
-      p1_state_r <= rd_to_s0 ? state_rd_data : s0_state_r;
+      p1_beat_r        <= s0_masked;
+      p1_chunk_bytes_r <= s0_chunk_bytes;
+      p1_full_fill_r   <= FILL_W'(SUM_W'(CELL_MAX_PAYLOAD) - SUM_W'(s0_chunk_bytes));
+      p1_state_r       <= rd_to_s0 ? state_rd_data : s0_state_r;
     end else if (rd_to_p1) begin
       p1_state_r <= state_rd_data;
     end
@@ -346,17 +371,35 @@ module pk_seg
   // ---------------------------------------------------------------------------
 
   logic       [ CONTEXTS-1:0] ctx_known_r;
+  logic                       p1_known_r;
   ctx_write_t                 recent_r    [2];
+  logic       [CTX_IDX_W-1:0] s0_ctx;
   logic       [CTX_IDX_W-1:0] p1_ctx;
   ctx_state_t                 p1_stored;
   ctx_state_t                 p1_state;
 
+  assign s0_ctx    = context_of(s0_beat_r.dst_dev, s0_beat_r.tc);
   assign p1_ctx    = context_of(p1_beat_r.dst_dev, p1_beat_r.tc);
   assign p1_stored = rd_to_p1 ? state_rd_data : p1_state_r;
 
+  function automatic logic clears_known(logic [DEV_IDX_W-1:0] dev);
+    return i_peer_reset_valid && (dev == i_peer_reset_dev[DEV_IDX_W-1:0]);
+  endfunction
+
+  // The known flag of the beat's context is looked up as the beat leaves S0
+  // and then follows the flags, which keeps their wide select out of P1
+  always_ff @(posedge i_clk) begin
+    if (s0_to_p1) begin
+      p1_known_r <= (ctx_known_r[s0_ctx] || (p1_commit && p1_ctx == s0_ctx))
+                    && !clears_known(s0_beat_r.dst_dev[DEV_IDX_W-1:0]);
+    end else if (clears_known(p1_beat_r.dst_dev[DEV_IDX_W-1:0])) begin
+      p1_known_r <= 1'b0;
+    end
+  end
+
   // The two most recent writes are newer than any read still in flight
   always_comb begin
-    p1_state = ctx_known_r[p1_ctx] ? p1_stored : '0;
+    p1_state = p1_known_r ? p1_stored : '0;
     if (recent_r[1].valid && recent_r[1].ctx == p1_ctx) begin
       p1_state = recent_r[1].state;
     end
@@ -377,9 +420,9 @@ module pk_seg
 
   pkt_hdr_t                    pkt_hdr;
   logic      [    CHUNK_W-1:0] chunk;
-  logic      [CHUNK_CNT_W-1:0] chunk_bytes;
-  logic      [      SUM_W-1:0] total;
   logic                        full;
+  logic                        exact;
+  logic                        over;
   logic      [     FILL_W-1:0] remain;
   logic                        next_same;
   logic                        close;
@@ -388,6 +431,8 @@ module pk_seg
   logic      [     FILL_W-1:0] first;
   logic      [PKT_INDEX_W-1:0] first_index;
   logic      [PKT_INDEX_W-1:0] index_next;
+  logic      [      SEQ_W-1:0] seq_one;
+  logic      [      SEQ_W-1:0] seq_two;
   logic      [      SEQ_W-1:0] seq_next;
   logic      [    EPOCH_W-1:0] epoch;
   cell_hdr_t                   full_hdr;
@@ -402,15 +447,16 @@ module pk_seg
     pkt_hdr.flags       = p1_beat_r.mc ? PKT_FLAG_MC : 8'h00;
   end
 
+  // A chunk holds at least one byte, so nothing is left over exactly when
+  // the chunk fills the cell to the last byte
   assign chunk       = p1_beat_r.sop ? {p1_beat_r.data, pkt_hdr} : CHUNK_W'(p1_beat_r.data);
-  assign chunk_bytes = p1_beat_r.bytes + (p1_beat_r.sop ? CHUNK_CNT_W'(PKT_HDR_BYTES) : '0);
-  assign total       = SUM_W'(fill_r) + SUM_W'(chunk_bytes);
-  assign full        = total >= SUM_W'(CELL_MAX_PAYLOAD);
-  assign remain      = full ? FILL_W'(total - SUM_W'(CELL_MAX_PAYLOAD)) : FILL_W'(total);
-  assign next_same   = s0_valid_r && context_of(s0_beat_r.dst_dev, s0_beat_r.tc) == p1_ctx
-                       && s0_beat_r.pool == p1_beat_r.pool;
+  assign full        = fill_r >= p1_full_fill_r;
+  assign exact       = fill_r == p1_full_fill_r;
+  assign over        = fill_r > p1_full_fill_r;
+  assign remain      = full ? fill_r - p1_full_fill_r : FILL_W'(SUM_W'(fill_r) + SUM_W'(p1_chunk_bytes_r));
+  assign next_same   = s0_valid_r && s0_ctx == p1_ctx && s0_beat_r.pool == p1_beat_r.pool;
   assign close       = p1_beat_r.burst_end && !next_same;
-  assign close_cell  = close && remain != '0;
+  assign close_cell  = close && !exact;
   assign epoch       = tx_epoch_r[p1_beat_r.dst_dev[DEV_IDX_W-1:0]];
 
   // A header always starts in the open cell, because the fill is below a
@@ -419,7 +465,11 @@ module pk_seg
   assign first       = open_has_first_r ? open_first_r : fill_r;
   assign first_index = open_has_first_r ? open_first_index_r : p1_state.index;
   assign index_next  = p1_state.index + PKT_INDEX_W'(p1_beat_r.sop);
-  assign seq_next    = p1_state.seq + SEQ_W'(full) + SEQ_W'(close_cell);
+
+  // Sequence after the cells of this beat, none, one or two
+  assign seq_one     = p1_state.seq + SEQ_W'(1'b1);
+  assign seq_two     = p1_state.seq + SEQ_W'(2'd2);
+  assign seq_next    = (over && close) ? seq_two : (full || close_cell) ? seq_one : p1_state.seq;
 
   always_comb begin
     full_hdr                = '0;
@@ -438,7 +488,7 @@ module pk_seg
     // The cell closed by a burst end holds the remainder
     close_hdr               = full_hdr;
     close_hdr.words         = cell_words(remain);
-    close_hdr.seq           = p1_state.seq + SEQ_W'(full);
+    close_hdr.seq           = full ? seq_one : p1_state.seq;
     close_hdr.flags         = CELL_FLAG_BURST_END;
     close_hdr.payload_bytes = remain;
     if (full) begin
@@ -451,7 +501,7 @@ module pk_seg
     job         = '0;
     job.valid   = 1'b1;
     job.rotated = rotate_payload(PAYLOAD_W'(chunk), fill_r);
-    job.fill    = fill_r;
+    job.keep    = keep_mask(fill_r);
     job.pool    = p1_beat_r.pool;
     if (full) begin
       job.emit      = 1'b1;
@@ -565,32 +615,50 @@ module pk_seg
   logic      [HELD_W-1:0] held_r;
   logic      [HELD_W-1:0] held_in;
   logic      [HELD_W-1:0] held_used;
-  logic      [HELD_W-1:0] held_nxt;
   logic      [HELD_W-1:0] held_open;
+  logic      [HELD_W-1:0] held_left;
+  logic      [HELD_W-1:0] held_nxt;
+  logic                   fill_open;
   logic      [POOL_W-1:0] stream_pool_r;
   logic                   ret_valid_r;
   pool_ret_t              ret_r;
   pool_ret_t              ret_nxt;
   logic                   ret_due;
 
-  assign held_in   = held_r + ((p1_take && p1_beat_r.sop) ? HELD_W'(p1_beat_r.cells) : '0);
-  assign held_used = p1_commit ? HELD_W'(full) + HELD_W'(close_cell) : '0;
-  assign held_open = HELD_W'(fill_nxt != '0);
+  // The units are counted as if P1 takes its beat, from registers and
+  // compares of registers, and the take selects last, so that i_cell_ready
+  // meets the return only in its final select
+  assign fill_open = fill_r != '0;
+  assign held_in   = held_r + (p1_beat_r.sop ? HELD_W'(p1_beat_r.cells) : '0);
+
+  // Units of the cells the beat emits and, at a packet end, of the cell
+  // left open. A packed packet end emits or keeps at least one cell.
+  always_comb begin
+    if (p1_stale_r) begin
+      held_used = HELD_W'(p1_beat_r.eop && fill_open);
+      held_open = HELD_W'(fill_open);
+    end else begin
+      held_used = p1_beat_r.eop ? HELD_W'(over ? 2'd2 : 2'd1) : HELD_W'(full);
+      held_open = HELD_W'(!close && !exact);
+    end
+  end
+
+  assign held_left = held_in - held_used;
 
   always_comb begin
-    held_nxt     = held_in - held_used;
+    held_nxt     = held_r;
     ret_due      = 1'b0;
     ret_nxt      = '0;
     ret_nxt.pool = p1_beat_r.pool;
-    if (p1_take && p1_beat_r.eop) begin
-      ret_due       = held_nxt != held_open;
-      ret_nxt.cells = held_nxt - held_open;
-      held_nxt      = held_open;
+    if (p1_take) begin
+      held_nxt      = p1_beat_r.eop ? held_open : held_left;
+      ret_due       = p1_beat_r.eop && held_in != held_used;
+      ret_nxt.cells = held_left;
     end else if (abandon) begin
+      held_nxt      = '0;
       ret_due       = held_r != '0;
       ret_nxt.pool  = stream_pool_r;
       ret_nxt.cells = held_r;
-      held_nxt      = '0;
     end
   end
 
@@ -701,7 +769,7 @@ module pk_seg
   // wrapped below the fill starts the next cell.
   always_comb begin
     for (int unsigned b = 0; b < CELL_MAX_PAYLOAD; b++) begin
-      keep[8*b+:8] = {8{FILL_W'(b) >= p2_r.fill}};
+      keep[8*b+:8] = {8{p2_r.keep[b]}};
     end
   end
 
@@ -825,12 +893,23 @@ module pk_seg
   else $error("pk_seg: more packet ends than fit an open cell");
 
   a_held_covers :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) held_in >= held_used)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) p1_take |-> held_in >= held_used)
   else $error("pk_seg: cell without a reserved pool unit");
 
-  a_held_open :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) p1_take && p1_beat_r.eop |-> held_in - held_used >= held_open)
-  else $error("pk_seg: open cell without a reserved pool unit");
+  a_held_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    p1_commit && p1_beat_r.eop |-> held_used == HELD_W'(full) + HELD_W'(close_cell) + held_open)
+  else $error("pk_seg: packet end counts other units than its cells");
+
+  a_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) p1_valid_r |-> p1_known_r == ctx_known_r[p1_ctx])
+  else $error("pk_seg: known flag of the stage 1 context out of step");
+
+  a_full_fill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    p1_valid_r |-> 32'(p1_full_fill_r) + 32'(p1_chunk_bytes_r) == CELL_MAX_PAYLOAD
+                   && 32'(p1_chunk_bytes_r) == 32'(p1_beat_r.bytes) + (p1_beat_r.sop ? PKT_HDR_BYTES : 0))
+  else $error("pk_seg: chunk size out of step with the stage 1 beat");
 
   a_held_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) p1_take && p1_beat_r.sop |-> held_r == HELD_W'(fill_r != '0))
