@@ -54,7 +54,9 @@ Port                           Dir    Type                   Function
 
 Every input enters through a register. The ready bit, the pool and whether the
 pool is open to the device then pass one more register together per device, so
-the pick decision reads all three from the same cycle. A pool is open to a device
+the pick decision reads all three from the same cycle. The walker of section 5
+keeps the open bit of the pool it walks in a register of its own, loaded through
+a select from ``i_pool_open`` in step with the input register. A pool is open to a device
 when ``i_pool_open`` is set and no other device holds pk_buf's turn on it (pk_buf
 document, section 5.3), because pk_buf refuses the bursts of the others until the
 owner starts. A device whose pool code has no pool (``POOL_NONE``) counts as not
@@ -100,7 +102,11 @@ lists, so one link RAM serves the device and the pool lists.
 The busy and queued bits stay in flops, because the event and the pick pipeline
 both change them in one cycle, which a one-write RAM cannot take. Each change is
 decoded per port, and the event reads the pick's change through a port compare,
-so a bit costs a few gates at 1,024 ports.
+so a bit costs a few gates at 1,024 ports. Stage 2 selects none of these bits and
+compares no ports itself. Registers loaded at stage 1 hold the busy and queued bits
+of the ports that move to stage 2, with the changes of that cycle applied, and the
+compares of those ports with the ports that move to stage 3, so the decision and
+the event do not wait for a select over all ports.
 
 After reset the bitmaps and pointers are cleared, one port per cycle. pk_voq
 clears its own tables for at least eight times as long after the same reset and
@@ -261,18 +267,20 @@ PROFILE=reduced`` and ``PROFILE=full`` at 600 MHz, slow corner, without wire del
 ==========================  ==============  ==============
 Figure                      Reduced         Full
 ==========================  ==============  ==============
-Cells                       56,007          72,071
+Cells                       57,052          72,970
 Macros                      0               56 ``fakeregfile_128x64``
-Flops                       9,087           8,742
-Setup slack, netlist        +334.0 ps       -232.7 ps
-Setup slack, repaired       +160.8 ps       +154.0 ps
+Flops                       9,100           8,755
+Setup slack, netlist        +512.4 ps       -17.8 ps
+Setup slack, repaired       +381.1 ps       +380.6 ps
 Failing endpoints           0               0
 ==========================  ==============  ==============
 
 Every table of 1,024 ports is on macros in the full profile, while the 128-port
-tables of the reduced profile are in flops. In both profiles the worst path after
-repair runs from the registered search result through the list's head pointer to
-the read of the parked-lane links (15 levels and 17 buffers in the full profile).
+tables of the reduced profile are in flops. After repair the worst path of the
+reduced profile runs from the walker's active flag through the link address to
+the read of the parked-lane links (11 levels and 16 buffers). In the full profile
+it runs from the stage 2 pick register through the decision and the push to the
+queued bits (13 levels and 15 buffers).
 
 8 Verification
 ==============

@@ -86,6 +86,15 @@ module pk_ing_sched
   logic [     PORTS-1:0]              busy_r;
   logic [     LANES-1:0][  PORTS-1:0] queued_r;
 
+  // Port compares and bit lookups of stage 2, taken a cycle early
+  logic                               event_hit_r;
+  logic                               pick_event_hit_r;
+  logic                               pick_pointer_hit_r;
+  logic                               same_port_r;
+  logic                               event_busy_r;
+  logic                               pick_busy_r;
+  logic [     LANES-1:0]              event_queued_r;
+
   // ---------------------------------------------------------------------------
   // Device and pool state
   // ---------------------------------------------------------------------------
@@ -235,7 +244,7 @@ module pk_ing_sched
       e1_nxt.dest = e3_dest_r;
     end
 
-    if (e3_valid_r && (e3_port_r == e2_r.port)) begin
+    if (e3_valid_r && event_hit_r) begin
       event_dest = e3_dest_r;
     end else if (e2_r.held) begin
       event_dest = e2_r.dest;
@@ -455,14 +464,14 @@ module pk_ing_sched
   logic     [ LIST_W-1:0] park_list;
 
   always_comb begin
-    if (e3_valid_r && (e3_port_r == p2_r.node.port)) begin
+    if (e3_valid_r && pick_event_hit_r) begin
       pick_dest = e3_dest_r;
     end else if (p2_r.dest_held) begin
       pick_dest = p2_r.dest;
     end else begin
       pick_dest = dest_t'(pick_rd_data);
     end
-    if (p3_valid_r && (p3_port_r == p2_r.node.port)) begin
+    if (p3_valid_r && pick_pointer_hit_r) begin
       pick_pointer = p3_pointer_r;
     end else if (p2_r.pointer_held) begin
       pick_pointer = p2_r.pointer;
@@ -484,7 +493,7 @@ module pk_ing_sched
       end
     end
 
-    if (busy_r[p2_r.node.port] || !class_found) begin
+    if (pick_busy_r || !class_found) begin
       outcome = PICK_DROP;
     end else if (!ready_r[pick_dest.dev] || !open_dev_r[pick_dest.dev]) begin
       outcome = PICK_PARK;
@@ -539,7 +548,6 @@ module pk_ing_sched
   // through a port compare instead of the updated vector.
   logic                        pick_drop;
   logic                        event_done;
-  logic                        same_port;
   logic                        event_busy;
   logic [LANES-1:0]            event_queued;
   logic [PORTS-1:0]            issue_dec;
@@ -551,13 +559,12 @@ module pk_ing_sched
 
   assign pick_drop  = p2_valid_r && (outcome != PICK_PARK);
   assign event_done = e2_valid_r && e2_r.burst_done;
-  assign same_port  = (p2_r.node.port == e2_r.port);
-  assign event_busy = !event_done && (busy_r[e2_r.port] || (issue && same_port));
+  assign event_busy = !event_done && (event_busy_r || (issue && same_port_r));
 
   always_comb begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
-      event_queued[lane] = queued_r[lane][e2_r.port]
-                        && !(pick_drop && same_port && (p2_r.node.lane == 1'(lane)));
+      event_queued[lane] = event_queued_r[lane]
+                        && !(pick_drop && same_port_r && (p2_r.node.lane == 1'(lane)));
       push[lane] = e2_valid_r && (event_dest_new.bits[lane] != '0) && !event_queued[lane]
                 && !event_busy;
     end
@@ -588,6 +595,58 @@ module pk_ing_sched
       busy_r   <= busy_nxt;
       queued_r <= queued_nxt;
     end
+  end
+
+  // Stage 2 lookups a cycle early
+  logic                  event_same_next;
+  logic                  pick_event_next;
+  logic                  pick_pointer_next;
+  logic                  same_port_next;
+  logic                  event_pick_next;
+  logic                  event_busy_next;
+  logic                  pick_busy_next;
+  logic [LANES-1:0]      event_queued_next;
+
+  // Stage 1 ports are compared with the ports that stages 2 and 3 will hold,
+  // and the busy and queued bits are read with this cycle's updates applied,
+  // so stage 2 selects nothing by port ahead of the fanout to the vectors
+  always_comb begin
+    event_same_next   = e2_r.port == e1_r.port;
+    pick_event_next   = e2_r.port == p1_r.node.port;
+    pick_pointer_next = p2_r.node.port == p1_r.node.port;
+    same_port_next    = p1_r.node.port == e1_r.port;
+    event_pick_next   = p2_r.node.port == e1_r.port;
+
+    event_busy_next = (busy_r[e1_r.port] || (issue && event_pick_next)) &&
+                      !(event_done && event_same_next);
+    pick_busy_next  = (busy_r[p1_r.node.port] || (issue && pick_pointer_next)) &&
+                      !(event_done && pick_event_next);
+
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      event_queued_next[lane] =
+          (queued_r[lane][e1_r.port] &&
+           !(pick_drop && (p2_r.node.lane == 1'(lane)) && event_pick_next)) ||
+          (push[lane] && event_same_next);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      event_busy_r   <= 1'b0;
+      pick_busy_r    <= 1'b0;
+      event_queued_r <= '0;
+    end else begin
+      event_busy_r   <= event_busy_next;
+      pick_busy_r    <= pick_busy_next;
+      event_queued_r <= event_queued_next;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    event_hit_r        <= event_same_next;
+    pick_event_hit_r   <= pick_event_next;
+    pick_pointer_hit_r <= pick_pointer_next;
+    same_port_r        <= same_port_next;
   end
 
   // ---------------------------------------------------------------------------
@@ -657,6 +716,7 @@ module pk_ing_sched
     .i_rst_n      (i_rst_n),
     .i_ready      (ready_r),
     .i_open       (open_r),
+    .i_open_next  (i_pool_open),
     .i_leave      (leave),
     .i_park       (park),
     .i_park_node  (p2_r.node),

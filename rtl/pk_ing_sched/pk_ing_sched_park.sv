@@ -17,6 +17,7 @@ module pk_ing_sched_park
   // Device and pool state of the pick decision
   input logic [  DEVICES-1:0] i_ready,
   input logic [MAX_POOLS-1:0] i_open,
+  input logic [MAX_POOLS-1:0] i_open_next,
   input logic [MAX_POOLS-1:0] i_leave,
 
   // Park decided at stage 2
@@ -48,9 +49,9 @@ module pk_ing_sched_park
   localparam int unsigned PACE_W = $clog2(POOL_PACE + 1);
 
   // Codes without a pool read as closed
-  logic [POOL_CODES-1:0] open_code;
+  logic [POOL_CODES-1:0] open_next_code;
 
-  assign open_code = POOL_CODES'(i_open);
+  assign open_next_code = POOL_CODES'(i_open_next);
 
   // ---------------------------------------------------------------------------
   // Lists and park register
@@ -97,6 +98,8 @@ module pk_ing_sched_park
   logic                             walk_taken_r;
   logic                             walk_paced_r;
   logic [   POOL_W-1:0]             walk_pool_index_r;
+  logic [   POOL_W-1:0]             walk_pool_index_nxt;
+  logic                             walk_closed_r;
   logic [   LIST_W-1:0]             walk_list_r;
   logic                             out_valid_r;
   logic [   NODE_W-1:0]             out_node_r;
@@ -176,28 +179,40 @@ module pk_ing_sched_park
   // of the lanes parked since, once no park is in flight (both write the
   // links).
   assign walk_stop = walk_active_r && walk_pool_r && !walk_whole_r &&
-                     ((walk_paced_r && walk_taken_r) || !open_code[walk_pool_index_r]);
+                     ((walk_paced_r && walk_taken_r) || walk_closed_r);
   assign restore = walk_stop && out_valid_r && !park_r;
   assign o_pick_hold = walk_stop && out_valid_r && park_r;
 
+  // The node is selected by the walk state alone, since a start comes only
+  // from an idle walker and the link read ignores its address without a load.
+  // This keeps the start decision off the read address.
   always_comb begin
-    load      = 1'b0;
-    load_node = '0;
-    if (start) begin
-      load      = 1'b1;
+    if (!walk_active_r) begin
       load_node = head_r[search_index_r];
-    end else if (walk_active_r && (i_walk_take || !out_valid_r) &&
-                 !(i_walk_take && (out_node_r == walk_tail_r))) begin
-      if (next_valid_r) begin
-        load      = 1'b1;
-        load_node = next_node_r;
-      end else if (read_d2_r) begin
-        load      = 1'b1;
-        load_node = arrived;
-      end
+    end else if (next_valid_r) begin
+      load_node = next_node_r;
+    end else begin
+      load_node = arrived;
     end
+
+    load = start || (walk_active_r && (i_walk_take || !out_valid_r) &&
+                     !(i_walk_take && (out_node_r == walk_tail_r)) &&
+                     (next_valid_r || read_d2_r));
     read_issue = load && (start ? (head_r[search_index_r] != tail_r[search_index_r]) :
                                   (load_node != walk_tail_r));
+  end
+
+  // The walked pool's open bit is looked up a cycle early from the value
+  // that i_open takes next, which keeps the lookup off the pick select
+  assign walk_pool_index_nxt = start ? POOL_W'(search_index_r - LIST_W'(DEVICES)) :
+                                       walk_pool_index_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      walk_closed_r <= 1'b1;
+    end else begin
+      walk_closed_r <= !open_next_code[walk_pool_index_nxt];
+    end
   end
 
   assign o_walk_valid = out_valid_r && !walk_stop;
