@@ -575,41 +575,26 @@ from finishing.
 ============
 
 The following table gives the figures of ``make synth UNIT=pk_voq PROFILE=reduced``
-and ``PROFILE=full`` at 600 MHz, slow corner, without wire delay. The reduced
-figures were measured before the owed bitmap moved into RAM banks. The full figures
-are those of the first version with RAM banks, which wrote each word in the third
-stage and offered both bank candidates to the issue stage through a multiplexer.
+with the present constraints (timing document, section 2), and of ``PROFILE=full``
+with the earlier constraints of the timing document, section 4.2. The full profile
+has not been synthesized since the banks moved their writes to a fourth stage, nor
+with the resend queue.
 
 ==========================  ==============  ==============================
 Figure                      Reduced         Full
 ==========================  ==============  ==============================
-Cells                       58,684          112,007
-Macros                      81              746 ``fakeregfile_128x64``
-Flops                       9,592           9,618
-Setup slack, netlist        -87.7 ps        -9,012.2 ps
-Setup slack, repaired       +319.5 ps       +76.8 ps
+Cells                       54,230          111,853
+Macros                      107             746 ``fakeregfile_128x64``
+Flops                       9,235           9,913
+Setup slack, netlist        -179.1 ps       -9,026.1 ps
+Setup slack, repaired       +92.8 ps        +218.5 ps
 Failing endpoints           0               0
 ==========================  ==============  ==============================
 
-The full profile misses the 200 ps target. Its worst path ran from a bank's modify
-stage through the forwarding compare, the lowest-bit search and the new word into
-the summary flops (17 levels and 20 buffers, +76.8 ps). The banks now write in a
-fourth stage from registered data, and the candidates reach the issue stage through
-an output register. That version has not been synthesized in the full profile.
-Its synthesis took 28 minutes on a loaded machine, of which technology mapping took
-1,001 seconds. The version with the owed bits in 8,192 flops was stopped in
-technology mapping after an hour.
-
-Three groups of paths have more than 20 levels. The issue stage of the credit
-pipeline picks one of seven sources in one cycle, each checked against the VOQ of
-the previous operation, and ends in the walker, pass and idle-queue pointers (21
-levels and +319.5 ps reduced, 22 levels and +194.9 ps full). C2 forwards the word from C4
-to C6 and adds three operands for the balance (21 levels, +391.4 ps reduced). C4
-selects the return and the owed bytes for the credit word's write data, which
-drives 64 macros per column in the full profile (20 levels and +349.8 ps reduced, 22
-levels and +202.7 ps full). The negation of a report's cost now follows C1, so the
-issue stage no longer leads into it. Every output port comes straight from a flop
-(section 2). Neither profile has been synthesized since these two changes, nor
-since the generations grew to six bits and the credits and enqueue-side messages
-took theirs, nor with the resend queue, whose due check adds an eighth source to the
-issue stage.
+The reduced profile meets 600 MHz and misses the 200 ps target. Its worst path
+runs from the word that C2 forwards into the three-operand balance sum of
+C3 (14 levels). The issue stage of the credit pipeline picks one of eight sources in
+one cycle, the resend check among them, each checked against the VOQ of the previous
+operation. C4 selects the return and the owed bytes for the credit word's write
+data, which drives 64 macros per column in the full profile (22 levels and +218.5
+ps full). Every output port comes straight from a flop (section 2).

@@ -159,12 +159,11 @@ the slack target is 200 ps after repair at both profiles.
 -----------------------
 
 The following table gives every unit measured with the constraints of section 2 at
-the reduced profile. The commit is the head of the tree when each run started. Since
-the earliest of them the RTL was changed by 2d67766 (pk_voq, pk_buf and pk_seg),
-0e17af0 (pk_voq), 1ae7494 (pk_egr_sched and pk_ctl) and 8bc919d (pk_egr_sched).
-pk_buf, pk_voq, pk_seg and pk_egr_sched were measured after these changes, and the
-pk_ctl row predates them. Every unit meets 600 MHz after repair, and five miss the
-200 ps target (section 4.3).
+the reduced profile. The commit is the one whose RTL each run measured. Since then
+pk_ctl was changed by 1ae7494 and fb5b7d2 and pk_regs by 2d67766, and the package and
+the library by 2d67766, fb5b7d2 and 5e3ddba, so every row but those of pk_buf,
+pk_ing_sched, pk_seg and pk_ftx predates the present package. Every unit meets 600
+MHz after repair, and five miss the 200 ps target (section 4.3).
 
 ==============  =======  =======  ======  ======  ==========  ==========  ==============================
 Unit            Commit   Cells    Flops   Macros  Slack       Slack       Worst path after repair
@@ -172,16 +171,16 @@ Unit            Commit   Cells    Flops   Macros  Slack       Slack       Worst 
 ==============  =======  =======  ======  ======  ==========  ==========  ==============================
 pk_ing_rx       d2c7fe1  45,570   8,280   57      +337.1      +378.2      admission slot delta into the
                                                                           pool count, 14 levels
-pk_buf          2d67766  50,700   7,751   269     -324.1      +278.1      burst input into the dequeue
-                                                                          burst info, 13 levels
+pk_buf          5e3ddba  60,055   8,664   277     -296.3      +188.3      burst input into the dequeue's
+                                                                          burst check, 13 levels
 pk_voq          81605fb  54,230   9,235   107     -179.1      +92.8       forwarded C2 word into the C3
                                                                           balance sum, 14 levels
-pk_ing_sched    28d4e9e  51,319   8,422   0       +498.2      +356.3      issued VOQ into the parking
-                                                                          list, 13 levels
-pk_seg          2d67766  59,877   9,539   1       +591.8      +480.0      stage 1 beat register into the
-                                                                          recent writes, 11 levels
-pk_ftx          05d4c77  54,210   10,570  49      +8.9        +146.9      configuration register into
-                                                                          the link's TX data, 19 levels
+pk_ing_sched    b956d50  57,052   9,100   0       +512.4      +381.1      parking walker into the link
+                                                                          RAM read word, 11 levels
+pk_seg          1b7de06  63,073   9,836   1       +595.8      +593.9      peer reset input into the
+                                                                          device generations, 9 levels
+pk_ftx          51b4506  69,810   11,575  147     -48.6       +333.1      free slot map into the spare
+                                                                          slot, 15 levels
 pk_frx          05d4c77  57,774   14,909  104     -691.6      +256.4      cell ready input into the
                                                                           rotation base, 13 levels
 pk_reo          25641c9  81,656   11,138  106     -258.5      +18.3       link-table read data into the
@@ -195,7 +194,7 @@ pk_ctl          05d4c77  41,836   7,263   2       +420.3      +342.8      core r
                                                                           control valid output, 1 level
 pk_regs         1d4a11b  30,297   5,075   0       +787.6      +704.1      statistics counter increment,
                                                                           10 levels
-total                    636,845
+total                    670,729
 ==============  =======  =======  ======  ======  ==========  ==========  ==============================
 
 The following table gives pk_regs by pair of clocks after repair. Every path within
@@ -212,14 +211,21 @@ core_clock to apb_clock        39         +1,481.8  core up flag into its APB sy
 =============================  =========  ========  =============================================
 
 The following table gives the units measured with the same constraints at the full
-profile. pk_egr_sched meets 600 MHz but misses the 200 ps target (section 4.3).
+profile. Every one meets 600 MHz after repair, and pk_egr_sched and pk_buf miss the
+200 ps target (section 4.3).
 
 ==============  =======  =======  ======  ======  ==========  ==========  ==============================
 Unit            Commit   Cells    Flops   Macros  Slack       Slack       Worst path after repair
                                                   (netlist)   (repaired)
 ==============  =======  =======  ======  ======  ==========  ==========  ==============================
-pk_seg          2d67766  69,143   11,004  8       +162.7      +298.1      peer reset input into the
-                                                                          device generations, 10 levels
+pk_buf          5e3ddba  183,938  10,480  1,889   -8,760.0    +199.0      burst input into the dequeue's
+                                                                          burst check, 14 levels
+pk_ing_sched    b956d50  72,970   8,755   56      -17.8       +380.6      stage 2 into the queued bits,
+                                                                          13 levels
+pk_seg          1b7de06  71,642   11,301  8       +363.1      +449.5      peer reset input into the
+                                                                          device generations, 8 levels
+pk_ftx          51b4506  254,311  28,184  274     -669.1      +241.9      free slot map into the spare
+                                                                          slot, 15 levels
 pk_egr_sched    8bc919d  112,687  13,889  791     -23,790.4   +98.5       reservation request input
                                                                           into the registered port
                                                                           rate, 12 levels
@@ -335,10 +341,19 @@ pk_egr_sched    98.5 ps at the full profile, from the reservation request input
                 1ae7494 that kept 206.2 ps. The bitmap's mark select, which missed
                 the clock at the full profile by 18.0 ps on 1ae7494, now gives
                 +678.0 ps into the active flags (pk_egr_sched document, section 9).
-pk_ftx          146.9 ps at the reduced profile, from the configuration register
-                into the link's TX data output (19 levels), which at unit level
-                carries the estimated port budget of section 2.2. The link credit
-                into the same output has +242.4.
+pk_ftx          69,810 cells at the reduced profile, over the cell target. The links'
+                CRC steps and word select take about 11,600, the store's lane select
+                with the transmit FIFO heads about 11,100, the store's lane outputs
+                about 9,300 and the links' control buffers about 7,900 (pk_ftx
+                document, section 9). Most of it grows with the link count.
+pk_seg          63,073 cells at the reduced profile, about 3,000 over the cell
+                target, after P1 was changed to compare registers only. The fill
+                mask register of P2 holds 236 of the added flops, and the rest
+                comes from the mapping.
+pk_buf          188.3 ps at the reduced profile and 199.0 ps at the full profile,
+                from the burst input into the dequeue's burst check (13 and 14
+                levels), which at unit level carries the estimated port budget of
+                section 2.2.
 pk_voq          92.8 ps at the reduced profile, from the forwarded C2 word
                 (``u_credit.c2_fwd``) into the C3 balance sum (14 levels), of
                 which about 500 ps is buffering of the forwarding select's
