@@ -105,24 +105,12 @@ module pk_ftx
     group_masks_t masks;
     masks = '0;
     for (int unsigned l = 0; l < LINKS; l++) begin
-      masks[MESH?l/MESH_LINKS_PER_PEER : 0][l] = 1'b1;
+      masks[link_group(BUILD, l)][l] = 1'b1;
     end
     return masks;
   endfunction
 
   localparam group_masks_t GROUP_LINKS = make_group_links();
-
-  function automatic int unsigned group_of(int unsigned link);
-    return MESH ? link / MESH_LINKS_PER_PEER : 0;
-  endfunction
-
-  function automatic logic [POOL_W-1:0] group_pool(int unsigned group);
-    return POOL_W'(1 + group);
-  endfunction
-
-  function automatic logic [POOL_W-1:0] link_pool(int unsigned link);
-    return POOL_W'(1 + GROUPS + link);
-  endfunction
 
   // ---------------------------------------------------------------------------
   // Registered link status and configuration
@@ -489,7 +477,7 @@ module pk_ftx
       end
     end
     for (int unsigned l = 0; l < LINKS; l++) begin
-      if (meta_head.pool == link_pool(l)) begin
+      if (meta_head.pool == link_pool(BUILD, l)) begin
         meta_link = LINK_IDX_W'(l);
       end
     end
@@ -685,8 +673,8 @@ module pk_ftx
       no_route[g]      = gq_valid[g] && group_route[g] == '0;
     end
     for (int unsigned l = 0; l < LINKS; l++) begin
-      group_reach[l] = group_route[group_of(l)][l];
-      group_want[l]  = group_reach[l] && !group_partial[group_of(l)];
+      group_reach[l] = group_route[link_group(BUILD, l)][l];
+      group_want[l]  = group_reach[l] && !group_partial[link_group(BUILD, l)];
       side_stale[l]  = !MESH && side_valid[l] && active[l] && !side_reach[l];
       side_want[l]   = side_valid[l] && !side_stale[l];
     end
@@ -729,7 +717,7 @@ module pk_ftx
   always_comb begin
     for (int unsigned l = 0; l < LINKS; l++) begin
       side_sel[l]   = side_want[l] && (side_turn_r[l] || !group_want[l]);
-      link_ref[l]   = side_sel[l] ? side_head[l] : gq_head[group_of(l)];
+      link_ref[l]   = side_sel[l] ? side_head[l] : gq_head[link_group(BUILD, l)];
       link_words[l] = link_ref[l].words;
     end
   end
@@ -741,9 +729,9 @@ module pk_ftx
     for (int unsigned l = 0; l < LINKS; l++) begin
       if (start_grant[l]) begin
         start_ref  = start_ref | link_ref[l];
-        start_pool = start_pool | (side_sel[l] ? link_pool(l) : group_pool(group_of(l)));
+        start_pool = start_pool | (side_sel[l] ? link_pool(BUILD, l) : group_pool(link_group(BUILD, l)));
         if (!side_sel[l]) begin
-          group_start[group_of(l)] = 1'b1;
+          group_start[link_group(BUILD, l)] = 1'b1;
         end
       end
     end
@@ -868,7 +856,7 @@ module pk_ftx
     end
     for (int unsigned l = 0; l < LINKS; l++) begin
       if (!MESH && (side_discard[l] || side_drain[l])) begin
-        pool_free_nxt[link_pool(l)] = pool_free_nxt[link_pool(l)] + 2'd1;
+        pool_free_nxt[link_pool(BUILD, l)] = pool_free_nxt[link_pool(BUILD, l)] + 2'd1;
       end
     end
     if (lb_free) begin

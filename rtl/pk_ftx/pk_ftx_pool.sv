@@ -71,24 +71,17 @@ module pk_ftx_pool
 
   typedef logic [LINK_IDX_W-1:0] link_index_t;
 
+  // Links of each spray group
   function automatic group_masks_t make_group_links();
     group_masks_t masks;
     masks = '0;
     for (int unsigned l = 0; l < LINKS; l++) begin
-      masks[MESH?l/MESH_LINKS_PER_PEER : 0][l] = 1'b1;
+      masks[link_group(BUILD, l)][l] = 1'b1;
     end
     return masks;
   endfunction
 
   localparam group_masks_t GROUP_LINKS = make_group_links();
-
-  function automatic logic [POOL_W-1:0] group_pool(int unsigned group);
-    return POOL_W'(1 + group);
-  endfunction
-
-  function automatic logic [POOL_W-1:0] link_pool(int unsigned link);
-    return POOL_W'(1 + GROUPS + link);
-  endfunction
 
   // Each device starts its link search at its own number, so devices placed
   // in one cycle spread over the links
@@ -244,7 +237,7 @@ module pk_ftx_pool
       own[d] = DEV_W'(d) == i_dev_id;
       base_ready[d] = own[d] || route[d] != '0;
       full[d] = route[d] == live_r;
-      on_link = !MESH && (hold_r[d] || (dev_pool_r[d] >= link_pool(0) && dev_pool_r[d] != NO_POOL));
+      on_link = !MESH && (hold_r[d] || (dev_pool_r[d] >= link_pool(BUILD, 0) && dev_pool_r[d] != NO_POOL));
       placed[d] = !MESH && !own[d] && on_link;
       keep[d] = placed[d] && moving[d][link_r[d]];
       move_cand[d] = keep[d] && (hold_r[d] || full[d] || better_any_r[link_r[d]]);
@@ -284,12 +277,12 @@ module pk_ftx_pool
       end else if (keep[d]) begin
         // Stays, or stays held, until the scan moves it
         hold_nxt[d] = hold_r[d];
-        pool_nxt[d] = hold_r[d] ? NO_POOL : link_pool(32'(link_r[d]));
+        pool_nxt[d] = hold_r[d] ? NO_POOL : link_pool(BUILD, 32'(link_r[d]));
       end else if (route[d] == '0) begin
         pool_nxt[d] = NO_POOL;
       end else if (!full[d]) begin
         link_nxt[d] = first_pick[d];
-        pool_nxt[d] = link_pool(32'(first_pick[d]));
+        pool_nxt[d] = link_pool(BUILD, 32'(first_pick[d]));
       end
 
       if (act_here[d]) begin
@@ -298,11 +291,11 @@ module pk_ftx_pool
           pool_nxt[d] = NO_POOL;
         end else if (act_move_r) begin
           link_nxt[d] = act_to_r;
-          pool_nxt[d] = link_pool(32'(act_to_r));
+          pool_nxt[d] = link_pool(BUILD, 32'(act_to_r));
         end else if (act_group_r) begin
           pool_nxt[d] = group_pool(0);
         end else if (act_release_r) begin
-          pool_nxt[d] = link_pool(32'(link_r[d]));
+          pool_nxt[d] = link_pool(BUILD, 32'(link_r[d]));
         end
         if (act_move_r || act_group_r || act_release_r) begin
           hold_nxt[d] = 1'b0;
@@ -554,7 +547,7 @@ module pk_ftx_pool
     end
     if (!MESH) begin
       for (int unsigned l = 0; l < LINKS; l++) begin
-        pool_live_nxt[link_pool(l)] = active_r[l];
+        pool_live_nxt[link_pool(BUILD, l)] = active_r[l];
       end
     end
   end

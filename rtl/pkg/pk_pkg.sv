@@ -176,6 +176,19 @@ package pk_pkg;
     return 1 + build.groups + ((build.mesh != 0) ? 0 : build.links);
   endfunction
 
+  function automatic logic [POOL_W-1:0] group_pool(int unsigned group);
+    return POOL_W'(1 + group);
+  endfunction
+
+  function automatic logic [POOL_W-1:0] link_pool(build_t build, int unsigned link);
+    return POOL_W'(1 + build.groups + link);
+  endfunction
+
+  // Spray group of a link
+  function automatic int unsigned link_group(build_t build, int unsigned link);
+    return (build.mesh != 0) ? link / MESH_LINKS_PER_PEER : 0;
+  endfunction
+
   // Group pool of the fabric build: the store rows left after the side queues
   function automatic int unsigned group_pool_cells(build_t build);
     if (build.mesh != 0) begin
