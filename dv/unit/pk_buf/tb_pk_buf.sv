@@ -1327,6 +1327,14 @@ module tb_pk_buf #(
     burst_queue.push_back(next);
   endtask
 
+  task automatic queue_flush(int voq);
+    burst_c next;
+    next       = new();
+    next.voq   = voq;
+    next.flush = 1'b1;
+    burst_queue.push_back(next);
+  endtask
+
   // Peer resets under traffic. Directed first: a reset in the middle of a
   // long burst, one while four bursts of the device wait in the engine,
   // and one of another device. Then random resets of four devices.
@@ -1627,17 +1635,8 @@ module tb_pk_buf #(
     // Units back, both VOQs emptied
     ret_stall_pct[TURN_POOL] = 0;
     wait_bursts(2000);
-    begin
-      burst_c flush;
-      flush       = new();
-      flush.voq   = owner_voq;
-      flush.flush = 1'b1;
-      burst_queue.push_back(flush);
-      flush       = new();
-      flush.voq   = other_voq;
-      flush.flush = 1'b1;
-      burst_queue.push_back(flush);
-    end
+    queue_flush(owner_voq);
+    queue_flush(other_voq);
     wait_bursts(2000);
     wait_pool_idle(TURN_POOL);
     wait_pool_idle(TURN_POOL + 1);
@@ -1708,13 +1707,7 @@ module tb_pk_buf #(
 
     ret_every[TURN_POOL] = 0;
     wait_bursts(2000);
-    begin
-      burst_c flush;
-      flush       = new();
-      flush.voq   = other_voq;
-      flush.flush = 1'b1;
-      burst_queue.push_back(flush);
-    end
+    queue_flush(other_voq);
     wait_bursts(2000);
     wait_pool_idle(TURN_POOL);
   endtask
