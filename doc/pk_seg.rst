@@ -72,11 +72,13 @@ Port                       Dir  Type                     Use
 =========================  ===  =======================  =========================================
 
 Every beat except a packet's last carries 128 bytes, and ``burst_end`` is set only
-with ``eop``. Every output is driven by a flop and by nothing else. A synchronous
-reset clears ``o_beat_ready`` and ``o_cell_valid`` at the first clock edge of the
-reset, so in its first cycle they can still hold their old values. pk_buf and
-pk_ftx take the same core reset, so a transfer in that cycle has no effect on
-either side. ``o_stats.cell_sent`` follows the handshake by one cycle.
+with ``eop``. Every output is driven by a flop and by nothing else. ``o_cell`` is
+defined only while ``o_cell_valid`` is asserted, because the cell register holds
+the open cell in the other cycles. A synchronous reset clears ``o_beat_ready`` and
+``o_cell_valid`` at the first clock edge of the reset, so in its first cycle they
+can still hold their old values. pk_buf and pk_ftx take the same core reset, so a
+transfer in that cycle has no effect on either side. ``o_stats.cell_sent`` follows
+the handshake by one cycle.
 
 3 Microarchitecture
 ===================
@@ -93,9 +95,9 @@ skid     beat that arrived while S0 was held
 S0       input register, the read of the context state table, and the length
          of the chunk
 P1       context state with forwarding, cell closing, headers, pool units, and
-         the chunk rotated to the fill of the open cell
-P2       rotated chunk merged into the open cell, cell emitted into the output
-         register
+         the chunk with the fill at which it is placed
+P2       chunk rotated to the fill and merged into the open cell, cell emitted
+         into the cell register
 =======  =====================================================================
 
 A chunk is the beat with the packet header placed ahead of it on a packet's first
@@ -107,12 +109,23 @@ which keeps the addition of the chunk length off the paths into the sequence
 numbers and the pool units. A chunk holds at least one byte, so it leaves the open
 cell empty only when the fill equals 236 - L.
 
-P1 rotates the chunk by the fill, by whole bytes modulo the 236-byte payload, in
-eight steps of 1 to 128 bytes. Because a chunk is shorter than a payload, its
-bytes land from the fill upwards and, when the chunk fills the cell, wrap to the
-bottom. P1 also decodes the fill into a mask of the bytes at and above it. P2
-keeps the masked bytes for the open cell and takes the wrapped bytes below the
-fill as the start of the next cell.
+In the chunk that P1 hands to P2 the beat's data always starts at byte 8, behind
+the packet header, whose bytes are zero on a beat other than a packet's first. Such
+a beat is placed at the fill less 8 bytes (modulo 236), so its data still starts
+at the fill and the zero bytes add nothing to the cell.
+
+P2 rotates the chunk by whole bytes modulo the 236-byte payload, in eight steps of
+1 to 128 bytes. Because a chunk is shorter than a payload, its bytes land from the
+fill upwards and, when the chunk fills the cell, wrap to the bottom. P2 decodes
+the fill into a mask of the bytes at and above it, keeps the masked bytes for the
+open cell and takes the wrapped bytes below the fill as the start of the next cell.
+
+The cell register holds the emitted cell while ``o_cell_valid`` is asserted and
+the open cell in the other cycles. The wrapped bytes of a full cell, at most 135,
+wait in the spill register until the cell is taken, and the open cell then starts
+from them. A cell closed at a burst end leaves the open cell empty. When the open
+cell is emptied at a peer reset, a flag marks the cell register as empty instead
+of clearing it.
 
 The context state table holds, per context, the 14-bit sequence number and the
 16-bit packet index. The following table gives the storage of the unit.
@@ -126,10 +139,9 @@ Known-context flags, flops       1,024 bits         128 bits        one per cont
 Beat registers, flops            3 x 1,077 bits     3 x 1,077 bits  skid, S0 and P1 stages
 Chunk length and fill, flops     16 bits            16 bits         P1 stage
 Known flag of the beat, flop     1 bit              1 bit           P1 stage
-Rotated chunk, flops             1,888 bits         1,888 bits      P2 stage
-Byte mask, flops                 236 bits           236 bits        P2 stage
-Open cell, flops                 1,888 bits         1,888 bits      the cell being filled
-Output cell, flops               2,060 bits         2,060 bits      output register
+Chunk, fill and shift, flops     1,104 bits         1,104 bits      P2 stage
+Cell register, flops             2,016 bits         2,016 bits      output cell or open cell
+Spill register, flops            1,080 bits         1,080 bits      start of the next cell
 Generations, flops               128 x 3 bits       16 x 3 bits     one per device
 Epochs, flops                    128 x 2 bits       16 x 2 bits     one per device
 ===============================  =================  ==============  ==============================
@@ -247,22 +259,22 @@ corner, as synthesized and after the repair step of the target.
 Profile    Cells       Flops    Macros  Slack        Slack
                                         (netlist)    (repaired)
 =========  ==========  =======  ======  ===========  ==========
-reduced    63,073      9,836    1       +595.8       +593.9
-full       71,642      11,301   8       +363.1       +449.5
+reduced    49,888      7,975    1       +624.6       +616.1
+full       61,807      9,440    8       +389.5       +431.4
 =========  ==========  =======  ======  ===========  ==========
 
 Both profiles meet the 200 ps target after repair, and none of the ten worst
-register groups of either profile has more than 11 levels. In both profiles the
+register groups of either profile has more than 10 levels. In both profiles the
 worst repaired path runs from ``i_peer_reset_dev`` through the read and increment
-of the device's generation into ``gen_r`` (9 levels reduced, 8 full), under the
-estimated port budget. Between registers, the worst path at the full profile runs
-from the P1 beat's class through the context number, the compare with the two
-recent writes and the sequence increment into the write data of the state RAM
-(+624.2 ps, 10 levels) and into the recent writes (+636.8 ps, 11 levels). At the
-reduced profile it runs from the P1 beat through the rotation into the P2 job
-(+626.9 ps, 8 levels). The return of pool units and the open cell are not among the
-ten worst groups of either profile. The reduced profile is about 3,000 cells above
-the unit target of about 60,000 (timing document, section 4).
+of the device's generation into ``gen_r`` (7 levels), under the estimated port
+budget. Between registers, the worst path at the full profile runs from the P1
+beat's context through the compare with the two recent writes and the sequence
+increment into the write data of the state RAM (+578.6 ps, 9 levels). At the
+reduced profile it runs from the P1 beat into the close header register
+(+685.6 ps, 10 levels). The rotation and merge of P2 take 8 to 9 levels, from the
+fill of the job into the spill and cell registers (+696.0 ps full, +696.3 ps
+reduced). The reduced profile is about 10,000 cells below the unit target of
+about 60,000 (timing document, section 4).
 
 9 Verification
 ==============

@@ -53,9 +53,6 @@ module pk_seg
   localparam int unsigned CHUNK_CNT_W = $clog2(CHUNK_BYTES + 1);
   localparam int unsigned FILL_W      = $clog2(CELL_MAX_PAYLOAD);
   localparam int unsigned SUM_W       = FILL_W + 1;
-  localparam int unsigned FILL_LOW_W  = FILL_W / 2;
-  localparam int unsigned PAYLOAD_W   = 8 * CELL_MAX_PAYLOAD;
-  localparam int unsigned CELL_PAD_W  = CELL_W - WORD_W - PAYLOAD_W;
   localparam int unsigned WORD_SHIFT  = $clog2(WORD_BYTES);
   localparam int unsigned ENDS_W      = SEG_DISCARD_W;
 
@@ -72,53 +69,12 @@ module pk_seg
     ctx_state_t           state;
   } ctx_write_t;
 
-  // One step of the packing datapath. A job places one chunk, already
-  // rotated to the fill of the open cell, and emits at most one cell.
-  typedef struct packed {
-    logic                        valid;
-    logic [       PAYLOAD_W-1:0] rotated;
-    logic [CELL_MAX_PAYLOAD-1:0] keep;         // bytes at and above the fill
-    logic                        emit;
-    logic                        emit_full;
-    logic                        clear;        // empty the open cell
-    logic [          POOL_W-1:0] pool;
-    cell_hdr_t                   hdr;
-  } job_t;
-
   // verilator lint_off UNUSEDSIGNAL
   // Device ids above the build's device count never occur
   function automatic logic [CTX_IDX_W-1:0] context_of(logic [DEV_W-1:0] dev, logic [TC_W-1:0] tc);
     return {dev[DEV_IDX_W-1:0], tc};
   endfunction
   // verilator lint_on UNUSEDSIGNAL
-
-  // Rotation by whole bytes modulo one cell payload. A chunk placed at the
-  // fill lands in the open cell, and the part beyond the payload wraps to
-  // the bottom, where the next cell starts.
-  function automatic logic [PAYLOAD_W-1:0] rotate_payload(logic [PAYLOAD_W-1:0] value, logic [FILL_W-1:0] amount);
-    logic [PAYLOAD_W-1:0] rotated;
-    rotated = value;
-    for (int unsigned k = 0; k < FILL_W; k++) begin
-      if (amount[k]) begin
-        rotated = (rotated << (8 * (1 << k))) | (rotated >> (8 * (CELL_MAX_PAYLOAD - (1 << k))));
-      end
-    end
-    return rotated;
-  endfunction
-
-  // Bytes at and above the fill, decoded in two levels from the halves of
-  // the fill. A compare per byte maps to one long shared chain otherwise.
-  function automatic logic [CELL_MAX_PAYLOAD-1:0] keep_mask(logic [FILL_W-1:0] fill);
-    logic [CELL_MAX_PAYLOAD-1:0] mask;
-    logic [          FILL_W-1:0] at;
-    for (int unsigned b = 0; b < CELL_MAX_PAYLOAD; b++) begin
-      at      = FILL_W'(b);
-      mask[b] = (at[FILL_W-1:FILL_LOW_W] > fill[FILL_W-1:FILL_LOW_W])
-                || (at[FILL_W-1:FILL_LOW_W] == fill[FILL_W-1:FILL_LOW_W]
-                    && at[FILL_LOW_W-1:0] >= fill[FILL_LOW_W-1:0]);
-    end
-    return mask;
-  endfunction
 
   function automatic logic [7:0] cell_words(logic [FILL_W-1:0] payload);
     logic [SUM_W:0] bytes;
@@ -132,8 +88,7 @@ module pk_seg
   // Pipeline control
   // ---------------------------------------------------------------------------
 
-  logic       out_valid_r;
-  cell_t      out_cell_r;
+  logic       cell_valid;
   logic       advance;
 
   logic       s0_valid_r;
@@ -168,7 +123,7 @@ module pk_seg
   logic       skid_valid_nxt;
   seg_beat_t  skid_beat_r;
 
-  assign advance        = !out_valid_r || i_cell_ready;
+  assign advance        = !cell_valid || i_cell_ready;
   assign p1_take        = advance && p1_valid_r && !close_pending_r && !abandon_pending_r;
   assign p1_commit      = p1_take && !p1_stale_r;
   assign p1_drop        = p1_take && p1_stale_r;
@@ -419,7 +374,6 @@ module pk_seg
   logic      [  CTX_IDX_W-1:0] open_ctx_r;
 
   pkt_hdr_t                    pkt_hdr;
-  logic      [    CHUNK_W-1:0] chunk;
   logic                        full;
   logic                        exact;
   logic                        over;
@@ -437,7 +391,6 @@ module pk_seg
   logic      [    EPOCH_W-1:0] epoch;
   cell_hdr_t                   full_hdr;
   cell_hdr_t                   close_hdr;
-  job_t                        job;
 
   always_comb begin
     pkt_hdr             = '0;
@@ -449,7 +402,6 @@ module pk_seg
 
   // A chunk holds at least one byte, so nothing is left over exactly when
   // the chunk fills the cell to the last byte
-  assign chunk       = p1_beat_r.sop ? {p1_beat_r.data, pkt_hdr} : CHUNK_W'(p1_beat_r.data);
   assign full        = fill_r >= p1_full_fill_r;
   assign exact       = fill_r == p1_full_fill_r;
   assign over        = fill_r > p1_full_fill_r;
@@ -494,22 +446,6 @@ module pk_seg
     if (full) begin
       close_hdr.first_offset = NO_FIRST_HEADER;
       close_hdr.pkt_index    = index_next;
-    end
-  end
-
-  always_comb begin
-    job         = '0;
-    job.valid   = 1'b1;
-    job.rotated = rotate_payload(PAYLOAD_W'(chunk), fill_r);
-    job.keep    = keep_mask(fill_r);
-    job.pool    = p1_beat_r.pool;
-    if (full) begin
-      job.emit      = 1'b1;
-      job.emit_full = 1'b1;
-      job.hdr       = full_hdr;
-    end else if (close_cell) begin
-      job.emit = 1'b1;
-      job.hdr  = close_hdr;
     end
   end
 
@@ -733,81 +669,71 @@ module pk_seg
   assign state_wr_data = '{seq: seq_next, index: index_next};
 
   // ---------------------------------------------------------------------------
-  // P2: merge into the open cell and emit
+  // P2: placement and cell output
   // ---------------------------------------------------------------------------
 
-  job_t                 p2_r;
-  logic [   POOL_W-1:0] out_pool_r;
-  logic [PAYLOAD_W-1:0] keep;
-  logic [PAYLOAD_W-1:0] merged;
-  logic [PAYLOAD_W-1:0] spill;
-  logic [PAYLOAD_W-1:0] open_buf_r;
+  logic                   job_valid;
+  logic                   job_place;
+  logic [    CHUNK_W-1:0] job_chunk;
+  logic [     FILL_W-1:0] job_shift;
+  logic                   job_emit;
+  logic                   job_emit_full;
+  logic                   job_clear;
+  logic [     POOL_W-1:0] job_pool;
+  cell_hdr_t              job_hdr;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      p2_r.valid <= 1'b0;
-    end else if (advance) begin
-      if (close_pending_r) begin
-        p2_r       <= '0;
-        p2_r.valid <= 1'b1;
-        p2_r.emit  <= 1'b1;
-        p2_r.pool  <= stream_pool_r;
-        p2_r.hdr   <= close_hdr_r;
-      end else if (abandon_pending_r) begin
-        p2_r       <= '0;
-        p2_r.valid <= 1'b1;
-        p2_r.clear <= 1'b1;
-      end else if (p1_commit) begin
-        p2_r <= job;
-      end else begin
-        p2_r.valid <= 1'b0;
-      end
-    end
-  end
-
-  // The rotated chunk belongs to the open cell from the fill upwards. What
-  // wrapped below the fill starts the next cell.
   always_comb begin
-    for (int unsigned b = 0; b < CELL_MAX_PAYLOAD; b++) begin
-      keep[8*b+:8] = {8{p2_r.keep[b]}};
+    job_valid     = 1'b0;
+    job_place     = 1'b0;
+    job_emit      = 1'b0;
+    job_emit_full = 1'b0;
+    job_clear     = 1'b0;
+    job_pool      = p1_beat_r.pool;
+    job_hdr       = full ? full_hdr : close_hdr;
+    if (close_pending_r) begin
+      job_valid = 1'b1;
+      job_emit  = 1'b1;
+      job_pool  = stream_pool_r;
+      job_hdr   = close_hdr_r;
+    end else if (abandon_pending_r) begin
+      job_valid = 1'b1;
+      job_clear = 1'b1;
+    end else if (p1_commit) begin
+      job_valid     = 1'b1;
+      job_place     = 1'b1;
+      job_emit      = full || close_cell;
+      job_emit_full = full;
     end
   end
 
-  assign merged = open_buf_r | (p2_r.rotated & keep);
-  assign spill  = p2_r.rotated & ~keep;
+  // The data always follows the header bytes of the chunk, and a beat
+  // without a header is placed 8 bytes lower instead of being moved down.
+  // Its header bytes are zero, so they add nothing wherever they land.
+  assign job_chunk = {p1_beat_r.data, p1_beat_r.sop ? pkt_hdr : '0};
+  assign job_shift = p1_beat_r.sop ? fill_r
+                   : (fill_r >= FILL_W'(PKT_HDR_BYTES)) ? fill_r - FILL_W'(PKT_HDR_BYTES)
+                   : fill_r + FILL_W'(CELL_MAX_PAYLOAD - PKT_HDR_BYTES);
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      open_buf_r  <= '0;
-      out_valid_r <= 1'b0;
-    end else if (advance) begin
-      out_valid_r <= p2_r.valid && p2_r.emit;
-      if (p2_r.valid) begin
-        if (p2_r.clear) begin
-          open_buf_r <= '0;
-        end else if (!p2_r.emit) begin
-          open_buf_r <= merged;
-        end else if (p2_r.emit_full) begin
-          open_buf_r <= spill;
-        end else begin
-          open_buf_r <= '0;
-        end
-      end
-    end
-  end
+  pk_seg_pack u_pack (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_advance      (advance),
+    .i_job_valid    (job_valid),
+    .i_job_place    (job_place),
+    .i_job_chunk    (job_chunk),
+    .i_job_shift    (job_shift),
+    .i_job_fill     (fill_r),
+    .i_job_emit     (job_emit),
+    .i_job_emit_full(job_emit_full),
+    .i_job_clear    (job_clear),
+    .i_job_pool     (job_pool),
+    .i_job_hdr      (job_hdr),
+    .o_cell_valid   (cell_valid),
+    .o_cell         (o_cell),
+    .o_cell_pool    (o_cell_pool)
+  );
 
-  always_ff @(posedge i_clk) begin
-    if (advance && p2_r.valid && p2_r.emit) begin
-      out_cell_r.data    <= {{CELL_PAD_W{1'b0}}, merged, p2_r.hdr};
-      out_cell_r.words   <= CELL_WORDS_W'(p2_r.hdr.words);
-      out_cell_r.dst_dev <= p2_r.hdr.dst_dev;
-      out_pool_r         <= p2_r.pool;
-    end
-  end
-
-  assign o_cell_valid = out_valid_r;
-  assign o_cell       = out_cell_r;
-  assign o_cell_pool  = out_pool_r;
+  assign o_cell_valid = cell_valid;
 
   // ---------------------------------------------------------------------------
   // Statistics
@@ -819,7 +745,7 @@ module pk_seg
     if (!i_rst_n) begin
       stats_r <= '0;
     end else begin
-      stats_r.cell_sent     <= out_valid_r && i_cell_ready;
+      stats_r.cell_sent     <= cell_valid && i_cell_ready;
       stats_r.pkt_discarded <= discarded;
     end
   end
@@ -919,10 +845,6 @@ module pk_seg
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     p1_take && (!p1_beat_r.sop || fill_r != '0) |-> p1_beat_r.pool == stream_pool_r)
   else $error("pk_seg: pool changed within a packet or an open cell");
-
-  a_no_wrap_open :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) p2_r.valid && !p2_r.emit_full |-> spill == '0)
-  else $error("pk_seg: chunk wrapped without filling its cell");
 `endif
 
 endmodule
