@@ -133,9 +133,10 @@ with the side queues alone, and the check for a partly reachable group head
 (section 3.3) selects one of them. It chooses exactly the link that a single
 choice would.
 
-A transfer reads lane w of the cell's slot w + 1 cycles after its start and delivers
-the word to the link two cycles later, so the words of a cell arrive in order at one
-per cycle. Transfers start at most one per cycle and each reads one lane per cycle,
+A transfer reads lane w of the cell's slot w + 1 cycles after its start. The word
+is written into the link's transmit FIFO in the cycle after the read and counts there
+from the cycle after the write, so the words of a cell arrive in order at one per
+cycle. Transfers start at most one per cycle and each reads one lane per cycle,
 so two transfers never read the same lane together. One start per cycle equals the
 input rate of one cell per cycle. The slot is released in the cycle in which lane 15
 of the transfer is read.
@@ -317,7 +318,7 @@ full fabric builds and the loop that sets the depth.
 =====================  =============  ==========  =========  ==================================================
 Array                  Shape          Reduced     Full       Depth set by
 =====================  =============  ==========  =========  ==================================================
-cell store             16 lanes x     384         768        group and link pools
+cell store             16 lanes x     384         768        group and link pools, in rows of 128 cells
 (``pk_ram_1r1w``)      cells x 128
 group queue            cells x ref    160 x 16    96 x 20    group pool, the head register is spare
 (``pk_fifo_ram``)
@@ -327,15 +328,14 @@ loopback queue         cells x 2,053  64          64         loopback pool
 (``pk_ram_1r1w``)
 transmit FIFO          words x 128    32          32         two cells, one on the wire and one arriving
 (``pk_ftx_txq``)                                             behind it
-transmit FIFO head,    words x 128    2           2          RAM read to head in two cycles, a popped slot
-flops                                                        is refilled in the same cycle
-control buffer, flops  cells x 512    1           1          the cell on the wire, a second one waits in the
-                                                             control skid
+control buffer         header word,   1           1          the cell on the wire, a second one waits in the
+(flops and             the rest                              control skid
+``pk_ram_1r1w``)       without CRC
 control skid, flops    cells x 523    1           1          registered ready, a cell for a free buffer
                                                              passes it
 classification, flops  refs           2           2          registered ready
 loopback, flops        cell           1           1          output register
-transfer stages        17 x ref       17          17         one per lane, and one for the lane select
+transfer stages        16 x ref       16          16         one per lane
 queue head, flops      ref + links    1           1          per queue, section 3.2, a side queue head keeps
                                                              its own link's bit only
 free slot map          bits           384         768        one per store slot, read at once
@@ -351,17 +351,37 @@ move state, flops      links x        4           12         ``ahead``, the two 
 A reference (``ref``) is the slot, the destination and the length. Every queue on a
 ``pk_ram_1r1w`` or ``pk_fifo_ram`` is mapped to ASAP7 macros in synthesis, also the
 ones below the flop limit, through the wrappers' ``FORCE_MACROS`` parameter. The
-store lanes and the spray and side queues take their read word exactly two cycles
-after the read, so the RAM output register loads in every cycle without a hold
-enable (``HOLD_OUTPUT`` off). The loopback queue and the transmit FIFO (pk_ftx_txq)
-have no RAM output register (``OUTPUT_REG`` off): the loopback word goes from the
-row select into the loopback register, and a transmit FIFO word into one of two
-head registers in the cycle after the read. A transmit FIFO word that finds the RAM
-empty and a head register free is written there directly, and a head register that
-the serializer pops counts as free in the same cycle, so the two registers give one
-word per cycle. The cell store takes six ``fakeregfile_128x64`` per lane in the
-reduced build and twelve in the full build, and the loopback queue 33
-``fakeregfile_64x64``.
+spray and side queues take their read word exactly two cycles after the read, so the
+RAM output register loads in every cycle without a hold enable (``HOLD_OUTPUT``
+off). Every other RAM of the unit has no RAM output register (``OUTPUT_REG`` off),
+and its read word is valid only in the cycle after the read.
+
+Each store lane is built from one wrapper per row of 128 cells, and the row read in
+the cycle before is selected by a registered one-hot flag. The selected words of
+the lanes go through the lane select straight into the links' transmit FIFO RAMs.
+The loopback word goes from the RAM into the loopback register. The transmit FIFO
+(pk_ftx_txq) reads its RAM in every cycle at the address of the next cycle's head,
+that is one past the head when the serializer pops, so the RAM's read port is the
+FIFO head. A word written in cycle t counts in the FIFO from cycle t + 1 and is at
+the head from cycle t + 2 at the earliest. The control buffer keeps the header word
+of its cell in flops, because the cell can start in the cycle after its write. The
+other three words less the CRC bytes, which the serializer replaces, are written
+into a RAM that is read in every cycle, because the serializer reaches word 1 two
+cycles after the write at the earliest.
+
+The following table gives the macros of each array in the fabric builds.
+
+=====================  ==========================  ========  =====
+Array                  Macro                       Reduced   Full
+=====================  ==========================  ========  =====
+cell store             ``fakeregfile_128x64``      96        192
+group queue            ``fakeregfile_128x64``      2         1
+side queues            ``fakeregfile_64x64``       4         12
+loopback queue         ``fakeregfile_64x64``       33        33
+transmit FIFOs         ``fakeregfile_32x46``       12        36
+control buffers        ``fakeregfile_32x46``       32        96
+total                                              179       370
+=====================  ==========================  ========  =====
 
 The transmit FIFO takes a new cell while it holds at most 16 words, that is while
 one cell is left to send. The next cell's first word arrives at most LINKS + 4
@@ -524,19 +544,21 @@ of the worst repaired path, buffers and inverters left out.
 Profile    Cells       Flops    Macros  Slack        Slack       Levels
                                         (netlist)    (repaired)
 =========  ==========  =======  ======  ===========  ==========  ======
-reduced    69,810      11,575   147     -48.6        +333.1      15
-full       254,311     28,184   274     -669.1       +241.9      15
+reduced    50,481      6,919    179     -50.4        +377.3      14
+full       200,540     18,326   370     -669.3       +250.3      14
 =========  ==========  =======  ======  ===========  ==========  ======
 
-In both profiles the worst repaired path runs from the free slot map (``avail_r``)
-through the search for the first free slot into the spare slot (``spare_slot_r``),
-and both meet the 200 ps that a unit needs for layout (Pukaki-FIC Timing, section
-3). At the full profile the map clear follows at +296.4 ps, and the paths from a
-group queue head through the transfer choice into the queue counts and the link's
-reserved count at +320 ps and more. The input handshake only loads the next slot
-(``next_slot_r``) and does not reach the map. The netlist before repair fails on
-the fanout of ``next_slot_r`` at the full profile and on the store write from
-``i_cell_pool`` at the reduced profile, and repair buffers both.
+The worst repaired path starts at the free slot map (``avail_r``) in both profiles.
+At the reduced profile it runs through the search for the first free slot into the
+spare slot (``spare_slot_r``), and the link paths from ``i_tx_ready`` into the
+credit frame CRC and from the word count into the frame triggers follow at +404.7
+ps. At the full profile it runs through the map clear back into the map, with the
+spare slot at +252.0 ps and the path from a group queue head through the transfer
+choice into the link's reserved count at +275.3 ps. Both profiles meet the 200 ps
+that a unit needs for layout (Pukaki-FIC Timing, section 3). The input handshake
+only loads the next slot (``next_slot_r``) and does not reach the map. The netlist
+before repair fails on the fanout of ``next_slot_r`` at the full profile and on the
+store write from ``i_cell_pool`` at the reduced profile, and repair buffers both.
 
 The following table gives the largest parts of the reduced build. Each cell is
 counted with the register or macro input that it feeds first.
@@ -544,19 +566,19 @@ counted with the register or macro input that it feeds first.
 =====================================================  =======  =========
 Part                                                   Flops    Cells
 =====================================================  =======  =========
-CRC step and word select of the links (``crc_r``)      128      11,617
-lane select of the store and transmit FIFO heads       1,024    11,123
-store lane outputs and row select                      2,048    9,316
-control buffers of the links                           2,048    7,948
-free slot map                                          384      3,610
+CRC step and word select of the links (``crc_r``)      128      9,918
+row and lane select into the transmit FIFO RAMs        0        8,760
+free slot map                                          384      3,500
 loopback register                                      2,054    3,194
-output words of the links                              512      2,124
-credit frames with their CRC                           128      1,360
+control buffers of the links                           512      2,742
+output words of the links                              512      1,957
+control skid                                           516      1,663
+credit frames with their CRC                           128      1,385
 =====================================================  =======  =========
 
-Most of these grow with the link count. The transmit FIFO holds two head
-registers and no RAM output register (section 3.6), where a FIFO of the library
-would hold five words.
+Most of these grow with the link count. The row and lane select feeds the transmit
+FIFO RAMs directly, and the FIFO head is the RAM's read port (section 3.6), so the
+path from the store to the serializer holds no word in flops.
 
 10 Verification
 ===============

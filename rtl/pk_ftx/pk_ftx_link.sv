@@ -30,7 +30,10 @@ module pk_ftx_link
   // Control cells for this link
   input  logic                   i_ctrl_valid,
   output logic                   o_ctrl_ready,
+  // verilator lint_off UNUSEDSIGNAL
+  // The CRC bytes are replaced, so they are not kept
   input  logic [CTRL_CELL_W-1:0] i_ctrl,
+  // verilator lint_on UNUSEDSIGNAL
 
   // Side queue of this link, emptied while the link is down
   input  logic i_side_empty,
@@ -52,7 +55,6 @@ module pk_ftx_link
   localparam int unsigned TX_WORDS   = 2 * CELL_MAX_WORDS;
   localparam int unsigned ROOM_LIMIT = TX_WORDS - CELL_MAX_WORDS;
   localparam int unsigned TX_CNT_W   = $clog2(TX_WORDS + 1);
-  localparam int unsigned CTQ_CELLS  = 1;
   localparam int unsigned WORD_IDX_W = $clog2(CELL_MAX_WORDS);
   localparam logic [31:0] CRC_INIT   = 32'hFFFF_FFFF;
   localparam logic [4:0]  FULL_BYTES = 5'(WORD_BYTES);
@@ -105,14 +107,26 @@ module pk_ftx_link
   // Transmit FIFO
   // ---------------------------------------------------------------------------
 
-  // Room is reserved at the transfer start, so the FIFO never refuses a word
+  // Room is reserved at the transfer start, so the FIFO never refuses a
+  // word. A word is written as it arrives and counts, in the FIFO and here,
+  // from the next cycle.
+  logic word_landed_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      word_landed_r <= 1'b0;
+    end else begin
+      word_landed_r <= i_word_valid;
+    end
+  end
+
   pk_ftx_txq #(
     .WIDTH(WORD_W),
     .DEPTH(TX_WORDS)
   ) u_txq (
     .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
-    .i_valid(i_word_valid),
+    .i_write(i_word_valid),
     .i_data (i_word),
     .o_valid(txq_valid),
     .o_data (txq_head),
@@ -129,7 +143,7 @@ module pk_ftx_link
 
   assign busy_nxt         = i_start ? i_start_words - 1'b1 : (busy_r != '0) ? busy_r - 1'b1 : '0;
   assign busy_done        = i_start ? i_start_words == CELL_WORDS_W'(1'b1) : busy_r <= CELL_WORDS_W'(1'b1);
-  assign reserved_kept    = reserved_r - TX_CNT_W'(i_word_valid);
+  assign reserved_kept    = reserved_r - TX_CNT_W'(word_landed_r);
   assign reserved_started = reserved_kept + TX_CNT_W'(i_start_words);
 
   always_ff @(posedge i_clk) begin
@@ -157,24 +171,57 @@ module pk_ftx_link
     end
   end
 
-  // verilator lint_off UNUSEDSIGNAL
-  // Occupancy is not needed, the ready output bounds the queue
-  logic [$clog2(CTQ_CELLS + 1)-1:0] ctq_count;
-  // verilator lint_on UNUSEDSIGNAL
+  // ---------------------------------------------------------------------------
+  // Control buffer
+  // ---------------------------------------------------------------------------
 
-  pk_fifo #(
-    .WIDTH(CTRL_CELL_W),
-    .DEPTH(CTQ_CELLS)
-  ) u_ctq (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_valid(i_ctrl_valid),
-    .o_ready(o_ctrl_ready),
-    .i_data (i_ctrl),
-    .o_valid(ctq_valid),
-    .i_ready(ctq_pop),
-    .o_data (ctq_head),
-    .o_count(ctq_count)
+  // One control cell. The header word sits in flops, because a cell can
+  // start in the cycle after its write. The later words wait in a RAM that
+  // is read in every cycle, since the serializer reaches word 1 two cycles
+  // after the write at the earliest. The CRC bytes are not kept, because the
+  // serializer replaces them. The wrapper takes two words at least, and only
+  // word 0 is used.
+  localparam int unsigned CTRL_BODY_W = CTRL_CELL_W - WORD_W - 8 * CRC_BYTES;
+
+  logic                   ctq_valid_r;
+  logic                   ctq_push;
+  logic [     WORD_W-1:0] ctq_header_r;
+  logic [CTRL_BODY_W-1:0] ctq_body;
+
+  assign o_ctrl_ready = !ctq_valid_r;
+  assign ctq_push     = i_ctrl_valid && !ctq_valid_r;
+  assign ctq_valid    = ctq_valid_r;
+  assign ctq_head     = {(8 * CRC_BYTES)'(0), ctq_body, ctq_header_r};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ctq_valid_r <= 1'b0;
+    end else if (ctq_push) begin
+      ctq_valid_r <= 1'b1;
+    end else if (ctq_pop) begin
+      ctq_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ctq_push) begin
+      ctq_header_r <= i_ctrl[WORD_W-1:0];
+    end
+  end
+
+  pk_ram_1r1w #(
+    .WIDTH       (CTRL_BODY_W),
+    .DEPTH       (2),
+    .FORCE_MACROS(1'b1),
+    .OUTPUT_REG  (1'b0)
+  ) u_ctq_body (
+    .i_clk    (i_clk),
+    .i_wr_en  (ctq_push),
+    .i_wr_addr(1'b0),
+    .i_wr_data(i_ctrl[WORD_W+:CTRL_BODY_W]),
+    .i_rd_en  (1'b1),
+    .i_rd_addr(1'b0),
+    .o_rd_data(ctq_body)
   );
 
   // ---------------------------------------------------------------------------
@@ -526,7 +573,7 @@ module pk_ftx_link
   else $error("pk_ftx_link: transfer started without credit, room or write port");
 
   a_word_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_word_valid |-> reserved_r != '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) word_landed_r |-> reserved_r != '0)
   else $error("pk_ftx_link: word without reserved room");
 
   a_word_idle :

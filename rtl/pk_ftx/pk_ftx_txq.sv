@@ -1,5 +1,5 @@
 // =============================================================================
-// pk_ftx_txq.sv : link transmit word FIFO with two head registers
+// pk_ftx_txq.sv : link transmit word FIFO read from its RAM port
 // =============================================================================
 
 module pk_ftx_txq #(
@@ -10,8 +10,9 @@ module pk_ftx_txq #(
   input logic i_clk,
   input logic i_rst_n,
 
-  // Push, always with room because the caller reserves it
-  input logic             i_valid,
+  // Word written one cycle before it counts, always with room because the
+  // caller reserves it
+  input logic             i_write,
   input logic [WIDTH-1:0] i_data,
 
   // Head
@@ -21,106 +22,56 @@ module pk_ftx_txq #(
   output logic [COUNT_W-1:0] o_count
 );
 
-  localparam int unsigned SLOTS  = 2;
-  localparam int unsigned USED_W = $clog2(SLOTS + 1);
   localparam int unsigned ADDR_W = $clog2(DEPTH);
 
   localparam logic [ADDR_W-1:0] LAST_ADDR = ADDR_W'(DEPTH - 1);
-  localparam logic [USED_W-1:0] ALL_SLOTS = USED_W'(SLOTS);
 
   // ---------------------------------------------------------------------------
-  // Head slots
+  // Pointers and count
   // ---------------------------------------------------------------------------
 
-  // The RAM has no output register, so its word is valid in the cycle after
-  // the read and goes straight into a head slot. A read takes its slot when
-  // it is issued, and a slot that is popped in this cycle already counts as
-  // free, so two slots give one word per cycle.
   logic [ ADDR_W-1:0] wr_ptr_r;
   logic [ ADDR_W-1:0] rd_ptr_r;
-  logic [COUNT_W-1:0] ram_count_r;
+  logic [ ADDR_W-1:0] rd_ptr_nxt;
   logic [COUNT_W-1:0] count_r;
-  logic [  WIDTH-1:0] slot_data_r [SLOTS];
-  logic [  SLOTS-1:0] slot_full_r;
-  logic [  SLOTS-1:0] slot_full_nxt;
-  logic               head_r;
-  logic               tail_r;
-  logic [ USED_W-1:0] used_r;
-  logic               landing_r;
-  logic               landing_slot_r;
-  logic               slot_free;
-  logic               bypass;
-  logic               take;
-  logic               ram_write;
-  logic               ram_read;
-  logic [  WIDTH-1:0] ram_rd_data;
+  logic [COUNT_W-1:0] count_nxt;
+  logic               valid_r;
+  logic               landed_r;
 
-  assign o_valid   = slot_full_r[head_r];
-  assign o_data    = slot_data_r[head_r];
-  assign o_count   = count_r;
-
-  // A word bypasses the RAM only while no older word waits there
-  assign slot_free = used_r != ALL_SLOTS || i_pop;
-  assign bypass    = i_valid && ram_count_r == '0 && slot_free;
-  assign ram_write = i_valid && !bypass;
-  assign ram_read  = ram_count_r != '0 && slot_free;
-  assign take      = bypass || ram_read;
-
-  always_comb begin
-    slot_full_nxt = slot_full_r;
-    if (i_pop) begin
-      slot_full_nxt[head_r] = 1'b0;
-    end
-    if (bypass) begin
-      slot_full_nxt[tail_r] = 1'b1;
-    end
-    if (landing_r) begin
-      slot_full_nxt[landing_slot_r] = 1'b1;
-    end
-  end
+  // A word counts from the cycle after its write, so its RAM read can be
+  // issued in the cycle in which it counts and the head shows it one cycle
+  // later, as a head register loaded at the count would
+  assign rd_ptr_nxt = !i_pop ? rd_ptr_r : (rd_ptr_r == LAST_ADDR) ? '0 : rd_ptr_r + 1'b1;
+  assign count_nxt  = count_r + COUNT_W'(landed_r) - COUNT_W'(i_pop);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      wr_ptr_r    <= '0;
-      rd_ptr_r    <= '0;
-      ram_count_r <= '0;
-      count_r     <= '0;
-      slot_full_r <= '0;
-      head_r      <= 1'b0;
-      tail_r      <= 1'b0;
-      used_r      <= '0;
-      landing_r   <= 1'b0;
+      wr_ptr_r <= '0;
+      rd_ptr_r <= '0;
+      count_r  <= '0;
+      valid_r  <= 1'b0;
+      landed_r <= 1'b0;
     end else begin
-      if (ram_write) begin
+      if (i_write) begin
         wr_ptr_r <= (wr_ptr_r == LAST_ADDR) ? '0 : wr_ptr_r + 1'b1;
       end
-      if (ram_read) begin
-        rd_ptr_r <= (rd_ptr_r == LAST_ADDR) ? '0 : rd_ptr_r + 1'b1;
-      end
-      ram_count_r <= ram_count_r + COUNT_W'(ram_write) - COUNT_W'(ram_read);
-      count_r     <= count_r + COUNT_W'(i_valid) - COUNT_W'(i_pop);
-      slot_full_r <= slot_full_nxt;
-      head_r      <= head_r ^ i_pop;
-      tail_r      <= tail_r ^ take;
-      used_r      <= used_r + USED_W'(take) - USED_W'(i_pop);
-      landing_r   <= ram_read;
+      rd_ptr_r <= rd_ptr_nxt;
+      count_r  <= count_nxt;
+      valid_r  <= count_nxt != '0;
+      landed_r <= i_write;
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    landing_slot_r <= tail_r;
-    if (bypass) begin
-      slot_data_r[tail_r] <= i_data;
-    end
-    if (landing_r) begin
-      slot_data_r[landing_slot_r] <= ram_rd_data;
-    end
-  end
+  assign o_valid = valid_r;
+  assign o_count = count_r;
 
   // ---------------------------------------------------------------------------
   // Storage
   // ---------------------------------------------------------------------------
 
+  // The head is read in every cycle from the address it will hold next, so
+  // the RAM read port drives the head without a register. The late pop only
+  // steers the read address.
   pk_ram_1r1w #(
     .WIDTH       (WIDTH),
     .DEPTH       (DEPTH),
@@ -128,12 +79,12 @@ module pk_ftx_txq #(
     .OUTPUT_REG  (1'b0)
   ) u_ram (
     .i_clk    (i_clk),
-    .i_wr_en  (ram_write),
+    .i_wr_en  (i_write),
     .i_wr_addr(wr_ptr_r),
     .i_wr_data(i_data),
-    .i_rd_en  (ram_read),
-    .i_rd_addr(rd_ptr_r),
-    .o_rd_data(ram_rd_data)
+    .i_rd_en  (1'b1),
+    .i_rd_addr(rd_ptr_nxt),
+    .o_rd_data(o_data)
   );
 
   // ---------------------------------------------------------------------------
@@ -142,24 +93,19 @@ module pk_ftx_txq #(
 
 `ifndef SYNTHESIS
   a_push_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> count_r < COUNT_W'(DEPTH) || i_pop)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) landed_r |-> count_r < COUNT_W'(DEPTH) || i_pop)
   else $error("pk_ftx_txq: push into a full FIFO");
 
   a_pop_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> o_valid)
   else $error("pk_ftx_txq: pop of an empty head");
 
-  a_landing_empty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) landing_r |-> !slot_full_r[landing_slot_r])
-  else $error("pk_ftx_txq: RAM word lands on a full slot");
+  // A word written now lands behind every counted word, so it never takes
+  // the address of the head that the next cycle shows
+  a_write_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_write && count_nxt != '0 |-> wr_ptr_r != rd_ptr_nxt)
+  else $error("pk_ftx_txq: write over the next head");
 
-  a_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r == ram_count_r + COUNT_W'(used_r))
-  else $error("pk_ftx_txq: count does not match RAM and head slots");
-
-  // The RAM holds words only while both slots are taken, and each pop
-  // refills its slot two cycles ahead of its next turn, so the head is never
-  // empty while a word is stored
   a_shown :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid == (count_r != '0))
   else $error("pk_ftx_txq: stored word not shown");
