@@ -185,13 +185,23 @@ A13   A device that some links do not reach fills its      serious   pk_buf rese
       and the mesh group queues                                      short of room on its pool's own list and issues       ``pool_skew``; pk_buf ``pool`` and ``turn``;
                                                                      one lane a pool opening; a turn per pool keeps        pk_ing_sched ``shared``, ``closed``, ``device``,
                                                                      large packets from starving behind small ones. A      ``open_unready`` and ``move``. Partly reachable
-                                                                     partly reachable device moves between link pools      devices still lose up to 44 % after moves
-                                                                     only within a skew bound of 11 cells. Worked          (``reach_plane_drop`` seeds 93 and 95, known issue)
+                                                                     partly reachable device moves between link pools      devices moving between links are held too long,
+                                                                     only within a skew bound of 11 cells. Worked          row A14
                                                                      through by a reviewer who did not write it, with
                                                                      cases of bursts larger than a pool, links stalled,
                                                                      lost and returning, peer reset and flush inside a
                                                                      turn, and moves under skew; every fault found was
                                                                      fixed but the one that the known issues list
+A14   A device that some links do not reach is held after  serious   a burst on a link pool starts only while the pool is  top-level ``reach_plane_drop`` seeds 91 to 96,
+      every move between its link pools until its old                open (room for 41 cells) and stops adding packets     ``reach_partial_rate``, ``reach_stall_link``,
+      link has drained to within 11 cells of the new one,            once it has reserved 22 cells, its first packet       ``reach_shared_link``; pk_buf ``link_burst`` and
+      because one burst of pk_buf fills the whole link               excepted, so a link pool holds at most 37 cells       ``turn``; assertions ``a_link_open_start`` and
+      pool (56 cells), so the new link idles                         after a burst whose first packet takes at most 22     ``a_link_burst_cap``. With packets of 3,000 bytes
+      (``reach_plane_drop`` seed 93: 51.1 and 33.8 of 60             cells. Worked through by a reviewer who did not       or more two such devices still lose 6 to 20 %
+      Gb/s; seed 95 with two such devices: 38 to 45 Gb/s             write it, with cases of two devices sharing the       (``reach_plane_drop`` seed 95 with ``+len``, known
+      each, and device 1 refuses packets)                            pools, 64-byte and 9,216-byte packets, returns of     issue)
+                                                                     unused cells, links lost mid-burst, flush and peer
+                                                                     reset, and the timing of the pop decision
 ====  ===================================================  ========  ====================================================  ===================================================
 
 The protocol models found further faults, which the control protocol document lists

@@ -45,18 +45,18 @@ Test                       Reason
                            packet was once found neither delivered nor counted, and none of
                            these 42 runs shows it, so that failure is in no run of the lists and
                            its cause is not found.
-``reach_plane_drop`` seeds With devices 2 and 3 both left out by link 2 and offered 60 Gb/s each,
-93 and 95 (``+both``)      which their other three links carry (139.16 Gb/s), both fall to between 38
-                           and 45 Gb/s, and device 1's admission refuses packets once device 2 is
-                           loaded and none before (seed 95). Under load each burst of a partly
-                           reachable device reserves its whole link pool (56 cells, eight 1,500-byte
-                           packets), so the device is held after every move until its old link has
-                           drained to within 11 cells of the new one, about 1,200 cycles, while the
-                           new link idles (pk_ftx document, section 3.3). Two devices block each
-                           other's moves. Device 2 alone, left out by link 1 (seed 93), gets 51.11
-                           and 33.80 Gb/s of its 60 from zero and random state while device 3 keeps
-                           its rate, and seeds 91 and 92 pass. Figures from ``make -C dv/tb
-                           run-three``.
+``reach_plane_drop`` seed   With devices 2 and 3 both left out by link 2 and offered 60 Gb/s each of
+95 (``+both``) with        3,000-byte packets, device 2 gets 55.51 Gb/s and device 3 loses 12.58 %
+``+len=3000`` and          of its rate alone (zero state), and at 9,216 bytes device 2 gets 38.95 Gb/s
+``+len=9216``              and device 3 loses 20.17 %. Each move of a device between its link pools
+                           holds it until its old link has drained to within 11 cells of the new
+                           one, and the holds grow with the packet length (about 30 cycles at 1,500
+                           bytes, 150 at 3,000 and 260 at 6,000), so the new link idles. At 1,500
+                           bytes both devices keep their rates (pk_ftx document, section 3.3).
+``reach_plane_drop`` seed  With 64-byte packets (``+both +len=64``) device 3 alone, on every link but
+95 (``+len=64``)           link 2, gets 47.21 Gb/s of the 60 offered, and device 1 refuses 914
+                           packets at admission before device 2 is loaded. The cause has not been
+                           analysed.
 ``reach_retry_cost``       With device 2 announced on one fabric link only and offered 1,500-byte
 seeds 81 to 83             packets at 100.5 Gb/s over 128 VOQs of eight classes, device 3's rate of
                            64-byte packets over 32 VOQs falls from 100.74 to 100.84 Gb/s alone to
@@ -321,15 +321,16 @@ their own benches and that no test yet shows.
 - Cell pools (pk_ftx document, section 3.3): a partly reachable device moves between
   its link pools only while the cells ahead of its last one on the old link are at
   most 11 more than those queued on the new one. That bounds the skew of its contexts
-  only while both links drain their side queues at the same rate. A link that
+  only while both links drain their side queues at the same rate. A link pool holds
+  at most 37 cells after a burst whose first packet takes at most 22 cells, and the
+  move rule lets the old link hold up to 11 more than the new one. A link that
   alternates with the group queue (52 cycles a cell) beside one that does not (26),
-  both holding 30 cells, lets the device's first new cell leave 780 cycles before its
-  last old one, above the 600 cycles that the fabric skew leaves of the loss timeout.
-  A link short of data credit for less than the 1,024 stall cycles is the likelier
-  source, and such a link also keeps its devices, while a stalled or dead one moves
-  them at once. Under load a burst fills its pool (56 cells) at any packet size, so
-  a device that moves leaves its new link idle while the old one drains to within 11
-  cells of it (``reach_plane_drop`` seed 95, section 1). A device that some live links stop reaching loses its cells in the
+  with 37 cells ahead on the old link and 26 on the new one, lets the device's first
+  new cell leave 1,248 cycles before its last old one (28 and 28 cells give 728),
+  above the 600 cycles that the fabric skew leaves of the loss timeout. A link short
+  of data credit for less than the 1,024 stall cycles is the likelier source, and
+  such a link also keeps its devices, while a stalled or dead one moves them at once.
+  A device that some live links stop reaching loses its cells in the
   group queue (counted in ``no_route_discard`` and recovered by the loss timeout). A
   device that leaves a link pool while that link still reaches it waits until the
   cells ahead of its last one there have left, at most 56 cells of that link's time.

@@ -138,7 +138,7 @@ pops by up to two cycles.
 
 The active burst pops element m when the list holds it, the remaining balance
 is positive (or the burst is a flush), the packet queue has room, and its cell
-pool has room for the packet (section 5.3). The balance is kept minus one, so
+pool takes the packet (section 5.3). The balance is kept minus one, so
 the test is its sign bit, and each pop subtracts the packet's cost. The burst
 finishes in the cycle of a pop after which the balance is not positive, no
 further element is known or its pool takes no more bursts, or in the cycle in
@@ -184,26 +184,44 @@ cost (length plus ``pkt_overhead``) is never below the length. R is at most
 ``PKT_CELLS_MAX`` (41). A burst takes its pool from ``i_dev_pool`` when it is
 accepted. Its first packet is popped only while the pool is live
 (``i_pool_live``), is still its device's and has room for R, and no other device
-holds the pool's turn. Every pop needs room for its R. The room shrinks only at a
-pop, so a burst that stops short of room stops in the cycle after its last pop,
-and that packet, still in stage B, takes the burst end. A pop after the pool has
-stopped being live or its device's ends the burst at that packet. The room is kept
-for the active burst in a register that includes the pop of the cycle before, so
-the check has no lag, and returns are seen two cycles after pk_ftx releases a
-slot, which only makes it conservative. R is found from the cost at enqueue and
-kept in the link, so the pop compares it with the room for both candidate heads,
-next to the balance subtraction. The room, liveness and turn of the next burst are
-registered for the active and the waiting burst alike and picked by the load.
-Flush pops reserve nothing.
+holds the pool's turn. Every pop needs room for its R.
 
-Because a pop needs room only for its own packet, devices with small packets
-could keep a pool below the 40 units that a 9,216-byte packet needs at the reset
-``pkt_overhead`` for as long as they have traffic. A turn per pool prevents this.
-A burst that finds no room for its first packet makes its device the owner of the
-pool's turn, if the pool has no owner. While the turn is held, a burst of another
-device ends at once with no packet, so the pool's units come back until the
-owner's packet fits, and the owner's next burst starts. Bursts that started before
-the turn run on to their end.
+A link pool (pool 1 + groups + l, fabric build only) takes smaller bursts, because
+pk_ftx holds a device that moves between links until its old link has at most K
+(11) cells more ahead of it than the new one (pk_ftx document, section 3.3). On a
+link pool the first packet of a burst needs the pool open, with room for 41 cells,
+instead of room for its own R. Every later packet also needs its R within the
+burst's budget, which is 22 cells less the cells of the packets popped before it.
+A first packet larger than the budget is popped alone. A burst of 1,500-byte
+packets (7 cells) therefore stops after three packets and 21 cells, and a
+9,216-byte packet (40 cells) goes in a burst of its own. A link pool takes a new
+burst only once it has drained to 15 cells or fewer, so it holds at most 37 cells
+unless the burst's first packet is larger than 22 cells. The group and loopback
+pools have no budget and no open start.
+
+The room and the budget shrink only at a pop, so a burst that stops short of
+either stops in the cycle after its last pop, and that packet, still in stage B,
+takes the burst end. A pop after the pool has stopped being live or its device's
+ends the burst at that packet. The room is kept for the active burst in a register
+that includes the pop of the cycle before, so the check has no lag, and returns
+are seen two cycles after pk_ftx releases a slot, which only makes it
+conservative. R is found from the cost at enqueue and kept in the link, so the pop
+compares it with the room and the budget for both candidate heads, next to the
+balance subtraction. The budget is a register loaded with 22 when a burst becomes
+active and lowered by the R of each pop. The room, liveness and turn of the next
+burst are registered for the active and the waiting burst alike and picked by the
+load. Flush pops reserve nothing.
+
+Because a pop on a group or loopback pool needs room only for its own packet,
+devices with small packets could keep the pool below the 40 units that a
+9,216-byte packet needs at the reset ``pkt_overhead`` for as long as they have
+traffic. A turn per pool prevents this. A link pool starts no burst below 41
+units, and there the turn gives the owner the first start once the pool opens. A
+burst that finds no room for its first packet, or a link pool that is not open,
+makes its device the owner of the pool's turn, if the pool has no owner. While the
+turn is held, a burst of another device ends at once with no packet, so the pool's
+units come back until the owner's packet fits, and the owner's next burst starts.
+Bursts that started before the turn run on to their end.
 
 A turn ends on one of the events in the following table. An event of the first
 five rows is taken into a register and compared with the owner in the next cycle,
@@ -505,8 +523,9 @@ and checks:
   takes no packet enqueued after a reset of its device, nor any packet when
   the device reset before the burst was accepted
 - ``o_page_rel`` pages on exactly the last replica of each chain
-- the pool and the reserved cells of every packet, and that the packets taken
-  from the pools match the packets delivered
+- the pool and the reserved cells of every packet, that the packets taken
+  from the pools match the packets delivered, and that a burst of more than
+  one packet reserves at most 22 cells of a link pool
 - the return of every page, descriptor and pool unit once all traffic has drained
 
 The following table lists the tests.
@@ -535,15 +554,26 @@ Test              Stimulus
                   slowly, and device 2 has the group pool, which must keep
                   being served. Then pool 2 takes no burst for a while, and
                   none of its packets may be popped
-``turn``          device 0 with 9,216-byte packets owns the turn of link pool
-                  2, which device 1's 1,500-byte packets keep short, and
-                  device 1 may not start. A flush of device 0's VOQ, its peer
-                  reset, a burst of it with zero balance, its placement on no
-                  pool, or a burst of it on another pool must let a burst of
-                  device 1 start within 24 cycles, or 24 plus the number of
-                  pools for the placement. Then pool 2 regains one unit in 25
-                  cycles from 7 free, and device 0 must keep its turn until
-                  its packet pops, past the 512-cycle limit
+``turn``          device 1's 1,500-byte packets leave link pool 2 with 35
+                  units, device 0 with 9,216-byte packets is refused and owns
+                  the turn, and the pool is then let open, so that only the
+                  turn keeps device 1 from starting. A flush of device 0's
+                  VOQ, its peer reset, a burst of it with zero balance, its
+                  placement on no pool, or a burst of it on another pool must
+                  let a burst of device 1 start within 24 cycles, or 24 plus
+                  the number of pools for the placement. Then a 9,216-byte
+                  packet of device 1 leaves 16 units, which come back one in
+                  25 cycles, and device 0 must keep its turn until its packet
+                  pops, past the 512-cycle limit, while device 1 is refused on
+                  the open pool
+``link_burst``    with the returns of link pool 2 held, a burst of 1,500-byte
+                  packets must stop after 3 packets and 21 cells with packets
+                  left, a 9,216-byte first packet must go alone, and a burst
+                  that finds room for its packet but not 41 units must end with
+                  no packet and own the turn. The group and loopback pools
+                  must each take 8 packets of 1,500 bytes (56 cells) in one
+                  burst, and the loopback pool must start a ninth with 8
+                  units free
 ================  ============================================================
 
 The design's own assertions check page conservation (free pages plus pages
@@ -580,18 +610,21 @@ reduced             ``peer_reset``    16     zero           pass, 993 packets, 7
                                                             189 peer resets
 full                ``peer_reset``    17     random         pass, 481 packets, 4,030 bursts,
                                                             55 peer resets
-reduced             ``pool``          18     random         pass, 674 packets, 19,972 bursts,
-                                                            5,053 ended by their pool
-full                ``pool``          19     random         pass, 285 packets, 6,865 bursts,
-                                                            1,473 ended by their pool
-reduced, macros     ``pool``          20     zero           pass, 456 packets, 12,977 bursts,
-                                                            2,787 ended by their pool
+reduced             ``pool``          18     random         pass, 711 packets, 21,067 bursts,
+                                                            7,926 ended by their pool
+full                ``pool``          19     random         pass, 288 packets, 7,125 bursts,
+                                                            2,379 ended by their pool
+reduced, macros     ``pool``          20     zero           pass, 494 packets, 13,873 bursts,
+                                                            4,586 ended by their pool
 reduced             ``turn``          21     random         pass, device 1 starts 5 to 13
                                                             cycles after the event, device 0
-                                                            keeps its turn 849 cycles
-full                ``turn``          22     zero           pass, device 1 starts 5 to 21
+                                                            keeps its turn 723 cycles
+full                ``turn``          22     zero           pass, device 1 starts 5 to 13
                                                             cycles after the event, device 0
-                                                            keeps its turn 849 cycles
+                                                            keeps its turn 718 cycles
+reduced             ``link_burst``    23     random         pass, 10 bursts as expected
+full                ``link_burst``    24     zero           pass, 10 bursts as expected
+reduced, macros     ``link_burst``    25     random         pass, 10 bursts as expected
 ==================  ================  =====  =============  ===================================
 
 ``make`` in ``dv/unit/pk_page_mem`` runs the page memory alone at 256 and 1,024

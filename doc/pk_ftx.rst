@@ -221,13 +221,16 @@ devices moved onto a link  one per 32 cycles, about the time until the mover's f
 =========================  ==========================================================
 
 A device offered more than one link carries thus moves between its pools while their
-queues stay within about K cells of each other, and all of its links stay busy as
-long as its bursts put at most about 2K cells into a pool. A burst takes packets
-while its pool has room (pk_buf document, section 5.3), so under load one burst fills
-the whole link pool (56 cells, eight 1,500-byte packets) at any packet size. After
-each move the device is then held until its old link has drained to within K cells of
-the new one, about 45 cell times, and the new link idles meanwhile. Two partly
-reachable devices on the same links block each other's moves in the same way.
+queues stay within about K cells of each other. pk_buf starts a burst on a link pool
+only while the pool is open and ends it once it has reserved 22 cells, unless its
+first packet alone is larger (pk_buf document, section 5.3). A link pool therefore
+holds at most 37 cells after a burst whose first packet takes at most 22 cells (5,164
+bytes), and 15 plus that packet's cells otherwise, up to the whole pool of 56. A
+device moving to an empty link is held for at most 26 cell times, or 45 behind a
+9,216-byte packet, while the new link idles. With 1,500-byte packets the holds
+average about 30 cycles, and they grow with the packet length, to about 150 cycles
+at 3,000 bytes and 260 at 6,000, so two partly reachable devices on the same links
+still lose rate at those lengths (known issues, section 1).
 
 Device 5 reachable over link 3 only and devices 6 to 8 over all twelve links, each
 offered 100 Gb/s, show the effect. Device 5's cells wait in side queue 3 and never

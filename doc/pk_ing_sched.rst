@@ -170,8 +170,11 @@ every two cycles, ahead of the best-effort FIFO and behind the reserved FIFO.
 Each lane is decided again at stage 2, so it issues, or parks on the list that
 now applies to it.
 
-A pool opens with room for one largest packet, which one burst can take. A
-request reaches pk_buf's pop about 10 cycles after its decision, and the fall of
+A pool opens with room for one largest packet, which one burst can take. pk_buf
+starts a burst on a link pool only while the pool is open, and a burst there
+reserves at most 22 cells besides a larger first packet (pk_buf document, section
+5.3), so a later burst of the same opening finds the pool shut unless the bursts
+before it took little. A request reaches pk_buf's pop about 10 cycles after its decision, and the fall of
 ``i_pool_open`` reaches the walker 3 cycles after that, so lanes offered every
 two cycles would all be issued before the close is seen. Until a lane of the
 pool's list has been issued since the pool opened, a walk of the list therefore
@@ -223,9 +226,10 @@ cycles, once its device is ready and the reserved FIFO is empty. On a pool list,
 the pace adds 16 cycles after the first lane issued in each opening. No step
 searches a RAM or loops over the destinations.
 
-A lane of another device that was issued before the turn reached the decision is
-refused by pk_buf and comes back through the best-effort FIFO, where it finds the
-pool closed to it and parks. The pool's list is still walked while the pool is
+A lane of another device that was issued before the turn reached the decision,
+and a lane whose burst finds its link pool no longer open, are refused by pk_buf
+and come back through the best-effort FIFO, where they find the pool closed and
+park. The pool's list is still walked while the pool is
 open, so while the owner has no lane on it (its peer not synchronized, for
 instance), the lanes of the other devices are offered and park again, two cycles
 a lane, until the turn ends. That takes pick slots from the best-effort FIFO but

@@ -943,19 +943,19 @@ Test                    Stimulus and checks                                     
                         must every packet to device 2 accepted from 2,000
                         cycles into the stall on. ``+no_stall`` measures the
                         same windows with no stall.
-``reach_plane_drop``    the fabric element of one link (random,                 requirements, isolation;     passes (seeds 91 and
-                        ``+drop_link``) leaves device 2 out of its              pk_ftx document, section     92, both states), on
-                        announcements and routes, and every link announces      3.3                          every link (seed 94)
-                        device 3. Device 1 sends 1,500-byte packets of class 0                               and with the drop
-                        or 1 at random to four ports of device 3 at 100 Gb/s                                 under load (seed 96);
-                        (``+rate``), and after a window alone also 60 Gb/s                                   fails for seed 93
-                        (``+rate2``) to four ports of device 2 in the same                                   (device 2 gets 51.1
-                        turn. In each phase the rates are measured at the                                    and 33.8 of 60 Gb/s,
-                        egress between packet ends over 40,000 cycles                                        device 3 keeps its
-                        (``+window``) after 6,000 (``+settle``). Device 3 must                               rate) and with
-                        stay within 1 % of its rate alone and device 2 within                                ``+both`` (seed 95,
-                        3 % of its offer. The window alone must carry 97 % of                                both states, -25.2 to
-                        the offer, device 1's ingress must take every beat,                                  -37.6 %), known issues
+``reach_plane_drop``    the fabric element of one link (random,                 requirements, isolation;     passes (seeds 91 to
+                        ``+drop_link``) leaves device 2 out of its              pk_ftx document, section     93, and 95 with
+                        announcements and routes, and every link announces      3.3                          ``+both``, both
+                        device 3. Device 1 sends 1,500-byte packets of class 0                               states), on every
+                        or 1 at random to four ports of device 3 at 100 Gb/s                                 link (seed 94) and
+                        (``+rate``), and after a window alone also 60 Gb/s                                   with the drop under
+                        (``+rate2``) to four ports of device 2 in the same                                   load (seed 96); fails
+                        turn. In each phase the rates are measured at the                                    with ``+both`` at
+                        egress between packet ends over 40,000 cycles                                        3,000 and 9,216 bytes
+                        (``+window``) after 6,000 (``+settle``). Device 3 must                               and, device 3 alone,
+                        stay within 1 % of its rate alone and device 2 within                                at 64 bytes (seed
+                        3 % of its offer. The window alone must carry 97 % of                                95), known issues
+                        the offer, device 1's ingress must take every beat,
                         device 3 must be offered the same packet count within
                         one in both windows, and every packet to devices 2 and
                         3 must arrive. ``+both`` leaves device 3 out on the

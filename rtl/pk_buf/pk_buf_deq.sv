@@ -341,6 +341,17 @@ module pk_buf_deq
   localparam int unsigned POOL_CODES = 2 ** POOL_W;
   localparam int unsigned POOLS      = cell_pools(BUILD);
 
+  // A burst reserves at most 22 cells (twice pk_ftx's skew bound K) of a link
+  // pool, besides a first packet that is larger. pk_ftx holds a device that
+  // moves between links until its old link is within K cells of the new one,
+  // and a pool filled by one burst would make that hold idle the new link.
+  localparam int unsigned LINK_BURST_CELLS = 22;
+
+  // Side queues of single links, which the mesh build does not have
+  function automatic logic is_link_pool(logic [POOL_W-1:0] pool);
+    return int'(pool) > int'(BUILD.groups) && int'(pool) < int'(POOLS);
+  endfunction
+
   logic [    DEVICES-1:0][     POOL_W-1:0] dev_pool_r;
   logic [ POOL_CODES-1:0]                  live_r;
   logic [  MAX_POOLS-1:0][            1:0] free_r;
@@ -352,6 +363,8 @@ module pk_buf_deq
   logic                                    act_ok_r;
   logic                                    act_turn_r;
   logic                                    act_first_r;
+  logic                                    act_link_r;
+  logic [POOL_ROOM_W-1:0]                  act_budget_r;
   logic [  MAX_POOLS-1:0]                  open_r;
   logic [  MAX_POOLS-1:0]                  idle_r;
 
@@ -546,6 +559,11 @@ module pk_buf_deq
   logic                      room_ok;
   logic                      fits_ret;
   logic                      fits_held;
+  logic                      open_start;
+  logic                      budget_ret;
+  logic                      budget_held;
+  logic                      link_ok_ret;
+  logic                      link_ok_held;
   logic                      keep;
   logic                      ended_short;
   logic                      short_tail;
@@ -582,9 +600,20 @@ module pk_buf_deq
     head_cells     = ret_hit[sub] ? cells_ret : cells_held;
     fits_ret       = POOL_ROOM_W'(cells_ret) <= act_room_r;
     fits_held      = POOL_ROOM_W'(cells_held) <= act_room_r;
+
+    // On a link pool the first pop waits for the pool to be open, and every
+    // later one must also fit the burst's budget. Both stops take the same
+    // paths as a stop on room.
+    open_start     = act_room_r >= POOL_ROOM_W'(PKT_CELLS_MAX);
+    budget_ret     = POOL_ROOM_W'(cells_ret) <= act_budget_r;
+    budget_held    = POOL_ROOM_W'(cells_held) <= act_budget_r;
+    link_ok_ret    = !act_link_r || (act_first_r ? open_start : budget_ret);
+    link_ok_held   = !act_link_r || (act_first_r ? open_start : budget_held);
+
     keep           = act_info_r.flush || act_ok_r;
     room_ok        = act_info_r.flush || ((!act_first_r || (act_ok_r && act_turn_r))
-                                          && (ret_hit[sub] ? fits_ret : fits_held));
+                                          && (ret_hit[sub] ? fits_ret && link_ok_ret
+                                                           : fits_held && link_ok_held));
 
     pop            = active_r && exists && balance_ok && room_ok && (pq_slots_r != '0);
     take           = pop && !act_info_r.flush;
@@ -687,6 +716,7 @@ module pk_buf_deq
       act_room_r  <= '0;
       act_ok_r    <= 1'b0;
       act_first_r <= 1'b1;
+      act_link_r  <= 1'b0;
       open_r      <= '0;
       idle_r      <= '0;
     end else begin
@@ -694,10 +724,21 @@ module pk_buf_deq
       act_room_r  <= load ? room_load : room_stay;
       act_ok_r    <= load ? ok_load : ok_stay;
       act_first_r <= load || (act_first_r && !pop);
+      act_link_r  <= load ? is_link_pool(slot_info_r[0].pool) : act_link_r;
       for (int unsigned p = 0; p < MAX_POOLS; p++) begin
         open_r[p] <= p < POOLS && room_nxt[p] >= POOL_ROOM_W'(PKT_CELLS_MAX);
         idle_r[p] <= p < POOLS && room_nxt[p] == POOL_ROOM_W'(pool_cells(BUILD, p));
       end
+    end
+  end
+
+  // Burst budget. A first packet larger than the budget empties it.
+  always_ff @(posedge i_clk) begin
+    if (load) begin
+      act_budget_r <= POOL_ROOM_W'(LINK_BURST_CELLS);
+    end else if (take) begin
+      act_budget_r <= (POOL_ROOM_W'(head_cells) > act_budget_r) ? '0
+                                                                 : act_budget_r - POOL_ROOM_W'(head_cells);
     end
   end
 
@@ -1093,6 +1134,35 @@ module pk_buf_deq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     take |-> POOL_ROOM_W'(head_cells) <= act_room_r && act_room_r == room_r[act_info_r.pool])
   else $error("pk_buf_deq: packet popped without room in its pool");
+
+  // Link pool bursts: an open pool at the first pop, and later pops within
+  // the budget, so a burst holds at most the cap or its first packet
+  logic [POOL_ROOM_W-1:0] act_taken_r;
+
+  always_ff @(posedge i_clk) begin
+    if (load) begin
+      act_taken_r <= '0;
+    end else if (take) begin
+      act_taken_r <= act_taken_r + POOL_ROOM_W'(head_cells);
+    end
+  end
+
+  a_link_open_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (take && act_link_r && act_first_r) |-> act_room_r >= POOL_ROOM_W'(PKT_CELLS_MAX))
+  else $error("pk_buf_deq: burst started on link pool %0d with %0d cells free", act_info_r.pool, act_room_r);
+
+  a_link_burst_cap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (take && act_link_r && !act_first_r)
+      |-> int'(act_taken_r) + int'(head_cells) <= int'(LINK_BURST_CELLS))
+  else $error("pk_buf_deq: burst on link pool %0d reserved %0d cells past its cap", act_info_r.pool,
+              int'(act_taken_r) + int'(head_cells));
+
+  a_link_pool_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    active_r |-> act_link_r == is_link_pool(act_info_r.pool))
+  else $error("pk_buf_deq: pool %0d taken for the wrong kind", act_info_r.pool);
 
   a_short_tail :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) short_tail |-> b_pop_r && b_r.voq == act_info_r.voq)

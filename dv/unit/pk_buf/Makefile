@@ -18,7 +18,8 @@ RUNS := 0,random,30000,1,0 0,random,30000,2,2 0,race,20000,3,2 0,race,20000,4,0 
         2,random,20000,11,2 2,race,10000,12,2 2,rate_one_voq,0,13,2 2,rate_bursts,0,14,2 \
         0,peer_reset,20000,15,2 0,peer_reset,20000,16,0 1,peer_reset,6000,17,2 \
         0,pool,30000,18,2 1,pool,10000,19,2 2,pool,20000,20,0 \
-        0,turn,0,21,2 1,turn,0,22,0
+        0,turn,0,21,2 1,turn,0,22,0 0,link_burst,0,23,2 1,link_burst,0,24,0 \
+        2,link_burst,0,25,2
 
 # The 1,024-bit datapath makes large C++ files, so they are split and built
 # in parallel without C++ optimization. A run still takes a few seconds.

@@ -71,6 +71,7 @@ module tb_pk_buf #(
     bit flush;
     int gen;
     int accept_cycle;
+    int pool;
   endclass
 
   // ---------------------------------------------------------------------------
@@ -106,6 +107,11 @@ module tb_pk_buf #(
 
   // Pools, placed and returned by the testbench as pk_ftx and pk_seg do
   localparam int POOLS = int'(cell_pools(BUILD));
+
+  // Link pool bursts: cells a burst may reserve past its first packet, and
+  // the room a burst needs to start
+  localparam int LINK_BURST_CELLS = 22;
+  localparam int OPEN_CELLS       = PKT_CELLS_MAX;
 
   logic [BUILD.devices-1:0][POOL_W-1:0] dev_pool;
   logic [    MAX_POOLS-1:0]             pool_live;
@@ -210,6 +216,8 @@ module tb_pk_buf #(
   int      ret_every         [MAX_POOLS];
   int      early_ends;
   int      delivered_reset;
+  burst_rpt_t last_report;
+  int      reports_seen;
 
   // Peer resets: the generation of each device and the cycle of each of its
   // resets, the reset with index g ending generation g
@@ -309,6 +317,14 @@ module tb_pk_buf #(
 
   function automatic int voq_dev(int voq);
     return voq / (32 * CLASSES);
+  endfunction
+
+  function automatic int cells_of(int length);
+    return (length + OVERHEAD + PKT_HDR_BYTES + CELL_MAX_PAYLOAD - 1) / CELL_MAX_PAYLOAD;
+  endfunction
+
+  function automatic bit is_link_pool(int pool);
+    return pool > int'(BUILD.groups) && pool < POOLS;
   endfunction
 
   function automatic int backlog(int voq);
@@ -505,7 +521,7 @@ module tb_pk_buf #(
     check_gen(out_entry);
     if (beat.sop) begin
       int cells;
-      cells = (pkt.length + OVERHEAD + PKT_HDR_BYTES + CELL_MAX_PAYLOAD - 1) / CELL_MAX_PAYLOAD;
+      cells = cells_of(pkt.length);
       if (int'(beat.cells) != cells || beat.pool != dev_pool[beat.dst_dev]) begin
         fail($sformatf("packet %0d: pool %0d with %0d cells, expected pool %0d with %0d", pkt.id, beat.pool,
                        beat.cells, dev_pool[beat.dst_dev], cells));
@@ -545,6 +561,7 @@ module tb_pk_buf #(
     entry_c entry;
     int     ended;
     bit     cut;
+    int     cells;
     if (bursts_sent.size() == 0) begin
       fail("report without a burst");
       return;
@@ -587,6 +604,7 @@ module tb_pk_buf #(
     balance = sent.balance;
     bytes   = 0;
     cost    = 0;
+    cells   = 0;
     for (int index = 0; index < count; index++) begin
       entry = lists[voq][claim_index[voq]+index];
       if (!sent.flush && balance <= 0) begin
@@ -615,6 +633,12 @@ module tb_pk_buf #(
       balance -= entry.pkt.length + OVERHEAD;
       bytes += entry.pkt.length;
       cost += entry.pkt.length + OVERHEAD;
+      cells += cells_of(entry.pkt.length);
+    end
+    // Past its first packet a burst keeps within the cap of a link pool
+    if (!sent.flush && is_link_pool(sent.pool) && count > 1 && cells > LINK_BURST_CELLS) begin
+      fail($sformatf("VOQ %0d burst reserved %0d cells of link pool %0d in %0d packets", voq, cells, sent.pool,
+                     count));
     end
     claim_index[voq] += count;
     if (int'(report.bytes) != bytes || int'(report.cost) != cost) begin
@@ -763,6 +787,8 @@ module tb_pk_buf #(
     end
     if (rpt_valid) begin
       check_report(rpt);
+      last_report = rpt;
+      reports_seen++;
       progress_cycle = cycle;
     end
     if (page_rel_valid) begin
@@ -916,6 +942,7 @@ module tb_pk_buf #(
     end
     if (burst_take) begin
       burst_queue[0].accept_cycle = cycle;
+      burst_queue[0].pool         = int'(dev_pool[voq_dev(burst_queue[0].voq)]);
       bursts_sent.push_back(burst_queue.pop_front());
       burst_taken    = 1'b1;
       progress_cycle = cycle;
@@ -1481,9 +1508,10 @@ module tb_pk_buf #(
 
   // Turn ends. Device 0 with 9,216-byte packets and device 1 with 1,500-byte
   // packets share link pool 2, whose units are held back. Device 1 leaves 35
-  // units, device 0 is refused and takes the turn, and device 1 may then not
-  // start. Each case removes device 0's claim in its own way, and a burst of
-  // device 1 must start soon after.
+  // units, device 0 is refused and takes the turn, and the pool is then let
+  // open again, so that only the turn keeps device 1 from starting. Each case
+  // removes device 0's claim in its own way, and a burst of device 1 must
+  // start soon after.
   localparam int TURN_POOL      = 2;
   localparam int TURN_END_LIMIT = 24;
 
@@ -1558,17 +1586,29 @@ module tb_pk_buf #(
                      LINK_POOL_CELLS - 21));
     end
 
-    // Device 0 is refused and owns the turn, and device 1 is held off
+    // Device 0 is refused and owns the turn
     queue_burst(owner_voq, 1 << 20);
     wait_bursts(400);
     if (!pool_owner_valid[TURN_POOL] || int'(pool_owner[TURN_POOL]) != 0) begin
       fail($sformatf("turn case %s: device 0 does not own the turn of pool %0d", kind.name(), TURN_POOL));
     end
+
+    // The pool opens, and device 1 is still held off
+    ret_stall_pct[TURN_POOL] = 0;
+    limit = cycle + 400;
+    while (!pool_open[TURN_POOL] && cycle < limit && failures == 0) begin
+      step();
+    end
+    ret_stall_pct[TURN_POOL] = 100;
     taken = takes_dev[1];
     queue_burst(other_voq, 1 << 20);
     wait_bursts(400);
     if (takes_dev[1] != taken) begin
       fail($sformatf("turn case %s: device 1 started while device 0 owned the turn", kind.name()));
+    end
+    if (!pool_open[TURN_POOL] || !pool_owner_valid[TURN_POOL]) begin
+      fail($sformatf("turn case %s: weak stimulus, pool %0d open %0d, turn held %0d", kind.name(), TURN_POOL,
+                     pool_open[TURN_POOL], pool_owner_valid[TURN_POOL]));
     end
 
     // The event that ends the turn
@@ -1643,23 +1683,30 @@ module tb_pk_buf #(
     dev_pool[0] = POOL_W'(TURN_POOL);
   endtask
 
-  // A turn must outlast its age limit while the pool stays short. Device 1
-  // leaves 7 units of pool 2, which then regains one unit in 25 cycles, so
-  // device 0's packet of 40 units fits only after about 800 cycles. Device 1
-  // keeps a burst offered, device 0 offers one every 40 cycles as a refused
-  // VOQ comes back through the scheduler, and no packet of device 1 may pop
-  // before device 0's.
-  task automatic turn_hold(output int held);
+  // A turn must outlast its age limit while the pool stays short. A 9,216-byte
+  // packet of device 1 leaves 16 units of pool 2, which then regains one unit
+  // in 25 cycles, so the pool opens only after about 625 cycles. Device 1
+  // keeps a burst offered, and device 0 offers one every 40 cycles as a
+  // refused VOQ comes back through the scheduler. Device 0 holds back while
+  // the pool is one unit short of open, and until it has been open for 24
+  // cycles, so that device 1 meets the open pool while device 0 owns its
+  // turn. No packet of device 1 may pop before device 0's.
+  localparam int TURN_OPEN_WAIT = 24;
+
+  task automatic turn_hold(output int held, output int refused_open);
     int owner_voq;
     int other_voq;
     int taken;
     int refused_at;
     int offered_at;
+    int opened_at;
+    int ends_before;
     int limit;
     int voqs      [$];
-    owner_voq = (0 * 32 + 3) * CLASSES;
-    other_voq = (1 * 32 + 5) * CLASSES + 1;
-    held      = -1;
+    owner_voq    = (0 * 32 + 3) * CLASSES;
+    other_voq    = (1 * 32 + 5) * CLASSES + 1;
+    held         = -1;
+    refused_open = 0;
 
     seg_stall_pct = 0;
     wait_pool_idle(TURN_POOL);
@@ -1667,15 +1714,16 @@ module tb_pk_buf #(
     preload(voqs, 1, MAX_PKT_BYTES);
     voqs.delete();
     voqs.push_back(other_voq);
+    preload(voqs, 1, MAX_PKT_BYTES);
     preload(voqs, 12, 1500);
 
     ret_every[TURN_POOL] = 25;
-    queue_burst(other_voq, 7 * (1500 + OVERHEAD));
+    queue_burst(other_voq, MAX_PKT_BYTES + OVERHEAD);
     wait_bursts(400);
     queue_burst(owner_voq, 1 << 20);
     wait_bursts(400);
     if (!pool_owner_valid[TURN_POOL] || int'(pool_owner[TURN_POOL]) != 0 ||
-        int'(pool_room[TURN_POOL]) >= 40) begin
+        int'(pool_room[TURN_POOL]) >= OPEN_CELLS - 20) begin
       fail($sformatf("turn hold: device 0 does not own the turn of pool %0d, or %0d units free", TURN_POOL,
                      pool_room[TURN_POOL]));
     end
@@ -1683,16 +1731,28 @@ module tb_pk_buf #(
 
     taken      = takes_dev[1];
     offered_at = cycle;
+    opened_at  = -1;
     limit      = cycle + 3000;
     while (backlog(owner_voq) > 0 && cycle < limit && failures == 0) begin
+      if (!pool_open[TURN_POOL]) begin
+        opened_at = -1;
+      end else if (opened_at < 0) begin
+        opened_at = cycle;
+      end
       if (!voq_in_flight(other_voq)) begin
         queue_burst(other_voq, 1 << 20);
       end
-      if (!voq_in_flight(owner_voq) && cycle - offered_at >= 40) begin
+      if (!voq_in_flight(owner_voq) && cycle - offered_at >= 40 &&
+          (opened_at < 0 ? int'(pool_room[TURN_POOL]) < OPEN_CELLS - 1
+                         : cycle - opened_at >= TURN_OPEN_WAIT)) begin
         queue_burst(owner_voq, 1 << 20);
         offered_at = cycle;
       end
+      ends_before = ends_dev[1];
       step();
+      if (ends_dev[1] != ends_before && pool_open[TURN_POOL]) begin
+        refused_open++;
+      end
       if (takes_dev[1] != taken) begin
         fail($sformatf("turn hold: device 1 started %0d cycles after device 0 took the turn", cycle - refused_at));
       end
@@ -1701,8 +1761,9 @@ module tb_pk_buf #(
       fail("turn hold: the packet of device 0 did not pop");
     end
     held = cycle - refused_at;
-    if (held <= 512) begin
-      fail($sformatf("turn hold: weak stimulus, the pool refilled in %0d cycles", held));
+    if (held <= 512 || refused_open == 0) begin
+      fail($sformatf("turn hold: weak stimulus, the pool refilled in %0d cycles, device 1 refused %0d times open",
+                     held, refused_open));
     end
 
     ret_every[TURN_POOL] = 0;
@@ -1715,20 +1776,142 @@ module tb_pk_buf #(
   task automatic test_turn();
     int waited[5];
     int held;
+    int refused_open;
     dev_pool[0] = POOL_W'(TURN_POOL);
     dev_pool[1] = POOL_W'(TURN_POOL);
     for (int kind = TURN_FLUSH; kind <= TURN_MOVE && failures == 0; kind++) begin
       turn_case(turn_case_e'(kind), waited[kind]);
     end
     if (failures == 0) begin
-      turn_hold(held);
+      turn_hold(held, refused_open);
     end
     drain();
     final_checks();
     $display("INFO turn: device 1 started %0d, %0d, %0d, %0d and %0d cycles after a flush, a peer reset, %s",
              waited[0], waited[1], waited[2], waited[3], waited[4],
              "a zero balance, a placement on no pool and a burst on another pool");
-    $display("INFO turn: device 0 kept its turn for %0d cycles until its packet fitted", held);
+    $display("INFO turn: device 0 kept its turn for %0d cycles until its packet fitted, device 1 refused %0d times %s",
+             held, refused_open, "on the open pool");
+  endtask
+
+  // Directed cases of the link pool rules on link pool 2: the cap on a burst
+  // of 1,500-byte packets, a 9,216-byte first packet that goes alone, and
+  // starts that find room for their packet but not an open pool. The group
+  // and loopback pools take the same bursts whole. Each case places its
+  // device, loads packets, runs one burst with the pool's returns held and
+  // checks the report and the room left, and may then let every unit back.
+  // A device changes its pool only once every unit of the case before has
+  // come back, and the packets loaded next let the placement settle.
+  localparam int SIDE_POOL = 2;
+
+  typedef struct {
+    string name;
+    int    device;
+    int    pool;
+    int    counts[2];
+    int    lengths[2];
+    int    packets;
+    bit    empty;
+    int    room;
+    bit    give_back;
+  } burst_case_t;
+
+  task automatic test_link_burst();
+    burst_case_t cases[$];
+    burst_case_t item;
+    int          voq;
+    int          reports;
+    int          voqs [$];
+    int          small_cells;
+    int          large_cells;
+    int          capped;
+    int          group_cells;
+    int          settled;
+    small_cells = cells_of(1500);
+    large_cells = cells_of(MAX_PKT_BYTES);
+    capped      = LINK_BURST_CELLS / small_cells;
+    group_cells = int'(group_pool_cells(BUILD));
+
+    cases.push_back('{"cap", 1, SIDE_POOL, '{8, 0}, '{1500, 0}, capped, 1'b0,
+                      LINK_POOL_CELLS - capped * small_cells, 1'b0});
+    cases.push_back('{"shut", 0, SIDE_POOL, '{2, 0}, '{1500, 0}, 0, 1'b0,
+                      LINK_POOL_CELLS - capped * small_cells, 1'b1});
+    cases.push_back('{"open", 0, SIDE_POOL, '{0, 0}, '{0, 0}, 2, 1'b1,
+                      LINK_POOL_CELLS - 2 * small_cells, 1'b1});
+    cases.push_back('{"large", 0, SIDE_POOL, '{1, 2}, '{MAX_PKT_BYTES, 1500}, 1, 1'b0,
+                      LINK_POOL_CELLS - large_cells, 1'b0});
+    cases.push_back('{"after large", 1, SIDE_POOL, '{0, 0}, '{0, 0}, 0, 1'b0,
+                      LINK_POOL_CELLS - large_cells, 1'b1});
+    cases.push_back('{"owner", 1, SIDE_POOL, '{0, 0}, '{0, 0}, capped, 1'b0,
+                      LINK_POOL_CELLS - capped * small_cells, 1'b1});
+    cases.push_back('{"rest", 0, SIDE_POOL, '{0, 0}, '{0, 0}, 2, 1'b1,
+                      LINK_POOL_CELLS - 2 * small_cells, 1'b1});
+    cases.push_back('{"group", 1, int'(group_pool(0)), '{2 * capped, 0}, '{1500, 0}, 8, 1'b1,
+                      group_cells - 8 * small_cells, 1'b1});
+    cases.push_back('{"loopback", 1, POOL_LOOPBACK, '{8, 0}, '{1500, 0}, 8, 1'b1,
+                      LB_POOL_CELLS - 8 * small_cells, 1'b0});
+    cases.push_back('{"loopback short", 1, POOL_LOOPBACK, '{1, 0}, '{1500, 0}, 1, 1'b1,
+                      LB_POOL_CELLS - 9 * small_cells, 1'b1});
+
+    seg_stall_pct = 0;
+    dev_pool[0]   = POOL_W'(SIDE_POOL);
+    dev_pool[1]   = POOL_W'(SIDE_POOL);
+    settled       = cycle + 4;
+    foreach (cases[index]) begin
+      if (failures != 0) break;
+      item = cases[index];
+      voq  = (item.device == 0) ? 3 * CLASSES : (32 + 5) * CLASSES + 1;
+
+      if (int'(dev_pool[item.device]) != item.pool) begin
+        fail($sformatf("link burst case %s: device %0d not placed on pool %0d", item.name, item.device, item.pool));
+      end
+
+      // Packets
+      voqs.delete();
+      voqs.push_back(voq);
+      for (int load = 0; load < 2; load++) begin
+        if (item.counts[load] > 0) preload(voqs, item.counts[load], item.lengths[load]);
+      end
+
+      // One burst, its report and the room it left
+      if (cycle < settled) begin
+        fail($sformatf("link burst case %s: weak stimulus, burst before the placement settled", item.name));
+      end
+      reports                  = reports_seen;
+      ret_stall_pct[item.pool] = 100;
+      queue_burst(voq, 1 << 20);
+      wait_bursts(1000);
+      if (reports_seen != reports + 1 || int'(last_report.voq) != voq) begin
+        fail($sformatf("link burst case %s: no report for VOQ %0d", item.name, voq));
+      end else if (int'(last_report.packets) != item.packets || last_report.empty != item.empty ||
+                   int'(pool_room[item.pool]) != item.room) begin
+        fail($sformatf("link burst case %s: %0d packets, empty %0d, pool %0d room %0d, expected %0d, %0d, %0d",
+                       item.name, last_report.packets, last_report.empty, item.pool, pool_room[item.pool],
+                       item.packets, item.empty, item.room));
+      end
+
+      // A start refused for room claims a free turn
+      if (item.packets == 0 &&
+          (!pool_owner_valid[item.pool] || int'(pool_owner[item.pool]) != item.device)) begin
+        fail($sformatf("link burst case %s: device %0d does not own the turn of pool %0d", item.name,
+                       item.device, item.pool));
+      end
+
+      // Units back, then the next case's placement
+      if (item.give_back) begin
+        ret_stall_pct[item.pool] = 0;
+        wait_pool_idle(item.pool);
+        if (index + 1 < cases.size() && int'(dev_pool[cases[index+1].device]) != cases[index+1].pool) begin
+          dev_pool[cases[index+1].device] = POOL_W'(cases[index+1].pool);
+          settled = cycle + 4;
+        end
+      end
+    end
+
+    drain();
+    final_checks();
+    $display("INFO link_burst: a burst of 1,500-byte packets took %0d cells of link pool %0d, %s", capped * small_cells,
+             SIDE_POOL, "a 9,216-byte packet went alone, starts below the open room took none");
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1772,6 +1955,7 @@ module tb_pk_buf #(
     next_packet_id   = 0;
     first_beat_cycle = -1;
     refusals_total   = 0;
+    reports_seen     = 0;
     early_ends       = 0;
     packets_delivered = 0;
     defaults();
@@ -1787,6 +1971,7 @@ module tb_pk_buf #(
       "peer_reset":   test_peer_reset(cycles);
       "pool":         test_pool(cycles);
       "turn":         test_turn();
+      "link_burst":   test_link_burst();
       default:        fail($sformatf("unknown test %s", test));
     endcase
 
