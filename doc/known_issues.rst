@@ -58,7 +58,7 @@ Test                       Reason
                            packets at admission before device 2 is loaded. The cause has not been
                            analysed.
 ``reach_retry_cost``       With device 2 announced on one fabric link only and offered 1,500-byte
-seeds 81 to 83             packets at 100.5 Gb/s over 128 VOQs of eight classes, device 3's rate of
+seeds 81 to 83 and 85      packets at 100.5 Gb/s over 128 VOQs of eight classes, device 3's rate of
                            64-byte packets over 32 VOQs falls from 100.74 to 100.84 Gb/s alone to
                            67.75 to 73.18 Gb/s (-27.4 to -32.8 %), because admission refuses its
                            packets. Admission compares a VOQ's pages with the class threshold at
@@ -67,8 +67,24 @@ seeds 81 to 83             packets at 100.5 Gb/s over 128 VOQs of eight classes,
                            of the 1,024 pages of the reduced profile whatever ``ALPHA`` is. The
                            threshold then falls to 0 to 8 pages. Any destination that backlogs
                            many VOQs does the same, and one blocked port (at most 8 VOQs) does not.
-                           With device 2 on every link at 40 Gb/s, device 3's rate changes by
-                           -0.30 and -0.67 %. Figures from ``make -C dv/tb run-three``.
+                           With 9,216-byte packets to device 2 (seed 85) device 3 falls from 100.59
+                           to 23.67 Gb/s. With device 2 on every link at 40 Gb/s, device 3's rate
+                           changes by -0.30 and -0.67 %. Figures from ``make -C dv/tb run-three``.
+``reach_block_all``        With device 2 on every link but its 16 ports held in xoff, and the load
+seeds 101 and 102          of ``reach_retry_cost``, device 3 falls from 100.79 and 100.85 Gb/s alone
+                           to 20.90 and 12.19 Gb/s (-79.3 and -87.9 %, both states), for the same
+                           cause. Every refusal is counted.
+``reach_remap`` seeds 111  A VOQ port moved from a port of device 2 to one of device 3 by the
+to 113                     procedure of the interface specification, section 7.1, keeps the credit
+                           count of device 2 in its VOQs, because a ``VOQ_ATTR`` write rewrites only
+                           the attributes and incoming credits are routed by ``MAP``. Device 3's
+                           first credits (counts 1 to 4) fall outside the accepted window, its probe
+                           is answered with the old count and its settle is dropped as stale, so the
+                           port's pause budget stays charged, the moved port gets no credit and its
+                           packets stay queued (98 of them missing at the end of seed 112). With
+                           ``+remap_held`` (seed 113) the entry is written while the port holds
+                           packets, a credit of device 2 still reaches the port through the old
+                           ``MAP`` entry, and 9 packets are neither delivered nor counted.
 ``perf_tput`` seed 53      From zero state device 2's ``VOQ_CREDIT_IN`` ends one below the credits
 (``make perf``)            that the fabric model delivered to it (4,213 against 4,214), and this
                            end check fails before the rate miss that the entry names, so ``make

@@ -965,12 +965,12 @@ Test                    Stimulus and checks                                     
                         ``+drop_link=-1`` keeps both devices on every link.
 ``reach_retry_cost``    the fabric elements announce device 2 on one link only  requirements, isolation;     fails (seeds 81 to 83,
                         (random, ``+reach_link``) and device 3 on all four.     pk_ing_sched document,       both states, -27.4 to
-                        Device 1 sends 64-byte packets (``+len``) at 100 Gb/s   section 1; pk_ftx document,  -32.8 %), known issue;
-                        (``+rate``) to two classes (``+classes``) of 16 ports   section 3.3                  passes with device 2
-                        (``+ports``) of device 3 in turn, 32 VOQs that hold a                                on every link at 40
-                        packet or two each when their credit comes. After a                                  Gb/s (seed 84, -0.30
-                        window alone the same paced turn also carries                                        and -0.67 %)
-                        1,500-byte packets (``+len2``) at 100.5 Gb/s
+                        Device 1 sends 64-byte packets (``+len``) at 100 Gb/s   section 1; pk_ftx document,  -32.8 %, and 85 at
+                        (``+rate``) to two classes (``+classes``) of 16 ports   section 3.3                  9,216 bytes, -76.5 %),
+                        (``+ports``) of device 3 in turn, 32 VOQs that hold a                                known issue; passes
+                        packet or two each when their credit comes. After a                                  with device 2 on every
+                        window alone the same paced turn also carries                                        link at 40 Gb/s (seed
+                        1,500-byte packets (``+len2``) at 100.5 Gb/s                                         84, -0.30 and -0.67 %)
                         (``+rate2``) to all eight classes of the 16 ports of
                         device 2 (``+classes2``), 128 VOQs, and device 3's
                         offer stays exactly the same. In each phase the rates
@@ -986,6 +986,32 @@ Test                    Stimulus and checks                                     
                         packet to device 3 must arrive. With
                         ``+reach_link=-1`` device 2 is on every link and must
                         get 97 % of its offer.
+``reach_block_all``     as ``reach_retry_cost``, but device 2 is announced on   requirements, isolation      fails (seeds 101 and
+                        every link and the 16 ports of device 2 in use are                                   102, both states,
+                        held in xoff from the start of the loaded phase to the                               -79.3 and -87.9 %),
+                        end. Device 3 must stay within 1 % of its rate alone,                                known issue
+                        its rate alone must reach 97 % of its offer, device
+                        1's ingress must take every beat, every packet to
+                        device 3 must arrive, and the packets not delivered
+                        must equal device 1's admission and descriptor
+                        refusals.
+``reach_remap``         device 1 sends 1,500-byte packets at 160 Gb/s to four   interface specification,     fails (seeds 111 to
+                        ports each of devices 2 and 3. One port of device 2 is  section 7.1; registers,      113, both states),
+                        held in xoff until its VOQ port holds packets. Then     tables                       known issue
+                        traffic to that VOQ port stops, its eight VOQs are
+                        flushed and ``VOQ_STATE`` is read until they are empty
+                        with no positive balance and nothing owed, its
+                        ``VOQ_ATTR`` entry moves to an unused port of device
+                        3 (retried on ``o_pslverr`` for up to 20,000 cycles)
+                        and ``MAP`` follows. Over 30,000 cycles after the
+                        move devices 2 and 3 and the moved port must each get
+                        97 % of their offer with no refusal, every packet must
+                        arrive, and the moved port's missing packets must lie
+                        between ``BUF_PKT_FLUSHED`` and that count plus the
+                        refusals. ``+remap_held`` writes the entry while the
+                        VOQ port still holds packets, accepts a refusal or a
+                        kept write, and lets those packets reach either device
+                        at most once or be counted.
 ======================  ======================================================  ===========================  ======================
 
 Windows of 20,000 cycles gave changes of up to 0.96 % on a run that passes with

@@ -20,6 +20,8 @@ class tb_three extends tb_gaps;
       "reach_stall_link":  test_reach_stall_link();
       "reach_plane_drop":  test_reach_plane_drop();
       "reach_retry_cost":  test_reach_retry_cost();
+      "reach_block_all":   test_reach_block_all();
+      "reach_remap":       test_reach_remap();
       default:           super.run_feature(name, found);
     endcase
   endtask
@@ -779,6 +781,70 @@ class tb_three extends tb_gaps;
     end
   endfunction
 
+  // Paced traffic from device 1 over the VOQs of device 3 and device 2,
+  // len-byte packets to device 3 at rate Gb/s and len2-byte ones to device 2
+  // at about rate2, one pass over device 2's VOQs per so many over device
+  // 3's. The offer to device 2 after the rounding to whole passes is
+  // returned, and so is the spread that a window edge gives device 3's
+  // packet count.
+  function void offer_beside(int y_dests[$], int y_classes[$], int x_dests[$], int x_classes[$], int len, int len2,
+                             int rate, int rate2, output real x_offer, output int spread);
+    int repeats;
+    int counts[$];
+    int order[$];
+    int sent[2];
+    int dests[$];
+    int dest_classes[$];
+    int lens[$];
+    longint y_bytes;
+    longint x_bytes;
+    longint pace_num;
+    longint pace_den;
+    longint common;
+
+    y_bytes = longint'(y_dests.size()) * longint'(len + LINE_OVERHEAD);
+    x_bytes = longint'(x_dests.size()) * longint'(len2 + LINE_OVERHEAD);
+    repeats = int'(real'(x_bytes) * real'(rate) / (real'(rate2) * real'(y_bytes)));
+    if (repeats < 1) repeats = 1;
+    x_offer = real'(rate) * real'(x_bytes) / (real'(repeats) * real'(y_bytes));
+    counts.push_back(repeats * y_dests.size());
+    counts.push_back(x_dests.size());
+    mix_order(counts, order);
+
+    // A window edge can fall on either side of a packet to device 2, which
+    // moves the count of device 3 by the packets that its bytes stand for
+    spread = 1 + (len2 + len + 2 * LINE_OVERHEAD - 1) / (len + LINE_OVERHEAD);
+    sent = '{0, 0};
+    foreach (order[i]) begin
+      if (order[i] == 0) begin
+        dests.push_back(y_dests[sent[0] % y_dests.size()]);
+        dest_classes.push_back(y_classes[sent[0] % y_dests.size()]);
+        lens.push_back(len);
+      end else begin
+        dests.push_back(x_dests[sent[1]]);
+        dest_classes.push_back(x_classes[sent[1]]);
+        lens.push_back(len2);
+      end
+      sent[order[i]]++;
+    end
+
+    // The pace keeps device 3's bytes at its rate alone exactly
+    pace_num = 5 * longint'(rate) * (longint'(repeats) * y_bytes + x_bytes);
+    pace_den = longint'(PACE_DEN) * longint'(repeats) * y_bytes;
+    common = gcd(pace_num, pace_den);
+    pace_num /= common;
+    pace_den /= common;
+    if (pace_num > 64'h7FFF_FFFF || pace_den > 64'h7FFF_FFFF)
+      tb_log::error($sformatf("pace %0d / %0d does not fit the driver", pace_num, pace_den));
+    paced(0, 0, dests, 0, len);
+    ing[0].cfg.dest_tc = dest_classes;
+    ing[0].cfg.len_mode = LEN_CYCLE;
+    ing[0].cfg.len_cycle = lens;
+    ing[0].cfg.len_next = 0;
+    ing[0].cfg.pace_num = int'(pace_num);
+    ing[0].cfg.pace_den = int'(pace_den);
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Device that one plane leaves out
   // ---------------------------------------------------------------------------
@@ -995,24 +1061,12 @@ class tb_three extends tb_gaps;
     int settle;
     int reach_link;
     int links;
-    int repeats;
     int spread;
     int y_dests[$];
     int y_classes[$];
     int x_dests[$];
     int x_classes[$];
-    int counts[$];
-    int order[$];
-    int sent[2];
-    int dests[$];
-    int dest_classes[$];
-    int lens[$];
     int refused[3];
-    longint y_bytes;
-    longint x_bytes;
-    longint pace_num;
-    longint pace_den;
-    longint common;
     longint offered[2];
     longint stall[2];
     rate_tally_t y_from;
@@ -1070,48 +1124,7 @@ class tb_three extends tb_gaps;
     stall[0] = watch_longest;
     refusals(0, refused[1]);
 
-    // One pass over device 2's VOQs per so many passes over device 3's
-    y_bytes = longint'(y_dests.size()) * longint'(len + LINE_OVERHEAD);
-    x_bytes = longint'(x_dests.size()) * longint'(len2 + LINE_OVERHEAD);
-    repeats = int'(real'(x_bytes) * real'(rate) / (real'(rate2) * real'(y_bytes)));
-    if (repeats < 1) repeats = 1;
-    x_offer = real'(rate) * real'(x_bytes) / (real'(repeats) * real'(y_bytes));
-    counts.push_back(repeats * y_dests.size());
-    counts.push_back(x_dests.size());
-    mix_order(counts, order);
-
-    // A window edge can fall on either side of a packet to device 2, which
-    // moves the count of device 3 by the packets that its bytes stand for
-    spread = 1 + (len2 + len + 2 * LINE_OVERHEAD - 1) / (len + LINE_OVERHEAD);
-    sent = '{0, 0};
-    foreach (order[i]) begin
-      if (order[i] == 0) begin
-        dests.push_back(y_dests[sent[0] % y_dests.size()]);
-        dest_classes.push_back(y_classes[sent[0] % y_dests.size()]);
-        lens.push_back(len);
-      end else begin
-        dests.push_back(x_dests[sent[1]]);
-        dest_classes.push_back(x_classes[sent[1]]);
-        lens.push_back(len2);
-      end
-      sent[order[i]]++;
-    end
-
-    // The pace keeps device 3's bytes at its rate alone exactly
-    pace_num = 5 * longint'(rate) * (longint'(repeats) * y_bytes + x_bytes);
-    pace_den = longint'(PACE_DEN) * longint'(repeats) * y_bytes;
-    common = gcd(pace_num, pace_den);
-    pace_num /= common;
-    pace_den /= common;
-    if (pace_num > 64'h7FFF_FFFF || pace_den > 64'h7FFF_FFFF)
-      tb_log::error($sformatf("pace %0d / %0d does not fit the driver", pace_num, pace_den));
-    paced(0, 0, dests, 0, len);
-    ing[0].cfg.dest_tc = dest_classes;
-    ing[0].cfg.len_mode = LEN_CYCLE;
-    ing[0].cfg.len_cycle = lens;
-    ing[0].cfg.len_next = 0;
-    ing[0].cfg.pace_num = int'(pace_num);
-    ing[0].cfg.pace_den = int'(pace_den);
+    offer_beside(y_dests, y_classes, x_dests, x_classes, len, len2, rate, rate2, x_offer, spread);
     carry = link_carry(len2);
     tb_log::info($sformatf("device 2 announced on %s, device 3 on all %0d links; %0d-byte packets to %0d VOQs of device 3 at %0d Gb/s and %0d-byte ones to %0d VOQs of device 2 at %0.3f Gb/s, of which its links carry %0.3f",
                            route, TB_LINKS, len, y_dests.size(), rate, len2, x_dests.size(), x_offer,
@@ -1168,6 +1181,511 @@ class tb_three extends tb_gaps;
                            cnt(0, C_SCHED_PARKED)));
     if (sb.strict_missed != 0)
       miss($sformatf("%0d packets from device 1 to device 3 were not delivered", sb.strict_missed));
+    check_protocol_errors();
+    finish_misses();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Whole device blocked at its egress
+  // ---------------------------------------------------------------------------
+
+  // Every link announces both devices. Device 1 sends paced +len-byte
+  // packets at +rate Gb/s to +classes classes of +ports ports of device 3,
+  // and once a window has measured that rate alone, the same turn also
+  // carries +len2-byte packets at about +rate2 Gb/s to +classes2 classes of
+  // the same ports of device 2, every one of which is held in xoff at its
+  // egress from then to the end. Device 3's rate from device 1, measured at
+  // its egress between packet ends after +settle cycles, must stay within
+  // 1 % of its rate alone, the window alone must carry 97 % of the offer,
+  // device 1's ingress must take every beat in both windows, and device 3's
+  // packet counts in the two windows may differ as in reach_retry_cost.
+  // Every packet to device 3 must arrive. The xoff is lifted at the end, and
+  // every packet to device 2 that does not arrive then must be one that
+  // device 1 counted as refused.
+  task test_reach_block_all();
+    int rate;
+    int rate2;
+    int len;
+    int len2;
+    int nports;
+    int classes;
+    int classes2;
+    int span;
+    int settle;
+    int spread;
+    int y_dests[$];
+    int y_classes[$];
+    int x_dests[$];
+    int x_classes[$];
+    int refused[3];
+    longint offered[2];
+    longint stall[2];
+    longint blocked;
+    longint refused_end;
+    rate_tally_t y_from;
+    rate_tally_t x_from;
+    real y_rate[2];
+    real x_rate;
+    real x_offer;
+    real change;
+
+    rate = arg_int("rate", 100);
+    rate2 = arg_int("rate2", 100);
+    len = arg_int("len", 64);
+    len2 = arg_int("len2", 1500);
+    nports = arg_int("ports", 16);
+    classes = arg_int("classes", 2);
+    classes2 = arg_int("classes2", 8);
+    span = arg_int("window", 40000);
+    settle = arg_int("settle", 40000);
+    skew = arg_int("skew", 64);
+    perf_bring_up(nports);
+
+    // A quarter of the egress buffer per port, as in reach_retry_cost
+    for (int d = 0; d < TB_DEVS; d++) share_egress_buffer(d, 4);
+    for (int tc = 0; tc < classes; tc++)
+      foreach (ports[i]) begin
+        y_dests.push_back(sysport(2, ports[i]));
+        y_classes.push_back(tc);
+      end
+    for (int tc = 0; tc < classes2; tc++)
+      foreach (ports[i]) begin
+        x_dests.push_back(sysport(1, ports[i]));
+        x_classes.push_back(tc);
+      end
+
+    // Device 3 alone
+    paced(0, rate, y_dests, 0, len);
+    ing[0].cfg.dest_tc = y_classes;
+    sb.strict_tally = 1;
+    sb.strict_from[0][2] = cycle;
+    wait_cycles(settle);
+    refusals(0, refused[0]);
+    y_from = pair_tally(0, 2);
+    offered[0] = sb.pair_packets[0][2];
+    watch_start(0, span);
+    wait_cycles(span);
+    y_rate[0] = tally_rate(y_from, pair_tally(0, 2));
+    offered[0] = sb.pair_packets[0][2] - offered[0];
+    stall[0] = watch_longest;
+    refusals(0, refused[1]);
+
+    // Device 2 blocked beside it
+    foreach (ports[i]) egr[1].hold_xoff(ports[i], 1 << 30, cycle);
+    offer_beside(y_dests, y_classes, x_dests, x_classes, len, len2, rate, rate2, x_offer, spread);
+    tb_log::info($sformatf("every port of device 2 in xoff; %0d-byte packets to %0d VOQs of device 3 at %0d Gb/s and %0d-byte ones to %0d VOQs of device 2 at %0.3f Gb/s",
+                           len, y_dests.size(), rate, len2, x_dests.size(), x_offer));
+    wait_cycles(settle);
+    y_from = pair_tally(0, 2);
+    x_from = pair_tally(0, 1);
+    offered[1] = sb.pair_packets[0][2];
+    watch_start(0, span);
+    wait_cycles(span);
+    y_rate[1] = tally_rate(y_from, pair_tally(0, 2));
+    x_rate = tally_rate(x_from, pair_tally(0, 1));
+    offered[1] = sb.pair_packets[0][2] - offered[1];
+    stall[1] = watch_longest;
+    refusals(0, refused[2]);
+    watch_dev = -1;
+
+    change = y_rate[0] > 0.0 ? (y_rate[1] - y_rate[0]) * 100.0 / y_rate[0] : -100.0;
+    tb_log::info($sformatf("RATE block all 1->3 alone: %0.3f Gb/s, %0d packets offered in %0d cycles, longest ingress refusal %0d cycles",
+                           y_rate[0], offered[0], span, stall[0]));
+    tb_log::info($sformatf("RATE block all 1->3 with device 2 blocked: %0.3f Gb/s (%0.2f %%), %0d packets offered, longest ingress refusal %0d cycles",
+                           y_rate[1], change, offered[1], stall[1]));
+    tb_log::info($sformatf("RATE block all 1->2: %0.3f Gb/s of %0.3f offered, every port in xoff", x_rate, x_offer));
+    tb_log::info($sformatf("device 1 refused %0d packets at admission in the window alone and %0d from then to the end of the second window",
+                           refused[1] - refused[0], refused[2] - refused[1]));
+
+    if (y_rate[0] < real'(rate) * 0.97)
+      miss($sformatf("device 3 received %0.3f Gb/s alone of the %0d offered, so the build does not carry the load",
+                     y_rate[0], rate));
+    if (change >= real'(RATE_TOLERANCE) / 10.0 || change <= -real'(RATE_TOLERANCE) / 10.0)
+      miss($sformatf("device 3 received %0.3f Gb/s of %0d-byte packets from device 1 with every port of device 2 in xoff against %0.3f Gb/s alone (%0.2f %%), device 1 refused %0d packets at admission",
+                     y_rate[1], len, y_rate[0], change, refused[2] - refused[1]));
+    if (stall[0] != 0 || stall[1] != 0)
+      miss($sformatf("device 1's ingress refused beats for up to %0d and %0d cycles in the two windows, so the offered load was not constant",
+                     stall[0], stall[1]));
+    if (offered[1] < offered[0] - spread || offered[1] > offered[0] + spread)
+      miss($sformatf("device 3 was offered %0d packets alone and %0d with device 2 blocked, %0d apart at most",
+                     offered[0], offered[1], spread));
+
+    sb.strict_from[0][2] = 64'h7FFF_FFFF_FFFF_FFFF;
+    stop_traffic();
+    drain();
+    end_of_test();
+
+    // No drop cause other than admission is open to this test, so every
+    // packet that did not arrive is one of device 1's refusals
+    blocked = sb.missed_pair[0][1] + sb.missed_pair[0][2];
+    refused_end = cnt(0, C_ING_DROP_ADMISSION) + cnt(0, C_ING_DROP_NO_DESC);
+    tb_log::info($sformatf("packets from device 1 not delivered: %0d to device 2 and %0d to device 3; device 1 refused %0d at admission and %0d for descriptors",
+                           sb.missed_pair[0][1], sb.missed_pair[0][2], cnt(0, C_ING_DROP_ADMISSION),
+                           cnt(0, C_ING_DROP_NO_DESC)));
+    if (blocked != refused_end)
+      miss($sformatf("%0d packets from device 1 were not delivered (%0d to device 2) against %0d refused at its ingress",
+                     blocked, sb.missed_pair[0][1], refused_end));
+    if (sb.strict_missed != 0)
+      miss($sformatf("%0d packets from device 1 to device 3 were not delivered with device 2 blocked", sb.strict_missed));
+    check_protocol_errors();
+    finish_misses();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // VOQ port moved to another device under traffic
+  // ---------------------------------------------------------------------------
+
+  localparam int VS_BACKLOG_BYTES   = 0;
+  localparam int VS_BACKLOG_PACKETS = 1;
+  localparam int VS_OWED            = 6;
+
+  // Backlog of the VOQs of one VOQ port
+  task port_backlog(int d, int voq_port, output longint packets, output longint bytes);
+    packets = 0;
+    bytes = 0;
+    for (int tc = 0; tc < 8; tc++) begin
+      longint value;
+      voq_state(d, (voq_port << 3) | tc, VS_BACKLOG_PACKETS, value);
+      packets += value & 'hFFFF;
+      voq_state(d, (voq_port << 3) | tc, VS_BACKLOG_BYTES, value);
+      bytes += value;
+    end
+  endtask
+
+  // Polls until every VOQ of the VOQ port is empty, with no positive balance
+  // and no owed return bytes, or until the limit
+  task wait_port_idle(int d, int voq_port, int limit, output bit idle, output longint balance);
+    longint deadline;
+    deadline = cycle + longint'(limit);
+    forever begin
+      idle = 1;
+      balance = 0;
+      for (int tc = 0; tc < 8; tc++) begin
+        longint backlog;
+        longint raw;
+        longint owed;
+        voq_state(d, (voq_port << 3) | tc, VS_BACKLOG_PACKETS, backlog);
+        voq_state(d, (voq_port << 3) | tc, VS_BALANCE, raw);
+        voq_state(d, (voq_port << 3) | tc, VS_OWED, owed);
+        balance += signed_balance(raw);
+        if ((backlog & 'hFFFF) != 0 || signed_balance(raw) > 0 || owed != 0) idle = 0;
+      end
+      if (idle || cycle >= deadline) return;
+      wait_cycles(500);
+    end
+  endtask
+
+  // VOQ_ATTR write, repeated every 200 cycles while it completes with
+  // pslverr, up to the bound
+  task attr_write(int d, int voq_port, int data, int bound, output int refused, output bit kept);
+    longint deadline;
+    deadline = cycle + longint'(bound);
+    refused = 0;
+    kept = 0;
+    reg_write(d, R_TBL_ADDR, (TBL_VOQ_ATTR << 16) | voq_port);
+    reg_write(d, R_TBL_WDATA, data);
+    forever begin
+      int rdata;
+      bit err;
+      bit completed;
+      apb[d].access(1, R_TBL_CMD, 2, 'hF, rdata, err, completed);
+      if (!completed) return;
+      if (!err) begin
+        pkm_dpi_apb_write(d, R_TBL_CMD, 2, 'hF);
+        kept = 1;
+        return;
+      end
+      pkm_dpi_table_refused(d);
+      refused++;
+      if (cycle >= deadline) return;
+      wait_cycles(200);
+    end
+  endtask
+
+  // Packets of device 1's VOQ port still on the books when its entry
+  // changes may leave for the old destination or the new one, so each is
+  // expected on both, at most once in all
+  function void expect_either(int voq_port, int dst, int port, ref int uids[$]);
+    int keys[$];
+    exp_pkt copies[$];
+    foreach (sb.flows[key]) keys.push_back(key);
+    foreach (keys[k]) begin
+      exp_pkt flow[$];
+      flow = sb.flows[keys[k]];
+      foreach (flow[i]) begin
+        exp_pkt p;
+        exp_pkt c;
+        p = flow[i];
+        if (p.src != 0 || (p.voq >> 3) != voq_port || p.alt != 0) continue;
+        c = new();
+        c.uid = p.uid;
+        c.len = p.len;
+        c.hash = p.hash;
+        c.src = p.src;
+        c.dst = dst;
+        c.src_sysport = p.src_sysport;
+        c.dst_id = dev_id[dst];
+        c.port = port;
+        c.tc = p.tc;
+        c.voq = p.voq;
+        c.cost = p.cost;
+        c.cycle = p.cycle;
+        c.on_wire = 0;
+        c.exposed = 0;
+        c.exposed_dst = 0;
+        c.must = 0;
+        c.mc = 0;
+        c.alt = 2;
+        p.alt = 1;
+        p.must = 0;
+        copies.push_back(c);
+        sb.alt_count[p.uid][0] = 1;
+        sb.alt_count[p.uid][1] = 1;
+        sb.alt_got[p.uid][0] = 0;
+        sb.alt_got[p.uid][1] = 0;
+        sb.mc_src[p.uid] = p.src;
+        uids.push_back(p.uid);
+      end
+    end
+    foreach (copies[i]) begin
+      exp_pkt flow[$];
+      int key;
+      key = scoreboard::flow_key(copies[i].src_sysport, copies[i].dst_id, copies[i].port, copies[i].tc);
+      if (sb.flows.exists(key)) flow = sb.flows[key];
+      flow.push_back(copies[i]);
+      sb.flows[key] = flow;
+    end
+  endfunction
+
+  // Device 1 sends paced +len-byte packets at +rate Gb/s in classes 0 and 1
+  // to the ports of devices 2 and 3 in turn. One port of device 2 is held in
+  // xoff until its VOQ port v at device 1 holds +backlog packets. The
+  // traffic to that port then stops, v's eight VOQs are flushed, the xoff
+  // is lifted, and once VOQ_STATE shows every VOQ of v empty with no
+  // positive balance and no owed bytes, v's VOQ_ATTR entry is moved to a
+  // port of device 3 that no VOQ port named (retried on pslverr for up to
+  // +attr_bound cycles), the mapping of that port is pointed at v and the
+  // mapping of the old one is cleared. The traffic then runs to the other
+  // ports of device 2, the ports of device 3 and the new port, each at the
+  // same rate as before. In a window of +window cycles (20,000 at least)
+  // after +settle cycles, devices 2 and 3 and the new port must each
+  // receive 97 % of their offer, device 1 must refuse no packet and take
+  // every beat, and every packet to device 3, and to device 2 from the
+  // move on, must arrive. The packets of v that did not arrive must be
+  // those that BUF_PKT_FLUSHED counts.
+  //
+  // With +remap_held there is no flush and no wait: the entry is written
+  // while v holds packets, and the xoff is lifted after the first attempt.
+  // The write may be refused until v is empty or kept at once. The packets
+  // of v not delivered by the time it is kept may go to either device, at
+  // most once each, or be counted as dropped, and the later traffic must
+  // keep its rates as above.
+  task test_reach_remap();
+    int rate;
+    int len;
+    int span;
+    int settle;
+    int want_backlog;
+    int bound;
+    bit held;
+    int old_port;
+    int new_port;
+    int vp;
+    int threshold;
+    int attempts;
+    int retries;
+    bit kept;
+    bit idle;
+    int dests[$];
+    int either[$];
+    int refused[2];
+    int outcome[3];
+    longint wait_start;
+    longint backlog_packets;
+    longint backlog_bytes;
+    longint balance;
+    longint flushed;
+    longint missing_v;
+    longint missing_other;
+    longint refused_end;
+    longint stall;
+    rate_tally_t x_from;
+    rate_tally_t y_from;
+    rate_tally_t v_from;
+    real x_rate;
+    real y_rate;
+    real v_rate;
+    real share;
+
+    rate = arg_int("rate", 160);
+    len = arg_int("len", 1500);
+    span = arg_int("window", 30000);
+    settle = arg_int("settle", 6000);
+    want_backlog = arg_int("backlog", 4);
+    bound = arg_int("attr_bound", 20000);
+    skew = arg_int("skew", 64);
+    held = $test$plusargs("remap_held");
+    if (span < 20000) tb_log::error($sformatf("a window of %0d cycles is shorter than the 20,000 the test needs", span));
+
+    // BUF_PKT_FLUSHED is checked here rather than by the end checks
+    flushes = 1;
+    perf_bring_up(4);
+    for (int d = 0; d < TB_DEVS; d++) share_egress_buffer(d, ports.size() + 1);
+    old_port = ports[rng.range(0, ports.size() - 1)];
+    new_port = unused_port();
+    vp = voq_port_of[0][sysport(1, old_port)];
+    threshold = pkm_dpi_reg(2, R_PAUSE_THRESHOLD + 4 * ports[0]);
+    reg_write(2, R_PAUSE_THRESHOLD + 4 * new_port, threshold);
+    if (held) tb_log::info($sformatf("VOQ port %0d of device 1 moves from port %0d of device 2 to port %0d of device 3 while it holds packets",
+                                     vp, old_port, new_port));
+    else tb_log::info($sformatf("VOQ port %0d of device 1 moves from port %0d of device 2 to port %0d of device 3 after a flush",
+                                vp, old_port, new_port));
+
+    // Before: every port of both devices, one packet each in turn
+    foreach (ports[i]) begin
+      dests.push_back(sysport(1, ports[i]));
+      dests.push_back(sysport(2, ports[i]));
+    end
+    paced(0, rate, dests, 0, len);
+    ing[0].cfg.tc_max = 1;
+    sb.strict_tally = 1;
+    sb.strict_from[0][2] = cycle;
+    wait_cycles(settle);
+
+    // Backlog in v behind the held port
+    egr[1].hold_xoff(old_port, 1 << 30, cycle);
+    wait_start = cycle;
+    backlog_packets = 0;
+    while (backlog_packets < longint'(want_backlog) && cycle < wait_start + 40000) begin
+      wait_cycles(500);
+      port_backlog(0, vp, backlog_packets, backlog_bytes);
+    end
+
+    // Traffic to v stops, at the same rate per port
+    dests.delete();
+    foreach (ports[i]) begin
+      if (ports[i] != old_port) dests.push_back(sysport(1, ports[i]));
+      dests.push_back(sysport(2, ports[i]));
+    end
+    paced(0, 0, dests, 0, len);
+    ing[0].cfg.tc_max = 1;
+    ing[0].cfg.pace_num = 5 * rate * dests.size();
+    ing[0].cfg.pace_den = PACE_DEN * 2 * ports.size();
+    wait_cycles(300);
+    port_backlog(0, vp, backlog_packets, backlog_bytes);
+    tb_log::info($sformatf("v holds %0d packets (%0d bytes) %0d cycles after port %0d of device 2 went into xoff",
+                           backlog_packets, backlog_bytes, cycle - wait_start, old_port));
+    if (backlog_packets == 0)
+      miss($sformatf("VOQ port %0d held no packet with its port in xoff for %0d cycles, so the move was not made under load",
+                     vp, cycle - wait_start));
+
+    // The move
+    idle = 1;
+    balance = 0;
+    if (!held) begin
+      for (int tc = 0; tc < 8; tc++) reg_write(0, R_FLUSH, (vp << 3) | tc);
+      egr[1].release_xoff();
+      wait_port_idle(0, vp, 20000, idle, balance);
+      if (!idle)
+        miss($sformatf("VOQ port %0d was not empty, without positive balance and owed bytes, within 20,000 cycles of its flush",
+                       vp));
+      attr_write(0, vp, (new_port << 8) | dev_id[2], bound, attempts, kept);
+    end else begin
+      attr_write(0, vp, (new_port << 8) | dev_id[2], 0, attempts, kept);
+      egr[1].release_xoff();
+      retries = 0;
+      if (!kept) attr_write(0, vp, (new_port << 8) | dev_id[2], bound, retries, kept);
+      attempts += retries;
+    end
+    if (!kept)
+      tb_log::error($sformatf("VOQ_ATTR of VOQ port %0d still refused after %0d cycles", vp, bound));
+    if (held) expect_either(vp, 2, new_port, either);
+    tbl_write(0, TBL_MAP, sysport(2, new_port), 'h8000 | vp);
+    tbl_write(0, TBL_MAP, sysport(1, old_port), 0);
+    voq_port_of[0].delete(sysport(1, old_port));
+    voq_port_of[0][sysport(2, new_port)] = vp;
+    tb_log::info($sformatf("VOQ_ATTR of VOQ port %0d kept=%0d after %0d refusals; balance of its VOQs %0d bytes, %0d packets of v on the books",
+                           vp, kept, attempts, balance, either.size()));
+
+    // After: the new port joins device 3's turn
+    sb.strict_from[0][1] = cycle;
+    dests.delete();
+    foreach (ports[i]) begin
+      if (ports[i] != old_port) dests.push_back(sysport(1, ports[i]));
+      dests.push_back(sysport(2, ports[i]));
+    end
+    dests.push_back(sysport(2, new_port));
+    paced(0, rate, dests, 0, len);
+    ing[0].cfg.tc_max = 1;
+    wait_cycles(settle);
+    refusals(0, refused[0]);
+    x_from = pair_tally(0, 1);
+    y_from = pair_tally(0, 2);
+    v_from = egress_tally(2, new_port);
+    watch_start(0, span);
+    wait_cycles(span);
+    x_rate = tally_rate(x_from, pair_tally(0, 1));
+    y_rate = tally_rate(y_from, pair_tally(0, 2));
+    v_rate = tally_rate(v_from, egress_tally(2, new_port));
+    stall = watch_longest;
+    refusals(0, refused[1]);
+    watch_dev = -1;
+
+    share = real'(rate) / real'(dests.size());
+    tb_log::info($sformatf("RATE remap 1->2: %0.3f Gb/s of %0.3f offered over %0d ports", x_rate,
+                           share * real'(ports.size() - 1), ports.size() - 1));
+    tb_log::info($sformatf("RATE remap 1->3: %0.3f Gb/s of %0.3f offered over %0d ports, %0.3f of %0.3f on port %0d through VOQ port %0d",
+                           y_rate, share * real'(ports.size() + 1), ports.size() + 1, v_rate, share, new_port, vp));
+    tb_log::info($sformatf("device 1 refused %0d packets at admission and held a beat for up to %0d cycles in the window of %0d cycles from cycle %0d",
+                           refused[1] - refused[0], stall, span, cycle - span));
+    if (x_rate < 0.97 * share * real'(ports.size() - 1))
+      miss($sformatf("device 2 received %0.3f Gb/s from device 1 after the move of VOQ port %0d, %0.3f offered",
+                     x_rate, vp, share * real'(ports.size() - 1)));
+    if (y_rate < 0.97 * share * real'(ports.size() + 1))
+      miss($sformatf("device 3 received %0.3f Gb/s from device 1 after the move of VOQ port %0d, %0.3f offered",
+                     y_rate, vp, share * real'(ports.size() + 1)));
+    if (v_rate < 0.97 * share)
+      miss($sformatf("port %0d of device 3 received %0.3f Gb/s through the moved VOQ port %0d, %0.3f offered",
+                     new_port, v_rate, vp, share));
+    if (refused[1] != refused[0] || stall != 0)
+      miss($sformatf("device 1 refused %0d packets at admission and held a beat for up to %0d cycles after the move of VOQ port %0d",
+                     refused[1] - refused[0], stall, vp));
+
+    sb.strict_from[0][1] = 64'h7FFF_FFFF_FFFF_FFFF;
+    sb.strict_from[0][2] = 64'h7FFF_FFFF_FFFF_FFFF;
+    stop_traffic();
+    drain();
+    end_of_test();
+
+    flushed = cnt(0, C_BUF_PKT_FLUSHED);
+    refused_end = cnt(0, C_ING_DROP_ADMISSION) + cnt(0, C_ING_DROP_NO_DESC);
+    missing_v = 0;
+    missing_other = 0;
+    foreach (sb.missed_off_wire[0][voq])
+      if ((voq >> 3) == vp) missing_v += sb.missed_off_wire[0][voq];
+      else missing_other += sb.missed_off_wire[0][voq];
+    outcome = '{0, 0, 0};
+    foreach (either[i])
+      if (sb.alt_got[either[i]][0] + sb.alt_got[either[i]][1] > 1)
+        tb_log::error($sformatf("packet %0d of VOQ port %0d reached both port %0d of device 2 and port %0d of device 3",
+                                either[i], vp, old_port, new_port));
+      else if (sb.alt_got[either[i]][0] != 0) outcome[0]++;
+      else if (sb.alt_got[either[i]][1] != 0) outcome[1]++;
+      else outcome[2]++;
+    tb_log::info($sformatf("remap: BUF_PKT_FLUSHED %0d, %0d packets of v and %0d of other VOQs missing, %0d refused; of the %0d packets of v on the books at the move %0d reached device 2, %0d device 3 and %0d neither",
+                           flushed, missing_v, missing_other, refused_end, either.size(), outcome[0], outcome[1],
+                           outcome[2]));
+    if (!held && flushed == 0)
+      miss($sformatf("the flush of VOQ port %0d holding %0d packets counted nothing", vp, backlog_packets));
+    if (!held && (missing_v < flushed || missing_v > flushed + refused_end))
+      miss($sformatf("%0d packets of VOQ port %0d are missing, BUF_PKT_FLUSHED is %0d with %0d refused at admission",
+                     missing_v, vp, flushed, refused_end));
+    if (missing_other > refused_end)
+      miss($sformatf("%0d packets of VOQs other than VOQ port %0d are missing with %0d refused at admission",
+                     missing_other, vp, refused_end));
+    if (sb.strict_missed != 0)
+      miss($sformatf("%0d packets from device 1 that had to arrive were not delivered (%0d to device 2, %0d to device 3)",
+                     sb.strict_missed, sb.missed_pair[0][1], sb.missed_pair[0][2]));
     check_protocol_errors();
     finish_misses();
   endtask
