@@ -28,12 +28,15 @@ module tb_pk_ing_sched #(
   localparam int BURST_MAX = 30;
 
   // Room of a pool, as pk_buf keeps it: open at room for a largest packet.
-  // A burst pops packets of 7 cells while the room holds one, 3 at most, and
-  // the first device refused for room holds the pool's turn until it pops.
+  // A burst pops packets of 7 cells, 3 at most, and the first device refused
+  // holds the pool's turn until it pops. A burst on a link pool starts only
+  // while the pool is open and reserves at most LINK_BURST_CELLS, its first
+  // packet exempt. Other pools start on room for one packet.
   localparam int ROOM_CAP = 56;
   localparam int ROOM_OPEN = PKT_CELLS_MAX;
   localparam int PACKET_CELLS = 7;
   localparam int BURST_PACKETS = 3;
+  localparam int LINK_BURST_CELLS = 22;
   localparam int DRAIN_CYCLES = 8;
 
   localparam int ENDLESS = 1000000000;
@@ -218,18 +221,27 @@ module tb_pk_ing_sched #(
                      decided: 1'b0});
   endtask
 
+  function automatic bit link_pool(int pool);
+    return (pool > int'(BUILD.groups)) && (pool < int'(cell_pools(BUILD)));
+  endfunction
+
   // A burst pops if its device can start and its pool is open, one packet,
   // or for a pool that follows its room, as many as the room and the turn
   // let it. It then reports. A refused burst reports with its VOQ still
   // eligible.
   function automatic int pops_from_room(int pool, int dev, int port, int tc);
     int count = 0;
+    int budget = LINK_BURST_CELLS;
+    bit link = link_pool(pool);
     if ((owner[pool] >= 0) && (owner[pool] != dev)) return 0;
-    while ((count < BURST_PACKETS) && (room[pool] >= PACKET_CELLS) && (packets[voq_of(
-      port, tc
-    )] - count > 0)) begin
-      room[pool] -= PACKET_CELLS;
-      count++;
+    if (!link || (room[pool] >= ROOM_OPEN)) begin
+      while ((count < BURST_PACKETS) && (room[pool] >= PACKET_CELLS) && (packets[voq_of(
+        port, tc
+      )] - count > 0) && (!link || (count == 0) || (budget >= PACKET_CELLS))) begin
+        room[pool] -= PACKET_CELLS;
+        budget     -= PACKET_CELLS;
+        count++;
+      end
     end
     if (count > 0) owner[pool] = -1;
     else if (owner[pool] < 0) owner[pool] = dev;

@@ -449,45 +449,138 @@ module tb_link;
   int                skew_dev;
   longint unsigned   sent_at      [int][int];
 
+  // Link pool bursts. A burst on a link pool starts only while the pool is
+  // open and reserves at most LINK_BURST_CELLS, its first packet exempt. A
+  // burst that finds the pool shut gives its device the pool's turn.
+  localparam int LINK_BURST_CELLS = 22;
+  localparam int TURN_AGE         = 512;
+
+  int                seg_budget;
+  int                burst_dev    [2][MAX_POOLS];
+  int                burst_budget [2][MAX_POOLS];
+  int                turn_dev     [2][MAX_POOLS];
+  int                turn_age     [2][MAX_POOLS];
+  int                last_dev     [2][MAX_POOLS];
+
+  // Direct packets into transmitter A: cells per packet of each device, and
+  // the cells of the last packet still to be offered
+  int                direct_packet[DEVICES];
+  int                packet_left;
+  int                packet_dev;
+  logic [POOL_W-1:0] packet_pool;
+
 
   function automatic int packet_cells(int length);
     return (length + int'(cfg_a.pkt_overhead) + PKT_HDR_BYTES + CELL_MAX_PAYLOAD - 1) / CELL_MAX_PAYLOAD;
   endfunction
 
+  function automatic bit link_pool(int p);
+    return BUILD.mesh == 0 && p > int'(BUILD.groups) && p < int'(POOLS);
+  endfunction
+
   function automatic void reset_pools();
     for (int side = 0; side < 2; side++) begin
-      for (int p = 0; p < MAX_POOLS; p++) pool_room[side][p] = int'(pool_cells(BUILD, p));
+      for (int p = 0; p < MAX_POOLS; p++) begin
+        pool_room[side][p]    = int'(pool_cells(BUILD, p));
+        burst_dev[side][p]    = -1;
+        burst_budget[side][p] = 0;
+        turn_dev[side][p]     = -1;
+        turn_age[side][p]     = 0;
+        last_dev[side][p]     = -1;
+      end
     end
     seg_in_burst = 1'b0;
+    seg_budget   = 0;
     ahead_left   = 0;
+    packet_left  = 0;
+    packet_dev   = -1;
   endfunction
 
   // A beat for segmenter A takes its packet's cells from the pool of its
   // burst at the packet's first beat, as pk_buf does at the pop. The burst
-  // keeps its pool.
+  // keeps its pool. b is always the head of beat_q.
   function automatic bit stamp_beat(input seg_beat_t b, output seg_beat_t stamped);
     int cells;
     stamped = b;
     cells   = packet_cells(int'(b.length));
     if (b.sop) begin
       if (!seg_in_burst) seg_pool = int'(dev_pool[AT_A][b.dst_dev[$clog2(DEVICES)-1:0]]);
+      if (link_pool(seg_pool) && !seg_in_burst && pool_room[AT_A][seg_pool] < int'(PKT_CELLS_MAX)) return 1'b0;
       if (pool_room[AT_A][seg_pool] < cells) return 1'b0;
       pool_room[AT_A][seg_pool] -= cells;
       seg_reserved += longint'(cells);
+      seg_budget   = (seg_in_burst ? seg_budget : LINK_BURST_CELLS) - cells;
       seg_in_burst = 1'b1;
+
+      // Burst cut short by its budget. The end flag goes on this packet's
+      // last beat, because its beats leave before the next packet is seen.
+      if (link_pool(seg_pool)) begin
+        int last;
+        last = 0;
+        while (last < beat_q.size() - 1 && !beat_q[last].eop) last++;
+        if (!beat_q[last].burst_end && last + 1 < beat_q.size()
+            && packet_cells(int'(beat_q[last+1].length)) > seg_budget) begin
+          beat_q[last].burst_end = 1'b1;
+          if (last == 0) b.burst_end = 1'b1;
+        end
+      end
     end
     if (b.burst_end) seg_in_burst = 1'b0;
+    stamped.burst_end = b.burst_end;
     stamped.pool  = POOL_W'(seg_pool);
     stamped.cells = PKT_CELLS_W'(cells);
     return 1'b1;
   endfunction
 
-  // One direct cell takes one unit of its device's pool
-  function automatic bit reserve_cell(int side, int d, output logic [POOL_W-1:0] pool);
+  // A direct packet takes its cells from its device's pool, and one that
+  // finds no room gives its device the pool's turn. On a link pool one
+  // device's burst runs at a time and takes packets within its budget.
+  function automatic bit reserve_packet(int side, int d, int cells, output logic [POOL_W-1:0] pool);
+    int p;
+    int start_room;
     pool = dev_pool[side][d];
-    if (pool_room[side][pool] < 1) return 1'b0;
-    pool_room[side][pool]--;
+    p    = int'(pool);
+    if (p >= int'(POOLS)) return 1'b0;
+    if (link_pool(p) && burst_dev[side][p] == d) begin
+      if (cells > burst_budget[side][p] || pool_room[side][p] < cells) begin
+        burst_dev[side][p] = -1;
+        return 1'b0;
+      end
+      burst_budget[side][p] -= cells;
+    end else begin
+      if (link_pool(p) && burst_dev[side][p] >= 0) return 1'b0;
+      if (turn_dev[side][p] >= 0 && turn_dev[side][p] != d) return 1'b0;
+      start_room = link_pool(p) ? int'(PKT_CELLS_MAX) : cells;
+      if (pool_room[side][p] < start_room) begin
+        if (turn_dev[side][p] < 0) begin
+          turn_dev[side][p] = d;
+          turn_age[side][p] = 0;
+        end
+        return 1'b0;
+      end
+      turn_dev[side][p] = -1;
+      if (link_pool(p)) begin
+        burst_dev[side][p]    = d;
+        burst_budget[side][p] = LINK_BURST_CELLS - cells;
+      end
+    end
+    pool_room[side][p] -= cells;
+    last_dev[side][p]   = d;
     return 1'b1;
+  endfunction
+
+  // A link pool burst ends when its device leaves the pool. A turn ends when
+  // its owner leaves the pool or after TURN_AGE cycles in which it was open.
+  function automatic void age_bursts();
+    for (int side = 0; side < 2; side++) begin
+      for (int p = 0; p < int'(POOLS); p++) begin
+        if (burst_dev[side][p] >= 0 && int'(dev_pool[side][burst_dev[side][p]]) != p) burst_dev[side][p] = -1;
+        if (turn_dev[side][p] >= 0) begin
+          if (pool_room[side][p] >= int'(PKT_CELLS_MAX)) turn_age[side][p]++;
+          if (int'(dev_pool[side][turn_dev[side][p]]) != p || turn_age[side][p] >= TURN_AGE) turn_dev[side][p] = -1;
+        end
+      end
+    end
   endfunction
 
   task automatic check_pools_idle();
@@ -892,6 +985,7 @@ module tb_link;
         pool_room[AT_A][seg_ret.pool] += int'(seg_ret.cells);
         seg_returned += longint'(seg_ret.cells);
       end
+      age_bursts();
       if (!a_cell_ready) ready_low++;
 
       // Link drops and returns take effect from the next cycle
@@ -1017,6 +1111,11 @@ module tb_link;
           direct_a_cell  <= make_cell(AT_A, DEV_A, DEV_W'(ahead_dev), CELL_MAX_WORDS);
           direct_a_pool  <= ahead_pool;
           ahead_left--;
+        end else if (packet_left > 0) begin
+          direct_a_valid <= 1'b1;
+          direct_a_cell  <= make_cell(AT_A, DEV_A, DEV_W'(packet_dev), CELL_MAX_WORDS);
+          direct_a_pool  <= packet_pool;
+          packet_left--;
         end else if (direct_left > 0 && direct_dev.size() > 0) begin
           int first;
           first = $urandom_range(direct_dev.size() - 1);
@@ -1024,10 +1123,13 @@ module tb_link;
             int                d;
             logic [POOL_W-1:0] pool;
             d = direct_dev[(first + k) % direct_dev.size()];
-            if ((!direct_honour_ready || dev_ready[AT_A][d]) && reserve_cell(AT_A, d, pool)) begin
+            if ((!direct_honour_ready || dev_ready[AT_A][d]) && reserve_packet(AT_A, d, direct_packet[d], pool)) begin
               direct_a_valid <= 1'b1;
               direct_a_cell  <= make_cell(AT_A, DEV_A, DEV_W'(d), CELL_MAX_WORDS);
               direct_a_pool  <= pool;
+              packet_left = direct_packet[d] - 1;
+              packet_dev  = d;
+              packet_pool = pool;
               break;
             end
           end
@@ -1043,7 +1145,7 @@ module tb_link;
         b_cell_valid <= 1'b0;
         if (b_cells_left > 0 && $urandom_range(99) < b_cell_pct) begin
           logic [POOL_W-1:0] pool;
-          if (reserve_cell(AT_B, int'(DEV_A), pool)) begin
+          if (reserve_packet(AT_B, int'(DEV_A), 1, pool)) begin
             b_cell_valid <= 1'b1;
             b_cell       <= make_cell(AT_B, DEV_B, DEV_A, $urandom_range(CELL_MAX_WORDS, CELL_MIN_WORDS));
             b_cell_pool  <= pool;
@@ -1118,7 +1220,7 @@ module tb_link;
     waited        = 0;
     last_progress = cyc;
     while ((beat_q.size() > 0 || beat_valid || b_cells_left > 0 || a_ctrl_left > 0 || b_ctrl_left > 0
-            || direct_left > 0) && waited < limit) begin
+            || direct_left > 0 || packet_left > 0) && waited < limit) begin
       @(posedge clk);
       waited++;
     end
@@ -1515,7 +1617,8 @@ module tb_link;
   // beside device 2 behind every link. Cells are offered whatever the ready
   // bits say, as by bursts already past the scheduler. The input must take
   // every cell in its cycle, device 5 must be held to its pool and device 2
-  // must keep links 0 to 2.
+  // must keep links 0 to 2. Device 5 sends packets of PKT_CELLS_MAX cells,
+  // because only a first packet above the burst budget can empty a link pool.
   task automatic setup_partial();
     bit [MAX_DEVICES-1:0] toward_a[LINKS];
     bit [MAX_DEVICES-1:0] toward_b[LINKS];
@@ -1537,6 +1640,7 @@ module tb_link;
     side_pool           = int'(dev_pool[AT_A][5]);
     direct_mode         = 1'b1;
     direct_honour_ready = 1'b0;
+    direct_packet[5]    = PKT_CELLS_MAX;
     direct_dev          = {int'(DEV_B), 5, 5, 5, 5, 5, 5, 5};
     direct_left         = 1000000;
     run_cycles(1000);
@@ -1625,10 +1729,22 @@ module tb_link;
     $display("INFO %s: %0d cells discarded", test_name, discards[AT_A]);
   endtask
 
+  // Wait until pool p of device A has at most 8 units of room just after a
+  // packet of device d
+  task automatic wait_filled(int p, int d, int limit);
+    int waited;
+    waited = 0;
+    while (!(pool_room[AT_A][p] <= 8 && last_dev[AT_A][p] == d) && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+  endtask
+
   // Device 5 fills the pool of link 3, its only link, and then becomes
   // reachable over every link. It may not start on the group pool before
   // the cells on link 3 have left, so no cell of one of its contexts ever
-  // arrives on a link behind a later one.
+  // arrives on a link behind a later one. Its packets of PKT_CELLS_MAX cells
+  // fill the pool only just after each pop, so the move starts there.
   task automatic test_pool_move();
     bit              [MAX_DEVICES-1:0] toward_a[LINKS];
     bit              [MAX_DEVICES-1:0] toward_b[LINKS];
@@ -1638,9 +1754,11 @@ module tb_link;
     check_ctx_order     = 1'b1;
     direct_mode         = 1'b1;
     direct_honour_ready = 1'b0;
+    direct_packet[5]    = PKT_CELLS_MAX;
     direct_dev          = {int'(DEV_B), 5, 5, 5};
     direct_left         = 1000000;
     run_cycles(1500);
+    wait_filled(1 + BUILD.groups + LINKS - 1, 5, 4000);
     if (pool_room[AT_A][1 + BUILD.groups + LINKS - 1] > 8) fail("device 5 did not fill the pool of its link");
     for (int l = 0; l < LINKS; l++) begin
       toward_a[l] = (MAX_DEVICES'(1) << DEV_B) | (MAX_DEVICES'(1) << 5);
@@ -1795,8 +1913,9 @@ module tb_link;
     reconcile();
   endtask
 
-  // Device 5 behind links 2 and 3 only, offered more than one link carries.
-  // It must move between the two pools and get nearly both links' room.
+  // Device 5 behind links 2 and 3 only, offered more than one link carries
+  // in packets of 7 cells (1,500 bytes), three to a burst. It must move
+  // between the two pools and get nearly both links' room.
   task automatic test_pool_spread();
     bit              [MAX_DEVICES-1:0] toward_a [LINKS];
     bit              [MAX_DEVICES-1:0] toward_b [LINKS];
@@ -1812,6 +1931,7 @@ module tb_link;
     skew_dev            = 5;
     direct_mode         = 1'b1;
     direct_honour_ready = 1'b1;
+    direct_packet[5]    = packet_cells(1500);
     direct_dev          = {5};
     direct_left         = 1000000;
     run_cycles(1500);
@@ -1837,6 +1957,9 @@ module tb_link;
   // link 3 also reaches device 5. Device 5 must move to link 3, but not
   // before its cells on link 2 are within SKEW_CELLS of the front, so no
   // cell of its contexts leaves more than 600 cycles after a later one.
+  // Both send packets of PKT_CELLS_MAX cells, and link 3 is announced just
+  // after a packet of device 5 has filled the pool, so that its last cell
+  // on link 2 is far back.
   task automatic test_pool_skew();
     bit              [MAX_DEVICES-1:0] toward_a [LINKS];
     bit              [MAX_DEVICES-1:0] toward_b [LINKS];
@@ -1850,9 +1973,12 @@ module tb_link;
     skew_dev            = 5;
     direct_mode         = 1'b1;
     direct_honour_ready = 1'b1;
+    direct_packet[5]    = PKT_CELLS_MAX;
+    direct_packet[6]    = PKT_CELLS_MAX;
     direct_dev          = {5, 6};
     direct_left         = 1000000;
     run_cycles(1500);
+    wait_filled(1 + BUILD.groups + 2, 5, 6000);
     if (pool_room[AT_A][1 + BUILD.groups + 2] > 8) fail("devices 5 and 6 did not fill the pool of link 2");
 
     reach_map[AT_A][3] = reach_map[AT_A][3] | (MAX_DEVICES'(1) << 5);
@@ -2073,6 +2199,7 @@ module tb_link;
       for (int c = 0; c < MAX_DEVICES * CLASSES; c++) gen_seq[side][c] = 0;
     end
     for (int d = 0; d < MAX_DEVICES; d++) delivered_to[d] = 0;
+    for (int d = 0; d < DEVICES; d++) direct_packet[d] = 1;
     for (int d = 0; d < DEVICES; d++) epoch[d] = EPOCH_W'(d);
 
     cfg_a                   = '0;
