@@ -239,22 +239,21 @@ Single reorder context at 400 Gb/s          560 Gb/s (0.91 beats per cycle) in t
                                             bytes (``perf_context`` seed 43, ``make test``)
 Three-card mesh bandwidth (design review    not measured. Four links per peer carry 199.7 Gb/s against the
 B7)                                         216.7 Gb/s needed at 9,216 bytes.
-Unit cells, about 60,000 at the reduced     missed by pk_reo (81,656), pk_ftx (69,810) and pk_seg (63,073);
-profile                                     every other unit is within it (``make synth``, timing document
-                                            section 4)
+Unit cells, about 60,000 at the reduced     missed by pk_reo (81,656); every other unit is within it (``make
+profile                                     synth``, timing document section 4)
 200 ps slack after repair at both           missed at the reduced profile with the present constraints by
 profiles                                    pk_reo (+18.3, 21 levels from the link-table read into the
                                             walker's delta), pk_voq (+92.8, 14 levels from the forwarded
                                             credit word into the balance sum), pk_egr_sched (+152.4, 19
                                             levels from the accounting A4 forwarding hit into the arrival
                                             table write data), pk_egr_tx (+154.7, 17 levels on the queue
-                                            occupancy level) and pk_buf (+188.3, 13 levels from ``i_burst``
+                                            occupancy level) and pk_buf (+184.5, 13 levels from ``i_burst``
                                             into the dequeue's burst check, under the estimated port
                                             budget). Every unit meets 600 MHz at the reduced profile. At the
                                             full profile with the present constraints pk_egr_sched keeps
                                             +98.5 (12 levels from the reservation request input into the
-                                            registered port rate) and pk_buf +199.0 (14 levels, the same
-                                            path), and pk_ftx, pk_ing_sched and pk_seg meet the target. With
+                                            registered port rate), and pk_buf, pk_ftx, pk_ing_sched and
+                                            pk_seg meet the target. With
                                             the earlier constraints pk_reo misses the clock at the full
                                             profile (-14.2, 25 levels on the same walker path) (``make
                                             synth``, timing document section 4)
@@ -376,6 +375,11 @@ their own benches and that no test yet shows.
   shows about 13). Counting packets on a peer-reset flush as a loss-timeout expiry
   does, or a declaration time above the loss timeout, tick and skew, would close
   most of it. Packets whose cells were all lost cannot be counted at the receiver.
+- One-way loss can count a packet twice: when device 1 no longer reaches device 2
+  but device 2 still reaches device 1, a packet that pk_seg has open toward device 2
+  at the declaration is counted in ``SEG_PKT_DISCARDED`` at device 1 and again by
+  device 2's loss timer in ``REO_LOSS_DROP``. Found by reading pk_seg and pk_reo; no
+  test shows it.
 - A session can still repeat the epochs of the session before when the answering
   peer was reset, when a full sync whose ack was lost put the requester ahead, or
   after three lost acks wrap the 2-bit epochs (control protocol, section 3.5). The

@@ -640,8 +640,8 @@ The following table gives the figures of ``make synth UNIT=pk_buf PROFILE=reduce
 and ``make synth UNIT=pk_buf PROFILE=full``, timed at the slow corner. Cells count standard cells and
 macros. Slack is the worst setup slack in picoseconds, as synthesized and after
 ``repair_design``. Levels is the deepest of the ten worst register groups after
-repair. The reduced row was measured with the constraints of the timing document
-(section 2). The other rows predate those constraints and the peer generations of
+repair. The reduced and full rows were measured with the constraints of the timing
+document (section 2). The previous rows predate those constraints and the peer generations of
 section 5.2, and were measured with the earlier constraints (timing document,
 section 4.2). The previous figures are those of the design with a 1,027-bit skid
 on the write input, the full one taken on an intermediate version of it.
@@ -649,14 +649,15 @@ on the write input, the full one taken on an intermediate version of it.
 ==================  ========  ======  ======  ================  ================  ======
 Profile             Cells     Flops   Macros  Slack (netlist)   Slack (repaired)  Levels
 ==================  ========  ======  ======  ================  ================  ======
-reduced             60,055    8,664   277     -296.3            +188.3            14
-full                159,404   8,507   1,889   -7,629.9          +547.1            15
+reduced             60,285    8,674   277     -295.4            +184.5            15
+full                183,501   10,490  1,889   -8,696.4          +219.1            14
 reduced, previous   64,709    8,650   268     -333.4            +530.3            12
 full, previous      169,578   9,532   1,889   -10,249.4         +446.6            15
 ==================  ========  ======  ======  ================  ================  ======
 
-The reduced profile is at the cell target of about 60,000 and keeps 188.3 ps of
-slack after repair, 11.7 ps short of the 200 ps target. Taking the write skid out saved its
+The reduced profile is at the cell target of about 60,000 and keeps 184.5 ps of
+slack after repair, 15.5 ps short of the 200 ps target, and the full profile keeps
+219.1 ps. Taking the write skid out saved its
 1,027 flops with their load and output selects, and the one-hot output select of
 the page memory took that select from about 9,100 cells to about 2,600. At the
 reduced profile the worst path after repair runs from the balance of ``i_burst``

@@ -171,16 +171,16 @@ Unit            Commit   Cells    Flops   Macros  Slack       Slack       Worst 
 ==============  =======  =======  ======  ======  ==========  ==========  ==============================
 pk_ing_rx       d2c7fe1  45,570   8,280   57      +337.1      +378.2      admission slot delta into the
                                                                           pool count, 14 levels
-pk_buf          5e3ddba  60,055   8,664   277     -296.3      +188.3      burst input into the dequeue's
+pk_buf          333700e  60,285   8,674   277     -295.4      +184.5      burst input into the dequeue's
                                                                           burst check, 13 levels
 pk_voq          81605fb  54,230   9,235   107     -179.1      +92.8       forwarded C2 word into the C3
                                                                           balance sum, 14 levels
 pk_ing_sched    b956d50  57,052   9,100   0       +512.4      +381.1      parking walker into the link
                                                                           RAM read word, 11 levels
-pk_seg          1b7de06  63,073   9,836   1       +595.8      +593.9      peer reset input into the
-                                                                          device generations, 9 levels
-pk_ftx          51b4506  69,810   11,575  147     -48.6       +333.1      free slot map into the spare
-                                                                          slot, 15 levels
+pk_seg          5c9b148  49,888   7,975   1       +624.6      +616.1      peer reset input into the
+                                                                          device generations, 7 levels
+pk_ftx          f1844d2  50,481   6,919   179     -50.4       +377.3      free slot map into the spare
+                                                                          slot, 14 levels
 pk_frx          05d4c77  57,774   14,909  104     -691.6      +256.4      cell ready input into the
                                                                           rotation base, 13 levels
 pk_reo          25641c9  81,656   11,138  106     -258.5      +18.3       link-table read data into the
@@ -194,7 +194,7 @@ pk_ctl          05d4c77  41,836   7,263   2       +420.3      +342.8      core r
                                                                           control valid output, 1 level
 pk_regs         1d4a11b  30,297   5,075   0       +787.6      +704.1      statistics counter increment,
                                                                           10 levels
-total                    670,729
+total                    638,445
 ==============  =======  =======  ======  ======  ==========  ==========  ==============================
 
 The following table gives pk_regs by pair of clocks after repair. Every path within
@@ -211,21 +211,21 @@ core_clock to apb_clock        39         +1,481.8  core up flag into its APB sy
 =============================  =========  ========  =============================================
 
 The following table gives the units measured with the same constraints at the full
-profile. Every one meets 600 MHz after repair, and pk_egr_sched and pk_buf miss the
-200 ps target (section 4.3).
+profile. Every one meets 600 MHz after repair, and pk_egr_sched misses the 200 ps
+target (section 4.3).
 
 ==============  =======  =======  ======  ======  ==========  ==========  ==============================
 Unit            Commit   Cells    Flops   Macros  Slack       Slack       Worst path after repair
                                                   (netlist)   (repaired)
 ==============  =======  =======  ======  ======  ==========  ==========  ==============================
-pk_buf          5e3ddba  183,938  10,480  1,889   -8,760.0    +199.0      burst input into the dequeue's
+pk_buf          333700e  183,501  10,490  1,889   -8,696.4    +219.1      burst input into the dequeue's
                                                                           burst check, 14 levels
 pk_ing_sched    b956d50  72,970   8,755   56      -17.8       +380.6      stage 2 into the queued bits,
                                                                           13 levels
-pk_seg          1b7de06  71,642   11,301  8       +363.1      +449.5      peer reset input into the
-                                                                          device generations, 8 levels
-pk_ftx          51b4506  254,311  28,184  274     -669.1      +241.9      free slot map into the spare
-                                                                          slot, 15 levels
+pk_seg          5c9b148  61,807   9,440   8       +389.5      +431.4      peer reset input into the
+                                                                          device generations, 7 levels
+pk_ftx          f1844d2  200,540  18,326  370     -669.3      +250.3      free slot map into itself
+                                                                          (map clear), 14 levels
 pk_egr_sched    8bc919d  112,687  13,889  791     -23,790.4   +98.5       reservation request input
                                                                           into the registered port
                                                                           rate, 12 levels
@@ -341,19 +341,9 @@ pk_egr_sched    98.5 ps at the full profile, from the reservation request input
                 1ae7494 that kept 206.2 ps. The bitmap's mark select, which missed
                 the clock at the full profile by 18.0 ps on 1ae7494, now gives
                 +678.0 ps into the active flags (pk_egr_sched document, section 9).
-pk_ftx          69,810 cells at the reduced profile, over the cell target. The links'
-                CRC steps and word select take about 11,600, the store's lane select
-                with the transmit FIFO heads about 11,100, the store's lane outputs
-                about 9,300 and the links' control buffers about 7,900 (pk_ftx
-                document, section 9). Most of it grows with the link count.
-pk_seg          63,073 cells at the reduced profile, about 3,000 over the cell
-                target, after P1 was changed to compare registers only. The fill
-                mask register of P2 holds 236 of the added flops, and the rest
-                comes from the mapping.
-pk_buf          188.3 ps at the reduced profile and 199.0 ps at the full profile,
-                from the burst input into the dequeue's burst check (13 and 14
-                levels), which at unit level carries the estimated port budget of
-                section 2.2.
+pk_buf          184.5 ps at the reduced profile, from the burst input into the
+                dequeue's burst check (13 levels), which at unit level carries
+                the estimated port budget of section 2.2.
 pk_voq          92.8 ps at the reduced profile, from the forwarded C2 word
                 (``u_credit.c2_fwd``) into the C3 balance sum (14 levels), of
                 which about 500 ps is buffering of the forwarding select's
