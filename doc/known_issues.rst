@@ -239,8 +239,8 @@ Single reorder context at 400 Gb/s          560 Gb/s (0.91 beats per cycle) in t
                                             bytes (``perf_context`` seed 43, ``make test``)
 Three-card mesh bandwidth (design review    not measured. Four links per peer carry 199.7 Gb/s against the
 B7)                                         216.7 Gb/s needed at 9,216 bytes.
-Unit cells, about 60,000 at the reduced     missed by pk_reo (81,656); every other unit is within it (``make
-profile                                     synth``, timing document section 4)
+Unit cells, about 60,000 at the reduced     missed by pk_reo (81,656); every other unit is within it
+profile                                     (``make synth``, timing document section 4)
 200 ps slack after repair at both           missed at the reduced profile with the present constraints by
 profiles                                    pk_reo (+18.3, 21 levels from the link-table read into the
                                             walker's delta), pk_voq (+92.8, 14 levels from the forwarded
