@@ -54,9 +54,14 @@ BUILD_ARGS_0 := -GFULL=0 $(SOURCES)
 BUILD_ARGS_1 := -GFULL=1 $(SOURCES)
 BUILD_ARGS_2 := -GFULL=0 +define+PK_MACRO_MODELS $(MODELS) $(SOURCES)
 
+# One build at a time on the machine. Verilator inlines every task into the
+# test process, whose C++ function then needs about 7 GB to compile, and
+# parallel builds of mutant copies ran out of memory.
+BUILD_LOCK ?= $(or $(TMPDIR),/tmp)/pk_buf_tb_build.lock
+
 $(BUILD)/full%/Vtb_pk_buf: $(SOURCES) $(MODELS) Makefile
 	@mkdir -p $(@D)
-	@verilator $(VERILATOR_FLAGS) --Mdir $(@D) -o Vtb_pk_buf \
+	@flock $(BUILD_LOCK) verilator $(VERILATOR_FLAGS) --Mdir $(@D) -o Vtb_pk_buf \
 	  $(BUILD_ARGS_$*) > $(@D)/build.log 2>&1 || { echo "FAIL pk_buf build $*"; \
 	  tail -20 $(@D)/build.log; exit 1; }
 
