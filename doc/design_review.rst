@@ -197,8 +197,8 @@ A14   A device that some links do not reach is held after  serious   a burst on 
       link has drained to within 11 cells of the new one,            once it has reserved 22 cells, its first packet       ``reach_shared_link``; pk_buf ``link_burst`` and
       because one burst of pk_buf fills the whole link               excepted, so a link pool holds at most 37 cells       ``turn``; assertions ``a_link_open_start`` and
       pool (56 cells), so the new link idles                         after a burst whose first packet takes at most 22     ``a_link_burst_cap``. With packets of 3,000 bytes
-      (``reach_plane_drop`` seed 93: 51.1 and 33.8 of 60             cells. Worked through by a reviewer who did not       or more two such devices still lose 6 to 20 %
-      Gb/s; seed 95 with two such devices: 38 to 45 Gb/s             write it, with cases of two devices sharing the       (``reach_plane_drop`` seed 95 with ``+len``, known
+      (``reach_plane_drop`` seed 93: 51.1 and 33.8 of 60             cells. Worked through by a reviewer who did not       or more two such devices still lose 13 to 45 %
+      Gb/s; seed 95 with two such devices: 38 to 45 Gb/s             write it, with cases of two devices sharing the       (``reach_plane_drop`` seeds 97 and 98, known
       each, and device 1 refuses packets)                            pools, 64-byte and 9,216-byte packets, returns of     issue)
                                                                      unused cells, links lost mid-burst, flush and peer
                                                                      reset, and the timing of the pop decision

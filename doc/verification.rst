@@ -953,8 +953,8 @@ Test                    Stimulus and checks                                     
                         turn. In each phase the rates are measured at the                                    with ``+both`` at
                         egress between packet ends over 40,000 cycles                                        3,000 and 9,216 bytes
                         (``+window``) after 6,000 (``+settle``). Device 3 must                               and, device 3 alone,
-                        stay within 1 % of its rate alone and device 2 within                                at 64 bytes (seed
-                        3 % of its offer. The window alone must carry 97 % of                                95), known issues
+                        stay within 1 % of its rate alone and device 2 within                                at 64 bytes (seeds
+                        3 % of its offer. The window alone must carry 97 % of                                97 to 99), known issues
                         the offer, device 1's ingress must take every beat,
                         device 3 must be offered the same packet count within
                         one in both windows, and every packet to devices 2 and
