@@ -319,7 +319,7 @@ A whole run needs an estimated 12,000 s of processor time, of which the four
 top-level mutant rows take about 2,500, so on 8 free cores it cannot end much
 before 1,500 s, and a machine with fewer cores takes longer in proportion. On a
 free machine with 8 cores, a clean clone with an empty compiler cache took 3,171 s
-(``.ci/run``), in which each build of the two-device testbench took 480 to 600 s.
+(``.ci/run``).
 
 3 Checks
 ========
