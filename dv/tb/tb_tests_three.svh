@@ -787,6 +787,64 @@ class tb_three extends tb_gaps;
   // 3's. The offer to device 2 after the rounding to whole passes is
   // returned, and so is the spread that a window edge gives device 3's
   // packet count.
+  // Device 3's VOQs over +classes classes and device 2's over +classes2, on
+  // the same ports
+  function void beside_lists(int classes, int classes2, ref int y_dests[$], ref int y_classes[$],
+                             ref int x_dests[$], ref int x_classes[$]);
+    for (int tc = 0; tc < classes; tc++)
+      foreach (ports[i]) begin
+        y_dests.push_back(sysport(2, ports[i]));
+        y_classes.push_back(tc);
+      end
+    for (int tc = 0; tc < classes2; tc++)
+      foreach (ports[i]) begin
+        x_dests.push_back(sysport(1, ports[i]));
+        x_classes.push_back(tc);
+      end
+  endfunction
+
+  // Device 3 alone: paced traffic, a settle, then one window
+  task window_alone(int rate, int len, int settle, int span, int y_dests[$], int y_classes[$],
+                    output int refused_before, output int refused_after, output real y_rate,
+                    output longint offered, output longint stall);
+    rate_tally_t y_from;
+
+    paced(0, rate, y_dests, 0, len);
+    ing[0].cfg.dest_tc = y_classes;
+    sb.strict_tally = 1;
+    sb.strict_from[0][2] = cycle;
+    wait_cycles(settle);
+    refusals(0, refused_before);
+    y_from = pair_tally(0, 2);
+    offered = sb.pair_packets[0][2];
+    watch_start(0, span);
+    wait_cycles(span);
+    y_rate = tally_rate(y_from, pair_tally(0, 2));
+    offered = sb.pair_packets[0][2] - offered;
+    stall = watch_longest;
+    refusals(0, refused_after);
+  endtask
+
+  // Both devices loaded: a settle, then one window
+  task window_beside(int settle, int span, output int refused_after, output real y_rate, output real x_rate,
+                     output longint offered, output longint stall);
+    rate_tally_t y_from;
+    rate_tally_t x_from;
+
+    wait_cycles(settle);
+    y_from = pair_tally(0, 2);
+    x_from = pair_tally(0, 1);
+    offered = sb.pair_packets[0][2];
+    watch_start(0, span);
+    wait_cycles(span);
+    y_rate = tally_rate(y_from, pair_tally(0, 2));
+    x_rate = tally_rate(x_from, pair_tally(0, 1));
+    offered = sb.pair_packets[0][2] - offered;
+    stall = watch_longest;
+    refusals(0, refused_after);
+    watch_dev = -1;
+  endtask
+
   function void offer_beside(int y_dests[$], int y_classes[$], int x_dests[$], int x_classes[$], int len, int len2,
                              int rate, int rate2, output real x_offer, output int spread);
     int repeats;
@@ -1069,8 +1127,6 @@ class tb_three extends tb_gaps;
     int refused[3];
     longint offered[2];
     longint stall[2];
-    rate_tally_t y_from;
-    rate_tally_t x_from;
     real y_rate[2];
     real x_rate;
     real x_offer;
@@ -1097,32 +1153,11 @@ class tb_three extends tb_gaps;
     // A quarter of the egress buffer per port, as with four ports. An equal
     // share of sixteen is below what one credit charges, which stops a port.
     for (int d = 0; d < TB_DEVS; d++) share_egress_buffer(d, 4);
-    for (int tc = 0; tc < classes; tc++)
-      foreach (ports[i]) begin
-        y_dests.push_back(sysport(2, ports[i]));
-        y_classes.push_back(tc);
-      end
-    for (int tc = 0; tc < classes2; tc++)
-      foreach (ports[i]) begin
-        x_dests.push_back(sysport(1, ports[i]));
-        x_classes.push_back(tc);
-      end
+    beside_lists(classes, classes2, y_dests, y_classes, x_dests, x_classes);
 
     // Device 3 alone
-    paced(0, rate, y_dests, 0, len);
-    ing[0].cfg.dest_tc = y_classes;
-    sb.strict_tally = 1;
-    sb.strict_from[0][2] = cycle;
-    wait_cycles(settle);
-    refusals(0, refused[0]);
-    y_from = pair_tally(0, 2);
-    offered[0] = sb.pair_packets[0][2];
-    watch_start(0, span);
-    wait_cycles(span);
-    y_rate[0] = tally_rate(y_from, pair_tally(0, 2));
-    offered[0] = sb.pair_packets[0][2] - offered[0];
-    stall[0] = watch_longest;
-    refusals(0, refused[1]);
+    window_alone(rate, len, settle, span, y_dests, y_classes, refused[0], refused[1], y_rate[0], offered[0],
+                 stall[0]);
 
     offer_beside(y_dests, y_classes, x_dests, x_classes, len, len2, rate, rate2, x_offer, spread);
     carry = link_carry(len2);
@@ -1131,18 +1166,7 @@ class tb_three extends tb_gaps;
                            real'(links) * carry));
 
     // Device 2 loaded beside it
-    wait_cycles(settle);
-    y_from = pair_tally(0, 2);
-    x_from = pair_tally(0, 1);
-    offered[1] = sb.pair_packets[0][2];
-    watch_start(0, span);
-    wait_cycles(span);
-    y_rate[1] = tally_rate(y_from, pair_tally(0, 2));
-    x_rate = tally_rate(x_from, pair_tally(0, 1));
-    offered[1] = sb.pair_packets[0][2] - offered[1];
-    stall[1] = watch_longest;
-    refusals(0, refused[2]);
-    watch_dev = -1;
+    window_beside(settle, span, refused[2], y_rate[1], x_rate, offered[1], stall[1]);
 
     change = y_rate[0] > 0.0 ? (y_rate[1] - y_rate[0]) * 100.0 / y_rate[0] : -100.0;
     tb_log::info($sformatf("RATE retry cost 1->3 alone: %0.3f Gb/s, %0d packets offered in %0d cycles, longest ingress refusal %0d cycles",
@@ -1222,8 +1246,6 @@ class tb_three extends tb_gaps;
     longint stall[2];
     longint blocked;
     longint refused_end;
-    rate_tally_t y_from;
-    rate_tally_t x_from;
     real y_rate[2];
     real x_rate;
     real x_offer;
@@ -1243,50 +1265,18 @@ class tb_three extends tb_gaps;
 
     // A quarter of the egress buffer per port, as in reach_retry_cost
     for (int d = 0; d < TB_DEVS; d++) share_egress_buffer(d, 4);
-    for (int tc = 0; tc < classes; tc++)
-      foreach (ports[i]) begin
-        y_dests.push_back(sysport(2, ports[i]));
-        y_classes.push_back(tc);
-      end
-    for (int tc = 0; tc < classes2; tc++)
-      foreach (ports[i]) begin
-        x_dests.push_back(sysport(1, ports[i]));
-        x_classes.push_back(tc);
-      end
+    beside_lists(classes, classes2, y_dests, y_classes, x_dests, x_classes);
 
     // Device 3 alone
-    paced(0, rate, y_dests, 0, len);
-    ing[0].cfg.dest_tc = y_classes;
-    sb.strict_tally = 1;
-    sb.strict_from[0][2] = cycle;
-    wait_cycles(settle);
-    refusals(0, refused[0]);
-    y_from = pair_tally(0, 2);
-    offered[0] = sb.pair_packets[0][2];
-    watch_start(0, span);
-    wait_cycles(span);
-    y_rate[0] = tally_rate(y_from, pair_tally(0, 2));
-    offered[0] = sb.pair_packets[0][2] - offered[0];
-    stall[0] = watch_longest;
-    refusals(0, refused[1]);
+    window_alone(rate, len, settle, span, y_dests, y_classes, refused[0], refused[1], y_rate[0], offered[0],
+                 stall[0]);
 
     // Device 2 blocked beside it
     foreach (ports[i]) egr[1].hold_xoff(ports[i], 1 << 30, cycle);
     offer_beside(y_dests, y_classes, x_dests, x_classes, len, len2, rate, rate2, x_offer, spread);
     tb_log::info($sformatf("every port of device 2 in xoff; %0d-byte packets to %0d VOQs of device 3 at %0d Gb/s and %0d-byte ones to %0d VOQs of device 2 at %0.3f Gb/s",
                            len, y_dests.size(), rate, len2, x_dests.size(), x_offer));
-    wait_cycles(settle);
-    y_from = pair_tally(0, 2);
-    x_from = pair_tally(0, 1);
-    offered[1] = sb.pair_packets[0][2];
-    watch_start(0, span);
-    wait_cycles(span);
-    y_rate[1] = tally_rate(y_from, pair_tally(0, 2));
-    x_rate = tally_rate(x_from, pair_tally(0, 1));
-    offered[1] = sb.pair_packets[0][2] - offered[1];
-    stall[1] = watch_longest;
-    refusals(0, refused[2]);
-    watch_dev = -1;
+    window_beside(settle, span, refused[2], y_rate[1], x_rate, offered[1], stall[1]);
 
     change = y_rate[0] > 0.0 ? (y_rate[1] - y_rate[0]) * 100.0 / y_rate[0] : -100.0;
     tb_log::info($sformatf("RATE block all 1->3 alone: %0.3f Gb/s, %0d packets offered in %0d cycles, longest ingress refusal %0d cycles",
