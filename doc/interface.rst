@@ -405,8 +405,9 @@ status OFF sends OFF again. The status walker sends ON again for every VOQ that 
 ON, one VOQ every ``STATUS_INTERVAL`` cycles. A VOQ whose VOQ port is not mapped
 toward a synchronized peer sends nothing.
 
-A VOQ waits for credit while it holds a packet, its balance is at or below zero and
-its peer is synchronized. A wait starts when the VOQ begins to wait, and again at
+A VOQ waits for credit while it holds a packet, its balance is at or below zero, its
+peer is synchronized and, after a reset of the peer, the pass of section 6.4 has
+reached it. A wait starts when the VOQ begins to wait, and again at
 every credit taken, dequeue, flush or peer reset after which it still waits. A VOQ
 whose wait has lasted the resend interval sends ON again, and once more after a
 second interval, unless the wait has ended. The resend interval is the larger of
