@@ -45,19 +45,15 @@ Test                       Reason
                            packet was once found neither delivered nor counted, and none of
                            these 42 runs shows it, so that failure is in no run of the lists and
                            its cause is not found.
-``reach_plane_drop``       With devices 2 and 3 both left out by one link and offered 60 Gb/s each
-seeds 97 and 98            of 3,000-byte packets (seed 97), device 3 loses 20.04 and 13.40 % of its
-(``+both``,                rate alone (zero and random state), and at 9,216 bytes (seed 98) device 2
-``+len=3000`` and          gets 50.68 and 55.31 Gb/s of 60 and device 3 33.25 to 37.60 Gb/s. Each
-``+len=9216``)             move of a device between its link pools holds it until its old link has
-                           drained to within 11 cells of the new one, and the holds grow with the
-                           packet length (about 30 cycles at 1,500 bytes, 150 at 3,000 and 260 at
-                           6,000), so the new link idles. At 1,500 bytes both devices keep their
+``reach_plane_drop``       With devices 2 and 3 both left out by one link and offered 60 Gb/s each of
+seeds 97 and 98            3,000-byte packets (seed 97), device 3 loses 8.05 and 8.04 % of its rate
+(``+both``,                alone and device 2 gets 56.85 and 57.19 Gb/s (zero and random state), and
+``+len=3000`` and          at 9,216 bytes (seed 98) device 2 gets 43.12 and 42.96 Gb/s of 60 and
+``+len=9216``)             device 3 48.33 and 48.18 Gb/s. Each move of a device between its link
+                           pools holds it until its old link has drained to within 11 cells of the
+                           new one, and a hold that starts with the old link far ahead ends only
+                           after the new link has idled. At 1,500 bytes both devices keep their
                            rates (pk_ftx document, section 3.3).
-``reach_plane_drop`` seed  With 64-byte packets (``+both +len=64``) device 3 alone, on every link but
-99 (``+len=64``)           one, gets 46.89 and 47.13 Gb/s of the 60 offered (zero and random state),
-                           and device 1 refuses about 1,000 packets at admission before device 2 is
-                           loaded. The cause has not been analysed.
 ``reach_retry_cost``       With device 2 announced on one fabric link only and offered 1,500-byte
 seeds 81 to 83 and 85      packets at 100.5 Gb/s over 128 VOQs of eight classes, device 3's rate of
                            64-byte packets over 32 VOQs falls from 100.74 to 100.84 Gb/s alone to

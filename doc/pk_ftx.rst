@@ -188,16 +188,19 @@ in the room five cycles later. Eight cycles after the hold started, the occupanc
 pool l is loaded into a countdown ``ahead[l]``, which every later pop of side queue l
 (a transfer start, a discard or a drain) lowers by one and an idle pool clears. Cells
 leave a side queue in order and cells popped later arrive later, so ``ahead[l]`` is
-at least the number of cells at or ahead of the device's last cell on l. The device
-moves to m once ``ahead[l]`` is at most the count of cells queued on m plus K, and
-goes back to l instead if side queue m no longer holds 8 cells fewer. A device that
-every live link now reaches leaves its link pool for the group pool the same way,
-once ``ahead[l]`` is 0, so that none of its group cells can overtake an old cell on
-link l. Pool l stays open to its other devices throughout. A group queue head whose
-device some live links no longer reach is discarded and counted in
-``no_route_discard``, because it would wait for those links with the cells of every
-other device behind it, and would in any case arrive behind the device's newer cells
-on them.
+at least the number of cells at or ahead of the device's last cell on l. Each of
+those cells holds a unit of pool l until it leaves, so ``ahead[l]`` is also kept at
+or below the occupancy. The units that pk_seg returns unused thus leave the count as
+well. This matters for short packets, because a 64-byte packet reserves a whole cell
+and fills less than a third of one. The device moves to m once ``ahead[l]`` is at
+most the count of cells queued on m plus K, and goes back to l instead if side queue
+m no longer holds 8 cells fewer. A device that every live link now reaches leaves its
+link pool for the group pool the same way, once ``ahead[l]`` is 0, so that none of
+its group cells can overtake an old cell on link l. Pool l stays open to its other
+devices throughout. A group queue head whose device some live links no longer reach
+is discarded and counted in ``no_route_discard``, because it would wait for those
+links with the cells of every other device behind it, and would in any case arrive
+behind the device's newer cells on them.
 
 K is 11 cells. A receiver waits ``LOSS_TIMEOUT`` (1,200 cycles at reset) for a
 missing cell of a context, the fabric may add 600 cycles of skew between links, and a

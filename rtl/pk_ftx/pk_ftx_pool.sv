@@ -493,9 +493,25 @@ module pk_ftx_pool
   // ahead_r[l]: cells of pool l at or ahead of the last cell of any device
   // held off link l. Loaded once the hold has settled, it counts down with
   // the side queue's pops, which leave in order, and an idle pool has none.
+  // It is also kept within the pool's occupancy, because every cell still
+  // ahead holds a unit. Without that bound the units that pk_seg returns
+  // unused, about two of every three that 64-byte packets reserve, would stay
+  // in the count and keep the device from ever being safe to move.
   // The timers start with the action itself, even in the rare cycle where
   // the device has changed and the action is dropped, which only delays the
   // next one.
+  logic [LINKS-1:0][SIDE_CNT_W-1:0] ahead_kept;
+  logic [LINKS-1:0][SIDE_CNT_W-1:0] ahead_popped;
+
+  always_comb begin
+    for (int unsigned l = 0; l < LINKS; l++) begin
+      logic [SIDE_CNT_W-1:0] less;
+      less            = (ahead_r[l] != '0) ? ahead_r[l] - 1'b1 : '0;
+      ahead_kept[l]   = (occ_r[l] < ahead_r[l]) ? occ_r[l] : ahead_r[l];
+      ahead_popped[l] = (occ_r[l] < less) ? occ_r[l] : less;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       settle_r      <= '0;
@@ -525,8 +541,8 @@ module pk_ftx_pool
           ahead_r[l] <= '0;
         end else if (settle_r == SETTLE_W'(2'd2) && settle_link_r == link_index_t'(l)) begin
           ahead_r[l] <= occ_r[l];
-        end else if (i_side_pop[l] && ahead_r[l] != '0) begin
-          ahead_r[l] <= ahead_r[l] - 1'b1;
+        end else begin
+          ahead_r[l] <= i_side_pop[l] ? ahead_popped[l] : ahead_kept[l];
         end
       end
     end
@@ -657,6 +673,10 @@ module pk_ftx_pool
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
                      MESH || 32'(i_pool_room[LINK_POOL_BASE+l]) <= LINK_POOL_CELLS)
     else $error("pk_ftx_pool: link pool %0d has more room than cells", l);
+
+    a_ahead_occ :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) ##1 ahead_r[l] <= $past(occ_r[l]))
+    else $error("pk_ftx_pool: more cells ahead on link %0d than pool units out", l);
   end
 `endif
 
