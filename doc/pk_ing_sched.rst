@@ -86,10 +86,10 @@ Class pointers                 VOQ ports       3 bits per lane                  
 Lane FIFOs, one per lane       VOQ ports       destination                             RAM FIFO
 Parked-lane links              2 x VOQ ports   next parked lane of the same list       RAM
 Busy, queued per lane          VOQ ports       1 bit each                              flops
-Parking lists                  devices + 14    head, tail, non-empty                   flops
+Parking lists                  devices + 14    head, tail, non-empty, walk once        flops
 Device state, 2 stages         devices         ready, pool, pool open                  flops
-Pool state                     14              open, turn, left by a device, pace,     flops
-                                               first lane since closed
+Pool state                     14              open, turn, pace, first lane since      flops
+                                               closed
 Request queue                  4               VOQ                                     flops
 =============================  ==============  ======================================  ==========
 
@@ -162,8 +162,8 @@ It is pipelined by one register, and its result is registered once more. The
 lists that can be walked are:
 
 - a device list when its device is ready
-- a pool list when its pool is open and its pace has run out, or when a device
-  has left the pool since the list was last walked
+- a pool list when its pool is open and its pace has run out
+- any list marked to be walked once, as described below
 
 A walker detaches the whole list and offers its lanes to the pick stage, one
 every two cycles, ahead of the best-effort FIFO and behind the reserved FIFO.
@@ -201,6 +201,17 @@ or not, so that those lanes reach their device's new pool. The lanes of devices
 still on the pool park on it again in the same order. Such a walk takes two cycles
 per lane of the list, and no other list is walked meanwhile.
 
+A destination can also be moved to another device while one of its lanes is
+parked, for instance away from a device whose links have failed (interface
+specification, section 7.1). An event whose device differs from the one recorded
+for the destination, while a lane of it is queued, therefore marks two lists to
+be walked once: the list of the old device and the list of the old device's pool.
+The moved lane is decided for its new device, and the lanes of the old device park
+again in the same order. The walks are also made when the lane is queued but not
+parked, which costs two pick slots per lane of the two lists. If the old device
+becomes ready during the walk, its lanes offered after that are issued, and those
+parked again before it are offered by the next walk of its list.
+
 The following table gives the reaction times with the reserved FIFO empty.
 Cycle 0 is the first cycle in which the input has its new value.
 
@@ -217,6 +228,9 @@ Input                        Effect
                              requests already queued
 ``i_dev_pool`` changes       the walk of the old pool's list starts in cycle 4, and its
                              first lane has its request valid in cycle 8
+event names another device   the walk of the old device's list starts in cycle 6, and
+for a queued destination     its lane in place k has its request valid in cycle
+                             10 + 2(k - 1)
 ===========================  ==========================================================
 
 While a pool stays closed, its lanes wait on its list, and no request toward it is
@@ -251,7 +265,9 @@ for a running burst
 Event clears the class stage 2 requests      The request goes out. pk_voq answers it as for any VOQ,
                                              with a burst of no packets if the VOQ is not eligible.
 Event on a parked lane                       The lane stays parked, and is dropped when picked if it
-                                             has no eligible class by then.
+                                             has no eligible class by then. If the event names
+                                             another device, the lists of the old device and of its
+                                             pool are walked once to their end.
 Park and walk start on one list              The walk waits, and the lane joins the list.
 Device goes not ready or pool closes under   The device state reaches the decision through two
 a decision                                   registers, so a decision issues for the state of two
@@ -333,6 +349,12 @@ Test              Stimulus and check
                   opened: no request; device ready: lanes in parked order
 ``move``          lanes parked on a closed pool, the device placed on an open
                   pool: lanes in parked order
+``remap``         four lanes parked on a device that is not ready, one flushed
+                  and moved to a ready device: the moved lane requested within
+                  12 cycles of its event, the others parked again once each and
+                  returned in parked order when their device is ready. Then the
+                  old device made ready during the walk: every lane requested.
+                  Then the same with three lanes parked on a closed pool
 ``random``        twelve devices with 1 to 12 ports on five pools, random
                   packets, reserved classes, ready bits, placement (with
                   ``POOL_NONE``), pools opened and closed, faster in every other

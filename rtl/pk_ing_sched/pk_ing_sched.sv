@@ -221,6 +221,8 @@ module pk_ing_sched
   event_t                  e1_nxt;
   logic   [PORT_IDX_W-1:0] e3_port_r;
   dest_t                   e3_dest_r;
+  logic                    e3_moved_r;
+  logic   [ DEV_IDX_W-1:0] e3_old_dev_r;
   logic   [    DEST_W-1:0] event_rd_data;
   dest_t                   event_dest;
   dest_t                   event_dest_new;
@@ -270,6 +272,21 @@ module pk_ing_sched
     end
   end
 
+  // A queued lane whose event names another device may be parked on the old
+  // device's list or its pool's list, which then must be walked once for the
+  // lane to reach its new device.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      e3_moved_r <= 1'b0;
+    end else begin
+      e3_moved_r <= e2_valid_r && (event_dest.dev != e2_r.dev) && (event_queued_r != '0);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    e3_old_dev_r <= event_dest.dev;
+  end
+
   always_ff @(posedge i_clk) begin
     e1_r      <= e0_event;
     e2_r      <= e1_nxt;
@@ -277,9 +294,9 @@ module pk_ing_sched
     e3_dest_r <= event_dest_new;
   end
 
-  logic                  dest_wr_en;
-  logic [PORT_IDX_W-1:0] dest_wr_addr;
-  dest_t                 dest_wr_data;
+  logic                   dest_wr_en;
+  logic  [PORT_IDX_W-1:0] dest_wr_addr;
+  dest_t                  dest_wr_data;
 
   assign dest_wr_en   = init_r || e3_valid_r;
   assign dest_wr_addr = init_r ? init_addr_r : e3_port_r;
@@ -571,10 +588,10 @@ module pk_ing_sched
   end
 
   always_comb begin
-    issue_dec = '0;
-    done_dec  = '0;
-    drop_dec  = '0;
-    push_dec  = '0;
+    issue_dec                                = '0;
+    done_dec                                 = '0;
+    drop_dec                                 = '0;
+    push_dec                                 = '0;
     issue_dec[p2_r.node.port]                = issue;
     done_dec[e2_r.port]                      = event_done;
     drop_dec[p2_r.node.lane][p2_r.node.port] = pick_drop;
@@ -598,24 +615,24 @@ module pk_ing_sched
   end
 
   // Stage 2 lookups a cycle early
-  logic                  event_same_next;
-  logic                  pick_event_next;
-  logic                  pick_pointer_next;
-  logic                  same_port_next;
-  logic                  event_pick_next;
-  logic                  event_busy_next;
-  logic                  pick_busy_next;
-  logic [LANES-1:0]      event_queued_next;
+  logic             event_same_next;
+  logic             pick_event_next;
+  logic             pick_pointer_next;
+  logic             same_port_next;
+  logic             event_pick_next;
+  logic             event_busy_next;
+  logic             pick_busy_next;
+  logic [LANES-1:0] event_queued_next;
 
   // Stage 1 ports are compared with the ports that stages 2 and 3 will hold,
   // and the busy and queued bits are read with this cycle's updates applied,
   // so stage 2 selects nothing by port ahead of the fanout to the vectors
   always_comb begin
-    event_same_next   = e2_r.port == e1_r.port;
-    pick_event_next   = e2_r.port == p1_r.node.port;
+    event_same_next = e2_r.port == e1_r.port;
+    pick_event_next = e2_r.port == p1_r.node.port;
     pick_pointer_next = p2_r.node.port == p1_r.node.port;
-    same_port_next    = p1_r.node.port == e1_r.port;
-    event_pick_next   = p2_r.node.port == e1_r.port;
+    same_port_next = p1_r.node.port == e1_r.port;
+    event_pick_next = p2_r.node.port == e1_r.port;
 
     event_busy_next = (busy_r[e1_r.port] || (issue && event_pick_next)) &&
                       !(event_done && event_same_next);
@@ -718,6 +735,9 @@ module pk_ing_sched
     .i_open       (open_r),
     .i_open_next  (i_pool_open),
     .i_leave      (leave),
+    .i_moved      (e3_moved_r),
+    .i_moved_dev  (LIST_W'(e3_old_dev_r)),
+    .i_moved_pool (pool_r[e3_old_dev_r]),
     .i_park       (park),
     .i_park_node  (p2_r.node),
     .i_park_list  (park_list),

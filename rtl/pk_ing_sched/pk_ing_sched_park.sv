@@ -20,6 +20,11 @@ module pk_ing_sched_park
   input logic [MAX_POOLS-1:0] i_open_next,
   input logic [MAX_POOLS-1:0] i_leave,
 
+  // Queued lane moved away from this device
+  input logic              i_moved,
+  input logic [LIST_W-1:0] i_moved_dev,
+  input logic [POOL_W-1:0] i_moved_pool,
+
   // Park decided at stage 2
   input logic              i_park,
   input logic [NODE_W-1:0] i_park_node,
@@ -59,8 +64,9 @@ module pk_ing_sched_park
 
   // List d holds the parked lanes of device d while it is not ready, and list
   // DEVICES + p those of ready devices whose pool p is full. A list is walked
-  // when its device is ready or its pool open. The walker detaches the whole
-  // list and hands its lanes back to the pick stage, one every two cycles. A
+  // when its device is ready or its pool open, and once when it is marked
+  // for a lane that may have to leave it. The walker detaches the whole list
+  // and hands its lanes back to the pick stage, one every two cycles. A
   // search over the lists, pipelined by one register, finds the next one.
   logic [ LISTS-1:0] parked_r;
   logic [NODE_W-1:0] head_r      [LISTS];
@@ -124,17 +130,18 @@ module pk_ing_sched_park
   logic [   NODE_W-1:0]             arrived;
   logic                             walk_stop;
   logic                             restore;
-  logic [MAX_POOLS-1:0]             release_r;
-  logic [MAX_POOLS-1:0]             release_nxt;
+  logic [    LISTS-1:0]             release_r;
+  logic [    LISTS-1:0]             release_nxt;
+  logic [    LISTS-1:0]             release_ask;
   logic                             start_release;
 
   always_comb begin
     for (int unsigned d = 0; d < DEVICES; d++) begin
-      candidates[d] = parked_r[d] && i_ready[d];
+      candidates[d] = parked_r[d] && (i_ready[d] || release_r[d]);
     end
     for (int unsigned p = 0; p < MAX_POOLS; p++) begin
       candidates[DEVICES+p] = parked_r[DEVICES+p] &&
-                              ((i_open[p] && (pace_r[p] == '0)) || release_r[p]);
+                              ((i_open[p] && (pace_r[p] == '0)) || release_r[DEVICES+p]);
     end
   end
 
@@ -293,18 +300,27 @@ module pk_ing_sched_park
 
   // A device can leave a pool while its lanes wait there, for instance when
   // its link stalls with the pool full. The pool's list is then walked to
-  // its end once, open or not.
+  // its end once, open or not. The same holds for the device list and the
+  // pool list of a device that a queued lane has been moved away from.
   always_comb begin
-    release_nxt   = release_r | i_leave;
-    start_release = 1'b0;
+    release_ask = '0;
+    for (int unsigned d = 0; d < DEVICES; d++) begin
+      release_ask[d] = i_moved && (i_moved_dev == LIST_W'(d));
+    end
+    for (int unsigned p = 0; p < MAX_POOLS; p++) begin
+      release_ask[DEVICES+p] = i_leave[p] || (i_moved && (i_moved_pool == POOL_W'(p)));
+    end
+
+    release_nxt = release_r | release_ask;
+    if (start) begin
+      release_nxt[search_index_r] = release_ask[search_index_r];
+    end
+
+    start_release = release_r[search_index_r];
     start_fresh   = 1'b0;
     for (int unsigned p = 0; p < MAX_POOLS; p++) begin
       if (search_index_r == LIST_W'(DEVICES + p)) begin
-        start_release = release_r[p];
-        start_fresh   = fresh_r[p];
-        if (start) begin
-          release_nxt[p] = i_leave[p];
-        end
+        start_fresh = fresh_r[p];
       end
     end
   end

@@ -13,7 +13,7 @@ MODELS  := $(addprefix $(REPO)/,$(shell cat $(REPO)/syn/asap7/macro_models.f))
 # Each run: build (0 reduced, 1 full, 2 reduced with the RAM wrappers on the
 # macro models), test, seed, and whether flops start from random values (2)
 # or zero (0)
-TESTS := shared closed device open_unready move
+TESTS := shared closed device open_unready move remap
 RUNS  := $(foreach t,$(TESTS),0,$(t),1,0 0,$(t),2,2 1,$(t),3,2 2,$(t),4,2) \
          0,random,5,0 0,random,6,2 0,random,7,2 1,random,8,2 2,random,9,2
 

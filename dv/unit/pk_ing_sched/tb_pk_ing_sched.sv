@@ -134,6 +134,8 @@ module tb_pk_ing_sched #(
   int        refused      [  DEVICES];
   int        parks;
   int        request_log  [        $];
+  longint    event_at     [    PORTS];
+  longint    request_at   [    PORTS];
   longint    handshakes   [        $];
   bit        strict_lag;
   bit        clearing;
@@ -213,6 +215,7 @@ module tb_pk_ing_sched #(
     if (packets[voq] == 0) fail($sformatf("request for VOQ %0d with no packets", voq));
     check_lag(dev);
     requested[dev]++;
+    request_at[port] = cyc;
     request_log.push_back(port);
     handshakes.push_back(cyc);
     if (handshakes.size() > 8) void'(handshakes.pop_front());
@@ -288,6 +291,9 @@ module tb_pk_ing_sched #(
       // Event taken at this edge
       if (elig_valid && elig.burst_done) begin
         port_busy[int'(elig.voq)/CLASSES] = 1'b0;
+      end
+      if (elig_valid && elig.eligible) begin
+        event_at[int'(elig.voq)/CLASSES] = cyc;
       end
 
       for (int dev = 0; dev < DEVICES; dev++) begin
@@ -611,6 +617,133 @@ module tb_pk_ing_sched #(
   endtask
 
   // ---------------------------------------------------------------------------
+  // Destination port moved away from a device that is not ready
+  // ---------------------------------------------------------------------------
+
+  // The flush empties the port's VOQs and reports them, as pk_voq does
+  // before software rewrites the destination
+  task automatic flush_port(int port);
+    @(negedge clk);
+    for (int tc = 0; tc < CLASSES; tc++) begin
+      if (packets[voq_of(port, tc)] > 0) begin
+        packets[voq_of(port, tc)] = 0;
+        port_classes[port]--;
+        events.push_back(make_event(port, tc, 1'b0));
+      end
+    end
+  endtask
+
+  task automatic move_port(int port, int dev, int tc);
+    @(negedge clk);
+    port_dev[port] = dev;
+    event_at[port] = -1;
+    add_packets(port, tc, 1);
+  endtask
+
+  task automatic test_remap();
+    int     ports        [$] = '{44, 41, 46, 43};
+    int     stay         [$] = '{44, 46, 43};
+    int     back         [$] = '{50, 53, 51, 52, 49};
+    int     pooled       [$] = '{60, 63, 61};
+    int     moved = 41;
+    int     slot = 2;
+    longint bound;
+    int     from;
+    int     before_parks;
+    longint delay;
+
+    place(5, 6);
+    place(6, 7);
+    set_pool(6, 1'b1);
+    set_pool(7, 1'b1);
+    set_ready(5, 1'b0);
+    set_ready(6, 1'b1);
+    foreach (ports[index]) add_port(ports[index], 5, 1, 1);
+    wait_cycles(300);
+    expect_none("device not ready", 5, 0);
+
+    // The moved lane leaves the list at its place in one walk, and the
+    // others park again
+    flush_port(moved);
+    wait_cycles(50);
+    before_parks = parks;
+    move_port(moved, 6, 2);
+    wait_cycles(300);
+    bound = 10 + 2 * (slot - 1);
+    delay = request_at[moved] - event_at[moved];
+    $display("INFO remap: moved lane requested %0d cycles after its event, %0d parks again", delay,
+             parks - before_parks);
+    if ((event_at[moved] < 0) || (request_at[moved] < event_at[moved])) begin
+      fail($sformatf("moved port %0d not requested on its new device", moved));
+    end else if (delay > bound) begin
+      fail($sformatf("moved port %0d requested after %0d cycles, %0d at most", moved, delay, bound
+           ));
+    end
+    if (parks - before_parks != stay.size()) begin
+      fail($sformatf("%0d parks in the walk, %0d expected", parks - before_parks, stay.size()));
+    end
+    expect_none("device still not ready", 5, 0);
+
+    from = request_log.size();
+    set_ready(5, 1'b1);
+    wait_cycles(150);
+    expect_order("device ready", from, stay);
+
+    // The old device returns during the walk: every lane is served, the
+    // lanes parked again before the return in a second walk
+    set_ready(5, 1'b0);
+    wait_cycles(50);
+    foreach (back[index]) add_port(back[index], 5, 3, 1);
+    wait_cycles(300);
+    flush_port(53);
+    wait_cycles(50);
+    from = request_log.size();
+    move_port(53, 6, 4);
+    while (event_at[53] < 0) @(negedge clk);
+    wait_cycles(8);
+    set_ready(5, 1'b1);
+    wait_cycles(150);
+    if (request_log.size() - from != back.size()) begin
+      fail($sformatf(
+           "%0d of %0d lanes requested after the return", request_log.size() - from, back.size()));
+    end
+    delay = request_at[53] - event_at[53];
+    if ((request_at[53] < event_at[53]) || (delay > bound)) begin
+      fail($sformatf("moved port 53 requested after %0d cycles, %0d at most", delay, bound));
+    end
+    for (int index = from; index < request_log.size(); index++) begin
+      $display("INFO remap: request %0d after the return for port %0d", index - from,
+               request_log[index]);
+    end
+
+    // A lane parked on the pool list of a ready device leaves it the same way
+    place(8, 9);
+    set_pool(9, 1'b0);
+    set_ready(8, 1'b1);
+    foreach (pooled[index]) add_port(pooled[index], 8, 5, 1);
+    wait_cycles(300);
+    expect_none("pool closed", 8, 0);
+    flush_port(63);
+    wait_cycles(50);
+    before_parks = parks;
+    move_port(63, 6, 6);
+    wait_cycles(300);
+    delay = request_at[63] - event_at[63];
+    if ((event_at[63] < 0) || (request_at[63] < event_at[63]) || (delay > bound)) begin
+      fail($sformatf("moved port 63 requested after %0d cycles, %0d at most", delay, bound));
+    end
+    if (parks - before_parks != pooled.size() - 1) begin
+      fail($sformatf(
+           "%0d parks in the pool walk, %0d expected", parks - before_parks, pooled.size() - 1));
+    end
+    expect_none("pool still closed", 8, 0);
+    from = request_log.size();
+    set_pool(9, 1'b1);
+    wait_cycles(150);
+    expect_order("pool opened", from, '{60, 61});
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Random readiness, placement, pool state and turns
   // ---------------------------------------------------------------------------
 
@@ -731,6 +864,8 @@ module tb_pk_ing_sched #(
     for (int port = 0; port < PORTS; port++) begin
       port_dev[port]   = -1;
       wait_start[port] = -1;
+      event_at[port]   = -1;
+      request_at[port] = -1;
     end
     for (int dev = 0; dev < DEVICES; dev++) begin
       for (int at = 0; at < HISTORY; at++) issuable_hist[dev][at] = 1'b0;
@@ -750,6 +885,7 @@ module tb_pk_ing_sched #(
       "device":       test_device();
       "open_unready": test_open_unready();
       "move":         test_move();
+      "remap":        test_remap();
       "random":       test_random();
       default:        fail($sformatf("no test %s", test_name));
     endcase
