@@ -202,6 +202,19 @@ A14   A device that some links do not reach is held after  serious   a burst on 
       each, and device 1 refuses packets)                            pools, 64-byte and 9,216-byte packets, returns of     issue)
                                                                      unused cells, links lost mid-burst, flush and peer
                                                                      reset, and the timing of the pop decision
+A15   A destination device with many backlogged VOQs (one  serious   while two destination devices are busy, a unicast     top-level ``reach_retry_cost`` seeds 81 to 85 and
+      link, or every port in xoff) takes 830 to 930 of               packet through the shared pool also needs 2 x pages   ``reach_block_all`` 101 and 102 (both states)
+      the 1,024 pages of the reduced profile, because                of its device < free shared pages + pages of all
+      each VOQ can end a packet over the class threshold,            devices (``DEV_SHARE``); device counts per device in
+      and traffic to other devices loses 27 to 88 % to               pk_ing_rx, the device of a release from a table
+      admission refusals (``reach_retry_cost``,                      written at admission. Fixed caps of the free pages
+      ``reach_block_all``)                                           times a factor cost the loopback all-to-all up to
+                                                                     half its rate and were dropped. Reviewed with worked
+                                                                     cases by an engineer who did not write it: a
+                                                                     destination that filled the pool alone while
+                                                                     blocked, two blocked destinations, pages under
+                                                                     reserved minimums and a VOQ port moved while holding
+                                                                     pages are not covered, known issues
 ====  ===================================================  ========  ====================================================  ===================================================
 
 The protocol models found further faults, which the control protocol document lists

@@ -586,7 +586,11 @@ the destination, where they count per cell (``REO_DROP_UNSYNCED`` or
 Admission decides once per packet at its first beat. A packet is admitted when its
 VOQ's page count is below the VOQ's reserved minimum, or below the free shared pages
 shifted right by the class exponent (``ALPHA``). A headroom of one maximum packet is
-kept, so an admitted packet never runs out of pages.
+kept, so an admitted packet never runs out of pages. While ``DEV_SHARE`` is set and
+two or more destination devices have each held at least 36 pages within the last
+4,096 cycles, a unicast packet admitted through the shared pool also needs its
+destination device to hold fewer pages than the free shared pages plus the pages
+of all other devices.
 
 8 Resets
 ========

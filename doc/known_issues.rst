@@ -54,23 +54,6 @@ seeds 97 and 98            3,000-byte packets (seed 97), device 3 loses 8.05 and
                            new one, and a hold that starts with the old link far ahead ends only
                            after the new link has idled. At 1,500 bytes both devices keep their
                            rates (pk_ftx document, section 3.3).
-``reach_retry_cost``       With device 2 announced on one fabric link only and offered 1,500-byte
-seeds 81 to 83 and 85      packets at 100.5 Gb/s over 128 VOQs of eight classes, device 3's rate of
-                           64-byte packets over 32 VOQs falls from 100.74 to 100.84 Gb/s alone to
-                           67.75 to 73.18 Gb/s (-27.4 to -32.8 %), because admission refuses its
-                           packets. Admission compares a VOQ's pages with the class threshold at
-                           the first beat, before the length is known, so each backlogged VOQ can
-                           end one packet (6 pages) over it, and device 2's VOQs hold 830 to 930
-                           of the 1,024 pages of the reduced profile whatever ``ALPHA`` is. The
-                           threshold then falls to 0 to 8 pages. Any destination that backlogs
-                           many VOQs does the same, and one blocked port (at most 8 VOQs) does not.
-                           With 9,216-byte packets to device 2 (seed 85) device 3 falls from 100.59
-                           to 23.67 Gb/s. With device 2 on every link at 40 Gb/s, device 3's rate
-                           changes by -0.30 and -0.67 %. Figures from ``make -C dv/tb run-three``.
-``reach_block_all``        With device 2 on every link but its 16 ports held in xoff, and the load
-seeds 101 and 102          of ``reach_retry_cost``, device 3 falls from 100.79 and 100.85 Gb/s alone
-                           to 20.90 and 12.19 Gb/s (-79.3 and -87.9 %, both states), for the same
-                           cause. Every refusal is counted.
 ``reach_remap`` seeds 111  A VOQ port moved from a port of device 2 to one of device 3 by the
 to 113                     procedure of the interface specification, section 7.1, keeps the credit
                            count of device 2 in its VOQs, because a ``VOQ_ATTR`` write rewrites only
@@ -457,6 +440,17 @@ their own benches and that no test yet shows.
   amendments (a return that ends a short VOQ's trust, a settle that repairs a lost
   credits-wanted status, a restart at most once per boot of the peer), so none of it
   is built yet.
+- Admission (pk_ing_rx document, section 4.2): the device share applies only while
+  two destination devices are busy, so a destination that took the pool while it was
+  the only busy one keeps its pages, and if it is blocked, a destination that starts
+  later still finds a class threshold of 0 to 8 pages (reduced profile, 128
+  backlogged VOQs of 1,500-byte packets). Two blocked destinations count each
+  other's pages and are not limited against each other. Pages held below a reserved
+  minimum count toward their device, and multicast pages toward none. A VOQ port
+  moved while it holds pages leaves the device counts wrong until the buffer holds
+  no unicast page. Found in review with worked cases; no test shows them yet.
+  Telling a blocked destination from a served one needs credit state that pk_ing_rx
+  does not have.
 - Testbench: ``plan_mapping`` picks the egress ports in use with the simulator's own
   shuffle, which ``+seed`` does not seed, so every run from zero state uses the same
   ports for a given port count (0x13, 0x18, 0x1A and 0x1D in every seed of

@@ -10,7 +10,8 @@ first beat, decides admission once per packet, and hands the beats of admitted
 packets to pk_buf. When pk_buf reports the page chain of a finished packet, the unit
 sends the enqueue request to pk_voq. Refused packets are consumed at full rate and
 never reach the buffer. The unit owns the mapping table, the per-VOQ admitted page
-counts, the reserved minimums and a copy of the multicast group table.
+counts, the unicast page counts of each destination device, the reserved minimums
+and a copy of the multicast group table.
 
 The unit accepts one beat per cycle and one packet start per cycle. ``o_tready`` is
 low from the first clock edge of reset, during the table clear that follows reset
@@ -26,7 +27,8 @@ lists them.
 =========================  =====  ===================  ===========================================
 Port                       Dir    Type                 Function
 =========================  =====  ===================  ===========================================
-``i_cfg``                  in     ``regs_cfg_t``       ``alpha``, ``mc_page_limit``, ``mc_desc_limit``
+``i_cfg``                  in     ``regs_cfg_t``       ``alpha``, ``dev_share``, ``mc_page_limit``,
+                                                       ``mc_desc_limit``
 ``i_tbl_valid/i_tbl_req``  in     ``tbl_req_t``        table access, one cycle
 ``o_tbl_rsp``              out    ``tbl_rsp_t``        answers ``MAP`` and ``VOQ_MIN``, zero otherwise
 ``i_tvalid`` to            in     AXI4-Stream          host packets (interface specification 4.1)
@@ -70,9 +72,10 @@ Stage  Work
 C0     beat registered, beat index counted, mapping and group reads issued
 C1     byte count of ``tkeep``, first half
 C2     mapping data gives the VOQ, admitted-count and released-copy reads issued
-C3     reserved-slot match, packet length, forwarding matches for the count
+C3     reserved-slot match, packet length, forwarding matches for the count,
+       device pages read, free shared pages + all unicast pages
 C4     forwarded admitted count, pages held = admitted - released, limits, class
-       as one-hot, owed-descriptor step
+       as one-hot, owed-descriptor step, device share compare
 C5     decision, count update, page counting, record of a finished packet
 =====  ==========================================================================
 
@@ -103,17 +106,18 @@ packet start waits while 32 are outstanding.
 -----------
 
 A unicast packet is admitted at its first beat when its destination is mapped, a
-descriptor is available (section 4.4), and either condition below holds.
+descriptor is available (section 4.5), and either condition below holds.
 
 - Its VOQ holds a reserved minimum and the VOQ's pages held are below it.
 - The VOQ's pages held are below the dynamic threshold, the shared free pages
-  shifted right by ``alpha`` of the packet's class.
+  shifted right by ``alpha`` of the packet's class, and the destination device
+  is within its share (section 4.2).
 
 The shared free pages are computed every cycle as::
 
     shared = free - pending - set_aside - 36 - 8
 
-``set_aside`` is the sum over the reserved slots (section 4.2), added two slots per
+``set_aside`` is the sum over the reserved slots (section 4.3), added two slots per
 stage (six cycles full, four reduced). A release reaches the sum nine cycles later
 in the full profile and seven in the reduced one (the release register, the slot
 count, the slot reserve and the stages). ``free`` is ``i_free_pages`` delayed by the
@@ -135,7 +139,72 @@ release two cycles after it is written, which can only overstate them. The relea
 total read for a new packet is forwarded from the releases written while it is
 read.
 
-4.2 Reserved minimums
+4.2 Device share
+----------------
+
+The VOQs of one destination device can each end a packet over the class threshold,
+and many of them together can take nearly the whole pool: 128 backlogged VOQs of
+1,500-byte packets leave about 30 of the 980 shared pages of the reduced profile.
+While two or more destination devices are busy, admission through the shared pool
+therefore also requires::
+
+    2 x pages(device) < shared + pages(all devices)
+
+where pages(device) counts the pages held by the unicast VOQs of the packet's
+destination device, pages(all devices) those of every unicast VOQ, and shared is
+the free shared pages of section 4.1. A device may thus hold no more than the free
+pages plus what all other destinations hold. A device with the smaller load is never
+limited by it, and one blocked device beside others holding *O* pages stops where
+the shared free pages are 490 - *O* in the reduced profile. Reserved minimums and
+multicast are not affected.
+
+The rule is on while ``DEV_SHARE`` is set and two or more devices are busy, that is,
+have each held at least 36 pages within the last 4,096 cycles. With one busy destination it is off,
+so that destination can use the whole pool, and a trickle of packets to another
+device does not turn it on. The rule has these limits:
+
+- A destination that took the pool while it was the only busy one keeps its pages
+  until they drain. The rule stops it from taking more once a second destination
+  holds 36 pages, but a blocked destination drains nothing, so a destination that
+  starts later finds a class threshold of 0 to 8 pages (reduced profile, 128
+  backlogged VOQs of 1,500-byte packets).
+- Two blocked destinations count each other's pages and are not limited against
+  each other.
+- Pages held below a reserved minimum count in the device and total counts,
+  although they are outside the shared pool.
+- Multicast pages are not counted. A group with a member on a blocked device is
+  limited only by ``mc_page_limit`` and the class threshold (section 4.4).
+
+The device counts are flops, one per device, and one more for all devices. Each
+takes an admitted page (+1) or an abort (-36) one cycle after C5 and a release a few
+cycles after ``i_page_rel``, with the step of both formed ahead as for the slot
+counts. The device of a release comes from a table of the device of each VOQ port,
+written at every admitted unicast packet start. A VOQ port changes device only once
+it is empty (interface specification, section 7.1), so every release finds the
+device its pages were counted to. A multicast release touches neither the table nor
+the counts. A VOQ port moved while it holds pages, or whose pages are released
+after its move, leaves its old device's count high and the new one's low, and a
+count that would fall below zero stops at zero. Every device count is cleared in
+each cycle in which the total is zero and no page is added or released, so such a
+count is put right whenever the buffer holds no unicast page.
+
+The busy test compares every device count with 36, registers the result, finds two
+busy devices among each group of eight and then across the groups, a register after
+each step, and loads the 4,096-cycle hold.
+
+C3 reads the count of the packet's device and adds the free shared pages to the
+total. The counts lack the pages written by C5 in the last two cycles and in the
+current one. C4 adds them, taking a unicast packet start in C5 as one page whether
+or not it is admitted, so back-to-back packets see each other's pages and a
+refused start overstates the counts by one page for one decision. A release or an
+abort not yet counted also only overstates them. The shared free pages take an
+admitted page about three cycles after the counts, so for those cycles the right
+side counts the page twice and the rule may admit up to three pages more than
+stated. The class threshold and the headroom of section 4.1 still hold. The compare
+is registered, so C5 gains one AND. Both sides fit in ``PAGE_W`` + 3 bits (twice a
+count of up to 2^15 pages plus three forwarded pages).
+
+4.3 Reserved minimums
 ---------------------
 
 A VOQ with a reserved minimum *m* sets aside, outside the shared pool, its minimum
@@ -175,13 +244,13 @@ so a request is answered three or four cycles after it starts:
 
 ``o_rsv_rsp`` answers every ``i_rsv`` request with its flow number and ``granted``.
 
-4.3 Multicast
+4.4 Multicast
 -------------
 
 A multicast packet is admitted when its group has replicas, the class's multicast
 pages are below both ``mc_page_limit`` and the class's dynamic threshold, the class's
 multicast descriptors plus the replica count stay within ``mc_desc_limit``, and the
-descriptors are available (section 4.4). The replica count and the member list
+descriptors are available (section 4.5). The replica count and the member list
 base come from one read of this unit's copy of the group table at the first beat,
 and the base travels in the enqueue request beside the count. pk_voq replicates
 from that base, so a packet whose first and last beats fall on either side of an
@@ -189,7 +258,7 @@ from that base, so a packet whose first and last beats fall on either side of an
 number at or above ``BUILD.mc_groups`` counts as an empty group. Multicast pages are
 counted per class and released when the last replica is read.
 
-4.4 Descriptors
+4.5 Descriptors
 ---------------
 
 A unicast packet needs one descriptor and a multicast packet one per replica. The
@@ -205,7 +274,7 @@ of a request that pk_voq takes leave ``owed`` three cycles after the handshake. 
 decrement passes one register more than the increment of an admission, so that each
 outcome of the decision is a single add, and this only overstates ``owed``.
 
-4.5 Oversize packets
+4.6 Oversize packets
 --------------------
 
 Beats 0 to 71 of a packet hold 9,216 bytes. When beat 71 is not the last, it is sent
@@ -213,7 +282,7 @@ with ``eop`` and ``discard`` set, the rest of the packet is dropped, its 36 page
 taken off the counts at once, and ``drop_oversize`` is pulsed. pk_buf frees the chain
 and answers ``aborted``; no enqueue follows.
 
-4.6 Drop causes
+4.7 Drop causes
 ---------------
 
 Each refused packet pulses exactly one cause in ``o_stats``, checked in this order:
@@ -269,7 +338,11 @@ admission stages match it against their VOQs from flops.
 - Two packets to one VOQ in consecutive cycles: the second sees the first's pages
   (section 4.1).
 - An admission and a release on one VOQ in the same cycle: the admission may miss
-  the release and sees more pages held than there are. The current VOQ of C5 sees
+  the release and sees more pages held than there are.
+- An admission and a release for one device in the same cycle: the count takes
+  both in one step, and the decision sees the release some cycles later.
+- Two packets to one device in consecutive cycles: the second counts the first's
+  page (section 4.2). The current VOQ of C5 sees
   a release two cycles after it is written.
 - A reservation change and an admission decided in the same cycles: the admission
   uses the old minimum, and any change of a slot removes it from packets still in
@@ -308,7 +381,7 @@ The unit checks, among others: an admitted page never finds ``i_free_pages`` at 
 below the pages handed over in the last four cycles; every ``i_buf_wr_done`` matches a
 record and its abort flag; no FIFO overflows; handshake payloads hold while stalled;
 ``tkeep`` is all ones before the last beat and contiguous on it; one table request
-at a time.
+at a time; the unicast page total never falls below zero.
 
 11 Storage
 ==========
@@ -337,6 +410,9 @@ Reserved slots         16 / 64 x 78          reserved flows, read all at once   
                                              by the set-aside sum and the
                                              admission match
 Multicast counts       8 x 31                classes, updated in every cycle     flops
+Device counts          16 / 128 x 15, and    devices, updated in every cycle     flops
+                       one total of 15
+VOQ port devices       128 / 1,024 x 4 / 7   VOQ ports                           flops / macros
 Reservation queue      4 x 36                requests from pk_ctl, one at a      flops
                                              time
 =====================  ====================  ==================================  ===================
@@ -358,17 +434,19 @@ synthesized and after ``repair_design``.
 =========  ========  ======  ======  ==================  ==================  ======
 Profile    Cells     Flops   Macros  Slack (netlist)     Slack (repaired)    Levels
 =========  ========  ======  ======  ==================  ==================  ======
-reduced    45,127    8,258   57      +20.6               +486.0              16
+reduced    52,658    9,243   57      +365.5              +253.7              16
 full       87,852    13,421  283     -2,746.0            +397.6              15
 =========  ========  ======  ======  ==================  ==================  ======
 
-Levels is the deepest of the ten worst register groups after repair. In the full
-profile no register group has a path of more than 16 levels after repair. In both
-profiles the worst paths after repair run from the admission and release
-registers into the slot page counts, whose step select reaches every slot (22
-buffers in the full profile). The negative netlist slack of the full profile is
-the unbuffered fanout of the table clear flag into the write ports of the count
-tables, and no endpoint fails after repair. The reduced profile meets the cell
+Levels is the deepest of the ten worst register groups after repair. The full
+profile row predates the device counts of section 4.2 and has not been run since.
+In the full profile no register group had a path of more than 16 levels after
+repair. In the reduced profile the worst paths after repair run from the
+admission and release event registers into the slot page counts (21 buffers) and
+into the device counts (14 buffers), whose step selects reach every counter. The
+negative netlist slack of the full profile is the unbuffered fanout of the table
+clear flag into the write ports of the count tables, and no endpoint fails after
+repair. The reduced profile meets the cell
 target of about 60,000.
 
 Before the present pipeline the full profile had +198.8 ps after repair and the

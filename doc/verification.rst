@@ -963,14 +963,14 @@ Test                    Stimulus and checks                                     
                         cycles into its load, after which its packets must
                         arrive from 2,000 cycles (``+lead``) on, and
                         ``+drop_link=-1`` keeps both devices on every link.
-``reach_retry_cost``    the fabric elements announce device 2 on one link only  requirements, isolation;     fails (seeds 81 to 83,
-                        (random, ``+reach_link``) and device 3 on all four.     pk_ing_sched document,       both states, -27.4 to
-                        Device 1 sends 64-byte packets (``+len``) at 100 Gb/s   section 1; pk_ftx document,  -32.8 %, and 85 at
-                        (``+rate``) to two classes (``+classes``) of 16 ports   section 3.3                  9,216 bytes, -76.5 %),
-                        (``+ports``) of device 3 in turn, 32 VOQs that hold a                                known issue; passes
-                        packet or two each when their credit comes. After a                                  with device 2 on every
-                        window alone the same paced turn also carries                                        link at 40 Gb/s (seed
-                        1,500-byte packets (``+len2``) at 100.5 Gb/s                                         84, -0.30 and -0.67 %)
+``reach_retry_cost``    the fabric elements announce device 2 on one link only  requirements, isolation;     passes (seeds 81 to
+                        (random, ``+reach_link``) and device 3 on all four.     pk_ing_sched document,       85, both states,
+                        Device 1 sends 64-byte packets (``+len``) at 100 Gb/s   section 1; pk_ftx document,  device 3 -0.30 to
+                        (``+rate``) to two classes (``+classes``) of 16 ports   section 3.3                  -0.81 %)
+                        (``+ports``) of device 3 in turn, 32 VOQs that hold a
+                        packet or two each when their credit comes. After a
+                        window alone the same paced turn also carries
+                        1,500-byte packets (``+len2``) at 100.5 Gb/s
                         (``+rate2``) to all eight classes of the 16 ports of
                         device 2 (``+classes2``), 128 VOQs, and device 3's
                         offer stays exactly the same. In each phase the rates
@@ -986,10 +986,10 @@ Test                    Stimulus and checks                                     
                         packet to device 3 must arrive. With
                         ``+reach_link=-1`` device 2 is on every link and must
                         get 97 % of its offer.
-``reach_block_all``     as ``reach_retry_cost``, but device 2 is announced on   requirements, isolation      fails (seeds 101 and
+``reach_block_all``     as ``reach_retry_cost``, but device 2 is announced on   requirements, isolation      passes (seeds 101 and
                         every link and the 16 ports of device 2 in use are                                   102, both states,
-                        held in xoff from the start of the loaded phase to the                               -79.3 and -87.9 %),
-                        end. Device 3 must stay within 1 % of its rate alone,                                known issue
+                        held in xoff from the start of the loaded phase to the                               -0.59 to -0.83 %)
+                        end. Device 3 must stay within 1 % of its rate alone,
                         its rate alone must reach 97 % of its offer, device
                         1's ingress must take every beat, every packet to
                         device 3 must arrive, and the packets not delivered

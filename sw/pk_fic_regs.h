@@ -36,6 +36,7 @@
 #define PK_REG_PEER_ENABLE(w)       (0x0050u + 4u * (unsigned)(w))  /* w = 0..3 */
 #define PK_REG_PAGE_FACTOR          0x0060u
 #define PK_REG_PEER_LOSS_TICK       0x0064u
+#define PK_REG_DEV_SHARE            0x0068u
 #define PK_REG_MC_PAGE_LIMIT(c)     (0x0080u + 4u * (unsigned)(c))  /* c = 0..7 */
 #define PK_REG_MC_DESC_LIMIT(c)     (0x00A0u + 4u * (unsigned)(c))  /* c = 0..7 */
 #define PK_REG_QUANTUM(c)           (0x00C0u + 4u * (unsigned)(c))  /* c = 0..7 */
@@ -67,6 +68,7 @@
 #define PK_REO_QUOTA_MASK           0x0000FFFFu
 #define PK_SETTLE_WAIT_MASK         0x0000FFFFu
 #define PK_PEER_LOSS_TICK_MASK      0x0000FFFFu
+#define PK_DEV_SHARE_MASK           0x00000001u
 #define PK_MC_PAGE_LIMIT_MASK       0x00007FFFu
 #define PK_MC_DESC_LIMIT_MASK       0x00007FFFu
 #define PK_QUANTUM_MASK             0x0000FFFFu
@@ -114,6 +116,7 @@
 #define PK_RESET_SETTLE_WAIT        8192u
 #define PK_RESET_PAGE_FACTOR        0x00000002u
 #define PK_RESET_PEER_LOSS_TICK     128u
+#define PK_RESET_DEV_SHARE          1u
 #define PK_RESET_ALPHA              0x22222222u
 #define PK_RESET_QUANTUM            2048u
 #define PK_RESET_PORT_RATE          0x00005355u

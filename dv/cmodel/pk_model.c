@@ -61,6 +61,7 @@ static const reg_desc_t reg_map[] = {
   {0x0050, 4,  ACC_RW,        0xFFFFFFFFu, 0},             // PEER_ENABLE0..3
   {0x0060, 1,  ACC_RW,        0x000001FFu, 0x002},         // PAGE_FACTOR
   {0x0064, 1,  ACC_RW,        0x0000FFFFu, 128},           // PEER_LOSS_TICK
+  {0x0068, 1,  ACC_RW,        0x00000001u, 1},             // DEV_SHARE
   {0x0080, 8,  ACC_RW,        0x00007FFFu, 0},             // MC_PAGE_LIMIT0..7
   {0x00A0, 8,  ACC_RW,        0x00007FFFu, 0},             // MC_DESC_LIMIT0..7
   {0x00C0, 8,  ACC_RW,        0x0000FFFFu, 2048},          // QUANTUM0..7

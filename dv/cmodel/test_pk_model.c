@@ -50,7 +50,8 @@ int main(void) {
   CHECK(pkm_addr_listed(0x10A8) && pkm_addr_listed(0x10AC) && pkm_addr_listed(0x10E4),
         "SCHED_CREDIT_SETTLED, SCHED_SETTLE_DROPPED and SCHED_SETTLED_BYTES are listed");
   CHECK(pkm_expect_read(0, 0x0064, &v) && v == 128, "PEER_LOSS_TICK %08x", v);
-  CHECK(!pkm_addr_listed(0x0068) && !pkm_addr_listed(0x10E8), "0x0068 and 0x10E8 are not listed");
+  CHECK(pkm_expect_read(0, 0x0068, &v) && v == 1, "DEV_SHARE %08x", v);
+  CHECK(!pkm_addr_listed(0x006C) && !pkm_addr_listed(0x10E8), "0x006C and 0x10E8 are not listed");
   CHECK(!pkm_expect_read(0, 0x0410, &v), "FREE_PAGES must not be predicted");
   CHECK(!pkm_addr_listed(0x000C), "0x000C is not listed");
   CHECK(!pkm_addr_listed(0x0012), "unaligned address is not listed");

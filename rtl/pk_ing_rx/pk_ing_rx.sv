@@ -58,6 +58,9 @@ module pk_ing_rx
   localparam int unsigned GROUPS = BUILD.mc_groups;
   localparam int unsigned SLOTS = BUILD.rsv_flows;
   localparam int unsigned VOQ_AW = $clog2(VOQS);
+  localparam int unsigned DEVICES = BUILD.devices;
+  localparam int unsigned DEV_AW = $clog2(DEVICES);
+  localparam int unsigned PORT_AW = $clog2(BUILD.voq_ports);
   localparam int unsigned MEMBERS = BUILD.mc_members;
 
   function automatic int unsigned max2(int unsigned a, int unsigned b);
@@ -236,6 +239,16 @@ module pk_ing_rx
   rec_t                                       rec_in;
   logic          [  MC_REFS_W-1:0]            max_group;
   logic          [    CLASSES-1:0][ PAGE_W:0] thr;
+  logic          [       PAGE_W:0]            free_shared;
+  logic          [      DEVICES-1:0][ PAGE_W:0] dev_pages;
+  logic          [       PAGE_W:0]            total_pages;
+  logic                                       two_busy;
+  logic                                       dev_adm_valid;
+  logic          [      DEVICES-1:0]          dev_adm_oh;
+  logic                                       dev_adm_abort;
+  logic                                       dev_start_valid;
+  logic          [      PORT_AW-1:0]          dev_start_port;
+  logic          [       DEV_AW-1:0]          dev_start_dev;
   logic signed   [     DESC_W+1:0]            desc_base;
   logic          [      SLOTS-1:0]            slot_valid;
   logic          [      SLOTS-1:0][VOQ_W-1:0] slot_voq;
@@ -289,6 +302,10 @@ module pk_ing_rx
     .i_slot_voq    (slot_voq),
     .i_slot_min    (slot_min),
     .i_slot_changed(slot_changed),
+    .i_free_shared (free_shared),
+    .i_dev_pages   (dev_pages),
+    .i_total_pages (total_pages),
+    .i_two_busy    (two_busy),
     .i_copy_wr_en    (copy_wr_en),
     .i_copy_wr_addr  (copy_wr_addr),
     .i_copy_wr_data  (copy_wr_data),
@@ -309,6 +326,12 @@ module pk_ing_rx
     .o_rec         (rec_in.enq),
     .o_rec_need    (rec_in.need),
     .o_rec_aborted (rec_in.aborted),
+    .o_dev_adm_valid  (dev_adm_valid),
+    .o_dev_adm_oh     (dev_adm_oh),
+    .o_dev_adm_abort  (dev_adm_abort),
+    .o_dev_start_valid(dev_start_valid),
+    .o_dev_start_port (dev_start_port),
+    .o_dev_start_dev  (dev_start_dev),
     .o_page_inc    (page_inc),
     .o_slot_upd    (adm_slot_upd),
     .o_slot_oh     (adm_slot_oh),
@@ -342,6 +365,27 @@ module pk_ing_rx
     .o_mc_rel        (mc_rel)
   );
 
+  pk_ing_rx_dev #(
+    .BUILD  (BUILD),
+    .INIT_AW(INIT_AW)
+  ) u_dev (
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_init_valid    (init_r),
+    .i_init_addr     (init_addr_r),
+    .i_adm_valid     (dev_adm_valid),
+    .i_adm_dev_oh    (dev_adm_oh),
+    .i_adm_abort     (dev_adm_abort),
+    .i_start_valid   (dev_start_valid),
+    .i_start_port    (dev_start_port),
+    .i_start_dev     (dev_start_dev),
+    .i_page_rel_valid(i_page_rel_valid),
+    .i_page_rel      (i_page_rel),
+    .o_dev_pages     (dev_pages),
+    .o_total_pages   (total_pages),
+    .o_two_busy      (two_busy)
+  );
+
   pk_ing_rx_pool #(
     .BUILD(BUILD)
   ) u_pool (
@@ -366,6 +410,7 @@ module pk_ing_rx
     .o_slot_min     (slot_min),
     .o_slot_changed (slot_changed),
     .o_thr          (thr),
+    .o_free_shared  (free_shared),
     .o_desc_base    (desc_base),
     .i_rsv_valid    (i_rsv_valid),
     .i_rsv          (i_rsv),

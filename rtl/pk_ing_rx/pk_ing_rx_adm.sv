@@ -8,7 +8,10 @@ module pk_ing_rx_adm
   parameter  build_t      BUILD   = BUILD_DEFAULT,
   parameter  int unsigned INIT_AW = 13,
   localparam int unsigned SLOTS   = BUILD.rsv_flows,
-  localparam int unsigned VOQ_AW  = $clog2(BUILD.voqs)
+  localparam int unsigned VOQ_AW  = $clog2(BUILD.voqs),
+  localparam int unsigned DEVICES = BUILD.devices,
+  localparam int unsigned DEV_AW  = $clog2(BUILD.devices),
+  localparam int unsigned PORT_AW = $clog2(BUILD.voq_ports)
 ) (
   input logic      i_clk,
   input logic      i_rst_n,
@@ -45,6 +48,12 @@ module pk_ing_rx_adm
   input logic        [  SLOTS-1:0][VOQ_W-1:0] i_slot_voq,
   input logic        [  SLOTS-1:0][ PAGE_W:0] i_slot_min,
   input logic        [  SLOTS-1:0]            i_slot_changed,
+  input logic        [   PAGE_W:0]            i_free_shared,
+
+  // Unicast pages held per destination device and in all
+  input logic [DEVICES-1:0][PAGE_W:0] i_dev_pages,
+  input logic [   PAGE_W:0]           i_total_pages,
+  input logic                         i_two_busy,
 
   // Release side
   input logic                 i_copy_wr_en,
@@ -72,6 +81,14 @@ module pk_ing_rx_adm
   output logic     [MC_REFS_W-1:0] o_rec_need,
   output logic                     o_rec_aborted,
 
+  // Device count updates
+  output logic               o_dev_adm_valid,
+  output logic [DEVICES-1:0] o_dev_adm_oh,
+  output logic               o_dev_adm_abort,
+  output logic               o_dev_start_valid,
+  output logic [PORT_AW-1:0] o_dev_start_port,
+  output logic [ DEV_AW-1:0] o_dev_start_dev,
+
   // Pool updates
   output logic                    o_page_inc,
   output logic                    o_slot_upd,
@@ -89,11 +106,9 @@ module pk_ing_rx_adm
 
   localparam int unsigned VOQS = BUILD.voqs;
   localparam int unsigned VOQ_PORTS = BUILD.voq_ports;
-  localparam int unsigned DEVICES = BUILD.devices;
   localparam int unsigned SYSPORTS = DEVICES * EGR_PORTS;
   localparam int unsigned GROUPS = BUILD.mc_groups;
   localparam int unsigned SYS_AW = $clog2(SYSPORTS);
-  localparam int unsigned DEV_AW = $clog2(DEVICES);
   localparam int unsigned GROUP_AW = $clog2(GROUPS);
   localparam int unsigned GROUP_W = MC_REFS_W + MC_MEMBER_W;
   localparam int unsigned CNT_W = PAGE_W + 1;
@@ -104,6 +119,14 @@ module pk_ing_rx_adm
 
   // A group may name each VOQ port once
   localparam int unsigned MAX_GROUP = 2 ** VOQ_PORT_W;
+
+  // The device share limit stays on this long after two devices last held
+  // a largest packet each
+  localparam int unsigned ACTIVE_WINDOW = 4096;
+  localparam int unsigned ACTIVE_W = $clog2(ACTIVE_WINDOW);
+
+  // Twice a count below 2^CNT_W plus three forwarded pages
+  localparam int unsigned SHARE_W = CNT_W + 3;
 
   localparam logic signed [7:0] PAGE_UP = 8'sd1;
   localparam logic signed [7:0] PAGES_DOWN = -8'sd36;
@@ -270,6 +293,7 @@ module pk_ing_rx_adm
   logic       [     IDX_W-1:0] c0_idx;
   logic       [     IDX_W-1:0] next_idx_r;
   logic                        c0_dev_ok;
+  logic       [    DEV_AW-1:0] c0_dev;
   logic                        c0_group_ok;
   logic       [    SYS_AW-1:0] c0_sys_addr;
 
@@ -305,6 +329,7 @@ module pk_ing_rx_adm
     c0_user.dst_sysport[PORT_W+DEV_AW-1:PORT_W], c0_user.dst_sysport[PORT_W-1:0]
   };
   assign c0_group_addr = c0_user.mc_group[GROUP_AW-1:0];
+  assign c0_dev = c0_user.dst_sysport[PORT_W+DEV_AW-1:PORT_W];
 
   // A table read uses the port in a cycle with no beat in C0
   assign map_rd_en = (c0_valid && c0_sop) || i_map_rd;
@@ -320,6 +345,7 @@ module pk_ing_rx_adm
   user_t                      c1_user;
   logic  [    IDX_W-1:0]      c1_idx;
   logic                       c1_dev_ok;
+  logic  [   DEV_AW-1:0]      c1_dev;
   logic                       c1_group_ok;
   logic  [         15:0][3:0] c1_nibble;
   logic                       c1_tbl_rd;
@@ -331,6 +357,7 @@ module pk_ing_rx_adm
   user_t                      c2_user;
   logic  [    IDX_W-1:0]      c2_idx;
   logic                       c2_dev_ok;
+  logic  [   DEV_AW-1:0]      c2_dev;
   logic                       c2_group_ok;
   logic  [          7:0]      c2_bytes;
   logic                       c2_tbl_rd;
@@ -363,6 +390,7 @@ module pk_ing_rx_adm
     };
     c1_idx <= c0_idx;
     c1_dev_ok <= c0_dev_ok;
+    c1_dev <= c0_dev;
     c1_group_ok <= c0_group_ok;
     for (int unsigned n = 0; n < 16; n++) begin
       c1_nibble[n] <= ones8(c0_keep[8*n+:8]);
@@ -373,6 +401,7 @@ module pk_ing_rx_adm
     c2_user     <= c1_user;
     c2_idx      <= c1_idx;
     c2_dev_ok   <= c1_dev_ok;
+    c2_dev      <= c1_dev;
     c2_group_ok <= c1_group_ok;
     c2_bytes    <= c1_bytes_sum;
   end
@@ -414,6 +443,7 @@ module pk_ing_rx_adm
   logic     [    IDX_W-1:0] c3_idx;
   logic     [    LEN_W-1:0] c3_len;
   logic                     c3_mapped;
+  logic     [   DEV_AW-1:0] c3_dev;
   logic     [    VOQ_W-1:0] c3_voq;
   logic     [MC_REFS_W-1:0] c3_count;
   logic   [MC_MEMBER_W-1:0] c3_base;
@@ -445,6 +475,7 @@ module pk_ing_rx_adm
     c3_idx    <= c2_idx;
     c3_len    <= {c2_idx, 7'd0} + LEN_W'(c2_bytes);
     c3_mapped <= c2_mapped;
+    c3_dev    <= c2_dev;
     c3_voq    <= c2_voq;
     c3_count  <= c2_count;
     c3_base   <= c2_base;
@@ -478,6 +509,9 @@ module pk_ing_rx_adm
   logic        [    IDX_W-1:0] c4_idx;
   logic        [    LEN_W-1:0] c4_len;
   logic                        c4_mapped;
+  logic        [   DEV_AW-1:0] c4_dev;
+  logic        [    CNT_W-1:0] c4_dev_pages;
+  logic        [  SHARE_W-1:0] c4_room;
   logic        [    VOQ_W-1:0] c4_voq;
   logic        [MC_REFS_W-1:0] c4_count;
   logic      [MC_MEMBER_W-1:0] c4_base;
@@ -508,6 +542,12 @@ module pk_ing_rx_adm
     c4_idx      <= c3_idx;
     c4_len      <= c3_len;
     c4_mapped   <= c3_mapped;
+    c4_dev      <= c3_dev;
+
+    // Pages of the packet's device, and the free shared pages plus all
+    // pages held, as read in C3
+    c4_dev_pages <= i_dev_pages[c3_dev];
+    c4_room      <= SHARE_W'(i_free_shared) + SHARE_W'(i_total_pages);
     c4_voq      <= c3_voq;
     c4_count    <= c3_count;
     c4_base     <= c3_base;
@@ -568,6 +608,8 @@ module pk_ing_rx_adm
   logic                                     c5_even;
   logic        [     LEN_W-1:0]             c5_len;
   logic                                     c5_mapped;
+  logic        [    DEV_AW-1:0]             c5_dev;
+  logic                                     c5_dev_ok;
   logic        [     VOQ_W-1:0]             c5_voq;
   logic        [ MC_REFS_W-1:0]             c5_count;
   logic        [MC_MEMBER_W-1:0]            c5_base;
@@ -595,6 +637,7 @@ module pk_ing_rx_adm
   logic        [MC_MEMBER_W-1:0]            pkt_base_r;
   logic        [     SLOTS-1:0]             pkt_slot_r;
   logic        [     VOQ_W-1:0]             pkt_voq_r;
+  logic        [    DEV_AW-1:0]             pkt_dev_r;
   logic        [    PORT_W-1:0]             pkt_src_r;
 
   // Latest counts of the current unicast VOQ. The held pages take a release
@@ -646,6 +689,7 @@ module pk_ing_rx_adm
     c5_even <= !c4_idx[0];
     c5_len <= c4_len;
     c5_mapped <= c4_mapped;
+    c5_dev <= c4_dev;
     c5_voq <= c4_voq;
     c5_count <= c4_count;
     c5_base <= c4_base;
@@ -727,7 +771,7 @@ module pk_ing_rx_adm
       page_ok = |(c5_class & mc_page_below);
       desc_ok = (owed_r <= c5_lim_mc) && (|(c5_class & mc_desc_within));
     end else begin
-      page_ok = (rsv_hit && below_min) || below_thr;
+      page_ok = (rsv_hit && below_min) || (below_thr && c5_dev_ok);
       desc_ok = (owed_r <= c5_lim_uc);
     end
   end
@@ -752,6 +796,65 @@ module pk_ing_rx_adm
   assign adm_wr_en   = i_init_valid ? ({1'b0, i_init_addr} < (INIT_AW + 1)'(VOQS)) : w1_r.valid;
   assign adm_wr_addr = i_init_valid ? i_init_addr[VOQ_AW-1:0] : w1_r.voq;
   assign adm_wr_data = i_init_valid ? '0 : w1_r.count;
+
+  // ---------------------------------------------------------------------------
+  // Device share
+  // ---------------------------------------------------------------------------
+
+  // 2 x device pages < free shared pages + all pages. The counts read in C3
+  // lack the pages written by C5 in the last two cycles and in this one, so
+  // those are added here. A unicast start in C5 counts as a page whether or
+  // not it is admitted, which only overstates the counts, as do releases
+  // and aborts not yet counted.
+  logic                dev_ev2_valid_r;
+  logic [ DEVICES-1:0] dev_ev2_oh_r;
+  logic                dev_ev2_abort_r;
+  logic                c5_page_now;
+  logic [ DEVICES-1:0] c5_page_dev_oh;
+  logic [         1:0] fwd_all;
+  logic [         1:0] fwd_dev;
+  logic [         2:0] fwd_all_sum;
+  logic [         2:0] fwd_dev_sum;
+  logic [ SHARE_W-1:0] share_lhs;
+  logic [ SHARE_W-1:0] share_rhs;
+  logic                share_on_r;
+  logic [ACTIVE_W-1:0] active_r;
+
+  assign c5_page_now = c5_valid && (c5_sop ? (c5_mapped && !c5_user.mc)
+                                           : (pkt_admit_r && !pkt_trunc_r && !pkt_mc_r && c5_even));
+  assign c5_page_dev_oh = DEVICES'(1'b1) << (c5_sop ? c5_dev : pkt_dev_r);
+
+  assign fwd_all = {o_dev_adm_valid && !o_dev_adm_abort, dev_ev2_valid_r && !dev_ev2_abort_r};
+  assign fwd_dev = fwd_all & {o_dev_adm_oh[c4_dev], dev_ev2_oh_r[c4_dev]};
+  assign fwd_all_sum = 3'(fwd_all[0]) + 3'(fwd_all[1]) + 3'(c5_page_now);
+  assign fwd_dev_sum = 3'(fwd_dev[0]) + 3'(fwd_dev[1]) + 3'(c5_page_now && c5_page_dev_oh[c4_dev]);
+  assign share_lhs = SHARE_W'({c4_dev_pages, 1'b0}) + SHARE_W'({fwd_dev_sum, 1'b0});
+  assign share_rhs = c4_room + SHARE_W'(fwd_all_sum);
+
+  always_ff @(posedge i_clk) begin
+    c5_dev_ok <= !share_on_r || (share_lhs < share_rhs);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dev_ev2_valid_r <= 1'b0;
+      share_on_r      <= 1'b0;
+      active_r        <= '0;
+    end else begin
+      dev_ev2_valid_r <= o_dev_adm_valid;
+      share_on_r      <= i_cfg.dev_share && ((active_r != '0) || i_two_busy);
+      if (i_two_busy) begin
+        active_r <= ACTIVE_W'(ACTIVE_WINDOW - 1);
+      end else if (active_r != '0) begin
+        active_r <= active_r - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    dev_ev2_oh_r    <= o_dev_adm_oh;
+    dev_ev2_abort_r <= o_dev_adm_abort;
+  end
 
   // Decisions go straight to the decision FIFO
   assign o_dec_valid = c5_valid;
@@ -921,6 +1024,7 @@ module pk_ing_rx_adm
       pkt_count_r <= c5_count;
       pkt_base_r  <= c5_base;
       pkt_voq_r   <= c5_user.mc ? {VOQ_PORT_W'(0), c5_user.tc} : c5_voq;
+      pkt_dev_r   <= c5_dev;
       pkt_src_r   <= c5_user.src_port;
     end
   end
@@ -932,12 +1036,16 @@ module pk_ing_rx_adm
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_rec_valid <= 1'b0;
+      o_dev_adm_valid   <= 1'b0;
+      o_dev_start_valid <= 1'b0;
       o_page_inc  <= 1'b0;
       o_slot_upd  <= 1'b0;
       o_refused   <= 1'b0;
       o_drops     <= '0;
     end else begin
       o_rec_valid            <= eop;
+      o_dev_adm_valid        <= uc_wr;
+      o_dev_start_valid      <= admit && !c5_user.mc;
       o_page_inc             <= page;
       o_slot_upd             <= uc_wr && (sop ? rsv_hit : |pkt_slot_r);
       o_refused              <= sop && !admit;
@@ -954,6 +1062,11 @@ module pk_ing_rx_adm
   always_ff @(posedge i_clk) begin
     o_slot_oh    <= sop ? (c5_slot & ~i_slot_changed) : (pkt_slot_r & ~i_slot_changed);
     o_slot_delta <= uc_delta;
+
+    o_dev_adm_oh     <= c5_page_dev_oh;
+    o_dev_adm_abort  <= abort_now;
+    o_dev_start_port <= c5_voq[TC_W+:PORT_AW];
+    o_dev_start_dev  <= c5_dev;
 
     if (sop) begin
       o_rec.mc       <= c5_user.mc;

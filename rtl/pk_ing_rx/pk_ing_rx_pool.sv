@@ -42,6 +42,7 @@ module pk_ing_rx_pool
 
   // Admission limits
   output logic        [CLASSES-1:0][PAGE_W:0] o_thr,
+  output logic        [   PAGE_W:0]           o_free_shared,
   output logic signed [ DESC_W+1:0]           o_desc_base,
 
   // Reservations from pk_ctl
@@ -290,6 +291,7 @@ module pk_ing_rx_pool
       desc_hold_r  <= '0;
       o_desc_base  <= '0;
       o_thr        <= '0;
+      o_free_shared <= '0;
     end else begin
       free_pipe_r[0] <= i_free_pages;
       for (int unsigned k = 1; k < TREE_LAT; k++) begin
@@ -302,6 +304,14 @@ module pk_ing_rx_pool
       // extra_r carries the headroom as well, so the held count is one add
       held_r <= (ASIDE_W + 1)'(aside_sum) + extra_r;
       shared_r <= avail_r - $signed(SHARED_W'(held_r));
+
+      if (shared_r <= 0) begin
+        o_free_shared <= '0;
+      end else if (|shared_r[SHARED_W-1:CNT_W]) begin
+        o_free_shared <= '1;
+      end else begin
+        o_free_shared <= shared_r[CNT_W-1:0];
+      end
 
       for (int unsigned c = 0; c < CLASSES; c++) begin
         if (shared_r <= 0) begin

@@ -67,6 +67,8 @@ module pk_regs_cfg
       mask = low_bits(16);
     end else if (word_index == cfg_word(REG_PAGE_FACTOR)) begin
       mask = low_bits(9);
+    end else if (word_index == cfg_word(REG_DEV_SHARE)) begin
+      mask = low_bits(1);
     end else if (word_index == cfg_word(REG_MESH_PEER)) begin
       for (int unsigned group = 0; group < 3; group++) begin
         mask = mask | (low_bits(DEV_W) << (MESH_PEER_STRIDE * group));
@@ -126,6 +128,8 @@ module pk_regs_cfg
       value = 32'(PEER_LOSS_TICK_RESET);
     end else if (word_index == cfg_word(REG_ALPHA)) begin
       value = {CLASSES{ALPHA_RESET}};
+    end else if (word_index == cfg_word(REG_DEV_SHARE)) begin
+      value = 32'(DEV_SHARE_RESET);
     end else if (in_array(word_index, REG_QUANTUM, CLASSES)) begin
       value = 32'(QUANTUM_RESET);
     end else if (in_array(word_index, REG_PORT_RATE, EGR_PORTS)) begin
@@ -227,6 +231,7 @@ module pk_regs_cfg
     o_cfg.settle_wait       = word[cfg_word(REG_SETTLE_WAIT)][15:0];
     o_cfg.page_factor       = word[cfg_word(REG_PAGE_FACTOR)][8:0];
     o_cfg.peer_loss_tick    = word[cfg_word(REG_PEER_LOSS_TICK)][15:0];
+    o_cfg.dev_share         = word[cfg_word(REG_DEV_SHARE)][0];
 
     for (int unsigned d = 0; d < MAX_DEVICES; d++) begin
       o_cfg.peer_enable[d] = word[cfg_word(REG_PEER_ENABLE)+d/32][d%32];

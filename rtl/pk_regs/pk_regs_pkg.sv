@@ -51,6 +51,7 @@ package pk_regs_pkg;
   localparam reg_addr_t REG_SETTLE_WAIT     = 16'h004C;
   localparam reg_addr_t REG_PAGE_FACTOR     = 16'h0060;
   localparam reg_addr_t REG_PEER_LOSS_TICK  = 16'h0064;
+  localparam reg_addr_t REG_DEV_SHARE       = 16'h0068;
   localparam reg_addr_t REG_PEER_ENABLE     = 16'h0050;
   localparam reg_addr_t REG_MC_PAGE_LIMIT   = 16'h0080;
   localparam reg_addr_t REG_MC_DESC_LIMIT   = 16'h00A0;

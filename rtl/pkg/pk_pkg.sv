@@ -612,6 +612,7 @@ package pk_pkg;
   localparam logic [OCC_W-1:0] PAUSE_THRESHOLD_RESET = OCC_W'(262144);
   localparam logic [15:0] QUANTUM_RESET         = 16'd2048;
   localparam logic [3:0]  ALPHA_RESET           = 4'd2;
+  localparam logic        DEV_SHARE_RESET       = 1'b1;
 
   // Configuration from pk_regs to every unit
   typedef struct packed {
@@ -620,6 +621,7 @@ package pk_pkg;
     logic [2:0][DEV_W-1:0]             mesh_peer;
     logic [7:0]                        pkt_overhead;
     logic [CLASSES-1:0][3:0]           alpha;
+    logic                              dev_share;
     logic [CLASSES-1:0][PAGE_W:0]      mc_page_limit;
     logic [CLASSES-1:0][DESC_W:0]      mc_desc_limit;
     logic [15:0]                       status_interval;

@@ -217,6 +217,7 @@ module tb_pk_regs;
     add_reg('h004C, ACC_RW, 32'h0000_FFFF, 8192);
     add_reg('h0060, ACC_RW, 32'h0000_01FF, 'h002);
     add_reg('h0064, ACC_RW, 32'h0000_FFFF, 128);
+    add_reg('h0068, ACC_RW, 32'h0000_0001, 1);
     for (int w = 0; w < 4; w++) begin
       add_reg('h0050 + 4 * w, ACC_RW, 32'hFFFF_FFFF, 0);
     end
@@ -296,6 +297,7 @@ module tb_pk_regs;
     e.settle_wait       = model['h004C][15:0];
     e.page_factor       = model['h0060][8:0];
     e.peer_loss_tick    = model['h0064][15:0];
+    e.dev_share         = model['h0068][0];
     e.mesh_peer[0]      = model['h0044][6:0];
     e.mesh_peer[1]      = model['h0044][14:8];
     e.mesh_peer[2]      = model['h0044][22:16];

@@ -38,8 +38,8 @@ the known issues say otherwise.
 
 - Host AXI4-Stream ingress and egress at one packet start per cycle, per-port xoff
   with at most six packets of a port starting after its xoff is sampled.
-- Mapping table, admission with dynamic per-class thresholds, reserved minimums with
-  a set-aside pool, drops counted by cause.
+- Mapping table, admission with dynamic per-class thresholds and a share per
+  destination device, reserved minimums with a set-aside pool, drops counted by cause.
 - Paged ingress buffer on four banks of one-port macros, VOQ lists as interleaved
   sub-lists, reference-counted page chains for multicast replicas, dequeue bursts and
   VOQ flush.
