@@ -161,16 +161,16 @@ the slack target is 200 ps after repair at both profiles.
 The following table gives every unit measured with the constraints of section 2 at
 the reduced profile. The commit is the one whose RTL each run measured. Since then
 pk_ctl was changed by 1ae7494 and fb5b7d2 and pk_regs by 2d67766, and the package and
-the library by 2d67766, fb5b7d2 and 5e3ddba, so every row but those of pk_buf,
-pk_ing_sched, pk_seg and pk_ftx predates the present package. Every unit meets 600
+the library by 2d67766, fb5b7d2 and 5e3ddba, so every row but those of pk_ing_rx,
+pk_buf, pk_ing_sched, pk_seg and pk_ftx predates the present package. Every unit meets 600
 MHz after repair, and five miss the 200 ps target (section 4.3).
 
 ==============  =======  =======  ======  ======  ==========  ==========  ==============================
 Unit            Commit   Cells    Flops   Macros  Slack       Slack       Worst path after repair
                                                   (netlist)   (repaired)
 ==============  =======  =======  ======  ======  ==========  ==========  ==============================
-pk_ing_rx       d2c7fe1  45,570   8,280   57      +337.1      +378.2      admission slot delta into the
-                                                                          pool count, 14 levels
+pk_ing_rx       21e83f9  52,658   9,243   57      +365.5      +253.7      admission slot delta into the
+                                                                          pool count, 10 levels
 pk_buf          333700e  60,285   8,674   277     -295.4      +184.5      burst input into the dequeue's
                                                                           burst check, 13 levels
 pk_voq          81605fb  54,230   9,235   107     -179.1      +92.8       forwarded C2 word into the C3
@@ -194,7 +194,7 @@ pk_ctl          05d4c77  41,836   7,263   2       +420.3      +342.8      core r
                                                                           control valid output, 1 level
 pk_regs         1d4a11b  30,297   5,075   0       +787.6      +704.1      statistics counter increment,
                                                                           10 levels
-total                    638,445
+total                    645,533
 ==============  =======  =======  ======  ======  ==========  ==========  ==============================
 
 The following table gives pk_regs by pair of clocks after repair. Every path within
