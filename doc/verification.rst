@@ -909,40 +909,46 @@ Test                    Stimulus and checks                                     
                         With ``+reach_link=-1`` device 2 is announced on every
                         link and must carry its offer.
 ``reach_shared_link``   the fabric elements of every link but one (random,      requirements, isolation;     passes (seeds 71 to
-                        ``+reach_link``) leave devices 2 and 3 out of their     pk_ftx document, section     73, both states);
-                        announcements and routes. Device 1 offers each of them  3.3; pk_ing_sched document,  passes with both
-                        60 % (``+share``) of the 46.4 Gb/s that the link        section 1                    devices on every link
-                        carries for 1,500-byte packets, in classes 0 and 1 at                                (seed 77)
-                        random, to one port of device 2 and four of device 3
-                        (``+ports2``, ``+ports3``). After 40,000 cycles
-                        (``+settle``) both rates from device 1 are measured at
-                        the egress over the same 40,000 cycles (``+window``),
+                        ``+reach_link``) leave devices 2 and 3 out of their     pk_ftx document, section     73, both states,
+                        announcements and routes. Device 1 offers each of them  3.3; pk_ing_sched document,  device 2 33.03 to
+                        60 % (``+share``) of the 46.4 Gb/s that the link        section 1                    33.62 % of the link
+                        carries for 1,500-byte packets, in classes 0 and 1 at                                against parts of 32.87
+                        random, to one port of device 2 and four of device 3                                 to 33.26 %); passes
+                        (``+ports2``, ``+ports3``). After 40,000 cycles                                      with both devices on
+                        (``+settle``) both rates from device 1 are measured at                               every link (seed 77)
+                        the egress over the same 80,000 cycles (``+window``),
                         from the packets that end inside them, as parts of the
-                        link. The scheduler serves destination ports in turn,
-                        so device 3, whose ports ask for less than an equal
-                        part, must get 97 % of its offer and device 2 97 % of
-                        the rest. Together they must get 80 % of the link and
-                        no more than it carries, and each must receive packets
-                        in every 5,000 cycles (``+slice``). With
-                        ``+reach_link=-1`` both are on every link and must get
-                        97 % of their offers.
+                        link. One packet is 0.6 % of device 2's part over the
+                        window, a fifth of its tolerance. The scheduler serves
+                        destination ports in turn, so device 3, whose ports
+                        ask for less than an equal part, must get 97 % of its
+                        offer and device 2 97 % of the rest. Together they
+                        must get 80 % of the link and no more than it carries,
+                        and each must receive packets in every 5,000 cycles
+                        (``+slice``). With ``+reach_link=-1`` both are on
+                        every link and must get 97 % of their offers.
 ``reach_stall_link``    the fabric elements announce device 2 on two links      requirements, isolation;     passes (seeds 72, 74
                         (random, ``+reach_link``, ``+other_link``) and device   pk_ftx document, sections    and 75, both states,
-                        3 on all four. Device 1 sends 1,500-byte packets of     3.1 and 3.2                  device 3 +0.01 to
-                        class 0 or 1 at 100 Gb/s to four ports of device 3                                   +0.29 %, device 2
-                        (``+rate``) and at 20 Gb/s to four ports of device 2                                 19.42 to 19.98 of 20
-                        (``+rate2``). After a window of 30,000 cycles the                                    Gb/s); passes
-                        fabric element of one of device 2's links frees no                                   without the stall
-                        data buffer for 30,000 cycles (``+stall``), so device                                (seed 78)
-                        1 has no data credit on it, and a second window runs
-                        from 2,000 cycles into the stall (``+lead``) to its
-                        end. Device 3's rate must change by less than 1 %,
-                        the window before must carry 97 % of both offers,
-                        device 2 must get 97 % of its offer over its other
-                        link, every packet to device 3 must arrive, and so
-                        must every packet to device 2 accepted from 2,000
-                        cycles into the stall on. ``+no_stall`` measures the
-                        same windows with no stall.
+                        3 on all four. Device 1 sends 1,500-byte packets of     3.1 and 3.2                  device 3 -0.14 to
+                        class 0 or 1 at 100 Gb/s to four ports of device 3                                   +0.26 %, device 2
+                        (``+rate``) and at 20 Gb/s to four ports of device 2                                 19.93 to 20.15 of 20
+                        (``+rate2``). After a window of 50,000 cycles                                        Gb/s); passes without
+                        (``+window``) the fabric element of one of device 2's                                the stall (seed 78)
+                        links frees no data buffer for 54,000 cycles
+                        (``+stall``), so device 1 has no data credit on it,
+                        and a second window runs from 4,000 cycles into the
+                        stall (``+open``) to its end, once the loss timeout
+                        has settled the packets whose cells were held on the
+                        stalled link. Both windows are timed between packet
+                        ends, and one packet is 0.7 % of device 2's offer over
+                        a window, a quarter of its tolerance. Device 3's rate
+                        must change by less than 1 %, the window before must
+                        carry 97 % of both offers, device 2 must get 97 % of
+                        its offer over its other link, every packet to device
+                        3 must arrive, and so must every packet to device 2
+                        accepted from 2,000 cycles into the stall on
+                        (``+lead``). ``+no_stall`` measures the same windows
+                        with no stall.
 ``reach_plane_drop``    the fabric element of one link (random,                 requirements, isolation;     passes (seeds 91 to
                         ``+drop_link``) leaves device 2 out of its              pk_ftx document, section     93, and 95 with
                         announcements and routes, and every link announces      3.3                          ``+both``, both

@@ -447,27 +447,30 @@ class tb_three extends tb_gaps;
   // The fabric elements announce devices 2 and 3 on one link only
   // (+reach_link, random by default). Device 1 offers each of them a share
   // (+share, percent) of what that link carries for its packets, with the
-  // lengths +len2 and +len3 over +ports2 and +ports3 ports, in classes 0 and
-  // 1 at random. After +settle cycles each device's rate from device 1 is
-  // measured at its egress over the same +window cycles, from the bytes of
-  // the packets that end inside the window, as a part of what the link
-  // carries for its packets. Both devices are timed from the window's start
-  // to its end rather than between their own packet ends, because the link
-  // serves them in runs of bursts. An interval of device 3 that ended inside
-  // a run of device 2 would raise device 3's rate and with it device 2's
-  // part, which is the rest of what both got. The scheduler serves the
-  // destination ports in turn, so the two rates together are split as
-  // port_shares gives, and each device must receive 97 % of its part. A
-  // port that asks for less than an equal part gets it only once its VOQ
-  // holds enough for a full turn, so the settle time covers that backlog
+  // lengths +len2 and +len3 over +ports2 and +ports3 ports, in classes 0 and 1
+  // at random. After +settle cycles each device's rate from device 1 is
+  // measured at its egress over the same +window cycles, from the bytes of the
+  // packets that end inside the window, as a part of what the link carries for
+  // its packets. Both devices are timed from the window's start to its end
+  // rather than between their own packet ends, because the link serves them in
+  // runs of bursts. An interval of device 3 that ended inside a run of device
+  // 2 would raise device 3's rate and with it device 2's part, which is the
+  // rest of what both got. Each window edge splits a packet of either device,
+  // so the window is made long enough for one 1,520-byte line packet (7,296 /
+  // W Gb/s over W cycles) to be a fifth of the 3 % tolerance on device 2's
+  // part of about 15.3 Gb/s, which needs W of at least 79,500 cycles. The
+  // scheduler serves the destination ports in turn, so the two rates together
+  // are split as port_shares gives, and each device must receive 97 % of its
+  // part. A port that asks for less than an equal part gets it only once its
+  // VOQ holds enough for a full turn, so the settle time covers that backlog
   // building up. The parts are in bytes, which turns give only while the
-  // bursts match: a burst may overrun its balance by one packet, so with
-  // +len2 and +len3 apart the longer packets take more than their part. Both
-  // together must get 80 % of the link and no more than it carries, and
-  // each device must receive packets in every +slice cycles of the window.
-  // Admission may refuse packets, and every packet it takes must arrive.
-  // With +reach_link=-1 both devices are announced on every link and must
-  // receive 97 % of their offers.
+  // bursts match: a burst may overrun its balance by one packet, so with +len2
+  // and +len3 apart the longer packets take more than their part. Both
+  // together must get 80 % of the link and no more than it carries, and each
+  // device must receive packets in every +slice cycles of the window.
+  // Admission may refuse packets, and every packet it takes must arrive. With
+  // +reach_link=-1 both devices are announced on every link and must receive
+  // 97 % of their offers.
   task test_reach_shared_link();
     int targets[$];
     int lens[$];
@@ -502,7 +505,7 @@ class tb_three extends tb_gaps;
     nports = '{arg_int("ports2", 1), arg_int("ports3", 4)};
     share = arg_int("share", 60);
     classes = arg_int("classes", 2);
-    span = arg_int("window", 40000);
+    span = arg_int("window", 80000);
     settle = arg_int("settle", 40000);
     slice = arg_int("slice", 5000);
     skew = arg_int("skew", 64);
@@ -600,22 +603,30 @@ class tb_three extends tb_gaps;
     finish_misses();
   endtask
 
-  // Device 3 is announced on every link and device 2 on two (+reach_link
-  // and +other_link, random by default). Device 1 sends paced +len-byte
-  // packets in classes 0 and 1 at +rate Gb/s to four ports of device 3 and
-  // at +rate2 Gb/s to four ports of device 2. After +settle cycles a window
-  // of +window cycles measures both rates. The fabric element of the first
-  // of device 2's links then frees no data buffer of any device for +stall
-  // cycles, so device 1 runs out of data credit on that link, and a second
-  // window measures from +lead cycles into the stall to its end. Device 3's
-  // rate must stay within 1 % of the window before, and every packet to
-  // device 3 must arrive. Device 2 must receive 97 % of its offer in the
-  // second window over its other link, and every packet that device 1
-  // accepts toward it from +lead cycles into the stall on must arrive.
-  // Cells to device 2 given to the stalled link before then may be dropped
-  // by the loss timeout, and the end checks count each packet to device 2
-  // as delivered or dropped. With +no_stall the link is never held and the
-  // same windows are measured.
+  // Device 3 is announced on every link and device 2 on two (+reach_link and
+  // +other_link, random by default). Device 1 sends paced +len-byte packets in
+  // classes 0 and 1 at +rate Gb/s to four ports of device 3 and at +rate2 Gb/s
+  // to four ports of device 2. After +settle cycles a window of +window cycles
+  // measures both rates. The fabric element of the first of device 2's links
+  // then frees no data buffer of any device for +stall cycles, so device 1
+  // runs out of data credit on that link, and a second window measures from
+  // +open cycles into the stall to its end. Device 3's rate must stay within
+  // 1 % of the window before, and every packet to device 3 must arrive. Device
+  // 2 must receive 97 % of its offer in the second window over its other link,
+  // and every packet that device 1 accepts toward it from +lead cycles into
+  // the stall on must arrive. Cells to device 2 given to the stalled link
+  // before then may be dropped by the loss timeout, and the end checks count
+  // each packet to device 2 as delivered or dropped. With +no_stall the link
+  // is never held and the same windows are measured.
+  //
+  // Both windows are timed between packet ends, each known to one packet. One
+  // 1,520-byte line packet over W cycles is 7,296 / W Gb/s, and for it to be
+  // at most a quarter of the 3 % tolerance on device 2's 20 Gb/s, W must be at
+  // least 48,640 cycles. The second window opens once the 16 data credits of
+  // the stalled link have run out and a loss timeout, tick and fabric skew
+  // (1,200, 200 and 600 cycles) have passed since the last cell to device 2 on
+  // it. A window opened earlier starts at device 2's last packet end ahead of
+  // the held cells, so the packets lost there count against its rate.
   task test_reach_stall_link();
     int rate;
     int rate2;
@@ -625,6 +636,7 @@ class tb_three extends tb_gaps;
     int settle;
     int stall;
     int lead;
+    int open_at;
     int stall_link;
     int other_link;
     bit no_stall;
@@ -647,10 +659,11 @@ class tb_three extends tb_gaps;
     rate2 = arg_int("rate2", 20);
     len = arg_int("len", 1500);
     classes = arg_int("classes", 2);
-    span = arg_int("window", 30000);
+    span = arg_int("window", 50000);
     settle = arg_int("settle", 6000);
-    stall = arg_int("stall", 30000);
     lead = arg_int("lead", 2000);
+    open_at = arg_int("open", 4000);
+    stall = arg_int("stall", open_at + span);
     skew = arg_int("skew", 64);
     no_stall = $test$plusargs("no_stall");
     second = no_stall ? "in the second window, no stall of" : "while no data credit came back on";
@@ -692,9 +705,10 @@ class tb_three extends tb_gaps;
     if (!no_stall) for (int d = 0; d < TB_DEVS; d++) fe.free_hold_until[d][stall_link] = cycle + longint'(stall);
     wait_cycles(lead);
     sb.strict_from[0][1] = cycle;
+    wait_cycles(open_at - lead);
     foreach (targets[k]) from[k] = pair_tally(0, targets[k]);
-    watch_start(0, stall - lead);
-    wait_cycles(stall - lead);
+    watch_start(0, stall - open_at);
+    wait_cycles(stall - open_at);
     foreach (targets[k]) stall_rate[k] = tally_rate(from[k], pair_tally(0, targets[k]));
     held[1] = watch_longest;
     refusals(0, refused[2]);
