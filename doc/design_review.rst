@@ -192,16 +192,21 @@ A13   A device that some links do not reach fills its      serious   pk_buf rese
                                                                      lost and returning, peer reset and flush inside a
                                                                      turn, and moves under skew; every fault found was
                                                                      fixed but the one that the known issues list
-A14   A device that some links do not reach is held after  serious   a burst on a link pool starts only while the pool is  top-level ``reach_plane_drop`` seeds 91 to 96,
-      every move between its link pools until its old                open (room for 41 cells) and stops adding packets     ``reach_partial_rate``, ``reach_stall_link``,
-      link has drained to within 11 cells of the new one,            once it has reserved 22 cells, its first packet       ``reach_shared_link``; pk_buf ``link_burst`` and
-      because one burst of pk_buf fills the whole link               excepted, so a link pool holds at most 37 cells       ``turn``; assertions ``a_link_open_start`` and
-      pool (56 cells), so the new link idles                         after a burst whose first packet takes at most 22     ``a_link_burst_cap``. With packets of 3,000 bytes
-      (``reach_plane_drop`` seed 93: 51.1 and 33.8 of 60             cells. Worked through by a reviewer who did not       or more two such devices still lose 13 to 45 %
-      Gb/s; seed 95 with two such devices: 38 to 45 Gb/s             write it, with cases of two devices sharing the       (``reach_plane_drop`` seeds 97 and 98, known
-      each, and device 1 refuses packets)                            pools, 64-byte and 9,216-byte packets, returns of     issue)
+A14   A device that some links do not reach is held after  serious   a burst on a link pool starts only while the pool is  top-level ``reach_plane_drop`` seeds 91 to 99
+      every move between its link pools until its old                open (room for 41 cells) and stops adding packets     (seeds 97 and 98: two such devices at 3,000 and
+      link has drained to within 11 cells of the new one,            once it has reserved 22 cells, its first packet       9,216 bytes), ``reach_partial_rate``,
+      because one burst of pk_buf fills the whole link               excepted, so a link pool holds at most 37 cells       ``reach_stall_link``, ``reach_shared_link``; pk_buf
+      pool (56 cells), so the new link idles                         after a burst whose first packet takes at most 22     ``link_burst`` and ``turn``; assertions
+      (``reach_plane_drop`` seed 93: 51.1 and 33.8 of 60             cells. Worked through by a reviewer who did not       ``a_link_open_start``, ``a_link_burst_cap`` and
+      Gb/s; seed 95 with two such devices: 38 to 45 Gb/s             write it, with cases of two devices sharing the       ``a_sent_held``
+      each, and device 1 refuses packets)                            pools, 64-byte and 9,216-byte packets, returns of
                                                                      unused cells, links lost mid-burst, flush and peer
-                                                                     reset, and the timing of the pop decision
+                                                                     reset, and the timing of the pop decision. A device
+                                                                     is held for a move only when its pool is at its
+                                                                     refill level or the move is safe at once, with
+                                                                     occupancy compared with occupancy (pk_ftx document,
+                                                                     section 3.3); this later change had no review of its
+                                                                     own
 A15   A destination device with many backlogged VOQs (one  serious   while two destination devices are busy, a unicast     top-level ``reach_retry_cost`` seeds 81 to 85 and
       link, or every port in xoff) takes 830 to 930 of               packet through the shared pool also needs 2 x pages   ``reach_block_all`` 101 and 102 (both states)
       the 1,024 pages of the reduced profile, because                of its device < free shared pages + pages of all

@@ -45,15 +45,6 @@ Test                       Reason
                            packet was once found neither delivered nor counted, and none of
                            these 42 runs shows it, so that failure is in no run of the lists and
                            its cause is not found.
-``reach_plane_drop``       With devices 2 and 3 both left out by one link and offered 60 Gb/s each of
-seeds 97 and 98            3,000-byte packets (seed 97), device 3 loses 8.05 and 8.04 % of its rate
-(``+both``,                alone and device 2 gets 56.85 and 57.19 Gb/s (zero and random state), and
-``+len=3000`` and          at 9,216 bytes (seed 98) device 2 gets 43.12 and 42.96 Gb/s of 60 and
-``+len=9216``)             device 3 48.33 and 48.18 Gb/s. Each move of a device between its link
-                           pools holds it until its old link has drained to within 11 cells of the
-                           new one, and a hold that starts with the old link far ahead ends only
-                           after the new link has idled. At 1,500 bytes both devices keep their
-                           rates (pk_ftx document, section 3.3).
 ``reach_remap`` seeds 111  A VOQ port moved from a port of device 2 to one of device 3 by the
 to 113                     procedure of the interface specification, section 7.1, keeps the credit
                            count of device 2 in its VOQs, because a ``VOQ_ATTR`` write rewrites only

@@ -180,21 +180,35 @@ it. ``o_dev_pool`` gives the placement, registered.
 
 The occupancy of a link pool is its size less pk_buf's room (``i_pool_room``), so it
 counts the cells queued, the cells reserved and not yet arrived, and units on their
-way back. A device on link l moves to another of its links m when side queue m holds
-at least 8 cells fewer than pool l and link m has had a data credit within the last
-64 cycles, in two steps. It is first placed on ``POOL_NONE``, so that it is not ready
-and pk_buf ends its running burst at the next pop. The device's last pop on l shows
-in the room five cycles later. Eight cycles after the hold started, the occupancy of
-pool l is loaded into a countdown ``ahead[l]``, which every later pop of side queue l
-(a transfer start, a discard or a drain) lowers by one and an idle pool clears. Cells
-leave a side queue in order and cells popped later arrive later, so ``ahead[l]`` is
-at least the number of cells at or ahead of the device's last cell on l. Each of
+way back. Link m is better for a device on link l when pool m holds at least one cell
+fewer than pool l and link m has had a data credit within the last 64 cycles. Both
+occupancies count reserved cells, so a pool that a device has just filled does not
+look short before its cells arrive. The device moves to a better link in two steps.
+It is first placed on ``POOL_NONE``, so that it is not ready and pk_buf ends its
+running burst at the next pop. This hold starts only in one of two cases:
+
+- pool l holds at most 17 cells, two more than the level at which it reopens, so the
+  device is about to take its next burst on l
+- the move is safe at once: pool m is open and pool l holds at least two cells fewer
+  than side queue m plus K
+
+A hold started in any other state could only end once link m had run dry, because
+both side queues drain at the same rate and the difference between them stays. The
+device's last pop on l shows in the room five cycles later. Eight cycles after the
+hold started, the occupancy of pool l, less one cell if side queue l started a
+transfer within the last 16 cycles, is loaded into a countdown ``ahead[l]``. Such a
+cell has left the queue but holds its unit for at least 19 cycles, because the
+transfer reads its last lane 16 cycles after its start and pk_buf keeps the room in
+a flop. Every later pop of side queue l (a transfer start, a discard or a drain)
+lowers ``ahead[l]`` by one, and an idle pool clears it. Cells leave a side queue in
+order and cells popped later arrive later, so ``ahead[l]`` is at least the number of
+cells at or ahead of the device's last cell on l. Each of
 those cells holds a unit of pool l until it leaves, so ``ahead[l]`` is also kept at
 or below the occupancy. The units that pk_seg returns unused thus leave the count as
 well. This matters for short packets, because a 64-byte packet reserves a whole cell
 and fills less than a third of one. The device moves to m once ``ahead[l]`` is at
-most the count of cells queued on m plus K, and goes back to l instead if side queue
-m no longer holds 8 cells fewer. A device that every live link now reaches leaves its
+most the count of cells queued on m plus K, and goes back to l instead if m is no
+longer better. A device that every live link now reaches leaves its
 link pool for the group pool the same way, once ``ahead[l]`` is 0, so that none of
 its group cells can overtake an old cell on link l. Pool l stays open to its other
 devices throughout. A group queue head whose device some live links no longer reach
@@ -228,12 +242,17 @@ queues stay within about K cells of each other. pk_buf starts a burst on a link 
 only while the pool is open and ends it once it has reserved 22 cells, unless its
 first packet alone is larger (pk_buf document, section 5.3). A link pool therefore
 holds at most 37 cells after a burst whose first packet takes at most 22 cells (5,164
-bytes), and 15 plus that packet's cells otherwise, up to the whole pool of 56. A
-device moving to an empty link is held for at most 26 cell times, or 45 behind a
-9,216-byte packet, while the new link idles. With 1,500-byte packets the holds
-average about 30 cycles, and they grow with the packet length, to about 150 cycles
-at 3,000 bytes and 260 at 6,000, so two partly reachable devices on the same links
-still lose rate at those lengths (known issues, section 1).
+bytes), and 15 plus that packet's cells otherwise, up to the whole pool of 56. A hold
+starts at most 2 cells above the reopening level, so a device moving to an empty link
+is held while its old link drains from at most 17 to 11 cells, 6 cell times, and for
+no longer than its settle when the target still holds cells.
+
+K also bounds the rate of one device. A device that moves for every packet drains at
+least the packet's cells less K from its current link between two moves, so with
+9,216-byte packets (40 cells) it sends one packet per 29 cell times at most, about
+1.38 links. Two partly reachable devices offered 60 Gb/s each over the same three
+links keep their rates from 1,500 to 9,216 bytes (top-level ``reach_plane_drop`` seeds
+95, 97 and 98 of ``dv/tb/three.list``).
 
 Device 5 reachable over link 3 only and devices 6 to 8 over all twelve links, each
 offered 100 Gb/s, show the effect. Device 5's cells wait in side queue 3 and never
@@ -350,8 +369,8 @@ flops                                                        clear is registered
 reachability table     devices x      16 x 4      128 x 12   one bit per device and link, read at once
                        links
 pool placement, flops  devices x 9    16          128        pool, link and hold bit per device, section 3.3
-move state, flops      links x        4           12         ``ahead``, the two timers and the pool compares
-                       (2 links+17)                          per link, section 3.3
+move state, flops      links x        4           12         ``ahead``, the sent-cell age, the two timers and
+                       (3 links+23)                          the pool compares per link, section 3.3
 =====================  =============  ==========  =========  ==================================================
 
 A reference (``ref``) is the slot, the destination and the length. Every queue on a

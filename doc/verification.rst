@@ -950,17 +950,17 @@ Test                    Stimulus and checks                                     
                         (``+lead``). ``+no_stall`` measures the same windows
                         with no stall.
 ``reach_plane_drop``    the fabric element of one link (random,                 requirements, isolation;     passes (seeds 91 to
-                        ``+drop_link``) leaves device 2 out of its              pk_ftx document, section     93, and 95 with
-                        announcements and routes, and every link announces      3.3                          ``+both``, both
-                        device 3. Device 1 sends 1,500-byte packets of class 0                               states), on every
-                        or 1 at random to four ports of device 3 at 100 Gb/s                                 link (seed 94), with
-                        (``+rate``), and after a window alone also 60 Gb/s                                   the drop under load
-                        (``+rate2``) to four ports of device 2 in the same                                   (seed 96) and with
-                        turn. In each phase the rates are measured at the                                    ``+both`` at 64 bytes
-                        egress between packet ends over 40,000 cycles                                        (seed 99); fails with
-                        (``+window``) after 6,000 (``+settle``). Device 3 must                               ``+both`` at 3,000 and
-                        stay within 1 % of its rate alone and device 2 within                                9,216 bytes (seeds 97
-                        3 % of its offer. The window alone must carry 97 % of                                and 98), known issues
+                        ``+drop_link``) leaves device 2 out of its              pk_ftx document, section     93, 95, 97 and 98 with
+                        announcements and routes, and every link announces      3.3                          ``+both`` at 1,500,
+                        device 3. Device 1 sends 1,500-byte packets of class 0                               3,000 and 9,216 bytes,
+                        or 1 at random to four ports of device 3 at 100 Gb/s                                 and 99 with ``+both``
+                        (``+rate``), and after a window alone also 60 Gb/s                                   at 64 bytes, both
+                        (``+rate2``) to four ports of device 2 in the same                                   states), on every link
+                        turn. In each phase the rates are measured at the                                    (seed 94) and with the
+                        egress between packet ends over 40,000 cycles                                        drop under load (seed
+                        (``+window``) after 6,000 (``+settle``). Device 3 must                               96)
+                        stay within 1 % of its rate alone and device 2 within
+                        3 % of its offer. The window alone must carry 97 % of
                         the offer, device 1's ingress must take every beat,
                         device 3 must be offered the same packet count within
                         one in both windows, and every packet to devices 2 and

@@ -546,6 +546,7 @@ module pk_ftx
   link_mask_t                             side_push;
   link_mask_t                             side_ready;
   link_mask_t                             side_pop;
+  link_mask_t                             side_start;
   cell_ref_t  [LINKS-1:0]                 side_head;
   link_mask_t                             side_reach;
   logic       [LINKS-1:0][SIDE_CNT_W-1:0] side_count;
@@ -781,7 +782,8 @@ module pk_ftx
       gq_pop[g] = group_discard[g] || group_start[g];
     end
     for (int unsigned l = 0; l < LINKS; l++) begin
-      side_pop[l] = side_discard[l] || side_drain[l] || (start_grant[l] && side_sel[l]);
+      side_start[l] = start_grant[l] && side_sel[l];
+      side_pop[l]   = side_discard[l] || side_drain[l] || side_start[l];
     end
   end
 
@@ -903,6 +905,7 @@ module pk_ftx
     .i_live      (live),
     .i_side_count(side_count),
     .i_side_pop  (side_pop),
+    .i_side_start(side_start),
     .i_pool_open (i_pool_open),
     .i_pool_idle (i_pool_idle),
     .i_pool_room (i_pool_room),

@@ -26,6 +26,7 @@ module pk_ftx_pool
   // Side queues: cells queued, head included, and pops
   input logic [LINKS-1:0][SIDE_CNT_W-1:0] i_side_count,
   input logic [LINKS-1:0]                 i_side_pop,
+  input logic [LINKS-1:0]                 i_side_start,
 
   // Pool state from pk_buf
   input logic [MAX_POOLS-1:0]                  i_pool_open,
@@ -46,8 +47,12 @@ module pk_ftx_pool
   localparam int unsigned DEV_IDX_W = $clog2(DEVICES);
 
   // Move rule, see doc/pk_ftx.rst section 3.3
-  localparam int unsigned MOVE_MARGIN = 8;
+  localparam int unsigned MOVE_MARGIN = 1;
   localparam int unsigned SKEW_CELLS = 11;
+  localparam int unsigned NEAR_SLACK = 2;
+  localparam int unsigned REFILL_LEVEL = LINK_POOL_CELLS - PKT_CELLS_MAX + 2;
+  localparam int unsigned SENT_CYCLES = 16;
+  localparam int unsigned SENT_W = $clog2(SENT_CYCLES + 1);
   localparam int unsigned SIDE_LOW = 8;
   localparam int unsigned SETTLE_CYCLES = 8;
   localparam int unsigned COOL_CYCLES = 32;
@@ -123,6 +128,7 @@ module pk_ftx_pool
   logic       [LINKS-1:0][SIDE_CNT_W-1:0] occ_r;
   link_mask_t [LINKS-1:0]                 better_r;
   link_mask_t [LINKS-1:0]                 safe_r;
+  link_mask_t [LINKS-1:0]                 near_r;
   link_mask_t                             better_any_r;
   logic       [LINKS-1:0][SIDE_CNT_W-1:0] ahead_r;
   logic       [LINKS-1:0][SIDE_CNT_W-1:0] occ;
@@ -133,25 +139,32 @@ module pk_ftx_pool
     end
   end
 
-  // better_r[l][m]: side queue m holds MOVE_MARGIN cells fewer than pool l
-  // and its link has had data credit lately, as an empty queue on a link
-  // without credit only looks short. safe_r[l][m]: a device held off link l may
-  // move to m, as at most SKEW_CELLS more cells are ahead of its last one on
-  // l than are queued on m. Both read m's queue, so that cells reserved on m
-  // and not yet arrived cannot end a hold without a move.
+  // better_r[l][m]: pool m holds MOVE_MARGIN cells fewer than pool l and
+  // its link has had data credit lately, as an empty queue on a link without
+  // credit only looks short. Both pools count their reserved cells, so a pool
+  // that a device has just filled does not look short before the cells
+  // arrive. safe_r[l][m]: a device held off link l may move to m, as at most
+  // SKEW_CELLS more cells are ahead of its last one on l than are queued on
+  // m. near_r[l][m]: the same already holds for all of pool l with
+  // NEAR_SLACK cells to spare, and pool m takes bursts, so that a hold toward
+  // m ends after its settle. Both read the cells queued on m, because cells
+  // reserved there for another device can still be popped after the mover's.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       occ_r        <= '0;
       better_r     <= '0;
       safe_r       <= '0;
+      near_r       <= '0;
       better_any_r <= '0;
     end else begin
       occ_r <= occ;
       for (int unsigned l = 0; l < LINKS; l++) begin
         for (int unsigned m = 0; m < LINKS; m++) begin
           better_r[l][m] <= !MESH && m != l && i_active[m] && !i_starved[m]
-                            && 32'(i_side_count[m]) + MOVE_MARGIN <= 32'(occ[l]);
+                            && 32'(occ[m]) + MOVE_MARGIN <= 32'(occ[l]);
           safe_r[l][m] <= 32'(ahead_r[l]) <= 32'(i_side_count[m]) + SKEW_CELLS;
+          near_r[l][m] <= !MESH && i_pool_open[LINK_POOL_BASE+m]
+                          && 32'(occ[l]) + NEAR_SLACK <= 32'(i_side_count[m]) + SKEW_CELLS;
         end
         better_any_r[l] <= better_r[l] != '0;
       end
@@ -170,6 +183,7 @@ module pk_ftx_pool
   link_mask_t live_r;
   link_mask_t open_r;
   link_mask_t low_r;
+  link_mask_t refill_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -178,13 +192,15 @@ module pk_ftx_pool
       live_r   <= '0;
       open_r   <= '0;
       low_r    <= '0;
+      refill_r <= '0;
     end else begin
       active_r <= i_active;
       moving_r <= i_active & ~i_stalled;
       live_r   <= i_live;
       for (int unsigned l = 0; l < LINKS; l++) begin
-        open_r[l] <= !MESH && i_pool_open[LINK_POOL_BASE+l];
-        low_r[l]  <= 32'(i_side_count[l]) <= SIDE_LOW;
+        open_r[l]   <= !MESH && i_pool_open[LINK_POOL_BASE+l];
+        low_r[l]    <= 32'(i_side_count[l]) <= SIDE_LOW;
+        refill_r[l] <= !MESH && 32'(occ[l]) <= REFILL_LEVEL;
       end
     end
   end
@@ -434,6 +450,7 @@ module pk_ftx_pool
   logic                                    decide;
   logic                                    s_settled;
   link_mask_t                              s_want;
+  link_mask_t                              s_hold_to;
   link_mask_t                              s_target;
   link_mask_t                              s_late;
   link_mask_t                              move_mask;
@@ -452,8 +469,14 @@ module pk_ftx_pool
     s_want    = pick_moving_r & better_r[pick_link_r];
     s_target  = s_want & safe_r[pick_link_r] & ~cooling;
 
+    // A hold toward another link starts where the device would take its next
+    // burst on l, or where the move is safe at once. Started earlier, it could
+    // not end before the target ran dry, because both queues then drain
+    // together and the difference between them stays.
+    s_hold_to = s_want & ~cooling & (refill_r[pick_link_r] ? {LINKS{1'b1}} : near_r[pick_link_r]);
+
     act_hold    = decide && !pick_hold_r && settle_r == '0 && leave_r[pick_link_r] == '0
-                  && (pick_full_r || (s_want & ~cooling) != '0);
+                  && (pick_full_r || s_hold_to != '0);
     act_group   = decide && pick_hold_r && s_settled && pick_full_r && ahead_r[pick_link_r] == '0;
     act_move    = decide && pick_hold_r && s_settled && !pick_full_r && s_target != '0;
     act_release = decide && pick_hold_r && s_settled && !pick_full_r && s_want == '0;
@@ -490,9 +513,38 @@ module pk_ftx_pool
     act_to_mask_r <= move_mask;
   end
 
+  // A cell whose transfer has started has left side queue l, but its unit
+  // stays in occ_r until 19 cycles later at the earliest: the transfer reads
+  // its last lane 16 cycles after the start, the unit goes out a cycle later
+  // and pk_buf keeps the room in a flop. sent_r marks a start within the
+  // last SENT_CYCLES.
+  logic [LINKS-1:0][SENT_W-1:0] sent_age_r;
+  link_mask_t                   sent_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sent_age_r <= '0;
+    end else begin
+      for (int unsigned l = 0; l < LINKS; l++) begin
+        if (i_side_start[l]) begin
+          sent_age_r[l] <= SENT_W'(SENT_CYCLES);
+        end else if (sent_age_r[l] != '0) begin
+          sent_age_r[l] <= sent_age_r[l] - 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned l = 0; l < LINKS; l++) begin
+      sent_r[l] = sent_age_r[l] != '0;
+    end
+  end
+
   // ahead_r[l]: cells of pool l at or ahead of the last cell of any device
-  // held off link l. Loaded once the hold has settled, it counts down with
-  // the side queue's pops, which leave in order, and an idle pool has none.
+  // held off link l. Loaded once the hold has settled, less a cell whose
+  // transfer has just started, it counts down with the side queue's pops,
+  // which leave in order, and an idle pool has none.
   // It is also kept within the pool's occupancy, because every cell still
   // ahead holds a unit. Without that bound the units that pk_seg returns
   // unused, about two of every three that 64-byte packets reserve, would stay
@@ -540,7 +592,7 @@ module pk_ftx_pool
         if (MESH || i_pool_idle[LINK_POOL_BASE+l]) begin
           ahead_r[l] <= '0;
         end else if (settle_r == SETTLE_W'(2'd2) && settle_link_r == link_index_t'(l)) begin
-          ahead_r[l] <= occ_r[l];
+          ahead_r[l] <= occ_r[l] - SIDE_CNT_W'(sent_r[l]);
         end else begin
           ahead_r[l] <= i_side_pop[l] ? ahead_popped[l] : ahead_kept[l];
         end
@@ -673,6 +725,10 @@ module pk_ftx_pool
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
                      MESH || 32'(i_pool_room[LINK_POOL_BASE+l]) <= LINK_POOL_CELLS)
     else $error("pk_ftx_pool: link pool %0d has more room than cells", l);
+
+    a_sent_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) MESH || !sent_r[l] || occ_r[l] != '0)
+    else $error("pk_ftx_pool: cell of link %0d in transfer without a pool unit", l);
 
     a_ahead_occ :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) ##1 ahead_r[l] <= $past(occ_r[l]))
