@@ -179,8 +179,8 @@ pk_ing_sched    b956d50  57,052   9,100   0       +512.4      +381.1      parkin
                                                                           RAM read word, 11 levels
 pk_seg          5c9b148  49,888   7,975   1       +624.6      +616.1      peer reset input into the
                                                                           device generations, 7 levels
-pk_ftx          f1844d2  50,481   6,919   179     -50.4       +377.3      free slot map into the spare
-                                                                          slot, 14 levels
+pk_ftx          fb71b6d  51,319   6,959   179     -39.5       +365.4      link ready input into the
+                                                                          credit frame CRC, 12 levels
 pk_frx          05d4c77  57,774   14,909  104     -691.6      +256.4      cell ready input into the
                                                                           rotation base, 13 levels
 pk_reo          25641c9  81,656   11,138  106     -258.5      +18.3       link-table read data into the
@@ -194,7 +194,7 @@ pk_ctl          05d4c77  41,836   7,263   2       +420.3      +342.8      core r
                                                                           control valid output, 1 level
 pk_regs         1d4a11b  30,297   5,075   0       +787.6      +704.1      statistics counter increment,
                                                                           10 levels
-total                    645,533
+total                    646,371
 ==============  =======  =======  ======  ======  ==========  ==========  ==============================
 
 The following table gives pk_regs by pair of clocks after repair. Every path within

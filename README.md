@@ -113,7 +113,7 @@ not built. Each figure names the make target that measured it.
 | Throughput, all-to-all, full profile, the same traffic with two successive 30,000-cycle windows from 33,000 cycles | lowest to highest of both devices and both windows, across the fabric (seed 62): 238.4 to 238.6 Gb/s at 64 B, 214.6 to 215.0 at 129, 235.5 to 236.3 at 146, 369.0 to 370.2 at 256, 383.2 to 420.0 at 1,500, 398.2 to 401.2 at 9,216 and 383.9 to 415.0 for the random mix of known issues, section 2; through the loopback (seed 67): 238.4 to 238.5 Gb/s at 64 B, 214.9 to 215.1 at 129, 237.2 to 237.8 at 146, 371.6 to 373.3 at 256, 397.7 to 416.4 at 1,500, 400.0 to 400.1 at 9,216 and 396.0 to 409.0 for the mix (target 400, missed in at least one window at every size) | `make -C dv/tb perf-build`, then `build/tb/full/Vtb_top +test=perf_tput +seed=62 +uniform +lens=64 +warmup=33000 +window=30000 +verilator+rand+reset+0` (`+seed=67 +to_own` through the loopback), and again with `+warmup=63000` |
 | Throughput over 16 VOQs across the fabric, full profile | 239 to 386 Gb/s from 64 to 9,216 B, measured before the admission fix | `make perf` (`perf_tput` seeds 51 to 53) |
 | Protocol models | pk_setup 34,844 states, pk_sync 670,001 states, no error | `make model` |
-| Units at 600 MHz, reduced profile, present constraints (APB clock at 600 MHz, 167 ps clock uncertainty, input drive, output load) | 645,533 cells in all; every unit meets 600 MHz after repair; pk_reo (+18.3), pk_voq (+92.8), pk_egr_sched (+152.4), pk_egr_tx (+154.7) and pk_buf (+184.5) miss the 200 ps target; pk_reo (81,656) is over the unit target of about 60,000 cells | `make synth`, `doc/timing.rst` |
+| Units at 600 MHz, reduced profile, present constraints (APB clock at 600 MHz, 167 ps clock uncertainty, input drive, output load) | 646,371 cells in all; every unit meets 600 MHz after repair; pk_reo (+18.3), pk_voq (+92.8), pk_egr_sched (+152.4), pk_egr_tx (+154.7) and pk_buf (+184.5) miss the 200 ps target; pk_reo (81,656) is over the unit target of about 60,000 cells | `make synth`, `doc/timing.rst` |
 | Units at 600 MHz, full profile | with the present constraints pk_buf (+219.1), pk_ftx (+250.3), pk_ing_sched (+380.6) and pk_seg (+431.4) meet the 200 ps target after repair, pk_egr_sched (+98.5) misses it; with the earlier constraints every other unit but pk_reo has at least 200 ps (smallest +218.5), and pk_reo misses the clock by 14.2 ps (201,219 cells) | `make synth`, `doc/timing.rst` |
 | Two devices on the ASAP7 macro models | `main_random` passes with every RAM wrapper on the macro models | `make test-top` (`macros.list`) |
 | Mutants in CI | 13 rows of the library, pk_buf, pk_ing_rx and pk_seg: 12 killed, 1 waived | `make mutants-ci` |
