@@ -220,6 +220,27 @@ A15   A destination device with many backlogged VOQs (one  serious   while two d
                                                                      blocked, two blocked destinations, pages under
                                                                      reserved minimums and a VOQ port moved while holding
                                                                      pages are not covered, known issues
+A16   A VOQ port moved to another pair by the procedure    serious   every ``VOQ_ATTR`` write renews the VOQ port's eight  top-level ``reach_remap`` seeds 111 to 118 (another
+      of the interface specification, section 7.1, keeps             VOQs: a negative balance and owed bytes go to the     device, another port of the same device, a pair
+      the credit count of its VOQs, so the new                       old pair in one signed credit return, a positive      served before, a write under traffic); pk_voq unit
+      destination's first credits fall outside the                   balance is written off, and the count is learned      bench (move phase) and pk_egr_sched
+      accepted window, its settles are dropped as stale              from the first credit message of the new pair. A      ``debt_return``; ``mesh_remap`` checks the move and
+      and the moved port's packets stay queued                       credit is taken only where ``MAP`` and ``VOQ_ATTR``   fails later on a count, known issue
+      (``reach_remap``, ``mesh_remap``); a pair named                name the same pair, any other is answered with OFF
+      again keeps the old owner's debt                               and a probe also with a zero settle. A negative
+                                                                     return fences the old destination's older settles.
+                                                                     Software writes ``MAP`` after ``VOQ_ATTR`` and names
+                                                                     a released pair again only ``SYNC_GUARD`` later.
+                                                                     Worked through by two reviewers who did not write
+                                                                     it, with cases of late and reordered credits, lost
+                                                                     returns, writes in either order and under traffic,
+                                                                     and peer resets during the move; every fault found
+                                                                     was fixed but those the known issues list
+A17   A VOQ port moved away from a device that is not      serious   an event that names another device for a queued lane  pk_ing_sched unit test ``remap``; no top-level test
+      ready stays parked on that device's list in                    has the old device's list and its pool's list walked  yet, known issue
+      pk_ing_sched, because an event on a queued lane                once to the end, as for a device that leaves its
+      does not queue it again, so its packets wait for               pool
+      good
 ====  ===================================================  ========  ====================================================  ===================================================
 
 The protocol models found further faults, which the control protocol document lists

@@ -348,7 +348,7 @@ Type     Name           Direction                        Argument
 7        release ack    destination to source            none
 8        sync request   device to peer                   zero
 9        sync ack       peer to device                   epochs [3:0]
-10       credit return  source VOQ to egress scheduler   bytes returned
+10       credit return  source VOQ to egress scheduler   bytes returned, two's complement
 11       credit settle  source VOQ to egress scheduler   balance in bytes, two's complement
 =======  =============  ===============================  ====================================
 
@@ -385,7 +385,10 @@ everything the source sent before the settle has arrived or is lost. It lowers i
 outstanding credit for the VOQ to the settle's balance plus 2,048 times the credits
 issued and not yet taken (its count less the settle's), if that is less, and counts
 the difference as settled. A settle whose count is ahead of the scheduler's by more
-than 2,047 is dropped. ``SETTLE_WAIT`` must exceed the largest control-cell delay
+than 2,047 is dropped, and so is every settle of a device that the scheduler took
+before a credit return with a negative argument from that device (section 7.1),
+because the return has written off the balance that such a settle states.
+``SETTLE_WAIT`` must exceed the largest control-cell delay
 and the largest time from a packet's dequeue at a source to its arrival report at
 the destination (fabric skew, ``LOSS_TIMEOUT``, one ``LOSS_TICK`` and the reorder
 release backlog). The pk_egr_sched document, section 3, gives the bound within which
@@ -422,7 +425,9 @@ the status walker.
 An empty VOQ keeps at most one credit and returns the rest with a credit return
 (type 10) whose argument is the bytes returned. A flush returns the whole positive
 balance. A VOQ that stays empty with a positive balance for ``RTT_INTERVAL`` cycles
-returns all of it.
+returns all of it. The argument is two's complement, and the scheduler lowers its
+outstanding credit for the VOQ by it. It is negative only in the return that a
+``VOQ_ATTR`` write sends to the old pair (section 7.1).
 
 The source takes every credit message in the cycle it is offered, whatever the
 state of its own outgoing messages. A flow status or a credit return that cannot
@@ -432,7 +437,8 @@ room. Consequently:
 
 - A credit return may carry the bytes of several return decisions of one VOQ. The
   sum of the arguments of all returns sent for a VOQ equals its returned total less
-  the bytes still owed (``VOQ_STATE`` words 5 and 6).
+  the bytes still owed (``VOQ_STATE`` words 5 and 6), less the balances written off
+  without a message at peer resets and ``VOQ_ATTR`` writes (sections 6.4 and 7.1).
 - An owed flow status is sent with the value the VOQ has when it leaves, which may
   differ from the one that was owed. Between two messages of one VOQ, the later one
   reflects the later state.
@@ -454,6 +460,27 @@ message overtaken by a newer one, or a probe that brings nothing new). The argum
 never sets the amount. A credit message lost on the way is therefore taken with the
 next one. Every rule of section 6.2 for a credit then applies, with g credits taken,
 including g = 0.
+
+A VOQ takes credit messages only from the pair that its VOQ port names. A credit
+message from device d for egress port p and class c goes to VOQ (v, c) when the
+``MAP`` entry of system port (d, p) is valid with VOQ port v and the ``VOQ_ATTR``
+entry of v names (d, p). Any other credit message changes no VOQ. The source
+answers it with a flow status OFF for (d, p, c), and a probe also with a credit
+settle whose count field is the probe's count and whose balance is zero, the OFF
+first. Both are sent under the conditions of a settle given below. The OFF stops a
+destination that still holds the pair as ON from issuing credit to it, and the
+settle lets the destination retire what it issued toward the pair. The settle is
+correct only while no ``VOQ_ATTR`` entry names the pair, which the order of section
+7.1 ensures.
+
+A ``VOQ_ATTR`` write leaves the count of each VOQ of its VOQ port unknown, because
+the destination it names may have issued credit to that pair before. The first
+credit message that such a VOQ takes sets K to its count and adds one credit, or
+none for a probe. Later messages follow the rule above. A credit message of the pair
+that is lost before that first one is not taken with it, and the destination
+retires it with its next probe. While the count is unknown, ``VOQ_STATE`` word 1
+bit 29 is set and word 7 reads zero. A peer reset of the named device sets K to
+zero and known.
 
 A credit message whose argument is zero is a probe. The source answers it with a
 credit settle (type 11) whose count field is K and whose argument is the balance in
@@ -524,11 +551,66 @@ empty). ``VOQ_ATTR`` resets every VOQ port to device 0, port 0, so software writ
 each unused VOQ port with a pair that no used VOQ port names. Unused VOQ ports may
 share one such pair.
 
-A ``VOQ_ATTR`` entry is read at every enqueue, burst and credit-side operation of
-its VOQ port, and no rewrite is safe while the VOQ port holds packets or credit.
-Software therefore first stops the traffic to the VOQ port, flushes its eight VOQs
-and waits until ``VOQ_STATE`` shows each of them empty, with no positive balance
-and no owed bytes (words 1, 2 and 6), before it writes the entry.
+A ``VOQ_ATTR`` write renews the eight VOQs of its VOQ port before it completes.
+Each balance is written off into the VOQ's returned total, the flushed and idle
+marks are cleared and the credit count becomes unknown (section 6.3). A negative
+balance and the owed return bytes go to the old pair in one credit return, whose
+argument is their sum and may be negative. The return is sent only toward a
+synchronized peer, in the session of that peer that the balance belongs to, and it
+is never owed: the renewal waits until the outgoing message queue has room. A
+positive balance is written off without a message, because a burst on the way may
+still spend it, and the old destination retires what is left with its next probe.
+A VOQ that holds packets then sends its flow status to the pair that the entry
+names now. No burst starts while the write is performed, so each burst goes to the
+pair named when it started, against that pair's balance. A write of the value
+already held renews the VOQs in the same way.
+
+Software moves a VOQ port to another pair in the following order.
+
+1. Stop the traffic to the old system port, remove the VOQ port from every
+   ``MC_MEMBER`` entry and release its reserved flows.
+2. Flush the eight VOQs and wait until ``VOQ_STATE`` shows each of them empty,
+   with no positive balance and no owed bytes (words 1, 2 and 6).
+3. Write the ``VOQ_ATTR`` entry.
+4. Write the ``MAP`` entry of the new system port, then clear that of the old one.
+5. Start the traffic to the new system port.
+
+A ``MAP`` entry is cleared or rewritten only after the ``VOQ_ATTR`` entry of its
+VOQ port has stopped naming the entry's pair. A pair that a ``VOQ_ATTR`` write stops
+naming may be named again, by any VOQ port, only ``SYNC_GUARD`` cycles after that
+write. ``SYNC_GUARD`` exceeds twice the largest control-cell delay, so every credit
+message sent toward the pair's old VOQ port has arrived or is lost by then.
+
+Credit messages of the old pair that are still on the way add nothing, and the old
+destination retires them with its next probe (pk_egr_sched document, section 3.4).
+With ``SETTLE_WAIT`` zero there are no probes, and each of these credits stays
+charged at the old destination (pk_egr_sched document, section 3.1) until the next
+peer reset between the two devices. The return of a negative balance raises the
+old destination's outstanding credit for the pair by the debt, so that it counts
+only these credits on the way.
+
+A move return with a negative argument that is lost in a control cell leaves the
+debt as a negative outstanding credit of the old pair at the old destination
+until the next peer reset between the two devices, because a settle never raises
+the outstanding credit. A VOQ port that names that pair again before the peer
+reset holds up to that much more credit than the destination counts for the pair.
+
+The following list gives what happens when the order or these rules are not kept.
+In every case each packet is still delivered or counted as dropped.
+
+- Written while the VOQ port holds packets, or while one of its bursts is in
+  pk_buf: packets already handed to pk_buf leave for the old pair, and their cost
+  does not charge the renewed balance unless the entry is written eight or more
+  times before their report. A burst whose packets overrun the balance it was
+  handed leaves up to one packet's cost as a negative outstanding credit at the old
+  destination, as a lost move return does. Packets still queued leave for the new
+  pair against its credit. The old destination stops issuing credit to the old pair
+  when its next credit there is answered with OFF.
+- A pair named again before ``SYNC_GUARD`` has passed: a credit message of the old
+  VOQ port that arrives late can be taken a second time by the new one.
+- A ``MAP`` entry changed while its VOQ port still names the pair: a probe of the
+  pair gets a zero settle although the VOQ may hold credit, and the destination
+  counts that VOQ's outstanding credit short by at most its balance.
 
 A VOQ sends only against credit. A credit is 2 KiB, and a packet costs its length
 plus the per-packet overhead register (20 bytes at reset). A VOQ may send while its
@@ -545,7 +627,8 @@ counters satisfy
 
   issued = consumed + settled + returned + written off + outstanding,
 
-where outstanding is the sum of the balances the sources still hold. Software reads
+where returned sums the return arguments as signed values and outstanding is the
+sum of the balances the sources still hold. Software reads
 issued (``SCHED_CREDIT_ISSUED`` x 2,048), settled (``SCHED_SETTLED_BYTES``) and the
 message counts of returns and settles. Consumed is the sum of the costs of the
 packets whose first beat reached the egress buffer, and the balances are read
@@ -574,7 +657,7 @@ Link down                                   TX FIFO cells discarded          ``F
 Spray head cell with no usable link         cell discarded                   ``FTX_NO_ROUTE``
 Egress buffer full                          packet dropped                   ``EGR_DROP_OVERFLOW``
 VOQ flush                                   queued packets discarded         ``BUF_PKT_FLUSHED``
-Destination reset after the buffer read    packet discarded before its      ``SEG_PKT_DISCARDED``
+Destination reset after the buffer read     packet discarded before its      ``SEG_PKT_DISCARDED``
                                             cells are built
 ==========================================  ===============================  =======================
 

@@ -45,19 +45,12 @@ Test                       Reason
                            packet was once found neither delivered nor counted, and none of
                            these 42 runs shows it, so that failure is in no run of the lists and
                            its cause is not found.
-``reach_remap`` seeds 111  A VOQ port moved from a port of device 2 to one of device 3 by the
-to 113                     procedure of the interface specification, section 7.1, keeps the credit
-                           count of device 2 in its VOQs, because a ``VOQ_ATTR`` write rewrites only
-                           the attributes and incoming credits are routed by ``MAP``. Device 3's
-                           first credits (counts 1 to 4) fall outside the accepted window, its probe
-                           is answered with the old count and its settle is dropped as stale, so the
-                           port's pause budget stays charged, the moved port gets no credit and its
-                           packets stay queued (98 of them missing at the end of seed 112). With
-                           ``+remap_held`` (seed 113) the entry is written while the port holds
-                           packets, a credit of device 2 still reaches the port through the old
-                           ``MAP`` entry, and 9 packets are neither delivered nor counted. From
-                           random state its end check first finds 55 accepted packets of the moved
-                           port still queued.
+``mesh_remap`` seeds 351   Every check of the move passes (the moved port gets 19.65 to 20.33 Gb/s of
+to 354 (mesh list)         20 with no refusal), and the end check then finds device 1's
+                           ``VOQ_CREDIT_IN`` 5 to 30 below the credit messages that the fabric model
+                           delivered to it (both states). Runs on the design before the move fix were
+                           9 and 12 short as well, so the count is short without a move, as in
+                           ``perf_tput`` seed 53 below. The cause has not been analysed.
 ``perf_tput`` seed 53      From zero state device 2's ``VOQ_CREDIT_IN`` ends one below the credits
 (``make perf``)            that the fabric model delivered to it (4,213 against 4,214), and this
                            end check fails before the rate miss that the entry names, so ``make
@@ -338,8 +331,10 @@ their own benches and that no test yet shows.
   submodule by a hierarchical name.
 - Outputs not taken straight from a flop: pk_egr_sched's control-message ready and
   credit valid are a flop ANDed with the core reset. The external handshakes are
-  gated once in ``pk_fic``. pk_regs' interrupt output can stay high in the first cycle
-  of a core reset.
+  gated once in ``pk_fic``. pk_egr_sched's credit valid is also low in the cycle of
+  a peer-reset pulse that names the device of the waiting message, a compare of the
+  pulse's device id between pk_ctl's flop and pk_ctl's input queue. pk_regs'
+  interrupt output can stay high in the first cycle of a core reset.
 - Peer loss and packet accounting: a peer is declared lost after 896 to 1,024 cycles,
   before the loss timeout (1,200 cycles and a tick) can count the gaps, and the
   reorder flush of the resulting peer reset counts cells (``REO_DROP_RESET``), not
@@ -397,17 +392,13 @@ their own benches and that no test yet shows.
 - Packets that a device accepts toward a peer before that peer's Sync after its core
   reset are dropped there as cells of an unsynchronized peer and counted per cell,
   not per packet.
-- Peer reset and messages already committed: a credit or probe that pk_egr_sched
-  commits before a peer-reset pulse of its device and that leaves pk_ctl after it
-  carries the new epoch, so the restarted source, whose count starts at zero,
-  takes it as that many credits. Found by reading pk_egr_sched and pk_ctl; no test
-  shows it, and the decision belongs at pk_ctl's epoch stamp. The same stamp lets
-  through a credit return or settle that pk_voq offers before a full sync while
-  pk_ctl's input queue is full and that pk_ctl takes after it: the restarted
-  peer's scheduler counts it against the new session. pk_voq cannot withdraw an
-  offered message, and interface specification section 6.4 allows one already
-  offered to reach the peer, which control protocol section 3.4 excludes for
-  these types. Found by reading pk_voq and pk_ctl; no test shows it.
+- Peer reset and messages already offered: pk_ctl stamps the epoch as a message
+  enters it, so a credit return or settle that pk_voq offers before a full sync
+  while pk_ctl's input queue is full and that pk_ctl takes after it carries the new
+  epoch, and the restarted peer's scheduler counts it against the new session.
+  pk_voq cannot withdraw an offered message, and interface specification section 6.4
+  allows one already offered to reach the peer, which control protocol section 3.4
+  excludes for these types. Found by reading pk_voq and pk_ctl; no test shows it.
 - Review of the peer-reset changes: the session marks of pk_egr_sched were reviewed
   with worked cases before they landed. The pk_ctl changes that the review led to
   (the setup destination's drain before a lookup, the loss pulse held until the
@@ -431,6 +422,33 @@ their own benches and that no test yet shows.
   amendments (a return that ends a short VOQ's trust, a settle that repairs a lost
   credits-wanted status, a restart at most once per boot of the peer), so none of it
   is built yet.
+- VOQ port moves (interface specification, section 7.1): a negative move return lost
+  in a control cell leaves the debt at the old destination until the next peer
+  reset, and a VOQ port that names the pair again before it can hold that much more
+  credit than the destination counts. A write made against the procedure while a
+  burst is in pk_buf leaves up to one packet's cost in the same way. Settles that
+  reach the old destination out of order across a change of its link set can escape
+  the fence that a negative return sets. No test loses a move return or breaks the
+  procedure this way.
+- The answer to a ``VOQ_ATTR`` write now waits for the renewals of its eight VOQs
+  and for room in pk_voq's message queue, and no bound against the table timeout of
+  pk_regs has been derived. A move away from a device that is not ready is covered
+  by the pk_ing_sched unit test ``remap`` only; no top-level test moves a VOQ port
+  away from a device whose links are down.
+- In ``reach_remap`` with ``+remap_held`` the per-pair credit check allows the
+  consumed bytes to exceed the packets' bound by the destination's
+  ``SCHED_SETTLED_BYTES``, because the fabric model still counts the credits that
+  reach a pair nobody names as taken. The check is exact only where no such credit
+  occurs. ``run_tests.sh`` cannot mark a run that stops on a simulator assertion as
+  a known issue, because such a run prints no result line.
+- In one ``mesh_remap`` run from random state (seed 353, second move) a VOQ read a
+  balance of 0 at the procedure's poll and +2,048 about 1,000 cycles later with no
+  credit taken meanwhile, and the write then wrote the 2,048 bytes off. It was seen
+  on an earlier state of the move fix and in no other of 16 moves; the cause has not
+  been found.
+- The pk_egr_sched unit test ``new_session`` fails the assertion
+  ``a_held_not_negative`` at seeds 12, 13 and 15, which its list does not run. Found
+  while adding ``debt_return``; not analysed.
 - Admission (pk_ing_rx document, section 4.2): the device share applies only while
   two destination devices are busy, so a destination that took the pool while it was
   the only busy one keeps its pages, and if it is blocked, a destination that starts
@@ -442,6 +460,13 @@ their own benches and that no test yet shows.
   no unicast page. Found in review with worked cases; no test shows them yet.
   Telling a blocked destination from a served one needs credit state that pk_ing_rx
   does not have.
+- ``reach_plane_drop`` seed 97 passes from zero state at -0.96 % against its 1 %
+  limit. Its 40,000-cycle windows hold about 330 packets of 3,000 bytes to device 3,
+  and the latency at the window ends moves the figure by about 1 %. On six further
+  seeds at 3,000 bytes, run on an earlier state of the present hold rule, one fell
+  outside 1 % on the high side, and one seed at 6,000 bytes gave -1.48 %. No list
+  line runs those seeds, and the windows have not been lengthened to resolve the
+  tolerance as those of ``reach_shared_link`` and ``reach_stall_link`` were.
 - Testbench: ``plan_mapping`` picks the egress ports in use with the simulator's own
   shuffle, which ``+seed`` does not seed, so every run from zero state uses the same
   ports for a given port count (0x13, 0x18, 0x1A and 0x1D in every seed of

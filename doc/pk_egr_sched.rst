@@ -55,7 +55,9 @@ Messages enter a two-entry queue, so ``o_ctl_msg_ready`` comes from a flop, and
 each takes the reset generation of its device as it enters (section 7). Messages
 of other types are consumed and ignored, as are messages and arrivals that name a
 device at or above ``BUILD.devices``. While ``i_rst_n`` is low,
-``o_ctl_msg_ready`` and ``o_credit_valid`` are low.
+``o_ctl_msg_ready`` and ``o_credit_valid`` are low. ``o_credit_valid`` is also low
+in the cycle of a peer-reset pulse that names the device of the waiting message
+(section 7).
 
 After reset the unit clears its VOQ tables, one entry per cycle, and issues no credit
 until it is done: 256 x ``BUILD.devices`` cycles, 4,096 in the reduced and 32,768 in
@@ -95,6 +97,12 @@ at least the balance the source had before its last packet, which was positive. 
 O(v) <= 0 means that nothing is in flight and nothing more will be sent until new
 credit arrives.
 
+A credit return lowers O(v) by its argument, which is two's complement. A negative
+argument comes only from a ``VOQ_ATTR`` write at the source, which writes off the
+VOQ's debt of at most one packet and returns it (interface specification, section
+7.1). It raises O(v) by the debt, so that O(v) again counts only the credit on its
+way to the source, which the source no longer takes.
+
 3.2 Pause rule and bound
 ------------------------
 
@@ -112,9 +120,12 @@ stricter than written by at most three pages per port. The device check keeps a 
 charge because its registered inputs may not yet include the decision started just
 before. An arrival moves bytes from S(p) to the occupancy: a packet that leaves
 O(v) > 0 lowers S(p) by K x cost, no less than its pages, and the packet that takes
-O(v) to zero or below lowers it by K x O(v) + 9,216, no less than its pages. Neither
-sum grows between decisions, so a port never holds more buffer bytes than its pause
-threshold and the buffer never holds more than its size. The bound does not depend
+O(v) to zero or below lowers it by K x O(v) + 9,216, no less than its pages. Apart
+from a negative credit return, neither sum grows between decisions, so a port never
+holds more buffer bytes than its pause threshold and the buffer never holds more
+than its size. A negative return raises a charge only for credit that no packet will
+spend (section 3.1), so it can pause a port until a probe retires that credit, but
+it never lets more bytes arrive. The bound does not depend
 on the round-trip time, on xoff, or on how long a source keeps an idle balance.
 
 A threshold must cover K times the port's rate times the credit round trip, plus
@@ -166,6 +177,11 @@ difference is counted as settled. A settle never raises O(v), and it never retir
 credit that the source holds or that is on its way to it, so it keeps the pause rule
 sound. A settle whose count is ahead of N by more than 2,047 is dropped as stale.
 
+A negative credit return drops every settle of its source device that the unit
+took before the return and has not yet applied, by the fence that a peer reset sets
+(section 7). Such a settle states a balance that the return has since written off,
+so applying it would take the return back and leave the debt.
+
 If the source sent nothing and took no credit between its settle and its
 application, E is exactly what it holds and every lost charge of the VOQ is retired.
 If it did, the charge stays too high by what it sent, never too low, and a later
@@ -202,7 +218,7 @@ Signal in ``u_account``             Content
 ==================================  ============================================
 ``issued_bytes_r``                  2,048 per credit committed
 ``consumed_bytes_r``                cost of every arrival of a known device
-``returned_bytes_r``                bytes of every return
+``returned_bytes_r``                bytes of every return, signed
 ``settled_bytes_r``                 bytes retired by settles
 ``written_off_r``                   outstanding discarded by peer resets
 ``outstanding_r``                   sum of O over all VOQs
@@ -212,8 +228,9 @@ Signal in ``u_account``             Content
 ==================================  ============================================
 
 ``o_stats`` reports a credit issued, a return taken, a settle that retired credit, a
-settle dropped (queue full, stale count, reset of its device, or ``settle_wait``
-zero), and the bytes a settle retired, for the counters of the register block.
+settle dropped (queue full, stale count, reset of its device, a negative return of
+its device, or ``settle_wait`` zero), and the bytes a settle retired, for the
+counters of the register block.
 
 4 Microarchitecture
 ===================
@@ -231,7 +248,9 @@ never grows, so the flag stays true until the port's next decision, which clears
 it. A released port is checked first, in the cycle after its commit reaches the
 charge. Otherwise the check goes to the next port after the last one checked that
 has no room and is not busy, so a paused port is checked again within as many cycles
-as there are paused ports, 32 at most. A check is written only for a port that was
+as there are paused ports, 32 at most. A negative credit return can raise a port's
+charge while its flag stays true, but only by credit that no packet will spend
+(section 3.2). A check is written only for a port that was
 not busy in either stage. The occupancy inputs come from flops of pk_egr_tx and are
 summed over three stages for the device check. The check compares the port's
 occupancy plus its charge plus Q, rounded up, and two pages, all in whole pages,
@@ -342,7 +361,10 @@ sweeps, so a sweep gets at least one cycle in four.
 
 Every VOQ that holds a charge is in the holder queue: once, or twice after a peer
 reset wrote it off while it was queued. A credit that gives a charge to a VOQ that
-held none puts it in the queue, and fails when the queue has no room. A sweep takes
+held none puts it in the queue, and fails when the queue has no room. A negative
+credit return can do the same and cannot fail, so it enters the pipeline only while
+the queue has room for ten more holders: its own, one for each of the eight
+operations that can commit ahead of it, and one because the count is registered. A sweep takes
 the head, sets the VOQ's charge to F(O) and puts it back while F(O) > 0, so a VOQ
 whose last packet took O(v) to zero leaves the port's charge within one circulation.
 A sweep of a VOQ with O(v) > 0 sends its probe when the VOQ has not been probed in
@@ -360,7 +382,8 @@ operation pipeline when it is due. One whose device was reset since it arrived i
 dropped, and so is one that finds the queue full, because the next probe round asks
 again. At most HOLDERS VOQs are probed in a round, and a settle waits one round, so
 two rounds of settles fit. With ``settle_wait`` zero there are no probes, and every
-settle is dropped. The queue also keeps a fence at the latest peer reset (section 7).
+settle is dropped. The queue also keeps a fence at the latest peer reset or negative
+credit return (section 7).
 
 4.4 Bitmaps
 -----------
@@ -445,9 +468,9 @@ stale-mark flags           128              16               flops        one pe
 DWRR deficits              32 x 136         32 x 136         RAM          one word per port
 class pointers             32 x 3           32 x 3           flops        read in D2 to find the next active class
 round-robin pointers       256 x 7          256 x 4          RAM          one per (port, class)
-credit queue               8 x 28           8 x 25           flops        decisions in flight, one per two cycles
+credit queue               8 x 29           8 x 26           flops        decisions in flight, one per two cycles
                                                                           over the 16 cycles to the commit
-probe register             1 x 28           1 x 25           flops        no probe is sent while one waits
+probe register             1 x 29           1 x 26           flops        no probe is sent while one waits
 message queue              2 x 73           2 x 73           flops        ready output from a flop, stale flag
 return queue               4 x 47           4 x 44           flops        one return per cycle from pk_ctl
 port charges               32 x 24          32 x 24          flops        read all at once by the pause checks
@@ -496,8 +519,10 @@ setup requested in the cycle of a reset of its       old session: released by th
 source or in the cycle before
 walk step and a flow status or setup of the new      the step keeps it
 session for the same entry
-peer reset and a credit for that device in flight    cancelled in E7, unless it commits in the
-                                                     cycle after the pulse
+peer reset and a credit for that device in flight    cancelled in E7, dropped at the output if
+                                                     it commits in the cycle after the pulse
+credit or probe of a device waiting at its reset     dropped, ``o_credit_valid`` low in the
+                                                     cycle of the pulse (section 7)
 ===================================================  ==========================================
 
 7 Peer reset
@@ -505,8 +530,9 @@ peer reset and a credit for that device in flight    cancelled in E7, unless it 
 
 A reset of device *d* blocks every decision for *d* from the next cycle, flips the
 reset generation of *d* so that its queued settles are dropped, and cancels credit
-operations for *d* still before E8. Only a credit committed in the cycle after the
-reset pulse still leaves, and the walk writes it off with the rest. After eight
+operations for *d* still before E8. A credit committed in the cycle after the reset
+pulse, and every credit or probe of *d* that waits for pk_ctl at the pulse, is
+dropped at the output, and the walk writes the credits off with the rest. After eight
 cycles, so that arrivals already reported have landed, a walker takes 256 steps, one
 per (port, class). Each step clears bit *d* of the bitmap word unless the current
 session of *d* wrote it, writes off the outstanding of VOQ (port, class, *d*), sets
@@ -530,7 +556,8 @@ would match it again. The settle queue therefore keeps a fence at the latest pul
 stands. Until every settle ahead of the fence has left the queue, a settle of a
 marked device is dropped. Because the fence moves to each new pulse, this can also
 drop a settle of the new session of a device marked earlier, and its VOQ is then
-probed again in the next round.
+probed again in the next round. A negative credit return sets the fence and marks
+its device in the same way (section 3.3).
 
 The current session of *d* starts with its latest reset. The unit keeps a word per
 device with a mark per (port, class), set by every flow status of the device taken
@@ -543,9 +570,16 @@ whether it arrives while the walk waits for the table clear, before the walk
 reaches its port and class or after. State of an earlier session is cleared even
 when the device is reset again before the walk reaches it. The VOQ accounts need no
 mark, because no decision for the device starts before the block ends, and its
-settles are dropped until then. Credit committed before the pulse that leaves the
-unit after it is written off by the walk, although the new session may take it
-(known issues, section 5).
+settles are dropped until then.
+
+No credit or probe made before the pulse leaves the unit after it. pk_ctl stamps
+the epoch as a message enters it (control protocol, section 3.4), so such a message
+would carry the new session's epoch with a count of the old session, and the walk
+then restarts the count at zero. Every entry of the credit queue and the probe
+register keeps the reset generation of its device, and an entry is dropped when
+that generation has changed, when its device is blocked or when the pulse names its
+device. The output register is dropped in the cycle of the pulse when it holds a
+message of the reset device, and ``o_credit_valid`` is then low in that cycle.
 
 A flow status counts for the new session when it enters the message queue after
 the cycle of the reset pulse. One that waited in the queue across a reset of its
@@ -606,6 +640,10 @@ new_session   one source reset twice in the table clear after reset  ON of the s
               session ahead of the walk: the current session's ON    10,000 cycles after the last walk,
               and flows outlive the walks, those of earlier          totals and charges equal to the
               sessions do not                                        model
+debt_return   24 sources on two ports end random backlogs of         568 negative returns, nothing
+              3,000-byte packets in debt and return it with a        settled, totals and charges equal
+              negative argument while settles wait; nothing may be   to the model
+              settled, and totals and charges equal the model
 ============  =====================================================  ====================================
 
 Each test also checks, at every credit, that the model's occupancy plus the charge of

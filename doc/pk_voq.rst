@@ -63,13 +63,15 @@ Table                  Words            Word                                    
 =====================  ===============  ===========================================  ================
 enqueued totals        VOQs x 40        packets 16, bytes 24                         enqueue side
 copy for credit side   VOQs x 46        as above, generation of the last enqueue     enqueue side
-credit word            VOQs x 186       dequeued packets 16, dequeued bytes 24,      credit side
+credit word            VOQs x 190       dequeued packets 16, dequeued bytes 24,      credit side
                                         credited 24, consumed 24, returned 24,
                                         balance 24, owed 24, credit count 12,
-                                        generation 6, flushed, idle mark, credit
-                                        taken, flush reports 5
+                                        count unknown, move count 3, generation 6,
+                                        flushed, idle mark, credit taken, flush
+                                        reports 5
 copy for enqueue side  VOQs x 46        dequeued packets, balance, generation        credit side
-copy for burst path    VOQs x 35        balance, flush reports, generation           credit side
+copy for burst path    VOQs x 38        balance, flush reports, generation, move     credit side
+                                        count
 flushes issued         VOQs x 5         flushes handed to pk_buf                     burst path
 VOQ attributes         VOQ ports x 12   three copies, one per reader                 table
 mapping copy           devices x 32     [15] valid, [9:0] VOQ port                   table
@@ -127,7 +129,8 @@ zero in a word of the current generation also starts a wait for credit (section 
 --------------
 
 One operation per cycle enters the credit pipeline. Credits go first, then the
-peer-reset pass when it is due (section 8). Burst reports and the other sources
+renewals of a ``VOQ_ATTR`` write (section 5.6), then the peer-reset pass when it is
+due (section 8). Burst reports and the other sources
 (``VOQ_STATE`` reads, the status walker, owed messages, idle checks, resend checks,
 in that order)
 take turns when both wait. An operation never follows one on the same VOQ in the
@@ -140,14 +143,19 @@ path. A credit message (type 2) from peer *d* for port *p* and class *c* is
 translated through the mapping copy in three cycles: system port (*d*, *p*) gives
 the VOQ port, and the VOQ is (VOQ port, *c*). The count field ({``reserved_tc``,
 ``tag``}) is the count of credits the destination has issued to the VOQ, and the
-argument is zero for a probe (interface specification, section 6.3). A credit for an unmapped system port is
-dropped. Other message types are consumed and ignored. Translated credits wait in
-a four-entry queue, and a credit for the VOQ at its tail merges into that entry,
-which keeps the count that is further on (by the modulo step rule) and is a probe
-if either was. A credit taken after a reset of its device replaces a tail entry
-taken before it (section 8). Neighbouring entries therefore never share a VOQ, the
+argument is zero for a probe (interface specification, section 6.3). A credit keeps
+its pair (*d*, *p*) with it. A credit for an unmapped system port is queued with an
+unmapped flag on the index of VOQ port 0 in its class, and only gets its answer
+(section 5.6). Other message types are consumed and ignored. Translated credits wait
+in a four-entry queue, and a credit for the VOQ and pair at its tail merges into
+that entry, which keeps the count that is further on (by the modulo step rule), is
+a probe if either was, and keeps the count before its first message (that count
+for a probe, one less for a credit). A credit taken after a reset of its device, or
+of another pair than the tail entry's, replaces the tail entry, because their counts
+do not compare. Neighbouring mapped entries therefore never share a VOQ, the
 same-VOQ rule holds the head back for one cycle at most, and the queue never fills
-(asserted).
+(asserted). Unmapped entries merge only with each other and are exempt from the
+same-VOQ rule, because they write no word.
 
 Reports have no ready. Every burst and flush handed to pk_buf yields exactly one
 report, so the burst path starts a burst or flush only while the reports
@@ -173,13 +181,20 @@ flush report    dequeued totals += packets and bytes, cost ignored; return the w
                 positive balance; flow status sent (ON only if packets arrived after
                 the flush and the balance is below two credits); event without
                 ``burst_done``; mark the VOQ flushed if empty
-credit          g = count - K modulo 4,096; when 1 <= g <= 2,047, credited and
-                balance += 2,048 x g and K := count; if empty, return all of it
-                when flushed, otherwise all but one credit; OFF resent whenever
-                the status after the credit is OFF; eligible event when a
-                non-empty VOQ's balance turns positive; a probe also sends a
-                settle of K and the balance when the message queue has room and
-                the balance fits 20 bits
+credit          only of the pair that the VOQ port names (section 5.6);
+                g = count - K modulo 4,096, or with the count unknown the count
+                less the count before the first merged message, and K := count;
+                when 1 <= g <= 2,047, credited and balance += 2,048 x g; if
+                empty, return all of it when flushed, otherwise all but one
+                credit; OFF resent whenever the status after the credit is OFF;
+                eligible event when a non-empty VOQ's balance turns positive; a
+                probe also sends a settle of K and the balance when the message
+                queue has room and the balance fits 20 bits
+unnamed credit  no word written; OFF to the credit's own pair, and for a probe a
+                settle of its count and balance zero, when the queue has room
+move            renewal of section 5.6; a negative balance and the owed bytes
+                returned to the old pair; the flow status as it stands owed
+                when the VOQ holds packets
 walker          ON resent when non-empty and below two credits; an empty VOQ with a
                 positive balance is marked, and returns it all at the next visit if
                 still marked
@@ -216,7 +231,8 @@ credit count or its generation.
 --------------------
 
 An empty VOQ keeps at most one credit and returns the rest at once, in one
-``MSG_CREDIT_RET`` whose ``arg`` is the bytes returned. A VOQ left empty with a positive
+``MSG_CREDIT_RET`` whose ``arg`` is the bytes returned, sign-extended to 32 bits.
+Only a move operation returns a negative amount (section 5.6). A VOQ left empty with a positive
 balance enters the idle queue with its enqueued count and a time stamp. When
 ``cfg.rtt_interval`` cycles have passed, an idle check returns the whole balance if no
 packet has been enqueued since. So an idle VOQ returns every byte of credit within
@@ -321,6 +337,68 @@ word stale only renews it, the renewal starts the new session's wait, and a rese
 already queued is dropped at the output with the other messages of the old session
 (section 8).
 
+5.6 Moving a VOQ port
+---------------------
+
+A ``VOQ_ATTR`` write holds the burst path from the cycle it arrives: no burst,
+register flush or peer-reset flush starts. The write itself is performed two cycles
+after the first three burst stages, which read the attributes, are empty, so every
+burst reads either the old attributes and the old word or the new attributes and
+the renewed word. In those two cycles the burst path's attribute copy is read at
+the written entry, and the old pair it gives is kept for the renewals. The write
+then starts eight move operations, one per class of the VOQ port, which take the
+issue slots after credits. Each carries the old pair in its packet field and
+renews the word as a peer reset does (section 8), and in addition marks the count
+unknown, advances the word's 3-bit move count and sets the credit-taken bit when
+the VOQ holds packets, so that no wait started before it is current any more. It
+asks for no flush. The write is answered, and the burst path released, when the
+eighth has passed C4, so a ``VOQ_STATE`` read after the answer shows the renewed
+words. Operations of the VOQ port that decide between the write and the answer never
+ask for a peer-reset flush, because their words look stale only through the new
+device.
+
+From the write's arrival to its answer the issue stage takes no operation of the
+VOQ port other than credits and the move operations, and the report queue, the
+walker, the owed bitmap, the idle queue, the resend queue and the peer-reset pass
+wait while their next VOQ belongs to it. Otherwise an operation between the write
+and the renewal of its VOQ would meet the new attributes with the old pair's word:
+it could return credit to the new pair or write off the balance as stale.
+
+A move operation returns the VOQ's negative balance, plus the owed bytes, to the
+old pair in one ``MSG_CREDIT_RET``, so that the old destination no longer counts the
+debt as outstanding. It sends it only toward a synchronized peer and only when the
+word's generation is that peer's current one, and nothing when the sum is zero. A
+positive balance is written off without a message, because a burst of the VOQ may
+still be on the way and spend it. The return is never owed, because owed bytes leave
+with the pair named when they are sent. The move operation therefore issues only
+while the message queue holds at most one entry: the six operations that can push
+ahead of it, the one in C4 when the room flag was sampled included, then leave it
+room. The operation's own message slot carries the return, so the flow status of a
+VOQ that holds packets is set owed and leaves with the next owed-message
+operation.
+
+A credit operation carries its pair, and C2 compares it with the attributes read at
+C0. Only a credit whose pair the VOQ port names is taken. Any other writes no word,
+sends no event and starts no wait. Its C4 pushes a flow status OFF for its own pair
+and, for a probe, a settle of the probe's count and balance zero, only with room in
+the message queue and only toward a synchronized peer in the session the credit was
+taken in. Nothing of it is ever owed. The output register sends the OFF before the
+settle.
+
+A word whose count is unknown takes the first credit operation of its pair as the
+count. The operation's count before its first message was set when it entered the
+credit queue, and C1 subtracts it from the arrived count, so C2 adds the step in a
+two-operand sum beside the three-operand ones. A single credit gives one credit, a
+single probe none. A peer reset of the named device renews the word with count
+zero and known.
+
+Bursts and flushes carry the word's move count in their tag (section 7). A report
+whose move count differs from the word's belongs to a burst handed out before a
+``VOQ_ATTR`` write. It is an old report (section 8): its packets are dequeued, its
+cost is added to the consumed and the credited total, and the balance is left as
+it is. The count wraps after eight writes, so a report of a burst that waits in
+pk_buf over eight or more writes of its entry is taken as current.
+
 6 Eligibility events
 ====================
 
@@ -344,7 +422,8 @@ session that the peer has restarted from being spent. Both counts are kept modul
 32, which exceeds the 16 reports that can be outstanding plus the flush reports in
 the credit stages, so several flushes of one VOQ can be on the way at once. Each
 burst and flush handed over is tagged, in a 16-entry queue, with its device's
-generation at that time, and its report takes the tag. The low three bits of the
+generation at that time and the word's move count (section 5.6), and its report
+takes the tag. The low three bits of the
 same generation go to pk_buf in ``burst.gen``. pk_buf and pk_seg keep their own count of each
 device's resets, so a burst that a reset overtakes pops nothing after the reset
 and its packets that have not left pk_seg are discarded (pk_buf document,
@@ -471,17 +550,21 @@ The following table gives the ``VOQ_STATE`` words. Totals wrap at 2^24.
 Word   Content
 =====  ======================================================================
 0      backlog bytes
-1      [15:0] backlog packets, [30] idle mark, [31] flushed and empty
+1      [15:0] backlog packets, [29] credit count unknown, [30] idle mark,
+       [31] flushed and empty
 2      balance in bytes, signed
 3      credited total
 4      consumed total
 5      returned total
 6      owed return bytes
-7      credit count K
+7      credit count K, zero while unknown
 =====  ======================================================================
 
 A state read is a credit-side operation and answers after six to nine cycles.
-Other reads answer within six cycles, writes two cycles after. The answers of the
+Other reads answer within six cycles, writes two cycles after. A ``VOQ_ATTR`` write
+answers after its eight move operations have passed C4 (section 5.6). Each of them
+waits until the credit-side message queue holds at most one entry, so the answer
+comes later while pk_ctl takes messages slowly. The answers of the
 three sides are merged into one output register, which adds the last cycle.
 
 11 Reset and table clear
@@ -503,7 +586,12 @@ sent.
 
 The unit asserts at every credit-side write that credited equals consumed plus
 returned plus balance, that a credit taken before the last reset of its device
-changes neither the credited total nor the count, that the balance is never below minus one maximum packet
+changes neither the credited total nor the count, that a word whose count is
+unknown holds balance and count zero, that a credit of an unnamed pair writes no
+word and sends only OFF and a settle, that a move operation asks for no flush, that
+its return is never owed and at most one maximum packet cost below zero, that only
+credits and move operations of a VOQ port issue during its ``VOQ_ATTR`` write, that
+the balance is never below minus one maximum packet
 cost (9,216 + 255 bytes), that a VOQ that returns credit keeps at most one credit,
 and that the backlog never goes negative. For the resends it asserts that the
 credit-taken bit is set only in the word of a VOQ that holds packets, that waits
@@ -513,7 +601,9 @@ the enqueue side's wait queue empties into the resend queue in order. It also as
 carries bytes, that the credit queue and the report queue never overflow, that the
 reports outstanding never exceed the report queue, that no VOQ has more than 20
 flushes on the way, that each owed bank runs one scan at a time, takes no set
-during the table clear and never overwrites its candidate, and that no stalled
+during the table clear and never overwrites its candidate, that no table
+request arrives during a ``VOQ_ATTR`` write, that the burst path starts nothing
+while it holds, and that no stalled
 output changes.
 
 13 Storage
@@ -531,10 +621,10 @@ Array                      Words x     Depth set by                             
                            bits
 =========================  ==========  ============================================  ==============
 enqueued totals            VOQs x 40   one word per VOQ                              macro / macro
-copy for credit side       VOQs x 43   one word per VOQ                              macro / macro
-credit word                VOQs x 186  one word per VOQ                              macro / macro
-copy for enqueue side      VOQs x 43   one word per VOQ                              macro / macro
-copy for burst path        VOQs x 32   one word per VOQ                              macro / macro
+copy for credit side       VOQs x 46   one word per VOQ                              macro / macro
+credit word                VOQs x 190  one word per VOQ                              macro / macro
+copy for enqueue side      VOQs x 46   one word per VOQ                              macro / macro
+copy for burst path        VOQs x 38   one word per VOQ                              macro / macro
 flushes issued             VOQs x 5    one count per VOQ                             macro / macro
 VOQ attributes (3 copies)  ports x 12  one word per VOQ port                         macro / macro
 mapping copy               512 x 11    one word per system port                      macro / macro
@@ -547,10 +637,11 @@ resend queue               1,024 x 66  one entry per VOQ, at most 2,048         
 enqueue-side wait queue    4 x 50      an entry that finds it full is dropped        flops / flops
 owed bitmap, 2 banks       VOQs/64 x   one bit per VOQ, 64 to a word; one set per    macro / macro
                            64 each     side and cycle
-owed summary, 2 banks      VOQs/64 x 1 scanned for work, read all at once            flops / flops
-credit queue               4 x 26      merged tail: one entry held back one cycle,   flops / flops
+owed summary, 2 banks      VOQs/64 x   scanned for work, read all at once            flops / flops
+                           1
+credit queue               4 x 51      merged tail: one entry held back one cycle,   flops / flops
                                        one arriving, two in the mapping stages
-report and tag queues      16 x 87     burst round trip: four burst stages, four     flops / flops
+report and tag queues      16 x 93     burst round trip: four burst stages, four     flops / flops
                                        queued bursts, pk_buf's four pending bursts,
                                        its active burst and three report stages
 credit-side messages       8 x 81      five credit stages between an owed send and   flops / flops
@@ -578,7 +669,8 @@ The following table gives the figures of ``make synth UNIT=pk_voq PROFILE=reduce
 with the present constraints (timing document, section 2), and of ``PROFILE=full``
 with the earlier constraints of the timing document, section 4.2. The full profile
 has not been synthesized since the banks moved their writes to a fourth stage, nor
-with the resend queue.
+with the resend queue. Neither profile has been synthesized with the VOQ port move
+of section 5.6.
 
 ==========================  ==============  ==============================
 Figure                      Reduced         Full

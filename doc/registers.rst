@@ -156,12 +156,14 @@ Id     Table              Entry
 =====  =================  ==========================================================
 1      ``MAP``            system port to VOQ port: [15] valid, [9:0] VOQ port
 2      ``VOQ_ATTR``       VOQ port to destination: [6:0] device, [12:8] port, one VOQ
-                          port per destination port
+                          port per destination port. A write renews the VOQ port's
+                          eight VOQs (interface specification, section 7.1)
 3      ``VOQ_MIN``        VOQ reserved minimum: [14:0] pages
 4      ``MC_GROUP``       group: [13:0] member list base, [26:16] member count
 5      ``MC_MEMBER``      member entry: [9:0] VOQ port
 6      ``REACH``          reachability override per link (pk_ftx document)
-7      ``VOQ_STATE``      VOQ backlog and balance, read only (pk_voq document)
+7      ``VOQ_STATE``      VOQ backlog, balance and credit count, read only (pk_voq
+                          document)
 =====  =================  ==========================================================
 
 ``VOQ_MIN`` is the only table that refuses writes. A larger minimum is refused when
@@ -212,7 +214,8 @@ Offset   Name                         Event
 0x1020   ``BUF_PKT_DEQUEUED``         packet read from the ingress buffer
 0x1024   ``BUF_PKT_FLUSHED``          packet discarded by a flush
 0x1030   ``VOQ_CREDIT_IN``            credit message received
-0x1034   ``VOQ_CREDIT_RETURNED``      credit return sent
+0x1034   ``VOQ_CREDIT_RETURNED``      credit return sent, the return of a ``VOQ_ATTR``
+                                      write included
 0x1038   ``VOQ_STATUS_ON``            flow status ON sent
 0x103C   ``VOQ_STATUS_OFF``           flow status OFF sent
 0x1040   ``SCHED_BURST``              dequeue burst started
@@ -229,10 +232,11 @@ Offset   Name                         Event
 0x107C   ``REO_PKT_RELEASED``         packet released to the egress buffer
 0x1080   ``REO_LOSS_DROP0..7``        loss-timeout packet drops per class, stride 4
 0x10A0   ``SCHED_CREDIT_ISSUED``      credit issued
-0x10A4   ``SCHED_CREDIT_RETURNED``    credit return received
+0x10A4   ``SCHED_CREDIT_RETURNED``    credit return received, a negative one included
 0x10A8   ``SCHED_CREDIT_SETTLED``     credit settle that retired credit
 0x10AC   ``SCHED_SETTLE_DROPPED``     credit settle dropped: queue full, stale count,
-                                      reset of its device or ``SETTLE_WAIT`` zero
+                                      reset or negative credit return of its device,
+                                      or ``SETTLE_WAIT`` zero
 0x10B0   ``CTL_CELL_SENT``            control cell sent
 0x10B4   ``CTL_CELL_RECEIVED``        control cell received
 0x10B8   ``CTL_SETUP_REFUSED``        guaranteed-flow setup refused

@@ -853,6 +853,22 @@ Test                    Stimulus and checks                                     
                         ``STATUS_INTERVAL`` (seeds 278 and 328) and at
                         ``STATUS_INTERVAL`` 1 (276 and 326), and 1,450 cycles
                         apart with the roles swapped at 1 (277 and 327)
+``mesh_remap``          device 1 sends 1,500-byte or 2,028-byte packets to a    interface specification,     fails (seeds 351 to
+                        port a of device 2 through VOQ port v, holding a in     sections 6.3 and 7.1;        354, both states) on
+                        xoff until v queues packets, until classes 0 and 1      design review row A16        ``VOQ_CREDIT_IN``,
+                        have taken eight credits or more. v is then moved to                                 known issue
+                        an unused port b of device 2 by the procedure of the
+                        interface specification, section 7.1. After the
+                        ``VOQ_ATTR`` write every VOQ must read its balance
+                        written off into the returned total, its other totals
+                        unchanged and its credit count unknown and zero.
+                        ``+remap_again`` then moves another VOQ port onto port
+                        a, ``SYNC_GUARD`` cycles after the write that released
+                        it. Over 60,000 cycles after each move the moved port
+                        and device 2 must each get 97 % of their offer of 20
+                        Gb/s a port, every packet not queued at the flush must
+                        arrive exactly once, the flushed ones must equal
+                        ``BUF_PKT_FLUSHED``, and nothing may stay queued.
 ======================  ======================================================  ===========================  ======================
 
 4.2 Three-device build
@@ -1001,23 +1017,31 @@ Test                    Stimulus and checks                                     
                         device 3 must arrive, and the packets not delivered
                         must equal device 1's admission and descriptor
                         refusals.
-``reach_remap``         device 1 sends 1,500-byte packets at 160 Gb/s to four   interface specification,     fails (seeds 111 to
-                        ports each of devices 2 and 3. One port of device 2 is  section 7.1; registers,      113, both states),
-                        held in xoff until its VOQ port holds packets. Then     tables                       known issue
-                        traffic to that VOQ port stops, its eight VOQs are
-                        flushed and ``VOQ_STATE`` is read until they are empty
-                        with no positive balance and nothing owed, its
-                        ``VOQ_ATTR`` entry moves to an unused port of device
-                        3 (retried on ``o_pslverr`` for up to 20,000 cycles)
-                        and ``MAP`` follows. Over 30,000 cycles after the
-                        move devices 2 and 3 and the moved port must each get
-                        97 % of their offer with no refusal, every packet must
-                        arrive, and the moved port's missing packets must lie
+``reach_remap``         device 1 sends 1,500-byte packets at 160 Gb/s to four   interface specification,     passes (seeds 111 to
+                        ports each of devices 2 and 3. One port of device 2 is  sections 6.3 and 7.1;        118, both states)
+                        held in xoff until its VOQ port holds packets. The VOQ  registers, tables; design
+                        port is then moved by the procedure of the interface    review rows A16 and A17
+                        specification, section 7.1: traffic to it stops, its
+                        eight VOQs are flushed, ``VOQ_STATE`` is read until
+                        they are empty with no positive balance and nothing
+                        owed, its ``VOQ_ATTR`` entry moves to an unused port
+                        of device 3, the new ``MAP`` entry is written and the
+                        old one cleared. Between the two writes each VOQ must
+                        read its credit count unknown and zero, and at the end
+                        each class that carried traffic must hold the count
+                        its new destination last sent. ``+remap_port`` moves
+                        it to an unused port of device 2 instead.
+                        ``+remap_reuse`` first moves VOQ port u away from a
+                        port of device 3 that it served, and ``SYNC_GUARD``
+                        cycles later moves v onto that port. Over 30,000
+                        cycles after the move devices 2 and 3 and the moved
+                        port must each get 97 % of their offer with no
+                        refusal, every packet must arrive, nothing may stay
+                        queued, and the moved port's missing packets must lie
                         between ``BUF_PKT_FLUSHED`` and that count plus the
                         refusals. ``+remap_held`` writes the entry while the
-                        VOQ port still holds packets, accepts a refusal or a
-                        kept write, and lets those packets reach either device
-                        at most once or be counted.
+                        VOQ port still holds packets and lets those packets
+                        reach either device at most once or be counted.
 ======================  ======================================================  ===========================  ======================
 
 Windows of 20,000 cycles gave changes of up to 0.96 % on a run that passes with

@@ -223,7 +223,7 @@
 /* VOQ_STATE, read only, entry = [12:0] VOQ, [15:13] word */
 #define PK_VOQ_STATE_ENTRY(voq, w)  ((((unsigned)(w) & 7u) << 13) | ((unsigned)(voq) & 0x1FFFu))
 #define PK_VOQ_STATE_BACKLOG_BYTES  0u
-#define PK_VOQ_STATE_BACKLOG_PKTS   1u  /* [15:0] packets, [30] idle, [31] flushed and empty */
+#define PK_VOQ_STATE_BACKLOG_PKTS   1u  /* [15:0] packets, [29] count unknown, [30] idle, [31] flushed and empty */
 #define PK_VOQ_STATE_BALANCE        2u  /* signed bytes */
 #define PK_VOQ_STATE_CREDITED       3u
 #define PK_VOQ_STATE_CONSUMED       4u

@@ -1069,6 +1069,7 @@ class tb_env;
         longint consumed;
         longint low;
         longint high;
+        longint settled;
         low = sb.cost_delivered[s][d] + sb.cost_missing_wire(s, d, 0);
         high = sb.cost_delivered[s][d] + sb.cost_missing[s][d];
         if (s != d) begin
@@ -1081,12 +1082,18 @@ class tb_env;
           issued = fe.taken_units[d][s] * TB_CREDIT;
           returned = fe.msg_arg[s][d][MSG_CREDIT_RET];
           consumed = issued - returned - bal_sum[s][d];
-          tb_log::info($sformatf("credits %0d->%0d (session %0d): %0d bytes issued, %0d returned, %0d held, %0d consumed, %0d to %0d by the packets",
+          // A credit that reaches the source for a pair that no VOQ port
+          // names adds nothing there (interface specification, section
+          // 6.3), and the destination settles it. The count rule above takes
+          // it, so up to the settled bytes may be counted as consumed here.
+          settled = cnt(d, C_SCHED_SETTLED_BYTES);
+          tb_log::info($sformatf("credits %0d->%0d (session %0d): %0d bytes issued, %0d returned, %0d held, %0d consumed, %0d settled at the destination, %0d to %0d by the packets",
                                  dev_id[d], dev_id[s], fe.sessions[s][d], issued, returned, bal_sum[s][d], consumed,
-                                 low, high));
-          if (consumed < low || consumed > high)
-            tb_log::error($sformatf("credit invariant %0d->%0d: %0d bytes issued less %0d returned less %0d held leaves %0d consumed, the packets account for %0d to %0d",
-                                    dev_id[d], dev_id[s], issued, returned, bal_sum[s][d], consumed, low, high));
+                                 settled, low, high));
+          if (consumed < low || consumed - settled > high)
+            tb_log::error($sformatf("credit invariant %0d->%0d: %0d bytes issued less %0d returned less %0d held leaves %0d consumed, %0d settled at the destination, the packets account for %0d to %0d",
+                                    dev_id[d], dev_id[s], issued, returned, bal_sum[s][d], consumed, settled, low,
+                                    high));
         end else begin
           longint credited;
           longint lost_inside;

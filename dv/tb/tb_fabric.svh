@@ -740,10 +740,12 @@ class fabric_model extends pkt_sink;
         tb_log::error($sformatf("control message %0d from device %0d to %0d with epoch %0d, the session's is %0d", kind,
                                 d, to, m[14:13], tx_epoch[d][to]));
 
+      // A credit return's argument is two's complement
+      units = kind == MSG_CREDIT_RET ? longint'(signed'(m[63:32])) : longint'(m[63:32]);
+
       // Count continuity: a credit adds 1 to 2,047, a probe adds nothing new
       // unless credits of the same VOQ were lost inside the device, and a
       // settle is never ahead of the count the scheduler has sent
-      units = longint'(m[63:32]);
       if (to >= 0 && kind == MSG_CREDIT) begin
         int key;
         int ahead;
@@ -836,10 +838,12 @@ class fabric_model extends pkt_sink;
       bit [63:0] m;
       m = f.data[8*(16+8*i) +: 64];
       if (m[7:0] < 16) begin
+        longint arg;
+        arg = m[7:0] == MSG_CREDIT_RET ? longint'(signed'(m[63:32])) : longint'(m[63:32]);
         msg_lost[d][to][m[7:0]]++;
-        msg_lost_arg[d][to][m[7:0]] += longint'(m[63:32]);
+        msg_lost_arg[d][to][m[7:0]] += arg;
         all_lost[d][to][m[7:0]]++;
-        all_lost_arg[d][to][m[7:0]] += longint'(m[63:32]);
+        all_lost_arg[d][to][m[7:0]] += arg;
       end
     end
   endfunction

@@ -18,6 +18,7 @@ class tb_mesh_tests extends tb_reboot;
       "mesh_random":    test_mesh_random();
       "mesh_link_fail": test_mesh_link_fail();
       "mesh_reset_one": test_mesh_reset_one();
+      "mesh_remap":     test_mesh_remap();
       default:          super.run_feature(name, found);
     endcase
   endtask
@@ -160,5 +161,402 @@ class tb_mesh_tests extends tb_reboot;
     drain();
     end_of_test();
     check_protocol_errors();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // VOQ port moved to another port of the peer
+  // ---------------------------------------------------------------------------
+
+  localparam int VS_BACKLOG_PACKETS = 1;
+  localparam int VS_OWED            = 6;
+  localparam int VS_COUNT_UNKNOWN   = 1 << 29;   // in word 1
+  localparam int REMAP_POLL         = 500;
+  localparam int REMAP_COUNT_BOUND  = 60000;
+  localparam int REMAP_QUEUE_BOUND  = 40000;
+  localparam int REMAP_IDLE_BOUND   = 20000;
+
+  // Offer of device 1: the ports of device 2 it sends to, each at the same
+  // rate in Gb/s, in classes 0 to remap_classes - 1
+  int remap_ports[$];
+  int remap_rate;
+  int remap_classes;
+  int remap_len;
+
+  // VOQ ports flushed for a move
+  int remap_flushed_ports[$];
+
+  // Cycle of the VOQ_ATTR write that stopped naming each port of device 2
+  longint released_at[int];
+
+  typedef struct {
+    longint balance;
+    longint credited;
+    longint consumed;
+    longint returned;
+  } voq_totals_t;
+
+  function void remap_offer();
+    int dests[$];
+    foreach (remap_ports[i]) dests.push_back(sysport(1, remap_ports[i]));
+    paced(0, remap_rate * dests.size(), dests, 0, remap_len);
+    ing[0].cfg.tc_max = remap_classes - 1;
+  endfunction
+
+  // Packets queued in the eight VOQs of a VOQ port
+  task voq_port_backlog(int d, int voq_port, output longint packets);
+    packets = 0;
+    for (int tc = 0; tc < 8; tc++) begin
+      longint value;
+      voq_state(d, (voq_port << 3) | tc, VS_BACKLOG_PACKETS, value);
+      packets += value & 'hFFFF;
+    end
+  endtask
+
+  // Credit counts of a VOQ port in the classes of the offer, and the least
+  task voq_port_counts(int d, int voq_port, output string text, output longint least);
+    text = "";
+    least = TB_COUNT_MOD;
+    for (int tc = 0; tc < remap_classes; tc++) begin
+      longint count;
+      voq_state(d, (voq_port << 3) | tc, VS_COUNT, count);
+      if (tc != 0) text = {text, " "};
+      text = {text, $sformatf("%0d", count)};
+      if (count < least) least = count;
+    end
+  endtask
+
+  // Polls until every VOQ of the VOQ port is empty, with no positive balance
+  // and no owed return bytes, or until the limit. The balance left is the
+  // sum over the eight VOQs.
+  task wait_voq_port_idle(int d, int voq_port, int limit, output bit idle, output longint balance);
+    longint deadline;
+    deadline = cycle + longint'(limit);
+    forever begin
+      idle = 1;
+      balance = 0;
+      for (int tc = 0; tc < 8; tc++) begin
+        longint backlog;
+        longint raw;
+        longint owed;
+        voq_state(d, (voq_port << 3) | tc, VS_BACKLOG_PACKETS, backlog);
+        voq_state(d, (voq_port << 3) | tc, VS_BALANCE, raw);
+        voq_state(d, (voq_port << 3) | tc, VS_OWED, owed);
+        balance += signed_balance(raw);
+        if ((backlog & 'hFFFF) != 0 || signed_balance(raw) > 0 || owed != 0) idle = 0;
+      end
+      if (idle || cycle >= deadline) return;
+      wait_cycles(REMAP_POLL);
+    end
+  endtask
+
+  // Balance and totals of the eight VOQs of a VOQ port
+  task read_totals(int d, int voq_port, output voq_totals_t totals[8]);
+    for (int tc = 0; tc < 8; tc++) begin
+      longint raw;
+      voq_state(d, (voq_port << 3) | tc, VS_BALANCE, raw);
+      totals[tc].balance = signed_balance(raw);
+      voq_state(d, (voq_port << 3) | tc, VS_CREDITED, totals[tc].credited);
+      voq_state(d, (voq_port << 3) | tc, VS_CONSUMED, totals[tc].consumed);
+      voq_state(d, (voq_port << 3) | tc, VS_RETURNED, totals[tc].returned);
+    end
+  endtask
+
+  // A VOQ_ATTR write moves each balance into the returned total and keeps
+  // the other totals. The debt is the sum of the negative balances written
+  // off, which stays outstanding at the old destination.
+  function void check_written_off(int d, int voq_port, voq_totals_t held[8], voq_totals_t renewed[8],
+                                  output longint debt);
+    debt = 0;
+    for (int tc = 0; tc < 8; tc++) begin
+      longint returned;
+      if (held[tc].balance < 0) debt += held[tc].balance;
+      returned = (held[tc].returned + held[tc].balance) & 64'hFF_FFFF;
+      tb_log::note($sformatf("VOQ %0d write-off: balance %0d to %0d, returned %0d to %0d, credited %0d to %0d, consumed %0d to %0d",
+                             (voq_port << 3) | tc, held[tc].balance, renewed[tc].balance, held[tc].returned,
+                             renewed[tc].returned, held[tc].credited, renewed[tc].credited, held[tc].consumed,
+                             renewed[tc].consumed));
+      if (renewed[tc].balance != 0 || renewed[tc].returned != returned || renewed[tc].credited != held[tc].credited ||
+          renewed[tc].consumed != held[tc].consumed)
+        tb_log::error($sformatf("VOQ %0d of device %0d with a balance of %0d bytes, returned total %0d, credited %0d and consumed %0d reads %0d, %0d, %0d and %0d after its VOQ_ATTR write",
+                                (voq_port << 3) | tc, dev_id[d], held[tc].balance, held[tc].returned,
+                                held[tc].credited, held[tc].consumed, renewed[tc].balance, renewed[tc].returned,
+                                renewed[tc].credited, renewed[tc].consumed));
+    end
+  endfunction
+
+  // A VOQ_ATTR write leaves every VOQ of its VOQ port empty and unmarked,
+  // with its credit count unknown and read as zero until a credit of the
+  // new pair is taken
+  task check_renewed(int d, int voq_port);
+    for (int tc = 0; tc < 8; tc++) begin
+      longint state;
+      longint count;
+      voq_state(d, (voq_port << 3) | tc, VS_BACKLOG_PACKETS, state);
+      voq_state(d, (voq_port << 3) | tc, VS_COUNT, count);
+      if ((state & 'hE000_FFFF) != VS_COUNT_UNKNOWN || count != 0)
+        tb_log::error($sformatf("VOQ %0d of device %0d reads word 1 %08h and credit count %0d after its VOQ_ATTR write, expected %08h and 0",
+                                (voq_port << 3) | tc, dev_id[d], state, count, VS_COUNT_UNKNOWN));
+    end
+  endtask
+
+  // Packets of a VOQ port still on the books may be flushed, so they need
+  // not arrive
+  function int excuse_voq_port(int d, int voq_port);
+    int n;
+    n = 0;
+    foreach (sb.flows[key])
+      foreach (sb.flows[key][i])
+        if (sb.flows[key][i].src == d && (sb.flows[key][i].voq >> 3) == voq_port && sb.flows[key][i].must) begin
+          sb.flows[key][i].must = 0;
+          n++;
+        end
+    return n;
+  endfunction
+
+  // Moves a VOQ port of device 1 from one port of device 2 to another by
+  // the procedure of the interface specification, section 7.1. The VOQ
+  // port first takes credits until every class of the offer has a count of
+  // at least the floor, so its counts differ from those a new pair starts
+  // with. The old port is then held in xoff until the VOQ port queues the
+  // given number of packets, so the flush discards some.
+  task move_voq_port(int voq_port, int old_port, int new_port, int count_floor, int backlog);
+    longint deadline;
+    longint least;
+    longint packets;
+    string counts;
+    bit idle;
+    int kept[$];
+    int excused;
+    longint debt;
+    longint polled;
+    voq_totals_t held[8];
+    voq_totals_t renewed[8];
+
+    // Counts worth keeping
+    deadline = cycle + longint'(REMAP_COUNT_BOUND);
+    forever begin
+      voq_port_counts(0, voq_port, counts, least);
+      if (least >= count_floor || cycle >= deadline) break;
+      wait_cycles(REMAP_POLL);
+    end
+    if (least < count_floor) begin
+      tb_log::error($sformatf("VOQ port %0d reached credit counts %s, below %0d, in %0d cycles of traffic to port %0d",
+                              voq_port, counts, count_floor, REMAP_COUNT_BOUND, old_port));
+      return;
+    end
+
+    // Backlog behind the old port
+    egr[1].hold_xoff(old_port, 1 << 30, cycle);
+    deadline = cycle + longint'(REMAP_QUEUE_BOUND);
+    packets = 0;
+    while (packets < longint'(backlog) && cycle < deadline) begin
+      wait_cycles(REMAP_POLL);
+      voq_port_backlog(0, voq_port, packets);
+    end
+    if (packets < longint'(backlog)) begin
+      tb_log::error($sformatf("VOQ port %0d queued %0d packets, not %0d, in %0d cycles with port %0d in xoff", voq_port,
+                              packets, backlog, REMAP_QUEUE_BOUND, old_port));
+      return;
+    end
+
+    // Traffic to the VOQ port stops
+    foreach (remap_ports[i]) if (remap_ports[i] != old_port) kept.push_back(remap_ports[i]);
+    remap_ports = kept;
+    remap_offer();
+    wait_cycles(300);
+    voq_port_backlog(0, voq_port, packets);
+    excused = excuse_voq_port(0, voq_port);
+    remap_flushed_ports.push_back(voq_port);
+
+    // Flush, then wait for the VOQs to empty with no credit left
+    for (int tc = 0; tc < 8; tc++) reg_write(0, R_FLUSH, (voq_port << 3) | tc);
+    egr[1].release_xoff();
+    wait_voq_port_idle(0, voq_port, REMAP_IDLE_BOUND, idle, polled);
+    if (!idle) begin
+      tb_log::error($sformatf("VOQ port %0d was not empty, without positive balance and owed bytes, within %0d cycles of its flush",
+                              voq_port, REMAP_IDLE_BOUND));
+      return;
+    end
+    voq_port_counts(0, voq_port, counts, least);
+
+    // A pair named again waits SYNC_GUARD cycles from the write that released it
+    if (released_at.exists(new_port)) begin
+      longint ready;
+      ready = released_at[new_port] + longint'(pkm_dpi_reg(0, R_SYNC_GUARD) & 'hFFFF);
+      if (cycle < ready) wait_cycles(int'(ready - cycle));
+    end
+
+    // New pair
+    read_totals(0, voq_port, held);
+    tbl_write(0, TBL_VOQ_ATTR, voq_port, (new_port << 8) | dev_id[1]);
+    released_at[old_port] = cycle;
+    read_totals(0, voq_port, renewed);
+    check_written_off(0, voq_port, held, renewed, debt);
+    check_renewed(0, voq_port);
+    tbl_write(0, TBL_MAP, sysport(1, new_port), 'h8000 | voq_port);
+    tbl_write(0, TBL_MAP, sysport(1, old_port), 0);
+    voq_port_of[0].delete(sysport(1, old_port));
+    voq_port_of[0][sysport(1, new_port)] = voq_port;
+    tb_log::info($sformatf("VOQ port %0d moved from port %0d to port %0d of device %0d with credit counts %s, a balance of %0d bytes at the poll and %0d bytes of debt written off; %0d packets queued at the flush, %0d on the books",
+                           voq_port, old_port, new_port, dev_id[1], counts, polled, debt, packets, excused));
+
+    remap_ports.push_back(new_port);
+    remap_offer();
+  endtask
+
+  // Rates after a move. Every port is offered remap_rate Gb/s, far below its
+  // PORT_RATE (400 Gb/s at reset) and, summed, below what the four links
+  // carry. A pause threshold of a quarter of the egress buffer covers 20
+  // Gb/s over a credit round trip of up to 2,200 cycles (pk_egr_sched
+  // document, section 3.2), so the moved port and device 2 as a whole must
+  // each receive their offer. 3 % is allowed for where the window's ends
+  // fall between packets.
+  task remap_window(int moved_port, int voq_port, int settle, int span);
+    rate_tally_t port_from;
+    rate_tally_t all_from;
+    rate_tally_t ports_from[$];
+    real port_seen;
+    real all_seen;
+    real offer;
+    int refused[2];
+    wait_cycles(settle);
+    refusals(0, refused[0]);
+    port_from = egress_tally(1, moved_port);
+    all_from = egress_tally(1, -1);
+    foreach (remap_ports[i]) ports_from.push_back(egress_tally(1, remap_ports[i]));
+    wait_cycles(span);
+    port_seen = tally_rate(port_from, egress_tally(1, moved_port));
+    all_seen = tally_rate(all_from, egress_tally(1, -1));
+    refusals(0, refused[1]);
+    offer = real'(remap_rate);
+    foreach (remap_ports[i])
+      tb_log::info($sformatf("RATE remap: port %0d of device %0d %0.3f Gb/s", remap_ports[i], dev_id[1],
+                             tally_rate(ports_from[i], egress_tally(1, remap_ports[i]))));
+    tb_log::info($sformatf("RATE remap: port %0d of device %0d through VOQ port %0d %0.3f Gb/s of %0.3f offered, device %0d %0.3f of %0.3f over %0d ports, %0d refused",
+                           moved_port, dev_id[1], voq_port, port_seen, offer, dev_id[1], all_seen,
+                           offer * real'(remap_ports.size()), remap_ports.size(), refused[1] - refused[0]));
+    if (port_seen < 0.97 * offer)
+      miss($sformatf("port %0d of device %0d received %0.3f Gb/s through the moved VOQ port %0d, %0.3f offered",
+                     moved_port, dev_id[1], port_seen, voq_port, offer));
+    if (all_seen < 0.97 * offer * real'(remap_ports.size()))
+      miss($sformatf("device %0d received %0.3f Gb/s after the move of VOQ port %0d, %0.3f offered", dev_id[1],
+                     all_seen, voq_port, offer * real'(remap_ports.size())));
+    if (refused[1] != refused[0])
+      miss($sformatf("device %0d refused %0d packets at admission after the move of VOQ port %0d", dev_id[0],
+                     refused[1] - refused[0], voq_port));
+  endtask
+
+  // Device 1 sends +len-byte packets at +rate Gb/s per port, in +classes
+  // classes, to four ports of device 2. VOQ port v of port a is moved to
+  // port b (+new_port), which no VOQ port names, and the traffic then goes
+  // to b. With +remap_again, VOQ port w of another port c then moves onto
+  // port a, whose pair v served and released. Each VOQ_ATTR write must
+  // write the balances of its VOQ port off into the returned totals and
+  // leave its VOQs with their counts unknown. Every packet not queued in a
+  // VOQ port at its flush must arrive, each moved port and device 2 must
+  // receive their offer after the move, and no VOQ may hold a packet at
+  // the end. At the default length a packet costs exactly one credit, so a
+  // VOQ's balance is a whole number of credits and a flushed VOQ port is
+  // left with none.
+  task test_mesh_remap();
+    int count_floor;
+    int backlog;
+    int settle;
+    int span;
+    int port_a;
+    int port_b;
+    int port_c;
+    int voq_v;
+    int voq_w;
+    int others[$];
+    int left;
+    int left_port[int];
+    string where;
+    longint missing;
+    longint refused;
+
+    remap_rate = arg_int("rate", 20);
+    remap_classes = arg_int("classes", 2);
+    remap_len = arg_int("len", 2048 - 20);
+    count_floor = arg_int("count_floor", 8);
+    backlog = arg_int("backlog", 4);
+    settle = arg_int("settle", 6000);
+    span = arg_int("window", 60000);
+
+    // BUF_PKT_FLUSHED is checked here rather than by the end checks
+    flushes = 1;
+    perf_bring_up(4);
+    share_egress_buffer(1, ports.size());
+    port_a = ports[rng.range(0, ports.size() - 1)];
+    port_b = arg_int("new_port", unused_port());
+    foreach (ports[i])
+      if (ports[i] == port_b)
+        tb_log::error($sformatf("port %0d of device %0d is named by a VOQ port already", port_b, dev_id[1]));
+    voq_v = voq_port_of[0][sysport(1, port_a)];
+    reg_write(1, R_PAUSE_THRESHOLD + 4 * port_b, pkm_dpi_reg(1, R_PAUSE_THRESHOLD + 4 * ports[0]));
+
+    remap_ports = ports;
+    remap_offer();
+    sb.strict_from[0][1] = cycle;
+
+    move_voq_port(voq_v, port_a, port_b, count_floor, backlog);
+    remap_window(port_b, voq_v, settle, span);
+
+    if ($test$plusargs("remap_again")) begin
+      foreach (ports[i]) if (ports[i] != port_a) others.push_back(ports[i]);
+      port_c = others[rng.range(0, others.size() - 1)];
+      voq_w = voq_port_of[0][sysport(1, port_c)];
+      move_voq_port(voq_w, port_c, port_a, count_floor, backlog);
+      remap_window(port_a, voq_w, settle, span);
+    end
+
+    stop_traffic();
+    drain();
+
+    // Nothing queued
+    foreach (voq_port_of[0][sp]) begin
+      longint packets;
+      voq_port_backlog(0, voq_port_of[0][sp], packets);
+      if (packets != 0)
+        tb_log::error($sformatf("VOQ port %0d of device %0d to port %0d of device %0d still queues %0d packets after the drain",
+                                voq_port_of[0][sp], dev_id[0], sp & 'h1F, sp >> 5, packets));
+    end
+
+    // Every packet that had to arrive
+    left = 0;
+    foreach (sb.flows[key])
+      foreach (sb.flows[key][i])
+        if (sb.flows[key][i].must) begin
+          left++;
+          if (!left_port.exists(sb.flows[key][i].port)) left_port[sb.flows[key][i].port] = 0;
+          left_port[sb.flows[key][i].port]++;
+        end
+    if (left != 0) begin
+      where = "";
+      foreach (left_port[p]) where = {where, $sformatf(" %0d on port %0d", left_port[p], p)};
+      tb_log::error($sformatf("%0d packets of device %0d that had to arrive are not delivered after the drain:%s",
+                              left, dev_id[0], where));
+    end
+
+    // A credit in flight to a pair when its mapping is cleared is dropped
+    // at the source, and the charge it leaves is retired only by a settle
+    sb.strict_from[0][1] = 64'h7FFF_FFFF_FFFF_FFFF;
+    wait_cycles(TB_SETTLE_BOUND);
+    end_of_test();
+    check_protocol_errors();
+
+    // The packets lost are those the flushes discarded
+    missing = 0;
+    foreach (sb.missed_off_wire[0][voq])
+      foreach (remap_flushed_ports[i])
+        if ((voq >> 3) == remap_flushed_ports[i]) missing += sb.missed_off_wire[0][voq];
+    refused = cnt(0, C_ING_DROP_ADMISSION) + cnt(0, C_ING_DROP_NO_DESC);
+    tb_log::info($sformatf("remap: BUF_PKT_FLUSHED %0d, %0d packets of the flushed VOQ ports missing, %0d refused",
+                           cnt(0, C_BUF_PKT_FLUSHED), missing, refused));
+    if (cnt(0, C_BUF_PKT_FLUSHED) == 0) miss("the flushes of the moved VOQ ports discarded no packet");
+    if (missing < cnt(0, C_BUF_PKT_FLUSHED) || missing > cnt(0, C_BUF_PKT_FLUSHED) + refused)
+      miss($sformatf("%0d packets of the flushed VOQ ports are missing, BUF_PKT_FLUSHED is %0d with %0d refused at admission",
+                     missing, cnt(0, C_BUF_PKT_FLUSHED), refused));
+    finish_misses();
   endtask
 endclass

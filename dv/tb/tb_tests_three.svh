@@ -1342,6 +1342,8 @@ class tb_three extends tb_gaps;
   localparam int VS_BACKLOG_BYTES   = 0;
   localparam int VS_BACKLOG_PACKETS = 1;
   localparam int VS_OWED            = 6;
+  localparam int VS_COUNT           = 7;
+  localparam int VS_COUNT_UNKNOWN   = 29;   // bit of the backlog word
 
   // Backlog of the VOQs of one VOQ port
   task port_backlog(int d, int voq_port, output longint packets, output longint bytes);
@@ -1461,6 +1463,96 @@ class tb_three extends tb_gaps;
     end
   endfunction
 
+  // Credit counts of the eight VOQs of one VOQ port
+  task port_counts(int d, int voq_port, output int counts[8]);
+    for (int tc = 0; tc < 8; tc++) begin
+      longint value;
+      voq_state(d, (voq_port << 3) | tc, VS_COUNT, value);
+      counts[tc] = int'(value);
+    end
+  endtask
+
+  // Every credit count of a VOQ port unknown, as a VOQ_ATTR write leaves it
+  task check_counts_unknown(int voq_port);
+    for (int tc = 0; tc < 8; tc++) begin
+      longint flags;
+      longint count;
+      voq_state(0, (voq_port << 3) | tc, VS_BACKLOG_PACKETS, flags);
+      voq_state(0, (voq_port << 3) | tc, VS_COUNT, count);
+      if (!flags[VS_COUNT_UNKNOWN] || count != 0)
+        tb_log::error($sformatf("VOQ %0d reads count %0d with the unknown bit %0d right after the VOQ_ATTR write of its VOQ port, where the count must be unknown and read zero",
+                                (voq_port << 3) | tc, count, flags[VS_COUNT_UNKNOWN]));
+    end
+  endtask
+
+  // Credit counts of a VOQ port once every credit message has arrived. A
+  // class that carried traffic must know its count, and a known count must
+  // be the last that the destination sent to the pair.
+  task check_counts_known(int voq_port, int dst, int port, bit [7:0] used);
+    for (int tc = 0; tc < 8; tc++) begin
+      longint flags;
+      longint count;
+      int key;
+      int sent;
+      voq_state(0, (voq_port << 3) | tc, VS_BACKLOG_PACKETS, flags);
+      voq_state(0, (voq_port << 3) | tc, VS_COUNT, count);
+      key = (dst << 12) | (port << 3) | tc;
+      sent = fe.sent_count.exists(key) ? fe.sent_count[key] : -1;
+      if (flags[VS_COUNT_UNKNOWN] ? (used[tc] || count != 0) : count != longint'(sent))
+        miss($sformatf("VOQ %0d reads count %0d with the unknown bit %0d at the end, and device %0d last sent count %0d to port %0d class %0d",
+                       (voq_port << 3) | tc, count, flags[VS_COUNT_UNKNOWN], dst + 1, sent, port, tc));
+    end
+  endtask
+
+  // One move of a VOQ port of device 1 by the procedure of the interface
+  // specification, section 7.1, with the old port held in xoff until the
+  // flush. With held the entry is written at once instead, and the xoff is
+  // lifted after the first attempt. Without map_new the new pair gets no
+  // MAP entry, as for an unused VOQ port.
+  task remap_move(int voq_port, int from_dev, int from_port, int to_dev, int to_port, bit map_new, bit held,
+                  int bound, ref int either[$]);
+    int attempts;
+    int retries;
+    int counts[8];
+    bit kept;
+    bit idle;
+    longint balance;
+
+    port_counts(0, voq_port, counts);
+    idle = 1;
+    balance = 0;
+    if (!held) begin
+      for (int tc = 0; tc < 8; tc++) reg_write(0, R_FLUSH, (voq_port << 3) | tc);
+      egr[from_dev].release_xoff();
+      wait_port_idle(0, voq_port, 20000, idle, balance);
+      if (!idle)
+        miss($sformatf("VOQ port %0d was not empty, without positive balance and owed bytes, within 20,000 cycles of its flush",
+                       voq_port));
+      attr_write(0, voq_port, (to_port << 8) | dev_id[to_dev], bound, attempts, kept);
+    end else begin
+      attr_write(0, voq_port, (to_port << 8) | dev_id[to_dev], 0, attempts, kept);
+      egr[from_dev].release_xoff();
+      retries = 0;
+      if (!kept) attr_write(0, voq_port, (to_port << 8) | dev_id[to_dev], bound, retries, kept);
+      attempts += retries;
+    end
+    if (!kept)
+      tb_log::error($sformatf("VOQ_ATTR of VOQ port %0d still refused after %0d cycles", voq_port, bound));
+
+    // A VOQ port that still holds packets asks the new pair for credit at
+    // once, so its MAP entry is not held back for the count check
+    if (kept && !held) check_counts_unknown(voq_port);
+
+    if (held) expect_either(voq_port, to_dev, to_port, either);
+    if (map_new) tbl_write(0, TBL_MAP, sysport(to_dev, to_port), 'h8000 | voq_port);
+    tbl_write(0, TBL_MAP, sysport(from_dev, from_port), 0);
+    voq_port_of[0].delete(sysport(from_dev, from_port));
+    if (map_new) voq_port_of[0][sysport(to_dev, to_port)] = voq_port;
+    tb_log::info($sformatf("VOQ port %0d moved from %0d.%0d to %0d.%0d: VOQ_ATTR kept=%0d after %0d refusals, balance of its VOQs %0d bytes, counts %p before the move, %0d packets on the books",
+                           voq_port, dev_id[from_dev], from_port, dev_id[to_dev], to_port, kept, attempts, balance,
+                           counts, either.size()));
+  endtask
+
   // Device 1 sends paced +len-byte packets at +rate Gb/s in classes 0 and 1
   // to the ports of devices 2 and 3 in turn. One port of device 2 is held in
   // xoff until its VOQ port v at device 1 holds +backlog packets. The
@@ -1471,15 +1563,33 @@ class tb_three extends tb_gaps;
   // +attr_bound cycles), the mapping of that port is pointed at v and the
   // mapping of the old one is cleared. The traffic then runs to the other
   // ports of device 2, the ports of device 3 and the new port, each at the
-  // same rate as before. In a window of +window cycles (20,000 at least)
-  // after +settle cycles, devices 2 and 3 and the new port must each
-  // receive 97 % of their offer, device 1 must refuse no packet and take
-  // every beat, and every packet to device 3, and to device 2 from the
-  // move on, must arrive. The packets of v that did not arrive must be
-  // those that BUF_PKT_FLUSHED counts.
+  // same rate as before, which is +rate over the number of ports in turn.
+  // In a window of +window cycles (20,000 at least) after +settle cycles,
+  // devices 2 and 3 and every new pair must each receive 97 % of that
+  // offer, device 1 must refuse no packet and take every beat, and every
+  // packet to device 3, and to device 2 from the move on, must arrive. The
+  // packets of the moved VOQ ports that did not arrive must be those that
+  // BUF_PKT_FLUSHED counts, and the moved VOQ ports must hold no packet
+  // once the traffic has drained. Between the VOQ_ATTR write and the MAP
+  // write, VOQ_STATE must show each VOQ of the moved port with its credit
+  // count unknown (word 1 bit 29) and word 7 zero. At the end each class
+  // that carried traffic must know its count, and a known count must be
+  // the last that the new destination sent.
   //
-  // With +remap_held there is no flush and no wait: the entry is written
-  // while v holds packets, and the xoff is lifted after the first attempt.
+  // With +remap_port, v moves to a port of device 2 that no VOQ port named
+  // instead.
+  //
+  // With +remap_reuse, a port q of device 3 is held in xoff as well, and its
+  // VOQ port u, whose credit count must be above zero in classes 0 and 1,
+  // is moved first by the same procedure to a port of device 3 that no VOQ
+  // port names, with no MAP entry, as an unused VOQ port. SYNC_GUARD cycles
+  // after that VOQ_ATTR write, v moves onto q, whose credit count at device
+  // 3 is therefore not zero. Every packet to devices 2 and 3 from the moves
+  // on must arrive.
+  //
+  // With +remap_held there is no flush, no wait and no count check before
+  // the MAP write: the entry is written while v holds packets, and the
+  // xoff is lifted after the first attempt.
   // The write may be refused until v is empty or kept at once. The packets
   // of v not delivered by the time it is kept may go to either device, at
   // most once each, or be counted as dropped, and the later traffic must
@@ -1492,33 +1602,40 @@ class tb_three extends tb_gaps;
     int want_backlog;
     int bound;
     bit held;
+    bit same_device;
+    bit reuse;
     int old_port;
+    int new_dev;
     int new_port;
     int vp;
+    int reused_port;
+    int released_vp;
     int threshold;
-    int attempts;
-    int retries;
-    bit kept;
-    bit idle;
+    int x_ports;
+    int y_ports;
+    int counts[8];
     int dests[$];
     int either[$];
+    int flushed_vp[$];
+    int moved[$];
+    int moved_dev[$];
+    int moved_port[$];
     int refused[2];
     int outcome[3];
     longint wait_start;
     longint backlog_packets;
     longint backlog_bytes;
-    longint balance;
+    longint released_packets;
     longint flushed;
-    longint missing_v;
+    longint missing_moved;
     longint missing_other;
     longint refused_end;
     longint stall;
     rate_tally_t x_from;
     rate_tally_t y_from;
-    rate_tally_t v_from;
+    rate_tally_t moved_from[$];
     real x_rate;
     real y_rate;
-    real v_rate;
     real share;
 
     rate = arg_int("rate", 160);
@@ -1529,7 +1646,10 @@ class tb_three extends tb_gaps;
     bound = arg_int("attr_bound", 20000);
     skew = arg_int("skew", 64);
     held = $test$plusargs("remap_held");
+    same_device = $test$plusargs("remap_port");
+    reuse = $test$plusargs("remap_reuse");
     if (span < 20000) tb_log::error($sformatf("a window of %0d cycles is shorter than the 20,000 the test needs", span));
+    if (same_device && reuse) tb_log::error("+remap_port and +remap_reuse cannot be given together");
 
     // BUF_PKT_FLUSHED is checked here rather than by the end checks
     flushes = 1;
@@ -1537,13 +1657,22 @@ class tb_three extends tb_gaps;
     for (int d = 0; d < TB_DEVS; d++) share_egress_buffer(d, ports.size() + 1);
     old_port = ports[rng.range(0, ports.size() - 1)];
     new_port = unused_port();
+    new_dev = same_device ? 1 : 2;
     vp = voq_port_of[0][sysport(1, old_port)];
-    threshold = pkm_dpi_reg(2, R_PAUSE_THRESHOLD + 4 * ports[0]);
-    reg_write(2, R_PAUSE_THRESHOLD + 4 * new_port, threshold);
-    if (held) tb_log::info($sformatf("VOQ port %0d of device 1 moves from port %0d of device 2 to port %0d of device 3 while it holds packets",
-                                     vp, old_port, new_port));
-    else tb_log::info($sformatf("VOQ port %0d of device 1 moves from port %0d of device 2 to port %0d of device 3 after a flush",
-                                vp, old_port, new_port));
+    reused_port = -1;
+    released_vp = -1;
+    if (reuse) begin
+      reused_port = ports[rng.range(0, ports.size() - 1)];
+      released_vp = voq_port_of[0][sysport(2, reused_port)];
+    end
+    threshold = pkm_dpi_reg(new_dev, R_PAUSE_THRESHOLD + 4 * ports[0]);
+    reg_write(new_dev, R_PAUSE_THRESHOLD + 4 * new_port, threshold);
+    if (reuse)
+      tb_log::info($sformatf("VOQ port %0d of device 1 leaves port %0d of device 3 for port %0d, then VOQ port %0d moves from port %0d of device 2 onto port %0d of device 3",
+                             released_vp, reused_port, new_port, vp, old_port, reused_port));
+    else
+      tb_log::info($sformatf("VOQ port %0d of device 1 moves from port %0d of device 2 to port %0d of device %0d %s", vp,
+                             old_port, new_port, new_dev + 1, held ? "while it holds packets" : "after a flush"));
 
     // Before: every port of both devices, one packet each in turn
     foreach (ports[i]) begin
@@ -1553,23 +1682,27 @@ class tb_three extends tb_gaps;
     paced(0, rate, dests, 0, len);
     ing[0].cfg.tc_max = 1;
     sb.strict_tally = 1;
-    sb.strict_from[0][2] = cycle;
+    if (!reuse) sb.strict_from[0][2] = cycle;
     wait_cycles(settle);
 
-    // Backlog in v behind the held port
+    // Backlog behind the held ports
     egr[1].hold_xoff(old_port, 1 << 30, cycle);
+    if (reuse) egr[2].hold_xoff(reused_port, 1 << 30, cycle);
     wait_start = cycle;
     backlog_packets = 0;
-    while (backlog_packets < longint'(want_backlog) && cycle < wait_start + 40000) begin
+    released_packets = reuse ? 0 : longint'(want_backlog);
+    while ((backlog_packets < longint'(want_backlog) || released_packets < longint'(want_backlog)) &&
+           cycle < wait_start + 40000) begin
       wait_cycles(500);
       port_backlog(0, vp, backlog_packets, backlog_bytes);
+      if (reuse) port_backlog(0, released_vp, released_packets, backlog_bytes);
     end
 
-    // Traffic to v stops, at the same rate per port
+    // Traffic to the held ports stops, at the same rate per port
     dests.delete();
     foreach (ports[i]) begin
       if (ports[i] != old_port) dests.push_back(sysport(1, ports[i]));
-      dests.push_back(sysport(2, ports[i]));
+      if (ports[i] != reused_port) dests.push_back(sysport(2, ports[i]));
     end
     paced(0, 0, dests, 0, len);
     ing[0].cfg.tc_max = 1;
@@ -1582,75 +1715,89 @@ class tb_three extends tb_gaps;
     if (backlog_packets == 0)
       miss($sformatf("VOQ port %0d held no packet with its port in xoff for %0d cycles, so the move was not made under load",
                      vp, cycle - wait_start));
-
-    // The move
-    idle = 1;
-    balance = 0;
-    if (!held) begin
-      for (int tc = 0; tc < 8; tc++) reg_write(0, R_FLUSH, (vp << 3) | tc);
-      egr[1].release_xoff();
-      wait_port_idle(0, vp, 20000, idle, balance);
-      if (!idle)
-        miss($sformatf("VOQ port %0d was not empty, without positive balance and owed bytes, within 20,000 cycles of its flush",
-                       vp));
-      attr_write(0, vp, (new_port << 8) | dev_id[2], bound, attempts, kept);
-    end else begin
-      attr_write(0, vp, (new_port << 8) | dev_id[2], 0, attempts, kept);
-      egr[1].release_xoff();
-      retries = 0;
-      if (!kept) attr_write(0, vp, (new_port << 8) | dev_id[2], bound, retries, kept);
-      attempts += retries;
+    if (reuse) begin
+      port_backlog(0, released_vp, released_packets, backlog_bytes);
+      port_counts(0, released_vp, counts);
+      tb_log::info($sformatf("u holds %0d packets (%0d bytes) with port %0d of device 3 in xoff, counts %p",
+                             released_packets, backlog_bytes, reused_port, counts));
+      if (released_packets == 0)
+        miss($sformatf("VOQ port %0d held no packet with its port in xoff for %0d cycles, so the move was not made under load",
+                       released_vp, cycle - wait_start));
+      if (counts[0] == 0 || counts[1] == 0)
+        miss($sformatf("VOQ port %0d had counts %p before its move, so port %0d of device 3 had no credit history in class 0 or 1",
+                       released_vp, counts, reused_port));
     end
-    if (!kept)
-      tb_log::error($sformatf("VOQ_ATTR of VOQ port %0d still refused after %0d cycles", vp, bound));
-    if (held) expect_either(vp, 2, new_port, either);
-    tbl_write(0, TBL_MAP, sysport(2, new_port), 'h8000 | vp);
-    tbl_write(0, TBL_MAP, sysport(1, old_port), 0);
-    voq_port_of[0].delete(sysport(1, old_port));
-    voq_port_of[0][sysport(2, new_port)] = vp;
-    tb_log::info($sformatf("VOQ_ATTR of VOQ port %0d kept=%0d after %0d refusals; balance of its VOQs %0d bytes, %0d packets of v on the books",
-                           vp, kept, attempts, balance, either.size()));
 
-    // After: the new port joins device 3's turn
+    // The moves. A released pair is named again only SYNC_GUARD cycles after
+    // the write that released it.
+    if (reuse) begin
+      remap_move(released_vp, 2, reused_port, 2, new_port, 0, 0, bound, either);
+      flushed_vp.push_back(released_vp);
+      wait_cycles(pkm_dpi_reg(0, R_SYNC_GUARD));
+      remap_move(vp, 1, old_port, 2, reused_port, 1, held, bound, either);
+      flushed_vp.push_back(vp);
+      moved.push_back(vp);
+      moved_dev.push_back(2);
+      moved_port.push_back(reused_port);
+    end else begin
+      remap_move(vp, 1, old_port, new_dev, new_port, 1, held, bound, either);
+      flushed_vp.push_back(vp);
+      moved.push_back(vp);
+      moved_dev.push_back(new_dev);
+      moved_port.push_back(new_port);
+    end
+
+    // After: the new pair joins the turn
     sb.strict_from[0][1] = cycle;
+    if (reuse) sb.strict_from[0][2] = cycle;
     dests.delete();
     foreach (ports[i]) begin
       if (ports[i] != old_port) dests.push_back(sysport(1, ports[i]));
       dests.push_back(sysport(2, ports[i]));
     end
-    dests.push_back(sysport(2, new_port));
+    if (!reuse) dests.push_back(sysport(new_dev, new_port));
+    x_ports = 0;
+    y_ports = 0;
+    foreach (dests[i])
+      if ((dests[i] >> 5) == dev_id[1]) x_ports++;
+      else y_ports++;
     paced(0, rate, dests, 0, len);
     ing[0].cfg.tc_max = 1;
     wait_cycles(settle);
     refusals(0, refused[0]);
     x_from = pair_tally(0, 1);
     y_from = pair_tally(0, 2);
-    v_from = egress_tally(2, new_port);
+    foreach (moved[i]) moved_from.push_back(egress_tally(moved_dev[i], moved_port[i]));
     watch_start(0, span);
     wait_cycles(span);
     x_rate = tally_rate(x_from, pair_tally(0, 1));
     y_rate = tally_rate(y_from, pair_tally(0, 2));
-    v_rate = tally_rate(v_from, egress_tally(2, new_port));
     stall = watch_longest;
     refusals(0, refused[1]);
     watch_dev = -1;
 
     share = real'(rate) / real'(dests.size());
     tb_log::info($sformatf("RATE remap 1->2: %0.3f Gb/s of %0.3f offered over %0d ports", x_rate,
-                           share * real'(ports.size() - 1), ports.size() - 1));
-    tb_log::info($sformatf("RATE remap 1->3: %0.3f Gb/s of %0.3f offered over %0d ports, %0.3f of %0.3f on port %0d through VOQ port %0d",
-                           y_rate, share * real'(ports.size() + 1), ports.size() + 1, v_rate, share, new_port, vp));
+                           share * real'(x_ports), x_ports));
+    tb_log::info($sformatf("RATE remap 1->3: %0.3f Gb/s of %0.3f offered over %0d ports", y_rate,
+                           share * real'(y_ports), y_ports));
     tb_log::info($sformatf("device 1 refused %0d packets at admission and held a beat for up to %0d cycles in the window of %0d cycles from cycle %0d",
                            refused[1] - refused[0], stall, span, cycle - span));
-    if (x_rate < 0.97 * share * real'(ports.size() - 1))
+    if (x_rate < 0.97 * share * real'(x_ports))
       miss($sformatf("device 2 received %0.3f Gb/s from device 1 after the move of VOQ port %0d, %0.3f offered",
-                     x_rate, vp, share * real'(ports.size() - 1)));
-    if (y_rate < 0.97 * share * real'(ports.size() + 1))
+                     x_rate, vp, share * real'(x_ports)));
+    if (y_rate < 0.97 * share * real'(y_ports))
       miss($sformatf("device 3 received %0.3f Gb/s from device 1 after the move of VOQ port %0d, %0.3f offered",
-                     y_rate, vp, share * real'(ports.size() + 1)));
-    if (v_rate < 0.97 * share)
-      miss($sformatf("port %0d of device 3 received %0.3f Gb/s through the moved VOQ port %0d, %0.3f offered",
-                     new_port, v_rate, vp, share));
+                     y_rate, vp, share * real'(y_ports)));
+    foreach (moved[i]) begin
+      real moved_rate;
+      moved_rate = tally_rate(moved_from[i], egress_tally(moved_dev[i], moved_port[i]));
+      tb_log::info($sformatf("RATE remap %0d.%0d: %0.3f Gb/s of %0.3f offered through the moved VOQ port %0d",
+                             dev_id[moved_dev[i]], moved_port[i], moved_rate, share, moved[i]));
+      if (moved_rate < 0.97 * share)
+        miss($sformatf("port %0d of device %0d received %0.3f Gb/s through the moved VOQ port %0d, %0.3f offered",
+                       moved_port[i], moved_dev[i] + 1, moved_rate, moved[i], share));
+    end
     if (refused[1] != refused[0] || stall != 0)
       miss($sformatf("device 1 refused %0d packets at admission and held a beat for up to %0d cycles after the move of VOQ port %0d",
                      refused[1] - refused[0], stall, vp));
@@ -1659,34 +1806,51 @@ class tb_three extends tb_gaps;
     sb.strict_from[0][2] = 64'h7FFF_FFFF_FFFF_FFFF;
     stop_traffic();
     drain();
+
+    // Nothing left queued behind a moved VOQ port, and the counts learned
+    if (reuse) check_counts_known(released_vp, 2, new_port, 8'h00);
+    foreach (moved[i]) check_counts_known(moved[i], moved_dev[i], moved_port[i], 8'h03);
+    foreach (flushed_vp[i]) begin
+      port_backlog(0, flushed_vp[i], backlog_packets, backlog_bytes);
+      port_counts(0, flushed_vp[i], counts);
+      tb_log::info($sformatf("VOQ port %0d at the end: %0d packets (%0d bytes) queued, counts %p", flushed_vp[i],
+                             backlog_packets, backlog_bytes, counts));
+      if (backlog_packets != 0)
+        miss($sformatf("the moved VOQ port %0d still holds %0d packets (%0d bytes) once the traffic has drained",
+                       flushed_vp[i], backlog_packets, backlog_bytes));
+    end
     end_of_test();
 
     flushed = cnt(0, C_BUF_PKT_FLUSHED);
     refused_end = cnt(0, C_ING_DROP_ADMISSION) + cnt(0, C_ING_DROP_NO_DESC);
-    missing_v = 0;
+    missing_moved = 0;
     missing_other = 0;
-    foreach (sb.missed_off_wire[0][voq])
-      if ((voq >> 3) == vp) missing_v += sb.missed_off_wire[0][voq];
+    foreach (sb.missed_off_wire[0][voq]) begin
+      bit of_moved;
+      of_moved = 0;
+      foreach (flushed_vp[i]) if ((voq >> 3) == flushed_vp[i]) of_moved = 1;
+      if (of_moved) missing_moved += sb.missed_off_wire[0][voq];
       else missing_other += sb.missed_off_wire[0][voq];
+    end
     outcome = '{0, 0, 0};
     foreach (either[i])
       if (sb.alt_got[either[i]][0] + sb.alt_got[either[i]][1] > 1)
-        tb_log::error($sformatf("packet %0d of VOQ port %0d reached both port %0d of device 2 and port %0d of device 3",
-                                either[i], vp, old_port, new_port));
+        tb_log::error($sformatf("packet %0d of VOQ port %0d reached both port %0d of device 2 and port %0d of device %0d",
+                                either[i], vp, old_port, new_port, new_dev + 1));
       else if (sb.alt_got[either[i]][0] != 0) outcome[0]++;
       else if (sb.alt_got[either[i]][1] != 0) outcome[1]++;
       else outcome[2]++;
-    tb_log::info($sformatf("remap: BUF_PKT_FLUSHED %0d, %0d packets of v and %0d of other VOQs missing, %0d refused; of the %0d packets of v on the books at the move %0d reached device 2, %0d device 3 and %0d neither",
-                           flushed, missing_v, missing_other, refused_end, either.size(), outcome[0], outcome[1],
+    tb_log::info($sformatf("remap: BUF_PKT_FLUSHED %0d, %0d packets of the moved VOQ ports and %0d of other VOQs missing, %0d refused; of the %0d packets of v on the books at the move %0d reached the old pair, %0d the new one and %0d neither",
+                           flushed, missing_moved, missing_other, refused_end, either.size(), outcome[0], outcome[1],
                            outcome[2]));
     if (!held && flushed == 0)
       miss($sformatf("the flush of VOQ port %0d holding %0d packets counted nothing", vp, backlog_packets));
-    if (!held && (missing_v < flushed || missing_v > flushed + refused_end))
-      miss($sformatf("%0d packets of VOQ port %0d are missing, BUF_PKT_FLUSHED is %0d with %0d refused at admission",
-                     missing_v, vp, flushed, refused_end));
+    if (!held && (missing_moved < flushed || missing_moved > flushed + refused_end))
+      miss($sformatf("%0d packets of the moved VOQ ports are missing, BUF_PKT_FLUSHED is %0d with %0d refused at admission",
+                     missing_moved, flushed, refused_end));
     if (missing_other > refused_end)
-      miss($sformatf("%0d packets of VOQs other than VOQ port %0d are missing with %0d refused at admission",
-                     missing_other, vp, refused_end));
+      miss($sformatf("%0d packets of VOQs other than the moved ones are missing with %0d refused at admission",
+                     missing_other, refused_end));
     if (sb.strict_missed != 0)
       miss($sformatf("%0d packets from device 1 that had to arrive were not delivered (%0d to device 2, %0d to device 3)",
                      sb.strict_missed, sb.missed_pair[0][1], sb.missed_pair[0][2]));

@@ -405,6 +405,10 @@ module pk_egr_sched
   // Two resets of one device bring its generation bit back, so the queue
   // also keeps a fence at the latest reset. A queued settle ahead of the
   // fence whose device was reset while the fence stood is dropped as well.
+  // A negative credit return sets the fence for its device in the same way.
+  // It comes only from a VOQ_ATTR write at the source, and a settle sent
+  // before it states a balance that the return has since written off, so
+  // applying that settle would take the return back.
   logic [     STAMP_W-1:0] now_r;
   logic [     STAMP_W-1:0] settle_wait_r;
   logic                    settle_push;
@@ -602,7 +606,9 @@ module pk_egr_sched
   logic [FENCE_W-1:0] settle_fence_r;
   logic               settle_fence_on_r;
   logic [DEVICES-1:0] settle_fenced_r;
+  logic               debt_return;
 
+  assign debt_return        = ret_push && msg.arg[31];
   assign settle_pushed_nxt  = settle_pushed_r + FENCE_W'(settle_push && settle_push_ready);
   assign settle_popped_nxt  = settle_popped_r + FENCE_W'(settle_pop);
   assign settle_head_fenced = settle_fence_on_r && settle_fenced_r[settle_head.key[SRC_W-1:0]];
@@ -617,13 +623,18 @@ module pk_egr_sched
     end else begin
       settle_pushed_r <= settle_pushed_nxt;
       settle_popped_r <= settle_popped_nxt;
-      if (reset_known) begin
+      if (reset_known || debt_return) begin
         settle_fence_r    <= settle_pushed_nxt;
         settle_fence_on_r <= (settle_pushed_nxt != settle_popped_nxt);
         if (!settle_fence_on_r) begin
           settle_fenced_r <= '0;
         end
-        settle_fenced_r[i_peer_reset_dev[SRC_W-1:0]] <= 1'b1;
+        if (reset_known) begin
+          settle_fenced_r[i_peer_reset_dev[SRC_W-1:0]] <= 1'b1;
+        end
+        if (debt_return) begin
+          settle_fenced_r[head.message.peer[SRC_W-1:0]] <= 1'b1;
+        end
       end else if (settle_fence_on_r && (settle_popped_nxt == settle_fence_r)) begin
         settle_fence_on_r <= 1'b0;
         settle_fenced_r   <= '0;
@@ -1326,8 +1337,17 @@ module pk_egr_sched
   // Credits queue behind their decisions. A probe waits in its own register
   // and goes out only when no credit waits. Both carry the VOQ's credit count,
   // and the queues hold only the fields that vary.
+  //
+  // A credit or probe made before a reset of its device is dropped here.
+  // pk_ctl stamps the epoch as a message enters it, so one handed over in
+  // or after the pulse cycle would carry the new session's epoch with the
+  // old session's count, and the walk then restarts the count at zero. A
+  // waiting one is old when the generation of its device has changed or the
+  // device is blocked, and the output register is withdrawn in the pulse
+  // cycle itself.
   typedef struct packed {
     logic                      probe;
+    logic                      generation;
     logic [SRC_W-1:0]          src;
     logic [PORT_W-1:0]         port;
     logic [TC_W-1:0]           tc;
@@ -1347,10 +1367,22 @@ module pk_egr_sched
   logic       out_load;
   logic       credit_pop;
   logic       probe_pop;
+  logic       credit_old;
+  logic       probe_old;
+  logic       probe_take;
+  logic       out_dropped;
 
-  assign credit = '{probe: 1'b0, src: done_dec.src, port: done_dec.port, tc: done_dec.tc,
-                    count: issue_count};
-  assign probe  = '{probe: 1'b1, src: probe_key[SRC_W-1:0], port: probe_key[KEY_W-1-:PORT_W],
+  function automatic logic made_before_reset(logic [SRC_W-1:0] src, logic generation,
+                                             logic [DEVICES-1:0] blocked,
+                                             logic [DEVICES-1:0] generations, logic pulse,
+                                             logic [SRC_W-1:0] pulse_src);
+    return blocked[src] || (generations[src] != generation) || (pulse && (pulse_src == src));
+  endfunction
+
+  assign credit = '{probe: 1'b0, generation: generation_r[done_dec.src], src: done_dec.src,
+                    port: done_dec.port, tc: done_dec.tc, count: issue_count};
+  assign probe  = '{probe: 1'b1, generation: generation_r[probe_key[SRC_W-1:0]],
+                    src: probe_key[SRC_W-1:0], port: probe_key[KEY_W-1-:PORT_W],
                     tc: probe_key[SRC_W+:TC_W], count: probe_count};
 
   pk_fifo #(
@@ -1372,13 +1404,17 @@ module pk_egr_sched
   // before it, so the probe takes that credit's count. Its count then never
   // falls behind a credit sent earlier.
   assign probe_ready    = !probe_wait_r;
+  assign probe_take     = probe_valid &&
+                          !made_before_reset(probe.src, probe.generation, reset_block_r,
+                                             generation_r, reset_known,
+                                             i_peer_reset_dev[SRC_W-1:0]);
   assign probe_same_voq = (probe_r.src == done_dec.src) && (probe_r.port == done_dec.port) &&
                           (probe_r.tc == done_dec.tc);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       probe_wait_r <= 1'b0;
-    end else if (probe_valid) begin
+    end else if (probe_take) begin
       probe_wait_r <= 1'b1;
     end else if (probe_pop) begin
       probe_wait_r <= 1'b0;
@@ -1386,22 +1422,28 @@ module pk_egr_sched
   end
 
   always_ff @(posedge i_clk) begin
-    if (probe_valid) begin
+    if (probe_take) begin
       probe_r <= probe;
     end else if (probe_wait_r && done_ok && probe_same_voq) begin
       probe_r.count <= issue_count;
     end
   end
 
-  assign out_load   = !out_valid_r || i_credit_ready;
-  assign credit_pop = out_load && credit_head_valid;
-  assign probe_pop  = out_load && !credit_head_valid && probe_wait_r;
+  // Old entries leave their queue without reaching the output
+  assign credit_old  = made_before_reset(credit_head.src, credit_head.generation, reset_block_r,
+                                         generation_r, reset_known, i_peer_reset_dev[SRC_W-1:0]);
+  assign probe_old   = made_before_reset(probe_r.src, probe_r.generation, reset_block_r,
+                                         generation_r, reset_known, i_peer_reset_dev[SRC_W-1:0]);
+  assign out_dropped = out_valid_r && reset_known && (i_peer_reset_dev[SRC_W-1:0] == out_r.src);
+  assign out_load    = !out_valid_r || i_credit_ready || out_dropped;
+  assign credit_pop  = credit_head_valid && (out_load || credit_old);
+  assign probe_pop   = probe_wait_r && ((out_load && !credit_head_valid) || probe_old);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       out_valid_r <= 1'b0;
     end else if (out_load) begin
-      out_valid_r <= credit_head_valid || probe_wait_r;
+      out_valid_r <= credit_head_valid ? !credit_old : (probe_wait_r && !probe_old);
     end
   end
 
@@ -1422,7 +1464,9 @@ module pk_egr_sched
     o_credit.msg.arg                           = {31'd0, !out_r.probe};
   end
 
-  assign o_credit_valid = out_valid_r && i_rst_n;
+  // Taken from the reset pulse as well as the flop, so that no message of
+  // the old session enters pk_ctl in the cycle its epoch changes
+  assign o_credit_valid = out_valid_r && i_rst_n && !out_dropped;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -1442,7 +1486,7 @@ module pk_egr_sched
   // its own. The search valids repeat the stage valids.
   logic unused;
   assign unused = ^{i_cfg, msg, rsv_search_valid, src_valid, check_want_valid, ret_count,
-                    settle_count};
+                    settle_count, out_r.generation};
   // verilator lint_on UNUSEDSIGNAL
 
   // ---------------------------------------------------------------------------
@@ -1478,10 +1522,15 @@ module pk_egr_sched
 
   a_credit_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_credit_valid && !i_credit_ready) |=> (o_credit_valid && $stable(
+    (o_credit_valid && !i_credit_ready) |=> (out_dropped || (o_credit_valid && $stable(
       o_credit
-  )))
+  ))))
   else $error("pk_egr_sched: credit message changed before it was taken");
+
+  a_credit_session :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    out_valid_r |-> (!reset_block_r[out_r.src] && (generation_r[out_r.src] == out_r.generation)))
+  else $error("pk_egr_sched: credit message of an ended session at the output");
 
   a_message_queue_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -414,15 +414,32 @@ module pk_egr_sched_account
   // go first in the other cycles, then returns and settles in turn with
   // sweeps, so that a sweep gets at least one cycle in four whatever the
   // load.
+  // A negative return can make a VOQ's outstanding positive, and so add a
+  // holder without the queue check that an issue has at commit. It enters
+  // only while the queue keeps room for every operation ahead of it.
+  logic return_room_r;
+  logic return_ok;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      return_room_r <= 1'b0;
+    end else begin
+      return_room_r <= ((QUEUE_CNT_W + 1)'(held_r) + (QUEUE_CNT_W + 1)'(STAGES + 2)) <=
+                       (QUEUE_CNT_W + 1)'(QUEUE_DEPTH);
+    end
+  end
+
+  assign return_ok = i_return_valid && !conflict_return && (!i_return_bytes[31] || return_room_r);
+
   always_comb begin
     logic message_ok;
     logic sweep_ok;
-    message_ok   = (i_return_valid && !conflict_return) || (i_settle_valid && !conflict_settle);
+    message_ok   = return_ok || (i_settle_valid && !conflict_settle);
     sweep_ok     = queue_head_valid && !conflict_sweep;
     take_reset   = !init_r && !i_issue_slot && i_reset_valid && !conflict_reset;
     take_message = !init_r && !i_issue_slot && !take_reset && message_ok &&
                    !(sweep_ok && prefer_sweep_r);
-    take_return  = take_message && i_return_valid && !conflict_return;
+    take_return  = take_message && return_ok;
     take_settle  = take_message && !take_return;
     take_sweep   = !init_r && !i_issue_slot && !take_reset && !take_message && sweep_ok;
   end
@@ -606,7 +623,7 @@ module pk_egr_sched_account
     case (st_r[4].op)
       OP_ISSUE:  st_nxt[5].candidate = {st_r[4].outstanding[OUT_W-1], st_r[4].outstanding} + CREDIT;
       OP_RETURN: st_nxt[5].candidate = {st_r[4].outstanding[OUT_W-1], st_r[4].outstanding} -
-                                       {1'b0, st_r[4].amount};
+                                       {st_r[4].amount[OUT_W-1], st_r[4].amount};
       OP_SETTLE: st_nxt[5].candidate = bound;
       OP_RESET:  st_nxt[5].candidate = '0;
       OP_SWEEP,
@@ -833,7 +850,7 @@ module pk_egr_sched_account
       if (commit_live) begin
         case (commit.op)
           OP_ISSUE:  issued_bytes_r <= issued_bytes_r + CREDIT_BYTES;
-          OP_RETURN: returned_bytes_r <= returned_bytes_r + 32'(commit.amount);
+          OP_RETURN: returned_bytes_r <= returned_bytes_r + widen(commit.amount);
           OP_SETTLE: settled_bytes_r <= settled_bytes_r + 32'(commit.retired);
           OP_RESET:  written_off_r <= written_off_r + widen(commit.outstanding);
           OP_SWEEP, OP_NONE: begin
@@ -870,6 +887,12 @@ module pk_egr_sched_account
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (commit_live && (commit.op == OP_SETTLE)) |-> !commit.retired[OUT_W-1])
   else $error("pk_egr_sched_account: settle raised the outstanding");
+
+  // A return argument fits the outstanding's width, two's complement
+  a_return_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_return_valid |-> ((i_return_bytes[31:OUT_W-1] == '0) || (i_return_bytes[31:OUT_W-1] == '1)))
+  else $error("pk_egr_sched_account: return argument beyond the outstanding's range");
 
   a_queue_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_push |-> queue_push_ready)

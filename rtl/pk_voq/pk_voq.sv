@@ -84,6 +84,11 @@ module pk_voq
   // than fit in one pass. Bursts carry the low VOQ_GEN_W bits.
   localparam int unsigned GEN_W = VOQ_GEN_W + 3;
 
+  // VOQ_ATTR writes of a VOQ port, counted in each word and carried by its
+  // bursts, so that a report of a burst handed out before a write is known
+  // as one of the old pair
+  localparam int unsigned MOVE_W = 3;
+
   // Reports that can be outstanding: the burst round trip through pk_buf
   localparam int unsigned RPT_DEPTH = 16;
   localparam int unsigned RPT_CNT_W = $clog2(RPT_DEPTH + 1);
@@ -135,13 +140,26 @@ module pk_voq
   logic     member_rd;
   logic     state_rd;
   logic     wr_rsp_r;
+  logic     attr_req;
+  logic     attr_held;
+  logic     burst_hold_r;
+  logic     burst_quiet;
+  logic     quiet1_r;
+  logic     quiet2_r;
+  logic     [DEV_W+PORT_W-1:0] attr_old;
+  logic     move_done;
   tbl_rsp_t enq_rsp;
   tbl_rsp_t credit_rsp;
   tbl_rsp_t burst_rsp;
 
+  // A VOQ_ATTR write holds the burst path from its arrival to its answer,
+  // and is performed once the burst stages that read the table are empty.
+  // Its answer waits for the renewals of the VOQ port's eight VOQs.
   assign mine  = (i_tbl_req.table_id inside {TBL_VOQ_ATTR, TBL_MC_GROUP, TBL_MC_MEMBER, TBL_VOQ_STATE})
               || ((i_tbl_req.table_id == TBL_MAP) && i_tbl_req.write);
-  assign issue = hold_valid_r && !init_r;
+  assign attr_req  = i_tbl_valid && mine && (i_tbl_req.table_id == TBL_VOQ_ATTR) && i_tbl_req.write;
+  assign attr_held = hold_valid_r && (hold_r.table_id == TBL_VOQ_ATTR) && hold_r.write;
+  assign issue = hold_valid_r && !init_r && (!attr_held || quiet2_r);
 
   assign map_wr = issue && (hold_r.table_id == TBL_MAP);
   assign attr_wr = issue && (hold_r.table_id == TBL_VOQ_ATTR) && hold_r.write;
@@ -156,14 +174,28 @@ module pk_voq
     if (!i_rst_n) begin
       hold_valid_r <= 1'b0;
       wr_rsp_r     <= 1'b0;
+      burst_hold_r <= 1'b0;
+      quiet1_r     <= 1'b0;
+      quiet2_r     <= 1'b0;
     end else begin
+      // Two cycles more once the burst stages are empty, so that the burst
+      // path's attribute copy has been read at the entry and hands the old
+      // pair to the renewals
+      quiet1_r <= attr_held && burst_hold_r && burst_quiet;
+      quiet2_r <= attr_held && quiet1_r;
       if (issue) begin
         hold_valid_r <= 1'b0;
       end
       if (i_tbl_valid && mine) begin
         hold_valid_r <= 1'b1;
       end
-      wr_rsp_r <= issue && hold_r.write && (hold_r.table_id != TBL_MAP);
+      wr_rsp_r <= issue && hold_r.write && !(hold_r.table_id inside {TBL_MAP, TBL_VOQ_ATTR});
+      if (move_done) begin
+        burst_hold_r <= 1'b0;
+      end
+      if (attr_req) begin
+        burst_hold_r <= 1'b1;
+      end
     end
   end
 
@@ -178,7 +210,7 @@ module pk_voq
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_tbl_rsp <= '0;
-    end else if (wr_rsp_r) begin
+    end else if (wr_rsp_r || move_done) begin
       o_tbl_rsp <= '{valid: 1'b1, default: '0};
     end else begin
       o_tbl_rsp       <= enq_rsp | credit_rsp | burst_rsp;
@@ -249,12 +281,14 @@ module pk_voq
   logic signed [ BAL_W-1:0]             cred_wr_bal;
   logic        [FLUSH_W-1:0]             cred_wr_done;
   logic        [ GEN_W-1:0]             cred_wr_gen;
+  logic        [MOVE_W-1:0]             cred_wr_moves;
   logic        [       3:0]             cfwd_valid;
   logic        [       3:0][VOQ_AW-1:0] cfwd_voq;
   logic        [       3:0][PKTS_W-1:0] cfwd_deq;
   logic        [       3:0][ BAL_W-1:0] cfwd_bal;
   logic        [       3:0][FLUSH_W-1:0] cfwd_done;
   logic        [       3:0][ GEN_W-1:0] cfwd_gen;
+  logic        [       3:0][MOVE_W-1:0] cfwd_moves;
   logic        [       4:0]             efwd_valid;
   logic        [       4:0][VOQ_AW-1:0] efwd_voq;
   logic        [       4:0][PKTS_W-1:0] efwd_pkts;
@@ -396,10 +430,12 @@ module pk_voq
   logic      [         31:0] cr_msg_settle_arg;
   logic      [    GEN_W-1:0] cr_msg_gen;
   logic                      cr_msg_room;
+  logic                      cr_move_room;
   logic                      cr_pend_valid;
   logic      [   VOQ_AW-1:0] cr_pend_voq;
   logic                      tag_valid;
   logic      [    GEN_W-1:0] tag_gen;
+  logic      [   MOVE_W-1:0] tag_moves;
   logic      [RPT_CNT_W-1:0] rpt_outstanding;
   logic                      peer_flush_valid;
   logic      [   VOQ_AW-1:0] peer_flush_voq;
@@ -414,7 +450,8 @@ module pk_voq
     .BUILD    (BUILD),
     .INIT_AW  (INIT_AW),
     .RPT_DEPTH(RPT_DEPTH),
-    .GEN_W    (GEN_W)
+    .GEN_W    (GEN_W),
+    .MOVE_W   (MOVE_W)
   ) u_cin (
     .i_clk            (i_clk),
     .i_rst_n          (i_rst_n),
@@ -422,6 +459,9 @@ module pk_voq
     .i_init_valid     (init_r),
     .i_init_addr      (init_addr_r),
     .i_map_wr         (map_wr),
+    .i_attr_wr        (attr_wr),
+    .i_move_active    (burst_hold_r),
+    .i_attr_old       (attr_old),
     .i_state_rd       (state_rd),
     .i_tbl_addr       (hold_r.addr),
     .i_tbl_wdata      (hold_r.wdata),
@@ -444,12 +484,14 @@ module pk_voq
     .i_arm_enq_gen    (enq_arm_gen),
     .i_tag_valid      (tag_valid),
     .i_tag_gen        (tag_gen),
+    .i_tag_moves      (tag_moves),
     .o_rpt_outstanding(rpt_outstanding),
     .i_pend_cr_valid  (cr_pend_valid),
     .i_pend_cr_voq    (cr_pend_voq),
     .i_pend_enq_valid (enq_pend_valid),
     .i_pend_enq_voq   (enq_pend_voq),
     .i_msg_room       (cr_msg_room),
+    .i_move_room      (cr_move_room),
     .i_peer_reset     (peer_reset),
     .i_flush_room     (peer_flush_room),
     .o_op_valid       (op_valid),
@@ -460,13 +502,15 @@ module pk_voq
     .BUILD    (BUILD),
     .INIT_AW  (INIT_AW),
     .RPT_DEPTH(RPT_DEPTH),
-    .GEN_W    (GEN_W)
+    .GEN_W    (GEN_W),
+    .MOVE_W   (MOVE_W)
   ) u_credit (
     .i_clk            (i_clk),
     .i_rst_n          (i_rst_n),
     .i_init_valid     (init_r),
     .i_init_addr      (init_addr_r),
     .i_attr_wr        (attr_wr),
+    .i_move_active    (burst_hold_r),
     .i_tbl_addr       (hold_r.addr),
     .i_tbl_wdata      (hold_r.wdata),
     .i_op_valid       (op_valid),
@@ -482,12 +526,14 @@ module pk_voq
     .o_cfwd_bal       (cfwd_bal),
     .o_cfwd_done      (cfwd_done),
     .o_cfwd_gen       (cfwd_gen),
+    .o_cfwd_moves     (cfwd_moves),
     .o_cred_wr_en     (cred_wr_en),
     .o_cred_wr_addr   (cred_wr_addr),
     .o_cred_wr_deq    (cred_wr_deq),
     .o_cred_wr_bal    (cred_wr_bal),
     .o_cred_wr_done   (cred_wr_done),
     .o_cred_wr_gen    (cred_wr_gen),
+    .o_cred_wr_moves  (cred_wr_moves),
     .i_rsv_valid      (rsv_valid_r),
     .i_rsv_voq        (rsv_voq_r),
     .i_peer_synced    (synced_r),
@@ -515,11 +561,13 @@ module pk_voq
     .o_msg_settle_arg (cr_msg_settle_arg),
     .o_msg_gen        (cr_msg_gen),
     .o_msg_room       (cr_msg_room),
+    .o_move_room      (cr_move_room),
     .o_pend_valid     (cr_pend_valid),
     .o_pend_voq       (cr_pend_voq),
     .o_flush_req_valid(peer_flush_valid),
     .o_flush_req_voq  (peer_flush_voq),
     .o_tbl_rsp        (credit_rsp),
+    .o_move_done      (move_done),
     .o_credit_in      (credit_in),
     .o_flush_done     (flush_done)
   );
@@ -532,7 +580,8 @@ module pk_voq
     .BUILD    (BUILD),
     .INIT_AW  (INIT_AW),
     .RPT_DEPTH(RPT_DEPTH),
-    .GEN_W    (GEN_W)
+    .GEN_W    (GEN_W),
+    .MOVE_W   (MOVE_W)
   ) u_burst (
     .i_clk             (i_clk),
     .i_rst_n           (i_rst_n),
@@ -551,6 +600,9 @@ module pk_voq
     .i_peer_flush_valid(peer_flush_valid),
     .i_peer_flush_voq  (peer_flush_voq),
     .o_peer_flush_room (peer_flush_room),
+    .i_hold            (burst_hold_r),
+    .o_quiet           (burst_quiet),
+    .o_attr_old        (attr_old),
     .i_peer_synced     (synced_r),
     .i_peer_gen        (gen_r),
     .i_cred_wr_en      (cred_wr_en),
@@ -558,16 +610,19 @@ module pk_voq
     .i_cred_wr_bal     (cred_wr_bal),
     .i_cred_wr_done    (cred_wr_done),
     .i_cred_wr_gen     (cred_wr_gen),
+    .i_cred_wr_moves   (cred_wr_moves),
     .i_cfwd_valid      (cfwd_valid),
     .i_cfwd_voq        (cfwd_voq),
     .i_cfwd_bal        (cfwd_bal),
     .i_cfwd_done       (cfwd_done),
     .i_cfwd_gen        (cfwd_gen),
+    .i_cfwd_moves      (cfwd_moves),
     .o_burst_valid     (o_burst_valid),
     .i_burst_ready     (i_burst_ready),
     .o_burst           (o_burst),
     .o_tag_valid       (tag_valid),
     .o_tag_gen         (tag_gen),
+    .o_tag_moves       (tag_moves),
     .i_rpt_outstanding (rpt_outstanding)
   );
 
@@ -644,7 +699,8 @@ module pk_voq
     case (part)
       PART_RET: begin
         cr_out.msg.msg_type = MSG_CREDIT_RET;
-        cr_out.msg.arg      = 32'(cr_msg_arg);
+        // Negative only from the renewal of a VOQ_ATTR write
+        cr_out.msg.arg      = $unsigned(32'($signed(cr_msg_arg)));
       end
       PART_STATUS: begin
         cr_out.msg.msg_type = MSG_FLOW_STATUS;
@@ -715,6 +771,13 @@ module pk_voq
 `ifndef SYNTHESIS
   a_one_table_request :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_tbl_valid && mine) |-> !hold_valid_r);
+
+  // The next table request comes after the answer of a VOQ_ATTR write
+  a_no_request_in_move :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_tbl_valid && mine) |-> !burst_hold_r);
+
+  a_move_answered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) move_done |-> (burst_hold_r && !hold_valid_r));
 
   a_msg_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -11,6 +11,7 @@ module pk_voq_burst
   localparam int unsigned DEVICES   = BUILD.devices,
   localparam int unsigned VOQ_AW    = $clog2(BUILD.voqs),
   parameter  int unsigned GEN_W     = VOQ_GEN_W,
+  parameter  int unsigned MOVE_W    = 3,
   localparam int unsigned RPT_CNT_W = $clog2(RPT_DEPTH + 1),
   localparam int unsigned FLUSH_W   = $clog2(RPT_DEPTH) + 1
 ) (
@@ -41,6 +42,11 @@ module pk_voq_burst
   input  logic                                i_peer_flush_valid,
   input  logic       [ VOQ_AW-1:0]            i_peer_flush_voq,
   output logic                                o_peer_flush_room,
+  // No burst or flush starts while a VOQ_ATTR write is held or its renewals
+  // are on the way, and the write waits for the stages that read the table
+  input  logic                                i_hold,
+  output logic                                o_quiet,
+  output logic       [DEV_W+PORT_W-1:0]       o_attr_old,
   input  logic       [DEVICES-1:0]            i_peer_synced,
   input  logic       [DEVICES-1:0][GEN_W-1:0] i_peer_gen,
 
@@ -50,6 +56,7 @@ module pk_voq_burst
   input logic signed [  BAL_W-1:0]              i_cred_wr_bal,
   input logic        [FLUSH_W-1:0]              i_cred_wr_done,
   input logic        [  GEN_W-1:0]              i_cred_wr_gen,
+  input logic        [ MOVE_W-1:0]              i_cred_wr_moves,
   // C3 carries no values yet, and C6 is matched a cycle earlier as C5
   /* verilator lint_off UNUSEDSIGNAL */
   input logic        [        3:0]              i_cfwd_valid,
@@ -57,6 +64,7 @@ module pk_voq_burst
   input logic        [        3:0][  BAL_W-1:0] i_cfwd_bal,
   input logic        [        3:0][FLUSH_W-1:0] i_cfwd_done,
   input logic        [        3:0][  GEN_W-1:0] i_cfwd_gen,
+  input logic        [        3:0][ MOVE_W-1:0] i_cfwd_moves,
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Bursts to pk_buf
@@ -64,9 +72,11 @@ module pk_voq_burst
   input  logic   i_burst_ready,
   output burst_t o_burst,
 
-  // Generation of each burst in order, and the reports still to come
+  // Generation and move count of each burst in order, and the reports
+  // still to come
   output logic                 o_tag_valid,
   output logic [    GEN_W-1:0] o_tag_gen,
+  output logic [   MOVE_W-1:0] o_tag_moves,
   input  logic [RPT_CNT_W-1:0] i_rpt_outstanding
 );
 
@@ -79,7 +89,7 @@ module pk_voq_burst
   localparam int unsigned VP_AW = $clog2(VOQ_PORTS);
   localparam int unsigned DEV_AW = $clog2(DEVICES);
   localparam int unsigned ATTR_W = DEV_W + PORT_W;
-  localparam int unsigned COPY_W = BAL_W + FLUSH_W + GEN_W;
+  localparam int unsigned COPY_W = BAL_W + FLUSH_W + GEN_W + MOVE_W;
   localparam int unsigned OUT_DEPTH = 4;
   localparam int unsigned CNT_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned FQ_DEPTH = 4;
@@ -133,7 +143,7 @@ module pk_voq_burst
   always_comb begin
     copy_wr_en     = i_cred_wr_en;
     copy_wr_addr   = i_cred_wr_addr;
-    copy_wr_data   = {i_cred_wr_bal, i_cred_wr_done, i_cred_wr_gen};
+    copy_wr_data   = {i_cred_wr_bal, i_cred_wr_done, i_cred_wr_gen, i_cred_wr_moves};
     issued_wr_en   = b3_issue;
     issued_wr_addr = b3_voq;
     issued_wr_data = b3_issued;
@@ -189,8 +199,8 @@ module pk_voq_burst
     .i_wr_en  (attr_wr_en),
     .i_wr_addr(attr_wr_addr),
     .i_wr_data(attr_wr_data),
-    .i_rd_en  (b0_valid),
-    .i_rd_addr((b0_kind == BOP_READ) ? i_tbl_addr[VP_AW-1:0] : b0_voq[VOQ_AW-1:TC_W]),
+    .i_rd_en  (b0_valid || i_hold),
+    .i_rd_addr((b0_valid && (b0_kind != BOP_READ)) ? b0_voq[VOQ_AW-1:TC_W] : i_tbl_addr[VP_AW-1:0]),
     .o_rd_data(attr_rd_data)
   );
 
@@ -272,10 +282,12 @@ module pk_voq_burst
 
   // Reads first, then register flushes, peer-reset flushes and requests
   assign take_read = !i_init_valid && read_pending_r;
-  assign take_flush = !i_init_valid && !take_read && room && fq_valid;
-  assign take_peer = !i_init_valid && !take_read && room && !fq_valid && pq_valid;
-  assign o_burst_req_ready = !i_init_valid && !take_read && room && !fq_valid
+  assign take_flush = !i_init_valid && !i_hold && !take_read && room && fq_valid;
+  assign take_peer = !i_init_valid && !i_hold && !take_read && room && !fq_valid && pq_valid;
+  assign o_burst_req_ready = !i_init_valid && !i_hold && !take_read && room && !fq_valid
                           && !pq_valid;
+  assign o_quiet = !b0_valid && !b1_valid && !b2_valid;
+  assign o_attr_old = attr_rd_data;
   assign take_burst = i_burst_req_valid && o_burst_req_ready;
   assign fq_pop = take_flush;
   assign pq_pop = take_peer;
@@ -307,6 +319,7 @@ module pk_voq_burst
   logic signed [  BAL_W-1:0] b2_bal;
   logic        [FLUSH_W-1:0] b2_done;
   logic        [  GEN_W-1:0] b2_gen;
+  logic        [ MOVE_W-1:0] b2_moves;
   logic                      b2_stale;
   logic        [FLUSH_W-1:0] b2_issued;
   logic                      b2_pending;
@@ -318,6 +331,7 @@ module pk_voq_burst
   logic        [FLUSH_W-1:0] b5_issued;
   burst_t                    b3_burst;
   logic        [  GEN_W-1:0] b3_gen;
+  logic        [ MOVE_W-1:0] b3_moves;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -371,21 +385,24 @@ module pk_voq_burst
 
   // Credit-side writes the read missed: C4 now, then C5, C6
   always_comb begin
-    {b2_bal, b2_done, b2_gen} = copy_rd_data;
+    {b2_bal, b2_done, b2_gen, b2_moves} = copy_rd_data;
     if (b2_cred_fwd[2]) begin
-      b2_bal  = $signed(i_cfwd_bal[3]);
-      b2_done = i_cfwd_done[3];
-      b2_gen  = i_cfwd_gen[3];
+      b2_bal   = $signed(i_cfwd_bal[3]);
+      b2_done  = i_cfwd_done[3];
+      b2_gen   = i_cfwd_gen[3];
+      b2_moves = i_cfwd_moves[3];
     end
     if (b2_cred_fwd[1]) begin
-      b2_bal  = $signed(i_cfwd_bal[2]);
-      b2_done = i_cfwd_done[2];
-      b2_gen  = i_cfwd_gen[2];
+      b2_bal   = $signed(i_cfwd_bal[2]);
+      b2_done  = i_cfwd_done[2];
+      b2_gen   = i_cfwd_gen[2];
+      b2_moves = i_cfwd_moves[2];
     end
     if (b2_cred_fwd[0]) begin
-      b2_bal  = $signed(i_cfwd_bal[1]);
-      b2_done = i_cfwd_done[1];
-      b2_gen  = i_cfwd_gen[1];
+      b2_bal   = $signed(i_cfwd_bal[1]);
+      b2_done  = i_cfwd_done[1];
+      b2_gen   = i_cfwd_gen[1];
+      b2_moves = i_cfwd_moves[1];
     end
 
     // Own counts the read missed: B3 now, then B4 and B5
@@ -427,6 +444,7 @@ module pk_voq_burst
     b3_burst.flush    <= (b2_kind != BOP_BURST);
     b3_burst.gen      <= i_peer_gen[b2_dev[DEV_AW-1:0]][VOQ_GEN_W-1:0];
     b3_gen            <= i_peer_gen[b2_dev[DEV_AW-1:0]];
+    b3_moves          <= b2_moves;
     if ((b2_kind != BOP_BURST) || b2_pending || b2_stale || (b2_bal <= 0)
         || !i_peer_synced[b2_dev[DEV_AW-1:0]]) begin
       b3_burst.balance <= '0;
@@ -445,6 +463,7 @@ module pk_voq_burst
   assign out_push = (b3_valid && (b3_kind == BOP_BURST)) || b3_issue;
   assign o_tag_valid = out_push;
   assign o_tag_gen = b3_gen;
+  assign o_tag_moves = b3_moves;
 
   pk_fifo #(
     .WIDTH($bits(burst_t)),
@@ -494,6 +513,12 @@ module pk_voq_burst
   a_flushes_on_way :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     b2_valid |-> (int'(FLUSH_W'(b2_issued - b2_done)) <= int'(RPT_DEPTH) + 4));
+
+  // Nothing starts while a VOQ_ATTR write holds the path
+  a_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_hold |=> !b0_valid || $past(
+    take_read
+  ));
 
   a_burst_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -9,6 +9,7 @@ module pk_voq_cin
   parameter  int unsigned INIT_AW   = 14,
   parameter  int unsigned RPT_DEPTH = 16,
   parameter  int unsigned GEN_W     = VOQ_GEN_W,
+  parameter  int unsigned MOVE_W    = 3,
   localparam int unsigned DEVICES   = BUILD.devices,
   localparam int unsigned VOQ_AW    = $clog2(BUILD.voqs),
   localparam int unsigned RPT_CNT_W = $clog2(RPT_DEPTH + 1)
@@ -24,6 +25,9 @@ module pk_voq_cin
   input logic               i_init_valid,
   input logic [INIT_AW-1:0] i_init_addr,
   input logic               i_map_wr,
+  input logic               i_attr_wr,
+  input logic               i_move_active,
+  input logic [DEV_W+PORT_W-1:0] i_attr_old,
   input logic               i_state_rd,
   // Table words carry fields of other tables
   /* verilator lint_off UNUSEDSIGNAL */
@@ -65,9 +69,11 @@ module pk_voq_cin
   input logic [      15:0] i_arm_enq_deq,
   input logic [ GEN_W-1:0] i_arm_enq_gen,
 
-  // Generation of each burst handed to pk_buf, in burst order
+  // Generation and move count of each burst handed to pk_buf, in burst
+  // order
   input  logic                 i_tag_valid,
   input  logic [    GEN_W-1:0] i_tag_gen,
+  input  logic [   MOVE_W-1:0] i_tag_moves,
   output logic [RPT_CNT_W-1:0] o_rpt_outstanding,
 
   // Deferred messages, and room for them in the message queue
@@ -76,6 +82,7 @@ module pk_voq_cin
   input logic              i_pend_enq_valid,
   input logic [VOQ_AW-1:0] i_pend_enq_voq,
   input logic              i_msg_room,
+  input logic              i_move_room,
 
   // Peer resets start a pass over the VOQs, which needs room for flushes
   input logic i_peer_reset,
@@ -97,6 +104,7 @@ module pk_voq_cin
   localparam int unsigned DEV_AW = $clog2(DEVICES);
   localparam int unsigned VP_AW = $clog2(VOQ_PORTS);
   localparam int unsigned MAP_W = 1 + VOQ_PORT_W;
+  localparam int unsigned PAIR_W = DEV_W + PORT_W;
   localparam int unsigned CQ_DEPTH = 4;
 
   // While other sources have work, the peer-reset pass takes one issue slot
@@ -124,10 +132,18 @@ module pk_voq_cin
   localparam int unsigned CREDIT_SHIFT = $clog2(CREDIT_BYTES);
   localparam int unsigned COUNT_W = CREDIT_COUNT_W;
 
+  // A credit of a pair that no MAP entry names has no VOQ. It is queued on
+  // the index of VOQ port 0 in its class with the unmapped flag, and is
+  // answered without touching any word. An entry also keeps the
+  // count before its first message: that count for a probe, one less for a
+  // credit. A VOQ whose count is unknown takes the credits from there.
   typedef struct packed {
     logic [VOQ_AW-1:0]    voq;
+    logic [PAIR_W-1:0]    pair;
+    logic                 unmapped;
     logic [COUNT_W-1:0]   count;
     logic                 probe;
+    logic [COUNT_W-1:0]   base;
     logic [VOQ_GEN_W-1:0] gen;
   } credit_t;
 
@@ -163,6 +179,7 @@ module pk_voq_cin
     logic [BAL_W-1:0]     cost;
     logic                 flush;
     logic [GEN_W-1:0]     gen;
+    logic [MOVE_W-1:0]    moves;
   } rpt_t;
 
   function automatic logic [VOQ_W-1:0] full_voq(logic [VOQ_AW-1:0] voq);
@@ -183,6 +200,10 @@ module pk_voq_cin
   logic                  m1_valid;
   logic                  m2_valid;
   logic    [ SYS_AW-1:0] m0_addr;
+  logic    [ PAIR_W-1:0] m0_pair;
+  logic    [ PAIR_W-1:0] m1_pair;
+  logic    [ PAIR_W-1:0] m2_pair;
+  logic                  m2_mapped;
   logic    [   TC_W-1:0] m0_tc;
   logic    [   TC_W-1:0] m1_tc;
   logic    [   TC_W-1:0] m2_tc;
@@ -258,6 +279,9 @@ module pk_voq_cin
 
   always_ff @(posedge i_clk) begin
     m0_addr  <= {i_ctl_msg.peer[DEV_AW-1:0], i_ctl_msg.msg.port};
+    m0_pair  <= {i_ctl_msg.msg.port, i_ctl_msg.peer};
+    m1_pair  <= m0_pair;
+    m2_pair  <= m1_pair;
     m0_tc    <= i_ctl_msg.msg.tc;
     m0_count <= {i_ctl_msg.msg.reserved_tc, i_ctl_msg.msg.tag};
     m0_probe <= (i_ctl_msg.msg.arg == '0);
@@ -272,21 +296,29 @@ module pk_voq_cin
     m2_gen   <= m1_gen;
   end
 
-  assign m2_push = m2_valid && map_rd_data[MAP_W-1]
-                && ({1'b0, map_rd_data[VOQ_PORT_W-1:0]} < (VOQ_PORT_W + 1)'(VOQ_PORTS));
+  // A credit of an unmapped pair goes on too, for its flow status OFF and,
+  // if a probe, its settle
+  assign m2_mapped = map_rd_data[MAP_W-1]
+                  && ({1'b0, map_rd_data[VOQ_PORT_W-1:0]} < (VOQ_PORT_W + 1)'(VOQ_PORTS));
+  assign m2_push = m2_valid;
 
   always_comb begin
-    cq_in.voq   = {map_rd_data[VP_AW-1:0], m2_tc};
-    cq_in.count = m2_count;
-    cq_in.probe = m2_probe;
-    cq_in.gen   = m2_gen;
+    cq_in.voq      = {m2_mapped ? map_rd_data[VP_AW-1:0] : VP_AW'(0), m2_tc};
+    cq_in.pair     = m2_pair;
+    cq_in.unmapped = !m2_mapped;
+    cq_in.count    = m2_count;
+    cq_in.probe    = m2_probe;
+    cq_in.base     = m2_probe ? m2_count : m2_count - 1'b1;
+    cq_in.gen      = m2_gen;
   end
 
   // Credit queue. A credit for the VOQ at the tail merges into that entry,
   // which keeps the count that is further on and a probe of either, so
   // neighbouring entries never share a VOQ and the head is held back by the
   // same-VOQ issue rule for one cycle at most. A credit taken after a reset
-  // of its device replaces a tail entry taken before it.
+  // of its device, or of another pair that a second MAP entry sends to the
+  // same VOQ, replaces the tail entry, because their counts do not compare.
+  // Unmapped entries only meet each other, and are exempt from the rule.
   credit_t [CQ_DEPTH-1:0] cq_r;
   logic    [   CQ_AW-1:0] cq_head_r;
   logic    [   CQ_AW-1:0] cq_tail_r;
@@ -297,6 +329,7 @@ module pk_voq_cin
 
   assign cq_last = cq_tail_r - 1'b1;
   assign cq_merge = m2_push && (cq_count_r != '0) && (cq_r[cq_last].voq == cq_in.voq)
+                 && (cq_r[cq_last].unmapped == cq_in.unmapped)
                  && !((cq_count_r == CQ_CNT_W'(1'b1)) && cq_pop);
   assign cq_add = m2_push && !cq_merge;
   assign cq_valid = (cq_count_r != '0);
@@ -315,7 +348,7 @@ module pk_voq_cin
   end
 
   always_ff @(posedge i_clk) begin
-    if (cq_merge && (cq_r[cq_last].gen != cq_in.gen)) begin
+    if (cq_merge && ((cq_r[cq_last].gen != cq_in.gen) || (cq_r[cq_last].pair != cq_in.pair))) begin
       cq_r[cq_last] <= cq_in;
     end else if (cq_merge) begin
       cq_r[cq_last].count <= newer(cq_r[cq_last].count, cq_in.count);
@@ -333,7 +366,7 @@ module pk_voq_cin
   // Every burst yields one report. The burst path starts a burst only while
   // the reports it can still cause fit in the report queue.
   logic                                 tag_valid;
-  logic    [                 GEN_W-1:0] tag_head;
+  logic    [          MOVE_W+GEN_W-1:0] tag_head;
   // The tag queue and the report queue are bounded by the outstanding count
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                 tag_in_ready;
@@ -405,16 +438,25 @@ module pk_voq_cin
   logic                                 take_credit;
   logic                                 take_rpt;
   logic    [                VOQ_AW-1:0] last_voq;
+  logic                                 last_unmapped;
+
+  // Renewals of the eight VOQs of a VOQ port after its VOQ_ATTR write
+  logic    [                       3:0] move_left_r;
+  logic    [                 VP_AW-1:0] move_port_r;
+  logic    [                  TC_W-1:0] move_tc_r;
+  logic    [                PAIR_W-1:0] move_old_r;
+  logic                                 move_ok;
+  logic                                 take_move;
 
   pk_fifo #(
-    .WIDTH(GEN_W),
+    .WIDTH(MOVE_W + GEN_W),
     .DEPTH(RPT_DEPTH)
   ) u_tag_q (
     .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
     .i_valid(i_tag_valid),
     .o_ready(tag_in_ready),
-    .i_data (i_tag_gen),
+    .i_data ({i_tag_moves, i_tag_gen}),
     .o_valid(tag_valid),
     .i_ready(i_rpt_valid),
     .o_data (tag_head),
@@ -428,7 +470,8 @@ module pk_voq_cin
     rq_in.bytes   = i_rpt.bytes[BAL_W-1:0];
     rq_in.cost    = i_rpt.cost[BAL_W-1:0];
     rq_in.flush   = i_rpt.flush;
-    rq_in.gen     = tag_head;
+    rq_in.gen     = tag_head[GEN_W-1:0];
+    rq_in.moves   = tag_head[GEN_W+:MOVE_W];
   end
 
   pk_fifo #(
@@ -564,6 +607,9 @@ module pk_voq_cin
       rpt_turn_r     <= 1'b1;
       pass_left_r    <= '0;
       pass_voq_r     <= '0;
+      move_left_r    <= '0;
+      move_port_r    <= '0;
+      move_tc_r      <= '0;
       share_r        <= '0;
       resend_wait_r  <= '0;
       rs_due_r       <= 1'b0;
@@ -592,7 +638,7 @@ module pk_voq_cin
         read_pending_r <= 1'b1;
       end
 
-      if (!take_credit && !take_pass && rpt_ok && other_ok) begin
+      if (!take_credit && !take_move && !take_pass && rpt_ok && other_ok) begin
         rpt_turn_r <= !rpt_turn_r;
       end
 
@@ -609,6 +655,17 @@ module pk_voq_cin
       if (i_peer_reset) begin
         pass_left_r <= (VOQ_AW + 1)'(VOQS);
       end
+
+      if (take_move) begin
+        move_left_r <= move_left_r - 1'b1;
+        move_tc_r   <= move_tc_r + 1'b1;
+      end
+      if (i_attr_wr) begin
+        move_left_r <= 4'(CLASSES);
+        move_port_r <= i_tbl_addr[VP_AW-1:0];
+        move_tc_r   <= '0;
+        move_old_r  <= i_attr_old;
+      end
     end
   end
 
@@ -616,27 +673,47 @@ module pk_voq_cin
   // Issue
   // ---------------------------------------------------------------------------
 
-  // Credits go first, so a credit never waits behind reports. Reports and
-  // the other sources take turns when both wait. An operation never follows
-  // one on the same VOQ in the next cycle, because the pipeline computes
-  // over two stages.
+  // Credits go first, so a credit never waits behind reports, and the
+  // renewals of a VOQ_ATTR write next, so that the write is answered soon.
+  // Reports and the other sources take turns when both wait. An operation
+  // never follows one on the same VOQ in the next cycle, because the
+  // pipeline computes over two stages. An unmapped credit writes no word
+  // and is exempt.
+  // Until its renewals are done, a VOQ port whose VOQ_ATTR write is under
+  // way takes only credits and the renewals. Any other operation would meet
+  // the new attributes with a word of the old pair.
+  function automatic logic moving(logic [VP_AW-1:0] voq_port);
+    return i_move_active && (voq_port == i_tbl_addr[VP_AW-1:0]);
+  endfunction
+
   assign last_voq = o_op.voq[VOQ_AW-1:0];
-  assign credit_ok = !i_init_valid && cq_valid && !(o_op_valid && (cq_head.voq == last_voq));
-  assign rpt_ok = !i_init_valid && rq_valid && !(o_op_valid && (rq_head.voq == last_voq));
+  assign last_unmapped = (o_op.kind == VOQ_OP_CREDIT) && o_op.bytes[0];
+  assign credit_ok = !i_init_valid && cq_valid
+                  && !(o_op_valid && !last_unmapped && !cq_head.unmapped && (cq_head.voq == last_voq));
+  assign move_ok = !i_init_valid && (move_left_r != '0) && i_move_room
+                && !(o_op_valid && ({move_port_r, move_tc_r} == last_voq));
+  assign rpt_ok = !i_init_valid && rq_valid && !(o_op_valid && (rq_head.voq == last_voq))
+                && !moving(rq_head.voq[VOQ_AW-1:TC_W]);
   assign read_ok   = !i_init_valid && read_pending_r && !(o_op_valid && (i_tbl_addr[VOQ_AW-1:0] == last_voq));
-  assign walk_ok = walk_pending_r && !(o_op_valid && (walk_voq_r == last_voq));
-  assign send_ok   = !i_init_valid && pend_valid && i_msg_room && !(o_op_valid && (pend_voq == last_voq));
-  assign idle_ok = !i_init_valid && iq_aged && !(o_op_valid && (iq_head.voq == last_voq));
-  assign check_ok = !i_init_valid && rs_due && !(o_op_valid && (rs_head.entry.voq == last_voq));
+  assign walk_ok = walk_pending_r && !(o_op_valid && (walk_voq_r == last_voq))
+                && !moving(walk_voq_r[VOQ_AW-1:TC_W]);
+  assign send_ok   = !i_init_valid && pend_valid && i_msg_room && !(o_op_valid && (pend_voq == last_voq))
+                  && !moving(pend_voq[VOQ_AW-1:TC_W]);
+  assign idle_ok = !i_init_valid && iq_aged && !(o_op_valid && (iq_head.voq == last_voq))
+                && !moving(iq_head.voq[VOQ_AW-1:TC_W]);
+  assign check_ok = !i_init_valid && rs_due && !(o_op_valid && (rs_head.entry.voq == last_voq))
+                 && !moving(rs_head.entry.voq[VOQ_AW-1:TC_W]);
   assign other_ok = read_ok || walk_ok || send_ok || idle_ok || check_ok;
   assign pass_ok   = !i_init_valid && (pass_left_r != '0) && i_flush_room
-                  && !(o_op_valid && (pass_voq_r == last_voq));
+                  && !(o_op_valid && (pass_voq_r == last_voq))
+                  && !moving(pass_voq_r[VOQ_AW-1:TC_W]);
 
   // The pass takes a slot that nothing else wants, or its turn in
   // PASS_SHARE cycles after credits
   assign take_credit = credit_ok;
-  assign take_pass = !take_credit && pass_ok && ((share_r == '0) || !(rpt_ok || other_ok));
-  assign take_rpt = !take_credit && !take_pass && rpt_ok && (rpt_turn_r || !other_ok);
+  assign take_move = !take_credit && move_ok;
+  assign take_pass = !take_credit && !take_move && pass_ok && ((share_r == '0) || !(rpt_ok || other_ok));
+  assign take_rpt = !take_credit && !take_move && !take_pass && rpt_ok && (rpt_turn_r || !other_ok);
 
   always_comb begin
     op_next    = '0;
@@ -644,10 +721,18 @@ module pk_voq_cin
     take_walk  = 1'b0;
     take_check = 1'b0;
     if (take_credit) begin
-      op_next.kind   = VOQ_OP_CREDIT;
-      op_next.voq    = full_voq(cq_head.voq);
-      op_next.amount = BAL_W'({cq_head.count, CREDIT_SHIFT'(0)});
-      op_next.snap   = {cq_head.gen, cq_head.probe, cq_head.count};
+      op_next.kind     = VOQ_OP_CREDIT;
+      op_next.voq      = full_voq(cq_head.voq);
+      op_next.pkts     = 16'(cq_head.pair);
+      op_next.bytes    = BAL_W'({cq_head.base, cq_head.unmapped});
+      op_next.amount   = BAL_W'({cq_head.count, CREDIT_SHIFT'(0)});
+      op_next.snap     = {cq_head.gen, cq_head.probe, cq_head.count};
+    end else if (take_move) begin
+      op_next.kind    = VOQ_OP_PASS;
+      op_next.voq     = full_voq({move_port_r, move_tc_r});
+      op_next.snap[0] = 1'b1;
+      op_next.snap[1] = (move_left_r == 4'd1);
+      op_next.pkts    = 16'(move_old_r);
     end else if (take_pass) begin
       op_next.kind = VOQ_OP_PASS;
       op_next.voq  = full_voq(pass_voq_r);
@@ -657,7 +742,7 @@ module pk_voq_cin
       op_next.pkts   = rq_head.packets;
       op_next.bytes  = rq_head.bytes;
       op_next.amount = rq_head.cost;
-      op_next.snap   = 16'(rq_head.gen);
+      op_next.snap   = 16'({rq_head.moves, rq_head.gen});
     end else if (read_ok) begin
       op_next.kind = VOQ_OP_READ;
       op_next.voq  = full_voq(i_tbl_addr[VOQ_AW-1:0]);
@@ -739,9 +824,19 @@ module pk_voq_cin
 
   a_no_same_voq :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_op_valid && issue) |=> (o_op.voq != $past(
+    (o_op_valid && issue && !last_unmapped) |=> ((o_op.voq != $past(
     o_op.voq
-  )));
+  )) || last_unmapped));
+
+  // Only credits and renewals reach a VOQ port during its VOQ_ATTR write
+  a_move_port_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (issue && i_move_active && !take_credit && !take_move && (op_next.kind != VOQ_OP_READ)) |->
+      (op_next.voq[VOQ_AW-1:TC_W] != i_tbl_addr[VP_AW-1:0]));
+
+  // A VOQ_ATTR write never meets the renewals of the one before
+  a_move_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_attr_wr |-> (move_left_r == '0));
 `endif
 
 endmodule

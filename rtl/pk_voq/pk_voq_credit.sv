@@ -14,6 +14,7 @@ module pk_voq_credit
   localparam int unsigned PKTS_W    = 16,
   localparam int unsigned TOT_W     = BAL_W,
   parameter  int unsigned GEN_W     = VOQ_GEN_W,
+  parameter  int unsigned MOVE_W    = 3,
   localparam int unsigned COUNT_W   = CREDIT_COUNT_W,
   localparam int unsigned FLUSH_W   = $clog2(RPT_DEPTH) + 1
 ) (
@@ -24,6 +25,7 @@ module pk_voq_credit
   input logic               i_init_valid,
   input logic [INIT_AW-1:0] i_init_addr,
   input logic               i_attr_wr,
+  input logic               i_move_active,
   // Table words carry fields of other tables
   /* verilator lint_off UNUSEDSIGNAL */
   input logic [       15:0] i_tbl_addr,
@@ -54,12 +56,14 @@ module pk_voq_credit
   output logic        [        3:0][  BAL_W-1:0] o_cfwd_bal,
   output logic        [        3:0][FLUSH_W-1:0] o_cfwd_done,
   output logic        [        3:0][  GEN_W-1:0] o_cfwd_gen,
+  output logic        [        3:0][ MOVE_W-1:0] o_cfwd_moves,
   output logic                                   o_cred_wr_en,
   output logic        [ VOQ_AW-1:0]              o_cred_wr_addr,
   output logic        [ PKTS_W-1:0]              o_cred_wr_deq,
   output logic signed [  BAL_W-1:0]              o_cred_wr_bal,
   output logic        [FLUSH_W-1:0]              o_cred_wr_done,
   output logic        [  GEN_W-1:0]              o_cred_wr_gen,
+  output logic        [ MOVE_W-1:0]              o_cred_wr_moves,
 
   // Reserved VOQs and peers
   input logic [  SLOTS-1:0]            i_rsv_valid,
@@ -101,13 +105,15 @@ module pk_voq_credit
   output logic [      31:0] o_msg_settle_arg,
   output logic [ GEN_W-1:0] o_msg_gen,
   output logic              o_msg_room,
+  output logic              o_move_room,
 
   // Messages deferred for lack of room
   output logic              o_pend_valid,
   output logic [VOQ_AW-1:0] o_pend_voq,
 
-  // State reads, counts
+  // State reads, the end of the renewals of a VOQ_ATTR write, counts
   output tbl_rsp_t o_tbl_rsp,
+  output logic     o_move_done,
   output logic     o_credit_in,
   output logic     o_flush_done
 );
@@ -144,6 +150,7 @@ module pk_voq_credit
   localparam int unsigned ENQ_BIT = BAL_W - 2;
   localparam int unsigned SENT_BIT = BAL_W - 3;
   localparam int unsigned GEN_LSB = SENT_BIT - GEN_W;
+  localparam int unsigned MOVES_LSB = COUNT_W;
 
   typedef struct packed {
     logic [PKTS_W-1:0]       deq;
@@ -154,6 +161,8 @@ module pk_voq_credit
     logic signed [BAL_W-1:0] bal;
     logic [BAL_W-1:0]        owed;
     logic [COUNT_W-1:0]      count;
+    logic                    unknown;
+    logic [MOVE_W-1:0]       moves;
     logic [GEN_W-1:0]        gen;
     logic                    flushed;
     logic                    mark;
@@ -419,6 +428,15 @@ module pk_voq_credit
   logic                     c2_rsv;
   word_t                    c2_word;
   logic        [ GEN_W-1:0] c2_gen;
+  logic        [ATTR_W-1:0] c2_pair;
+  logic        [ BAL_W-1:0] c2_learn_bytes;
+  logic                     c2_learn_gain;
+  logic                     c2_unmapped;
+  logic                     c2_credit;
+  logic        [ DEV_W-1:0] c2_dev;
+  logic        [PORT_W-1:0] c2_port;
+  logic                     c2_named;
+  logic                     c2_move;
 
   logic                     c3_valid;
   voq_op_e                  c3_kind;
@@ -442,9 +460,31 @@ module pk_voq_credit
     end
   end
 
+  // A credit carries its pair in the packet fields and, in the byte field,
+  // the count before its first message, both of which the dequeued sums
+  // must not see. A word whose count is unknown takes the step from there
+  // to the arrived count, so it takes every credit merged into the
+  // operation after the first message.
+  logic [COUNT_W-1:0] c1_learn_step;
+
+  assign c1_learn_step = c1_op.snap[COUNT_W-1:0] - c1_op.bytes[1+:COUNT_W];
+
   always_ff @(posedge i_clk) begin
     c1_op <= i_op;
     c2_op <= c1_op;
+    c2_pair <= c1_op.pkts[ATTR_W-1:0];
+    c2_learn_bytes <= '0;
+    c2_learn_gain <= 1'b0;
+    if (!c1_learn_step[COUNT_W-1]) begin
+      c2_learn_bytes <= BAL_W'({c1_learn_step, CREDIT_SHIFT'(0)});
+      c2_learn_gain <= (c1_learn_step != '0);
+    end
+    c2_unmapped <= c1_op.bytes[0];
+    // A renewal carries the old pair the same way
+    if ((c1_op.kind == VOQ_OP_CREDIT) || ((c1_op.kind == VOQ_OP_PASS) && c1_op.snap[0])) begin
+      c2_op.pkts  <= '0;
+      c2_op.bytes <= '0;
+    end
 
     // The sign is applied a stage after the issue, whose choice among seven
     // sources would otherwise lead into the negation
@@ -483,10 +523,20 @@ module pk_voq_credit
     end
   end
 
+  // A credit message is taken only by the VOQ whose VOQ port names the
+  // pair it came from. Any other credit writes nothing, and a probe of it
+  // is answered toward its own pair, so a credit operation takes the
+  // device and port from the message.
+  assign c2_credit = (c2_op.kind == VOQ_OP_CREDIT);
+  assign c2_named  = !c2_credit || (!c2_unmapped && (attr_rd_data == c2_pair));
+  assign c2_dev    = c2_credit ? c2_pair[DEV_W-1:0] : attr_rd_data[DEV_W-1:0];
+  assign c2_port   = c2_credit ? c2_pair[ATTR_W-1:DEV_W] : attr_rd_data[ATTR_W-1:DEV_W];
+  assign c2_move   = (c2_op.kind == VOQ_OP_PASS) && c2_op.snap[0];
+
   // Generation of the destination device now. Every word and every burst
   // report of an older generation belongs to a session that the peer has
   // since restarted.
-  assign c2_gen = i_peer_gen[attr_rd_data[DEV_AW-1:0]];
+  assign c2_gen = i_peer_gen[c2_dev[DEV_AW-1:0]];
 
   // A credit taken before the last reset of its device was issued in the
   // session that the reset ended. It counts as a repeated credit, so that
@@ -569,6 +619,23 @@ module pk_voq_credit
   decision_t                 c3_seen;
   decision_t                 c3_busy;
   logic                      c3_fixup;
+  logic                      c3_named;
+  logic                      c3_move;
+  logic                      c3_last;
+  logic                      c3_renew;
+  logic                      c3_unknown_in;
+  logic                      c3_learn;
+  logic                      c3_learn_any;
+  logic                      c3_learn_gain;
+  logic        [ MOVE_W-1:0] c3_moves_in;
+  logic        [ MOVE_W-1:0] c3_rpt_moves;
+  logic        [  DEV_W-1:0] c3_old_dev;
+  logic        [ PORT_W-1:0] c3_old_port;
+  logic        [  GEN_W-1:0] c3_old_gen;
+  logic                      c3_old_synced;
+  logic signed [  BAL_W-1:0] c3_move_ret;
+  logic        [  BAL_W-1:0] c3_credited_learn;
+  logic signed [  BAL_W-1:0] c3_bal_learn;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -598,6 +665,25 @@ module pk_voq_credit
     c3_credit_old <= (c2_op.kind == VOQ_OP_CREDIT) && c2_credit_old;
     c3_probe <= (c2_op.kind == VOQ_OP_CREDIT) && c2_op.snap[COUNT_W] && !c2_credit_old;
     c3_delta <= c2_delta;
+    c3_credited_learn <= c2_word.credited + c2_learn_bytes;
+    c3_bal_learn <= c2_word.bal + $signed(c2_learn_bytes);
+    c3_named <= c2_named;
+    c3_move <= c2_move;
+    c3_last <= c2_op.snap[1];
+    c3_unknown_in <= c2_word.unknown;
+    c3_moves_in <= c2_word.moves;
+    c3_rpt_moves <= c2_op.snap[GEN_W+:MOVE_W];
+    c3_learn_gain <= c2_learn_gain;
+    c3_old_dev <= c2_pair[DEV_W-1:0];
+    c3_old_port <= c2_pair[ATTR_W-1:DEV_W];
+    c3_old_gen <= i_peer_gen[c2_pair[DEV_AW-1:0]];
+    c3_old_synced <= i_peer_synced[c2_pair[DEV_AW-1:0]]
+                  && ({1'b0, c2_pair[DEV_W-1:0]} < (DEV_W + 1)'(DEVICES));
+    // A renewal returns a negative balance and the owed bytes to the old
+    // pair. A positive balance is written off without a message, because a
+    // burst still on the way may spend it, and the old destination's next
+    // probe retires what is left.
+    c3_move_ret <= ((c2_word.bal < 0) ? c2_word.bal : $signed(BAL_W'(0))) + $signed(c2_word.owed);
     c3_owed_in <= c2_word.owed;
     c3_word_gen <= c2_word.gen;
     c3_rpt_gen <= c2_op.snap[GEN_W-1:0];
@@ -608,10 +694,9 @@ module pk_voq_credit
     c3_chk <= c2_op.amount;
     c3_done <= c2_word.done;
     c3_rsv <= c2_rsv;
-    c3_dev <= attr_rd_data[DEV_W-1:0];
-    c3_port <= attr_rd_data[ATTR_W-1:DEV_W];
-    c3_synced    <= i_peer_synced[attr_rd_data[DEV_AW-1:0]]
-                 && ({1'b0, attr_rd_data[DEV_W-1:0]} < (DEV_W + 1)'(DEVICES));
+    c3_dev <= c2_dev;
+    c3_port <= c2_port;
+    c3_synced <= i_peer_synced[c2_dev[DEV_AW-1:0]] && ({1'b0, c2_dev} < (DEV_W + 1)'(DEVICES));
     c3_ecopy <= ecopy_rd_data;
     c3_efwd <= {
       i_efwd_valid[3] && (i_efwd_voq[3] == c2_op.voq[VOQ_AW-1:0]),
@@ -621,21 +706,30 @@ module pk_voq_credit
     };
   end
 
-  assign c3_wr = c3_valid && (c3_kind != VOQ_OP_READ);
+  assign c3_wr = c3_valid && (c3_kind != VOQ_OP_READ) && c3_named;
 
   // A word of an older generation is renewed first: its balance is written
   // off into the returned total without a message, and nothing stays owed.
-  // A report of a burst handed out in an older generation leaves the
-  // balance alone, and its cost is written off into the credited total.
+  // A VOQ_ATTR write renews the words of its VOQ port the same way, and
+  // leaves their count unknown. A report of a burst handed out in an older
+  // generation, or before the last VOQ_ATTR write, leaves the balance alone,
+  // and its cost is written off into the credited total.
   always_comb begin
     c3_stale    = (c3_word_gen != c3_gen);
-    c3_old_rpt  = (c3_kind == VOQ_OP_REPORT) && (c3_rpt_gen != c3_gen);
+    c3_renew    = c3_stale || c3_move;
+    c3_old_rpt  = (c3_kind == VOQ_OP_REPORT) && ((c3_rpt_gen != c3_gen) || (c3_rpt_moves != c3_moves_in));
 
-    c3_bal_old  = c3_stale ? $signed(BAL_W'(0)) : c3_bal_in;
-    c3_flushed  = c3_flushed_in && !c3_stale;
-    c3_mark     = c3_mark_in && !c3_stale;
-    c3_owed     = c3_stale ? '0 : c3_owed_in;
-    c3_returned = c3_stale ? (c3_returned_in + $unsigned(c3_bal_in)) : c3_returned_in;
+    c3_bal_old  = c3_renew ? $signed(BAL_W'(0)) : c3_bal_in;
+    c3_flushed  = c3_flushed_in && !c3_renew;
+    c3_mark     = c3_mark_in && !c3_renew;
+    c3_owed     = c3_renew ? '0 : c3_owed_in;
+    c3_returned = c3_renew ? (c3_returned_in + $unsigned(c3_bal_in)) : c3_returned_in;
+
+    // The first credit message of the pair after a VOQ_ATTR write sets the
+    // count, and adds one credit when it is a credit rather than a probe. A
+    // peer reset since then makes the count zero again.
+    c3_learn     = (c3_kind == VOQ_OP_CREDIT) && c3_named && c3_unknown_in && !c3_stale && !c3_credit_old;
+    c3_learn_any = c3_learn && c3_learn_gain;
 
     // A credit takes the step from the held count to its own when that step
     // is 1 to 2,047; a renewed VOQ holds count zero
@@ -644,11 +738,14 @@ module pk_voq_credit
     end else begin
       c3_take = (c3_step != '0) && !c3_step[COUNT_W-1];
     end
-    c3_take  = c3_take && (c3_kind == VOQ_OP_CREDIT) && !c3_credit_old;
-    c3_count = c3_take ? c3_count_arg : (c3_stale ? '0 : c3_count_in);
+    c3_take  = c3_take && (c3_kind == VOQ_OP_CREDIT) && !c3_credit_old && c3_named && !c3_learn;
+    c3_count = (c3_take || c3_learn || !c3_named) ? c3_count_arg : (c3_renew ? '0 : c3_count_in);
 
     if (c3_kind == VOQ_OP_CREDIT) begin
-      if (!c3_take) begin
+      if (c3_learn_any) begin
+        c3_credited = c3_credited_learn;
+        c3_bal      = c3_bal_learn;
+      end else if (!c3_take) begin
         c3_credited = c3_credited_in;
         c3_bal      = c3_bal_old;
       end else if (c3_stale) begin
@@ -662,7 +759,7 @@ module pk_voq_credit
       c3_credited = c3_old_rpt ? c3_credited_fresh : c3_credited_in;
       if (c3_old_rpt) begin
         c3_bal = c3_bal_old;
-      end else if (c3_stale) begin
+      end else if (c3_renew) begin
         c3_bal = c3_delta;
       end else begin
         c3_bal = c3_bal_sum;
@@ -690,9 +787,11 @@ module pk_voq_credit
   // wait that an enqueue started, no credit taken since
   assign c3_check = (c3_kind == VOQ_OP_WALK) && c3_chk[CHECK_BIT];
   assign c3_current = (c3_chk[GEN_LSB+:GEN_W] == c3_gen) && !c3_stale && (c3_snap == c3_deq_old)
-                   && (c3_chk[ENQ_BIT] ? !c3_took_in : (c3_chk[COUNT_W-1:0] == c3_count_in));
-  assign c3_changed = (c3_deq != c3_deq_old) || c3_take || c3_stale;
-  assign c3_took_now = (c3_took_in && !c3_stale) || c3_take;
+                   && (c3_chk[ENQ_BIT] ? !c3_took_in
+                                       : ((c3_chk[COUNT_W-1:0] == c3_count_in)
+                                          && (c3_chk[MOVES_LSB+:MOVE_W] == c3_moves_in)));
+  assign c3_changed = (c3_deq != c3_deq_old) || c3_take || c3_renew || c3_learn;
+  assign c3_took_now = (c3_took_in && !c3_stale) || c3_take || c3_learn_any || c3_move;
 
   // An enqueue deciding in this same cycle counts as earlier, so C4 switches
   // to the busy variant when it hits the same VOQ
@@ -747,12 +846,28 @@ module pk_voq_credit
     );
 
     // The restarted peer knows nothing of the VOQ, so a renewal sends the
-    // flow status as it stands
+    // flow status as it stands. After a VOQ_ATTR write only a VOQ with
+    // packets tells its new pair, because an empty one sends ON at its next
+    // enqueue. That status is owed and leaves with a later operation,
+    // because the renewal's own message is its return to the old pair.
     if (c3_stale && (c3_kind != VOQ_OP_READ)) begin
       c3_seen.st_valid = c3_synced;
       c3_seen.st_on    = !c3_empty && low_mid;
       c3_busy.st_valid = c3_synced;
       c3_busy.st_on    = low_mid;
+    end
+    if (c3_move) begin
+      c3_seen.st_valid = 1'b0;
+      c3_busy.st_valid = 1'b0;
+    end
+
+    // A credit of a pair that the VOQ port does not name changes nothing. It
+    // sends OFF to that pair, so that a destination which still holds the
+    // pair as ON stops issuing to it.
+    if (!c3_named) begin
+      c3_seen          = '0;
+      c3_seen.st_valid = c3_synced && !c3_credit_old;
+      c3_busy          = c3_seen;
     end
   end
 
@@ -760,11 +875,15 @@ module pk_voq_credit
 
   // A renewed VOQ that still holds packets, none of them enqueued since the
   // peer's reset, is flushed. A VOQ that took an enqueue of the new session
-  // keeps its older packets, and they are sent in the new session.
+  // keeps its older packets, and they are sent in the new session. While a
+  // VOQ_ATTR write of its VOQ port is in progress a word can look stale only
+  // because it names another device now, so nothing is flushed then.
   logic c3_flush_req;
+  logic c3_moving;
 
+  assign c3_moving = i_move_active && (c3_voq[VOQ_AW-1:TC_W] == i_tbl_addr[VP_AW-1:0]);
   assign c3_flush_req = c3_valid && c3_stale && (c3_enq_gen != c3_gen) && !c3_empty
-                     && (c3_kind != VOQ_OP_READ) && !c3_fixup;
+                     && (c3_kind != VOQ_OP_READ) && !c3_fixup && c3_named && !c3_move && !c3_moving;
 
   // ---------------------------------------------------------------------------
   // C4: select, write and report
@@ -794,6 +913,16 @@ module pk_voq_credit
   logic        [ TOT_W-1:0] c4_enq_bytes;
   logic        [ BAL_W-1:0] c4_chk;
   logic        [PKTS_W-1:0] c4_chk_deq;
+  logic                     c4_named;
+  logic                     c4_move;
+  logic        [ BAL_W-1:0] c4_move_ret;
+  logic                     c4_move_send;
+  logic                     c4_move_status;
+  logic                     c4_move_status_busy;
+  logic        [ DEV_W-1:0] c4_old_dev;
+  logic        [PORT_W-1:0] c4_old_port;
+  logic        [ GEN_W-1:0] c4_old_gen;
+  logic                     c4_last;
   logic                     c4_send_status;
   logic                     c4_send_ret;
   logic                     c4_want;
@@ -833,6 +962,20 @@ module pk_voq_credit
     c4_flush_req      <= c3_flush_req;
     c4_probe          <= c3_probe;
     c4_base.count     <= c3_count;
+    c4_base.unknown   <= c3_move || (c3_unknown_in && !c3_stale && !c3_learn);
+    c4_base.moves     <= c3_moves_in + MOVE_W'(c3_move);
+    c4_named          <= c3_named;
+    c4_move           <= c3_move;
+    // A balance of an ended session of the old device was written off there
+    c4_move_ret       <= $unsigned(c3_move_ret);
+    c4_move_send      <= c3_move && c3_old_synced && (c3_word_gen == c3_old_gen)
+                      && (c3_move_ret != '0);
+    c4_move_status    <= c3_move && c3_synced && !c3_empty;
+    c4_move_status_busy <= c3_move && c3_synced;
+    c4_old_dev        <= c3_old_dev;
+    c4_old_port       <= c3_old_port;
+    c4_old_gen        <= c3_old_gen;
+    c4_last           <= c3_last;
     c4_rsv            <= c3_rsv;
     c4_dev            <= c3_dev;
     c4_port           <= c3_port;
@@ -867,21 +1010,24 @@ module pk_voq_credit
   // return bytes add up in the word and the VOQ's pending bit is set
   assign c4_owed_sum    = c4_base.owed + c4_ret;
   assign c4_send_status = c4_dec.st_valid;
-  assign c4_send_ret    = (c4_dec.ret != RET_NONE) || (c4_synced && (c4_base.owed != '0));
-  assign c4_want        = c4_wr && (c4_send_status || c4_send_ret || c4_settle);
+  assign c4_send_ret    = (c4_dec.ret != RET_NONE) || (c4_named && c4_synced && (c4_base.owed != '0));
+  assign c4_want        = (c4_wr && (c4_send_status || c4_send_ret))
+                       || (c4_valid && !c4_named && c4_send_status) || (c4_valid && c4_settle)
+                       || (c4_valid && c4_move_send);
   assign c4_push        = c4_want && msg_in_ready;
   assign c4_defer       = c4_wr && (c4_send_status || c4_send_ret) && !msg_in_ready;
 
   // A probe is answered with a settle of the count and the balance after the
   // operation. It goes out only with room now and a balance that fits 20
-  // bits; the destination probes again otherwise.
+  // bits; the destination probes again otherwise. A probe of a pair that no
+  // VOQ port names is answered with its own count and a zero balance.
   always_comb begin
     logic [BAL_W-SETTLE_BAL_W:0] upper;
     upper          = c4_bal[BAL_W-1:SETTLE_BAL_W-1];
     c4_settle_fits = (upper == '0) || (upper == '1);
   end
 
-  assign c4_settle = c4_probe && c4_synced && c4_settle_fits;
+  assign c4_settle = c4_probe && c4_synced && (c4_settle_fits || !c4_named);
 
   always_comb begin
     c4_word          = c4_base;
@@ -900,6 +1046,7 @@ module pk_voq_credit
   assign o_cred_wr_bal = c4_word.bal;
   assign o_cred_wr_done = c4_word.done;
   assign o_cred_wr_gen = c4_word.gen;
+  assign o_cred_wr_moves = c4_word.moves;
 
   assign o_cfwd_valid = {c6_wr, c5_wr, c4_wr, c3_wr};
   assign o_cfwd_voq = {c6_voq, c5_voq, c4_voq, c3_voq};
@@ -907,6 +1054,7 @@ module pk_voq_credit
   assign o_cfwd_bal = {c6_word.bal, c5_word.bal, c4_word.bal, BAL_W'(0)};
   assign o_cfwd_done = {c6_word.done, c5_word.done, c4_word.done, FLUSH_W'(0)};
   assign o_cfwd_gen = {c6_word.gen, c5_word.gen, c4_word.gen, GEN_W'(0)};
+  assign o_cfwd_moves = {c6_word.moves, c5_word.moves, c4_word.moves, MOVE_W'(0)};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -940,6 +1088,7 @@ module pk_voq_credit
   bundle_t                               msg_head;
   logic      [            MSG_CNT_W-1:0] msg_count;
   logic                                  msg_room_r;
+  logic                                  move_room_r;
 
   always_comb begin
     evt_in            = '0;
@@ -958,8 +1107,15 @@ module pk_voq_credit
     msg_in.ret        = c4_send_ret;
     msg_in.arg        = c4_owed_sum;
     msg_in.settle     = c4_settle;
-    msg_in.settle_arg = {c4_base.count, c4_bal[SETTLE_BAL_W-1:0]};
+    msg_in.settle_arg = {c4_base.count, c4_named ? c4_bal[SETTLE_BAL_W-1:0] : SETTLE_BAL_W'(0)};
     msg_in.gen        = c4_base.gen;
+    if (c4_move) begin
+      msg_in.peer = c4_old_dev;
+      msg_in.port = c4_old_port;
+      msg_in.ret  = c4_move_send;
+      msg_in.arg  = c4_move_ret;
+      msg_in.gen  = c4_old_gen;
+    end
   end
 
   assign evt_push = c4_valid && c4_dec.ev_valid;
@@ -1007,14 +1163,21 @@ module pk_voq_credit
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      msg_room_r <= 1'b0;
+      msg_room_r  <= 1'b0;
+      move_room_r <= 1'b0;
     end else begin
-      msg_room_r <= (msg_count + MSG_CNT_W'(MSG_AHEAD)) < MSG_CNT_W'(MSG_DEPTH);
+      msg_room_r  <= (msg_count + MSG_CNT_W'(MSG_AHEAD)) < MSG_CNT_W'(MSG_DEPTH);
+      move_room_r <= (msg_count + MSG_CNT_W'(MSG_AHEAD + 1)) < MSG_CNT_W'(MSG_DEPTH);
     end
   end
 
+  // A renewal's return to the old pair is never owed, because an owed
+  // message leaves for the pair named when it is sent. The renewal is
+  // issued only while the operations ahead of it cannot fill the queue,
+  // counting the one in C4 in the cycle the room was sampled.
   assign o_msg_room = msg_room_r;
-  assign o_pend_valid = c4_defer;
+  assign o_move_room = move_room_r;
+  assign o_pend_valid = c4_defer || (c4_valid && (c4_fixup ? c4_move_status_busy : c4_move_status));
   assign o_pend_voq = c4_voq;
 
   assign o_flush_req_valid = c4_valid && c4_flush_req;
@@ -1024,6 +1187,8 @@ module pk_voq_credit
   assign o_idle_voq = c4_voq;
   assign o_idle_snap = c4_enq;
 
+  assign o_move_done = c4_valid && c4_move && c4_last;
+
   // A new wait records the state after the operation. A check that resent
   // for the first time goes back with its own snapshot for the second.
   always_comb begin
@@ -1032,8 +1197,9 @@ module pk_voq_credit
     o_arm_amount = '0;
     o_arm_snap   = c4_base.deq;
     if (c4_dec.arm) begin
-      o_arm_amount[GEN_LSB+:GEN_W] = c4_base.gen;
-      o_arm_amount[COUNT_W-1:0]    = c4_base.count;
+      o_arm_amount[GEN_LSB+:GEN_W]     = c4_base.gen;
+      o_arm_amount[MOVES_LSB+:MOVE_W] = c4_base.moves;
+      o_arm_amount[COUNT_W-1:0]        = c4_base.count;
     end else begin
       o_arm_amount                 = c4_chk;
       o_arm_amount[CHECK_BIT]      = 1'b0;
@@ -1059,7 +1225,7 @@ module pk_voq_credit
         o_tbl_rsp.valid <= 1'b1;
         case (c4_sel)
           3'd0:    o_tbl_rsp.rdata <= 32'(c4_enq_bytes - c4_base.deq_bytes);
-          3'd1:    o_tbl_rsp.rdata <= {c4_base.flushed, c4_base.mark, 14'd0, c4_enq - c4_base.deq};
+          3'd1:    o_tbl_rsp.rdata <= {c4_base.flushed, c4_base.mark, c4_base.unknown, 13'd0, c4_enq - c4_base.deq};
           3'd2:    o_tbl_rsp.rdata <= $unsigned(32'(c4_base.bal));
           3'd3:    o_tbl_rsp.rdata <= 32'(c4_base.credited);
           3'd4:    o_tbl_rsp.rdata <= 32'(c4_base.consumed);
@@ -1101,7 +1267,7 @@ module pk_voq_credit
   // the count of the word
   a_old_credit_ignored :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (c3_valid && c3_credit_old) |->
+    (c3_valid && c3_credit_old && c3_named) |->
       ((c3_credited == c3_credited_in) && (c3_count == (c3_stale ? '0 : c3_count_in)) && !c3_probe));
 
   a_evt_room :
@@ -1110,6 +1276,14 @@ module pk_voq_credit
   a_return_bytes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (c4_push && msg_in.ret) |-> (msg_in.arg != '0));
+
+  // A renewal's return is never owed, and its debt is at most one packet
+  a_move_return_sent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (c4_valid && c4_move_send) |-> c4_push);
+
+  a_move_return_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (c4_valid && c4_move_send) |-> ($signed(c4_move_ret) >= -$signed(BAL_W'(MAX_PKT_BYTES + 255))));
 
   // A credit taken is remembered only while the VOQ holds packets
   a_took_held :
@@ -1122,6 +1296,23 @@ module pk_voq_credit
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (c4_valid && (c4_dec.arm || c4_dec.resend)) |->
       (c4_synced && c4_dec.held && (c4_word.bal <= 0) && !(c4_dec.arm && c4_dec.resend)));
+
+  // A word whose count is unknown has taken no credit since its renewal
+  a_unknown_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (c4_wr && c4_word.unknown) |-> ((c4_word.bal == 0) && (c4_word.count == '0)));
+
+  // A credit of a pair that the VOQ port does not name touches no state and
+  // sends nothing but OFF and a settle, neither of them owed
+  a_unnamed_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (c4_valid && !c4_named) |->
+      (!c4_wr && !evt_push && !o_idle_push && !o_arm_valid && !o_flush_req_valid && !c4_defer
+       && !c4_dec.st_on && !c4_send_ret));
+
+  // The renewals of a VOQ_ATTR write never flush
+  a_move_no_flush :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (c3_valid && c3_move) |-> !c3_flush_req);
 
   a_resend_on :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -135,11 +135,14 @@ module tb_pk_egr_sched;
   longint     tb_returned;
   longint     tb_lost;
   longint     tb_written_off;
+  longint     tb_resets;
   longint     tb_probes;
   longint     tb_settles;
   int         lose_data_pct;
   int         lose_credit_pct;
   int         lose_msg_pct;
+  bit         return_debt;
+  int         debt_returns;
   longint     credits_total;
   longint     window_start;
   bit         window_on;
@@ -364,6 +367,20 @@ module tb_pk_egr_sched;
     end else begin
       voq[port][tc][src].idle_since = -1;
     end
+    // A VOQ that ends its backlog in debt gives the debt back with a
+    // negative return, as a VOQ_ATTR write of its VOQ port does
+    if (return_debt && voq[port][tc][src].backlog == 0 && voq[port][tc][src].bal < 0) begin
+      peer_msg_t m;
+      m                      = '0;
+      m.peer                 = DEV_W'(src);
+      m.msg.msg_type         = MSG_CREDIT_RET;
+      m.msg.port             = PORT_W'(port);
+      m.msg.tc               = TC_W'(tc);
+      m.msg.arg              = 32'(voq[port][tc][src].bal);
+      voq[port][tc][src].bal = 0;
+      debt_returns++;
+      send_later(m);
+    end
   endtask
 
   // The model runs as synchronous logic: it sees the values before the edge
@@ -378,8 +395,9 @@ module tb_pk_egr_sched;
 
       if (msg_valid && msg_ready) begin
         if (msg.msg.msg_type == MSG_CREDIT_RET) begin
-          voq[int'(msg.msg.port)][int'(msg.msg.tc)][int'(msg.peer)].returned += msg.msg.arg;
-          tb_returned += msg.msg.arg;
+          voq[int'(msg.msg.port)][int'(msg.msg.tc)][int'(msg.peer)].returned +=
+              longint'(signed'(msg.msg.arg));
+          tb_returned += longint'(signed'(msg.msg.arg));
         end
         if (presented_from_q) begin
           void'(msg_q.pop_front());
@@ -548,11 +566,14 @@ module tb_pk_egr_sched;
     tb_returned      = 0;
     tb_lost          = 0;
     tb_written_off   = 0;
+    tb_resets        = 0;
     tb_probes        = 0;
     tb_settles       = 0;
     lose_data_pct    = 0;
     lose_credit_pct  = 0;
     lose_msg_pct     = 0;
+    return_debt      = 1'b0;
+    debt_returns     = 0;
     credits_total    = 0;
     window_on        = 1'b0;
     last_credit      = -1;
@@ -631,14 +652,23 @@ module tb_pk_egr_sched;
   // source holds.
   task automatic check_accounts(string name);
     longint outstanding;
+    longint dropped;
     outstanding = 0;
     foreach (used_list[index]) begin
       int k;
       k = used_list[index];
       outstanding += true_outstanding(k / (CLASSES * DEVS), (k / DEVS) % CLASSES, k % DEVS);
     end
-    if (dut.u_account.issued_bytes_r != 32'(tb_issued)) begin
-      error($sformatf("%s: issued %0d, model %0d", name, dut.u_account.issued_bytes_r, tb_issued));
+    // A credit made before a peer reset of its source and not handed over
+    // by the pulse is dropped at the output and written off by the walk.
+    // The model never sees it, so the unit may count up to the output
+    // queue, the output register and the two cycles around each pulse more
+    // issued, and exactly as much more written off.
+    dropped = longint'(signed'(dut.u_account.issued_bytes_r - 32'(tb_issued)));
+    if (dropped < 0 || dropped % CREDIT != 0 ||
+        dropped > tb_resets * longint'(dut.CREDIT_DEPTH + 3) * CREDIT) begin
+      error($sformatf("%s: issued %0d, model %0d and %0d peer resets", name,
+                      dut.u_account.issued_bytes_r, tb_issued, tb_resets));
     end
     if (dut.u_account.consumed_bytes_r != 32'(tb_consumed)) begin
       error($sformatf(
@@ -656,7 +686,7 @@ module tb_pk_egr_sched;
                       dut.u_account.settled_bytes_r, tb_lost));
     end
     outstanding += tb_lost - longint'(dut.u_account.settled_bytes_r);
-    if (dut.u_account.written_off_r != 32'(tb_written_off)) begin
+    if (dut.u_account.written_off_r != 32'(tb_written_off + dropped)) begin
       error($sformatf(
             "%s: written off %0d, model %0d", name, dut.u_account.written_off_r, tb_written_off));
     end
@@ -972,6 +1002,7 @@ module tb_pk_egr_sched;
         dead[victim] = 1'b1;
         peer_reset_dev   <= DEV_W'(victim);
         peer_reset_valid <= 1'b1;
+        tb_resets++;
         @(posedge clk);
         peer_reset_valid <= 1'b0;
         for (int index = arrival_q.size() - 1; index >= 0; index--) begin
@@ -1055,6 +1086,49 @@ module tb_pk_egr_sched;
       error("the test lost nothing");
     end
     report("pk_egr_sched_loss", "lost credit not settled exactly");
+  endtask
+
+  // Sources on two ports send 3,000-byte packets in random backlogs, so most
+  // backlogs end below zero, and each debt comes back as a negative return
+  // while the last packets are still on the way and settles of the source
+  // wait. Afterwards the accounts match the model, with the returns summed
+  // as signed amounts, and nothing was settled. The ports keep their reset
+  // thresholds, because the model charges a return at once and the unit a
+  // few cycles later, so a credit issued between looks over a threshold
+  // that binds.
+  task automatic test_debt_return(longint cycles, int seed);
+    // The stream restarts from the seed, so that the test sees the same
+    // traffic whether it runs alone or after the others
+    void'($urandom(seed));
+    reset_all();
+    return_idle = 300;
+    return_debt = 1'b1;
+    for (int port = 0; port < 2; port++) begin
+      cfg.port_rate[port] = 16'h2000;
+      drain_rate[port]    = 32'h2400;
+    end
+    for (int index = 0; index < 24; index++) begin
+      use_voq($urandom_range(0, 1), $urandom_range(0, 3), $urandom_range(0, DEVS - 1), 0, 3000,
+              $urandom_range(1, 8));
+    end
+    for (longint cycle = 0; cycle < cycles; cycle += 100) begin
+      run(100);
+      foreach (used_list[index]) begin
+        int k;
+        k = used_list[index];
+        if (voq[k/(CLASSES*DEVS)][(k/DEVS)%CLASSES][k%DEVS].backlog == 0 &&
+            $urandom_range(0, 19) == 0) begin
+          voq[k/(CLASSES*DEVS)][(k/DEVS)%CLASSES][k%DEVS].backlog = $urandom_range(1, 20000);
+        end
+      end
+    end
+    drain_and_check("debt return", "traffic did not settle", 50000);
+    $display("debt return: %0d negative returns, %0d bytes returned in all", debt_returns,
+             tb_returned);
+    if (debt_returns == 0) begin
+      error("no backlog ended below zero");
+    end
+    report("pk_egr_sched_debt_return", "negative return not taken as a rise of the outstanding");
   endtask
 
   // 64-byte and 257-byte packets from eight sources to a port held in xoff.
@@ -1158,6 +1232,7 @@ module tb_pk_egr_sched;
     end while (busy);
     peer_reset_dev   <= DEV_W'(src);
     peer_reset_valid <= 1'b1;
+    tb_resets++;
     @(posedge clk);
     peer_reset_valid <= 1'b0;
   endtask
@@ -1533,6 +1608,9 @@ module tb_pk_egr_sched;
     end
     if (only == "all" || only == "new_session") begin
       test_new_session(20000);
+    end
+    if (only == "all" || only == "debt_return") begin
+      test_debt_return(150000, seed);
     end
     // The Makefile tells a known failure by its check's line, so the last
     // line says whether every error belongs to a check named above

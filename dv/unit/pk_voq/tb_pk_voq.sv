@@ -1,5 +1,5 @@
 // =============================================================================
-// tb_pk_voq.sv : credit counts, settles, returns, resets and count wrap
+// tb_pk_voq.sv : credit counts, settles, returns, resets, moves and count wrap
 // =============================================================================
 
 `timescale 1ns / 1ps
@@ -52,6 +52,11 @@ module tb_pk_voq;
   localparam int RESEND_SLACK = 40;
   localparam int RESENDS = 2;
   localparam int RACE_OFFSETS = 12;
+
+  // VOQ port moves between device 14 and device 15
+  localparam int MOVE_DEV = RESEND_RESET_DEV + 1;
+  localparam int MOVE_NEW_DEV = MOVE_DEV + 1;
+  localparam int MOVE_LENGTH = 1000;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and the unit
@@ -135,11 +140,12 @@ module tb_pk_voq;
   // Reference model of an empty VOQ at the source
   // ---------------------------------------------------------------------------
 
-  // Per VOQ: the count held, the balance, the bytes returned, and every
-  // state a settle may report. A probe that merges with a neighbouring
-  // credit of its VOQ reports the state after both, so every state counts.
-  // The destination side keeps its own count.
+  // Per VOQ: the count held, whether it is known, the balance, the bytes
+  // returned, and every state a settle may report. A probe that merges with
+  // a neighbouring credit of its VOQ reports the state after both, so every
+  // state counts. The destination side keeps its own count.
   int unsigned model_count   [VOQS];
+  bit          model_unknown [VOQS];
   int          model_balance [VOQS];
   longint      model_returned[VOQS];
   int unsigned issued        [VOQS];
@@ -157,11 +163,17 @@ module tb_pk_voq;
     return (longint'(voq) << 32) | longint'(arg);
   endfunction
 
-  // Credit message with count c: the rule of the interface specification
+  // Credit message with count c: the rule of the interface specification.
+  // After a VOQ_ATTR write the first message sets the count, and a credit
+  // adds one.
   function automatic void model_credit(int voq, int unsigned count, bit probe);
     int unsigned step;
     step = (count - model_count[voq]) % COUNT_MOD;
-    if ((step >= 1) && (step <= COUNT_MOD / 2 - 1)) begin
+    if (model_unknown[voq]) begin
+      model_unknown[voq] = 1'b0;
+      model_count[voq]   = count;
+      if (!probe) model_balance[voq] += CREDIT;
+    end else if ((step >= 1) && (step <= COUNT_MOD / 2 - 1)) begin
       model_balance[voq] += CREDIT * step;
       model_count[voq] = count;
     end
@@ -179,6 +191,7 @@ module tb_pk_voq;
         int voq;
         voq                = voq_of(dev, port, tc);
         model_count[voq]   = 0;
+        model_unknown[voq] = 1'b0;
         model_balance[voq] = 0;
         issued[voq]        = 0;
       end
@@ -188,6 +201,14 @@ module tb_pk_voq;
   // ---------------------------------------------------------------------------
   // Message sink with random backpressure
   // ---------------------------------------------------------------------------
+
+  // Messages toward the devices of the moves, kept for their own checks
+  typedef struct {
+    int        cycle;
+    peer_msg_t msg;
+  } sent_t;
+
+  sent_t move_msgs[$];
 
   int unsigned ready_percent;
   bit          reset_done;
@@ -205,8 +226,11 @@ module tb_pk_voq;
       int voq;
       dev = int'(msg_out.peer);
       voq = voq_of(dev, int'(msg_out.msg.port), int'(msg_out.msg.tc));
-      // Messages to the reset device from before its reset are dropped by the unit
-      if (msg_out.msg.msg_type == MSG_CREDIT_RET) begin
+      // Messages toward the devices of the moves are kept apart. Messages to
+      // the reset device from before its reset are dropped by the unit.
+      if (dev >= MOVE_DEV) begin
+        move_msgs.push_back('{cycle, msg_out});
+      end else if (msg_out.msg.msg_type == MSG_CREDIT_RET) begin
         returns++;
         if (!((dev == RESET_DEV) && reset_done)) begin
           returned_seen[voq] += longint'(msg_out.msg.arg);
@@ -359,16 +383,33 @@ module tb_pk_voq;
   // Table access
   // ---------------------------------------------------------------------------
 
+  // Writes other than MAP are answered by the unit, a VOQ_ATTR write once
+  // its VOQ port's VOQs are renewed
+  int table_wait;
+
   task automatic table_write(tbl_id_e id, int addr, logic [31:0] data);
+    int start;
     @(posedge clk);
     tbl_valid        <= 1'b1;
     tbl_req.write    <= 1'b1;
     tbl_req.table_id <= id;
     tbl_req.addr     <= 16'(addr);
     tbl_req.wdata    <= data;
+    start = cycle;
     @(posedge clk);
     tbl_valid <= 1'b0;
-    repeat (3) @(posedge clk);
+    if (id == TBL_MAP) begin
+      repeat (3) @(posedge clk);
+    end else begin
+      do @(posedge clk); while (!tbl_rsp.valid);
+    end
+    table_wait = cycle - start;
+  endtask
+
+  // The count of every VOQ of the VOQ port is unknown after the write
+  task automatic attr_write(int voq_port, int dev, int port);
+    table_write(TBL_VOQ_ATTR, voq_port, {19'd0, 5'(port), 1'b0, 7'(dev)});
+    for (int c = 0; c < CLASSES; c++) model_unknown[voq_port * CLASSES + c] = 1'b1;
   endtask
 
   task automatic state_read(int voq, int word, output logic [31:0] data);
@@ -502,6 +543,98 @@ module tb_pk_voq;
     do @(posedge clk); while (credits_in == earlier);
   endtask
 
+  // One probe, which returns once the credit side has decided it
+  task automatic credit_probe(int dev, int port, int tc, int unsigned count);
+    int earlier;
+    earlier = credits_in;
+    drive_credit(dev, port, tc, count, 1'b1);
+    send_idle();
+    do @(posedge clk); while (credits_in == earlier);
+  endtask
+
+  // A settle of a count and a zero balance toward one VOQ since a cycle
+  task automatic expect_settle(string when, int dev, int port, int tc, int unsigned count, int since);
+    bit found;
+    repeat (20) @(posedge clk);
+    found = 1'b0;
+    foreach (move_msgs[i]) begin
+      if ((move_msgs[i].cycle >= since) && (move_msgs[i].msg.msg.msg_type == MSG_CREDIT_SETTLE)
+          && (int'(move_msgs[i].msg.peer) == dev) && (int'(move_msgs[i].msg.msg.port) == port)
+          && (int'(move_msgs[i].msg.msg.tc) == tc)
+          && ({move_msgs[i].msg.msg.reserved_tc, move_msgs[i].msg.msg.tag} == 12'(count))
+          && (move_msgs[i].msg.msg.arg == '0)) begin
+        found = 1'b1;
+      end
+    end
+    if (!found) begin
+      errors++;
+      $display("ERROR: %s: no settle of count %0d and balance 0 to port %0d class %0d of device %0d",
+               when, count, port, tc, dev);
+    end
+  endtask
+
+  // A flow status OFF toward one VOQ since a cycle
+  task automatic expect_off(string when, int dev, int port, int tc, int since);
+    bit found;
+    repeat (20) @(posedge clk);
+    found = 1'b0;
+    foreach (move_msgs[i]) begin
+      if ((move_msgs[i].cycle >= since) && (move_msgs[i].msg.msg.msg_type == MSG_FLOW_STATUS)
+          && !move_msgs[i].msg.msg.on && (int'(move_msgs[i].msg.peer) == dev)
+          && (int'(move_msgs[i].msg.msg.port) == port) && (int'(move_msgs[i].msg.msg.tc) == tc)) begin
+        found = 1'b1;
+      end
+    end
+    if (!found) begin
+      errors++;
+      $display("ERROR: %s: no OFF to port %0d class %0d of device %0d", when, port, tc, dev);
+    end
+  endtask
+
+  // Credit returns toward one VOQ of the devices of the moves since a cycle:
+  // how many, and the sum of their arguments as two's complement
+  task automatic move_returns(int dev, int port, int tc, int since, output int count,
+                              output longint sum);
+    count = 0;
+    sum   = 0;
+    foreach (move_msgs[i]) begin
+      if ((move_msgs[i].cycle >= since) && (move_msgs[i].msg.msg.msg_type == MSG_CREDIT_RET)
+          && (int'(move_msgs[i].msg.peer) == dev) && (int'(move_msgs[i].msg.msg.port) == port)
+          && (int'(move_msgs[i].msg.msg.tc) == tc)) begin
+        count++;
+        sum += longint'(signed'(move_msgs[i].msg.msg.arg));
+      end
+    end
+  endtask
+
+  // Exactly one return of the given amount toward one VOQ since a cycle, or
+  // none for amount zero
+  task automatic expect_return(string when, int dev, int port, int tc, longint amount, int since);
+    int     count;
+    longint sum;
+    repeat (20) @(posedge clk);
+    move_returns(dev, port, tc, since, count, sum);
+    if ((amount == 0) ? (count != 0) : ((count != 1) || (sum != amount))) begin
+      errors++;
+      $display("ERROR: %s: %0d returns of %0d bytes in all to port %0d class %0d of device %0d, expected %0d bytes",
+               when, count, sum, port, tc, dev, amount);
+    end
+  endtask
+
+  // ON messages sent to one port and class of the new device of the moves
+  function automatic int move_ons(int port, int tc);
+    int count;
+    count = 0;
+    foreach (move_msgs[i]) begin
+      if ((move_msgs[i].msg.msg.msg_type == MSG_FLOW_STATUS) && move_msgs[i].msg.msg.on
+          && (int'(move_msgs[i].msg.peer) == MOVE_NEW_DEV) && (int'(move_msgs[i].msg.msg.port) == port)
+          && (int'(move_msgs[i].msg.msg.tc) == tc)) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
   // One peer-reset pulse, driven at the falling edge
   task automatic reset_device(int dev);
     @(negedge clk);
@@ -605,6 +738,7 @@ module tb_pk_voq;
     end
     for (int v = 0; v < VOQS; v++) begin
       model_count[v]    = 0;
+      model_unknown[v]  = 1'b0;
       model_balance[v]  = 0;
       model_returned[v] = 0;
       returned_seen[v]  = 0;
@@ -620,7 +754,7 @@ module tb_pk_voq;
     for (dev = FIRST_DEV; dev < FIRST_DEV + TEST_DEVS; dev++) begin
       for (port = 0; port < TEST_PORTS; port++) begin
         table_write(TBL_MAP, dev * EGR_PORTS + port, 32'h8000 | 32'(dev * TEST_PORTS + port));
-        table_write(TBL_VOQ_ATTR, dev * TEST_PORTS + port, {19'd0, 5'(port), 1'b0, 7'(dev)});
+        attr_write(dev * TEST_PORTS + port, dev, port);
       end
     end
 
@@ -723,8 +857,7 @@ module tb_pk_voq;
     voq = voq_of(WRAP_DEV, WRAP_PORT, WRAP_TC);
     table_write(TBL_MAP, WRAP_DEV * EGR_PORTS + WRAP_PORT,
                 32'h8000 | 32'(WRAP_DEV * TEST_PORTS + WRAP_PORT));
-    table_write(TBL_VOQ_ATTR, WRAP_DEV * TEST_PORTS + WRAP_PORT,
-                {19'd0, 5'(WRAP_PORT), 1'b0, 7'(WRAP_DEV)});
+    attr_write(WRAP_DEV * TEST_PORTS + WRAP_PORT, WRAP_DEV, WRAP_PORT);
     wrap_balance  = 0;
     wrap_credited = 0;
     wrap_consumed = 0;
@@ -777,8 +910,7 @@ module tb_pk_voq;
     voq = voq_of(FLUSH_DEV, FLUSH_PORT, FLUSH_TC);
     table_write(TBL_MAP, FLUSH_DEV * EGR_PORTS + FLUSH_PORT,
                 32'h8000 | 32'(FLUSH_DEV * TEST_PORTS + FLUSH_PORT));
-    table_write(TBL_VOQ_ATTR, FLUSH_DEV * TEST_PORTS + FLUSH_PORT,
-                {19'd0, 5'(FLUSH_PORT), 1'b0, 7'(FLUSH_DEV)});
+    attr_write(FLUSH_DEV * TEST_PORTS + FLUSH_PORT, FLUSH_DEV, FLUSH_PORT);
     begin
       burst_t first_flush;
       burst_t second_flush;
@@ -866,7 +998,7 @@ module tb_pk_voq;
     // first credit has count 1.
     voq = voq_of(CREDIT_DEV, 0, 0);
     table_write(TBL_MAP, CREDIT_DEV * EGR_PORTS, 32'h8000 | 32'(CREDIT_DEV * TEST_PORTS));
-    table_write(TBL_VOQ_ATTR, CREDIT_DEV * TEST_PORTS, {19'd0, 5'd0, 1'b0, 7'(CREDIT_DEV)});
+    attr_write(CREDIT_DEV * TEST_PORTS, CREDIT_DEV, 0);
     reset_device(CREDIT_DEV);
     credit_one(CREDIT_DEV, 0, 0, 1);
     drive_credit(CREDIT_DEV, 0, 0, OLD_COUNT, 1'b0);
@@ -887,7 +1019,7 @@ module tb_pk_voq;
     // leave, but every ON of the second VOQ that leaves after the reset
     // must be one decided after it.
     table_write(TBL_MAP, STATUS_DEV * EGR_PORTS, 32'h8000 | 32'(STATUS_DEV * TEST_PORTS));
-    table_write(TBL_VOQ_ATTR, STATUS_DEV * TEST_PORTS, {19'd0, 5'd0, 1'b0, 7'(STATUS_DEV)});
+    attr_write(STATUS_DEV * TEST_PORTS, STATUS_DEV, 0);
     repeat (200) @(posedge clk);
     ready_percent = 0;
     repeat (2) @(posedge clk);
@@ -909,7 +1041,8 @@ module tb_pk_voq;
     // Eight resets of one device in a row, which the pass meets before it
     // reaches an idle VOQ of the device that holds one credit. The pass
     // must still renew the VOQ, so that the next session starts from
-    // count zero.
+    // count zero. The first credit after the VOQ_ATTR write sets the count
+    // to 5 and adds one credit.
     begin
       int gen_dev;
       int start;
@@ -918,7 +1051,7 @@ module tb_pk_voq;
               ? GEN_DEV + 1 : GEN_DEV;
       voq = voq_of(gen_dev, 0, 0);
       table_write(TBL_MAP, gen_dev * EGR_PORTS, 32'h8000 | 32'(gen_dev * TEST_PORTS));
-      table_write(TBL_VOQ_ATTR, gen_dev * TEST_PORTS, {19'd0, 5'd0, 1'b0, 7'(gen_dev)});
+      attr_write(gen_dev * TEST_PORTS, gen_dev, 0);
       credit_one(gen_dev, 0, 0, 5);
       repeat (20) @(posedge clk);
       @(negedge clk);
@@ -928,7 +1061,7 @@ module tb_pk_voq;
       peer_reset_valid = 1'b0;
       repeat (2 * VOQS) @(posedge clk);
       credit_one(gen_dev, 0, 0, 1);
-      check_totals("first credit after eight resets", voq, CREDIT, 6 * CREDIT, 0, 5 * CREDIT, 1);
+      check_totals("first credit after eight resets", voq, CREDIT, 2 * CREDIT, 0, CREDIT, 1);
     end
 
     // Flow status resends. A VOQ that waits for credit with packets sends ON
@@ -940,7 +1073,7 @@ module tb_pk_voq;
     repeat (4 * VOQS) @(posedge clk);
     for (int d = RESEND_DEV; d <= RESEND_RESET_DEV; d++) begin
       table_write(TBL_MAP, d * EGR_PORTS, 32'h8000 | 32'(d * TEST_PORTS));
-      table_write(TBL_VOQ_ATTR, d * TEST_PORTS, {19'd0, 5'd0, 1'b0, 7'(d)});
+      attr_write(d * TEST_PORTS, d, 0);
     end
     begin
       burst_t taken;
@@ -1080,7 +1213,7 @@ module tb_pk_voq;
       // enqueue's wait or the credit's is resent, never both and never none.
       for (int p = 1; p < TEST_PORTS; p++) begin
         table_write(TBL_MAP, RESEND_DEV * EGR_PORTS + p, 32'h8000 | 32'(RESEND_DEV * TEST_PORTS + p));
-        table_write(TBL_VOQ_ATTR, RESEND_DEV * TEST_PORTS + p, {19'd0, 5'(p), 1'b0, 7'(RESEND_DEV)});
+        attr_write(RESEND_DEV * TEST_PORTS + p, RESEND_DEV, p);
       end
       for (int offset = -RACE_OFFSETS; offset <= RACE_OFFSETS; offset++) begin
         int race;
@@ -1118,6 +1251,194 @@ module tb_pk_voq;
         errors++;
         $display("ERROR: no credit met an enqueue of its VOQ in one decision cycle");
       end
+    end
+
+
+    // VOQ port moves. VOQ port b serves port 3 of the new device up to
+    // count 5 and moves away, and VOQ port a moves from port 0 of the move
+    // device onto that pair. Credits of the old pair add nothing and get
+    // OFF, its probes also a settle of their own count and a zero balance,
+    // and the first credit of the new pair sets the count and adds one
+    // credit.
+    begin
+      int          vp_a;
+      int          vp_b;
+      int          voq_a;
+      int          voq_b;
+      int          start;
+      int          ons;
+      logic [31:0] data;
+      burst_t      taken;
+      int          packets;
+      int          cost;
+
+      vp_a  = MOVE_DEV * TEST_PORTS;
+      vp_b  = MOVE_DEV * TEST_PORTS + 1;
+      voq_a = vp_a * CLASSES;
+      voq_b = vp_b * CLASSES;
+      table_write(TBL_MAP, MOVE_DEV * EGR_PORTS, 32'h8000 | 32'(vp_a));
+      attr_write(vp_a, MOVE_DEV, 0);
+      table_write(TBL_MAP, MOVE_NEW_DEV * EGR_PORTS + 3, 32'h8000 | 32'(vp_b));
+      attr_write(vp_b, MOVE_NEW_DEV, 3);
+      if (table_wait < CLASSES) begin
+        errors++;
+        $display("ERROR: VOQ_ATTR write answered after %0d cycles, before its %0d renewals", table_wait,
+                 CLASSES);
+      end
+      for (int n = 1; n <= 5; n++) credit_one(MOVE_NEW_DEV, 3, 0, n);
+      for (int n = 1; n <= 3; n++) credit_one(MOVE_DEV, 0, 0, n);
+      check_totals("pair served before the moves", voq_b, CREDIT, 5 * CREDIT, 0, 4 * CREDIT, 5);
+      check_totals("old pair before the moves", voq_a, CREDIT, 3 * CREDIT, 0, 2 * CREDIT, 3);
+
+      // b leaves the pair by the procedure
+      request_flush(voq_b, taken);
+      report_burst(taken, packets, cost);
+      attr_write(vp_b, MOVE_DEV, 6);
+      table_write(TBL_MAP, MOVE_DEV * EGR_PORTS + 6, 32'h8000 | 32'(vp_b));
+      table_write(TBL_MAP, MOVE_NEW_DEV * EGR_PORTS + 3, 32'h0);
+      check_totals("VOQ port moved away", voq_b, 0, 5 * CREDIT, 0, 5 * CREDIT, 0);
+      state_read(voq_b, 1, data);
+      if (!data[29]) begin
+        errors++;
+        $display("ERROR: VOQ %0d count not marked unknown after its VOQ_ATTR write", voq_b);
+      end
+
+      // a moves onto it. A credit of the old pair through the old MAP entry
+      // is not taken, and a probe of it gets a zero settle.
+      request_flush(voq_a, taken);
+      report_burst(taken, packets, cost);
+      attr_write(vp_a, MOVE_NEW_DEV, 3);
+      start = cycle;
+      credit_one(MOVE_DEV, 0, 0, 4);
+      expect_off("credit of the old pair", MOVE_DEV, 0, 0, start);
+      check_totals("credit of the old pair after the write", voq_a, 0, 3 * CREDIT, 0, 3 * CREDIT, 0);
+      start = cycle;
+      credit_probe(MOVE_DEV, 0, 0, 4);
+      expect_off("probe of the old pair", MOVE_DEV, 0, 0, start);
+      expect_settle("probe of the old pair", MOVE_DEV, 0, 0, 4, start);
+      table_write(TBL_MAP, MOVE_NEW_DEV * EGR_PORTS + 3, 32'h8000 | 32'(vp_a));
+      table_write(TBL_MAP, MOVE_DEV * EGR_PORTS, 32'h0);
+
+      // Through no MAP entry the same, and no VOQ changes
+      start = cycle;
+      credit_probe(MOVE_DEV, 0, 0, 5);
+      expect_settle("probe of an unmapped pair", MOVE_DEV, 0, 0, 5, start);
+      start = cycle;
+      credit_one(MOVE_DEV, 0, 0, 6);
+      expect_off("credit of an unmapped pair", MOVE_DEV, 0, 0, start);
+      check_totals("credits of an unmapped pair", voq_a, 0, 3 * CREDIT, 0, 3 * CREDIT, 0);
+
+      // The new pair's next credit sets the count and adds one credit
+      credit_one(MOVE_NEW_DEV, 3, 0, 6);
+      check_totals("first credit after the move", voq_a, CREDIT, 4 * CREDIT, 0, 3 * CREDIT, 6);
+      credit_one(MOVE_NEW_DEV, 3, 0, 7);
+      check_totals("second credit after the move", voq_a, CREDIT, 5 * CREDIT, 0, 4 * CREDIT, 7);
+      state_read(voq_a, 1, data);
+      if (data[29]) begin
+        errors++;
+        $display("ERROR: VOQ %0d count still unknown after a credit", voq_a);
+      end
+
+      // A probe first sets the count and adds nothing
+      start = cycle;
+      credit_probe(MOVE_NEW_DEV, 3, 1, 9);
+      expect_settle("first probe after the move", MOVE_NEW_DEV, 3, 1, 9, start);
+      credit_one(MOVE_NEW_DEV, 3, 1, 10);
+      check_totals("credit after a first probe", voq_a + 1, CREDIT, CREDIT, 0, 0, 10);
+
+      // The entry written again with its own value while a burst is out: the
+      // balance is written off without a return, because the burst may still
+      // spend it, the report of the burst leaves the renewed balance alone,
+      // and the VOQ, which holds packets, sends ON
+      repeat (4) enqueue_one(voq_a + 2, MOVE_LENGTH);
+      credit_one(MOVE_NEW_DEV, 3, 2, 1);
+      request_burst(voq_a + 2, taken);
+      check_burst("burst before the rewrite", taken, CREDIT);
+      ons = move_ons(3, 2);
+      start = cycle;
+      attr_write(vp_a, MOVE_NEW_DEV, 3);
+      report_burst(taken, packets, cost);
+      repeat (20) @(posedge clk);
+      if (move_ons(3, 2) == ons) begin
+        errors++;
+        $display("ERROR: VOQ %0d with packets sent no ON after its VOQ_ATTR write", voq_a + 2);
+      end
+      expect_return("positive balance at the rewrite", MOVE_NEW_DEV, 3, 2, 0, start);
+      check_totals("report after the rewrite", voq_a + 2, 0, CREDIT + cost, cost, CREDIT, 0);
+      enqueue_one(voq_a + 2, MOVE_LENGTH);
+      credit_one(MOVE_NEW_DEV, 3, 2, 2);
+      request_burst(voq_a + 2, taken);
+      check_burst("burst after the rewrite", taken, CREDIT);
+      report_burst(taken, packets, cost);
+      if (packets != 2) begin
+        errors++;
+        $display("ERROR: VOQ %0d dequeued %0d packets after the rewrite, expected 2", voq_a + 2,
+                 packets);
+      end
+    end
+
+    // A debt goes back to the old pair at the move as a negative return.
+    // VOQ port c takes one credit from port 1 of the move device and sends
+    // a packet that costs more. The sink then stalls with messages queued,
+    // and the write must wait for room rather than owe the return, which
+    // would leave for the new pair. After a reset of the old device a debt
+    // belongs to the ended session and nothing is returned.
+    begin
+      int     vp_c;
+      int     vp_d;
+      int     voq_c;
+      int     voq_d;
+      int     start;
+      int     packets;
+      int     cost;
+      bit     answered;
+      burst_t taken;
+
+      vp_c  = MOVE_DEV * TEST_PORTS + 2;
+      vp_d  = MOVE_DEV * TEST_PORTS + 3;
+      voq_c = vp_c * CLASSES;
+      voq_d = vp_d * CLASSES;
+      table_write(TBL_MAP, MOVE_DEV * EGR_PORTS + 1, 32'h8000 | 32'(vp_c));
+      attr_write(vp_c, MOVE_DEV, 1);
+      credit_one(MOVE_DEV, 1, 0, 1);
+      enqueue_one(voq_c, 3 * MOVE_LENGTH);
+      request_burst(voq_c, taken);
+      check_burst("burst into debt", taken, CREDIT);
+      report_burst(taken, packets, cost);
+      check_totals("debt before the move", voq_c, CREDIT - cost, CREDIT, cost, 0, 1);
+
+      ready_percent = 0;
+      for (int n = 1; n <= 4; n++) credit_one(MOVE_DEV, 7, 0, n);
+      start    = cycle;
+      answered = 1'b0;
+      fork
+        begin
+          attr_write(vp_c, MOVE_NEW_DEV, 5);
+          answered = 1'b1;
+        end
+      join_none
+      repeat (200) @(posedge clk);
+      if (answered) begin
+        errors++;
+        $display("ERROR: VOQ_ATTR write with a debt answered while the message queue was full");
+      end
+      ready_percent = 100;
+      wait (answered);
+      expect_return("debt at the move", MOVE_DEV, 1, 0, longint'(CREDIT - cost), start);
+      check_totals("debt after the move", voq_c, 0, CREDIT, cost, longint'(CREDIT - cost), 0);
+
+      table_write(TBL_MAP, MOVE_DEV * EGR_PORTS + 2, 32'h8000 | 32'(vp_d));
+      attr_write(vp_d, MOVE_DEV, 2);
+      credit_one(MOVE_DEV, 2, 0, 1);
+      enqueue_one(voq_d, 3 * MOVE_LENGTH);
+      request_burst(voq_d, taken);
+      report_burst(taken, packets, cost);
+      check_totals("debt before the reset", voq_d, CREDIT - cost, CREDIT, cost, 0, 1);
+      start = cycle;
+      reset_device(MOVE_DEV);
+      attr_write(vp_d, MOVE_NEW_DEV, 6);
+      expect_return("debt of an ended session", MOVE_DEV, 2, 0, 0, start);
+      check_totals("move after a reset", voq_d, 0, CREDIT, cost, longint'(CREDIT - cost), 0);
     end
 
     if (errors == 0) begin
