@@ -194,12 +194,12 @@ A13   A device that some links do not reach fills its      serious   pk_buf rese
                                                                      fixed but the one that the known issues list
 A14   A device that some links do not reach is held after  serious   a burst on a link pool starts only while the pool is  top-level ``reach_plane_drop`` seeds 91 to 99
       every move between its link pools until its old                open (room for 41 cells) and stops adding packets     (seeds 97 and 98: two such devices at 3,000 and
-      link has drained to within 11 cells of the new one,            once it has reserved 22 cells, its first packet       9,216 bytes), ``reach_partial_rate``,
-      because one burst of pk_buf fills the whole link               excepted, so a link pool holds at most 37 cells       ``reach_stall_link``, ``reach_shared_link``; pk_buf
-      pool (56 cells), so the new link idles                         after a burst whose first packet takes at most 22     ``link_burst`` and ``turn``; assertions
-      (``reach_plane_drop`` seed 93: 51.1 and 33.8 of 60             cells. Worked through by a reviewer who did not       ``a_link_open_start``, ``a_link_burst_cap`` and
-      Gb/s; seed 95 with two such devices: 38 to 45 Gb/s             write it, with cases of two devices sharing the       ``a_sent_held``
-      each, and device 1 refuses packets)                            pools, 64-byte and 9,216-byte packets, returns of
+      link has drained to within 11 cells of the new one,            once it has reserved 22 cells, its first packet       9,216 bytes; seed 97 fails from random state by
+      because one burst of pk_buf fills the whole link               excepted, so a link pool holds at most 37 cells       0.02 %, known issue), ``reach_partial_rate``,
+      pool (56 cells), so the new link idles                         after a burst whose first packet takes at most 22     ``reach_stall_link``, ``reach_shared_link``; pk_buf
+      (``reach_plane_drop`` seed 93: 51.1 and 33.8 of 60             cells. Worked through by a reviewer who did not       ``link_burst`` and ``turn``; assertions
+      Gb/s; seed 95 with two such devices: 38 to 45 Gb/s             write it, with cases of two devices sharing the       ``a_link_open_start``, ``a_link_burst_cap`` and
+      each, and device 1 refuses packets)                            pools, 64-byte and 9,216-byte packets, returns of     ``a_sent_held``
                                                                      unused cells, links lost mid-burst, flush and peer
                                                                      reset, and the timing of the pop decision. A device
                                                                      is held for a move only when its pool is at its

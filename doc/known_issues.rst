@@ -31,20 +31,45 @@ Test                       Reason
 53                         2 rate changes by -5.0 % during device 3's reset from zero state (-6.6 %
                            from random state), and packets are lost to the loss timeout with no
                            fault injected (section 5, three devices).
+``reach_block_all`` seed   Device 2's 16 ports are held in xoff and device 1 sends it 1,500-byte
+103 (``+block_first``)     packets at 100 Gb/s alone for 40,000 cycles, in which device 1's
+                           ``FREE_PAGES`` fall from 850 to 46 and 241 (zero state) or 243 (random
+                           state) packets are refused. When the 64-byte load to device 3 starts
+                           again, device 3 receives 0.000 Gb/s against 100.7 alone (-100 %) from both
+                           states, and all 19,850 of its packets are refused at admission. Device 2
+                           took the pool while it was the only busy destination and keeps it while
+                           blocked, so the device share never frees room for device 3 (pk_ing_rx
+                           document, section 4.2).
+``reach_block_all`` seed   With the 16 ports of device 2 and the same 16 ports of device 1 held in
+104 (``+block_own``)       xoff and 1,500-byte packets at 100 Gb/s split over both, device 3 receives
+                           34.6 Gb/s (zero state) and 30.4 Gb/s (random state) against 100.5 alone
+                           (-65.6 and -69.8 %), and 7,226 and 7,915 of its packets are refused at
+                           admission. The two blocked destinations count each other's pages, so the
+                           device share does not limit them against each other (pk_ing_rx document,
+                           section 4.2).
 ``mesh_link_fail`` seeds   In the reduced mesh build device 2's own-port traffic stalls while one
-5 and 7                    link of the group is down. The stall comes from the egress device
-                           check, which stays full (850 to 990 of 852 pages charged while the
-                           egress buffer is nearly empty), while the source round robin of each
-                           port and class starts at device 1 and so favours it. Seeds 1 to 20
-                           and 43 were run from both initial states on the mesh build (``make -C
-                           dv/tb build-mesh``). Seeds 5 and 7 show the stall from both states and
-                           are listed, seeds 8, 9 and 20 show it in one state or only after the
-                           link returns, and seed 43 passes and is listed as a plain run. Seed
-                           12 fails from both states because its link went down with no cell on
-                           the wire, which the test requires of its own stimulus. One admitted
-                           packet was once found neither delivered nor counted, and none of
-                           these 42 runs shows it, so that failure is in no run of the lists and
-                           its cause is not found.
+5 and 7                    link of the group is down. The stall comes from the egress device check,
+                           which stays full (850 to 990 of 852 pages charged while the egress buffer
+                           is nearly empty), while the source round robin of each port and class
+                           starts at device 1 and so favours it. Seeds 1 to 20 and 43 were run from
+                           both initial states on the mesh build (``make -C dv/tb build-mesh``).
+                           Seeds 5 and 7 show the stall from both states and are listed (seed 5 from
+                           zero state now only in the 4,000 cycles after the link returns), seeds 8,
+                           9 and 20 show it in one state or only after the link returns, and seed 43
+                           passes and is listed as a plain run. Seed 12 fails from both states
+                           because its link went down with no cell on the wire, which the test
+                           requires of its own stimulus. One admitted packet was once found neither
+                           delivered nor counted, and none of these 42 runs shows it, so that failure
+                           is in no run of the lists and its cause is not found.
+``reach_plane_drop`` seed  Two devices each left out by one link and offered 60 Gb/s of 3,000-byte
+97 (``+both``,             packets: device 3 changes by -0.96 % beside device 2 from zero state,
+``+len=3000``)             which passes, and by -1.02 % from random state, which fails the 1 % limit.
+                           The 40,000-cycle windows hold about 160 packets of 3,000 bytes to device
+                           3, so the latency at the window ends moves the figure by about 1 %. On six
+                           further seeds at 3,000 bytes, run on an earlier state of the present hold
+                           rule, one fell outside 1 %, and one seed at 6,000 bytes gave -1.48 %. The
+                           windows have not been lengthened to resolve the tolerance as those of
+                           ``reach_shared_link`` and ``reach_stall_link`` were.
 ``mesh_remap`` seeds 351   Every check of the move passes (the moved port gets 19.65 to 20.33 Gb/s of
 to 354 (mesh list)         20 with no refusal), and the end check then finds device 1's
                            ``VOQ_CREDIT_IN`` 5 to 30 below the credit messages that the fabric model
@@ -61,12 +86,11 @@ to 354 (mesh list)         20 with no refusal), and the end check then finds dev
                            9,216: 400.1, mix: 401.0) with the ingress at 400 (section 2).
 ``perf_tput`` seed 42      129 and 146 bytes reach 217.8 and 236.6 Gb/s, below the host-bus limits
                            of 357.6 and 398.4 Gb/s.
-``perf_context``           Seed 43 carries one context through the loopback at 398.8 to 400.1 Gb/s
-                           with 1,500-byte packets and at 194.9 Gb/s with 64-byte packets, from
-                           both initial states (``make test``). The 64-byte rate is limited by the
-                           reorder parser, and pk_buf holds no burst of the run for pool room. From
-                           zero state the 1,500-byte line meets 400 Gb/s, so the run fails on the
-                           64-byte line.
+``perf_context``           Seed 43 carries one context through the loopback at 399.0 Gb/s with
+                           1,500-byte packets and at 195.1 to 195.2 Gb/s with 64-byte packets, from
+                           both initial states (``make test``), so the run fails on the 1,500-byte
+                           line. The 64-byte rate is limited by the reorder parser, and pk_buf holds
+                           no burst of the run for pool room.
 ``perf_reserved``          Two devices load the port to about 300 Gb/s through the loopback, so it
                            is not overloaded. The reserved flow of 80 Gb/s stays within 540 cycles
                            against 328 + 1,200.
@@ -201,7 +225,7 @@ Isolation (under 1 %)                       met at 150 Gb/s per device with one 
                                             delivers about 377 Gb/s of the 400 offered.
 Single reorder context at 400 Gb/s          560 Gb/s (0.91 beats per cycle) in the pk_reo unit test
                                             (``make -C dv/unit/pk_reo``); at the top level
-                                            398.8 to 400.1 Gb/s at 1,500 bytes and 194.9 Gb/s at 64
+                                            399.0 Gb/s at 1,500 bytes and 195.1 to 195.2 Gb/s at 64
                                             bytes (``perf_context`` seed 43, ``make test``)
 Three-card mesh bandwidth (design review    not measured. Four links per peer carry 199.7 Gb/s against the
 B7)                                         216.7 Gb/s needed at 9,216 bytes.
@@ -460,13 +484,6 @@ their own benches and that no test yet shows.
   no unicast page. Found in review with worked cases; no test shows them yet.
   Telling a blocked destination from a served one needs credit state that pk_ing_rx
   does not have.
-- ``reach_plane_drop`` seed 97 passes from zero state at -0.96 % against its 1 %
-  limit. Its 40,000-cycle windows hold about 330 packets of 3,000 bytes to device 3,
-  and the latency at the window ends moves the figure by about 1 %. On six further
-  seeds at 3,000 bytes, run on an earlier state of the present hold rule, one fell
-  outside 1 % on the high side, and one seed at 6,000 bytes gave -1.48 %. No list
-  line runs those seeds, and the windows have not been lengthened to resolve the
-  tolerance as those of ``reach_shared_link`` and ``reach_stall_link`` were.
 - Testbench: ``plan_mapping`` picks the egress ports in use with the simulator's own
   shuffle, which ``+seed`` does not seed, so every run from zero state uses the same
   ports for a given port count (0x13, 0x18, 0x1A and 0x1D in every seed of

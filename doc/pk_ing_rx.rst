@@ -167,7 +167,8 @@ device does not turn it on. The rule has these limits:
   until they drain. The rule stops it from taking more once a second destination
   holds 36 pages, but a blocked destination drains nothing, so a destination that
   starts later finds a class threshold of 0 to 8 pages (reduced profile, 128
-  backlogged VOQs of 1,500-byte packets).
+  backlogged VOQs of 1,500-byte packets) and can be refused every packet
+  (``reach_block_all`` seed 103).
 - Two blocked destinations count each other's pages and are not limited against
   each other.
 - Pages held below a reserved minimum count in the device and total counts,

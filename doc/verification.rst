@@ -966,19 +966,19 @@ Test                    Stimulus and checks                                     
                         (``+lead``). ``+no_stall`` measures the same windows
                         with no stall.
 ``reach_plane_drop``    the fabric element of one link (random,                 requirements, isolation;     passes (seeds 91 to
-                        ``+drop_link``) leaves device 2 out of its              pk_ftx document, section     93, 95, 97 and 98 with
-                        announcements and routes, and every link announces      3.3                          ``+both`` at 1,500,
-                        device 3. Device 1 sends 1,500-byte packets of class 0                               3,000 and 9,216 bytes,
-                        or 1 at random to four ports of device 3 at 100 Gb/s                                 and 99 with ``+both``
-                        (``+rate``), and after a window alone also 60 Gb/s                                   at 64 bytes, both
-                        (``+rate2``) to four ports of device 2 in the same                                   states), on every link
-                        turn. In each phase the rates are measured at the                                    (seed 94) and with the
-                        egress between packet ends over 40,000 cycles                                        drop under load (seed
-                        (``+window``) after 6,000 (``+settle``). Device 3 must                               96)
-                        stay within 1 % of its rate alone and device 2 within
-                        3 % of its offer. The window alone must carry 97 % of
-                        the offer, device 1's ingress must take every beat,
-                        device 3 must be offered the same packet count within
+                        ``+drop_link``) leaves device 2 out of its              pk_ftx document, section     93, 95 and 98 with
+                        announcements and routes, and every link announces      3.3                          ``+both`` at 1,500 and
+                        device 3. Device 1 sends 1,500-byte packets of class 0                               9,216 bytes, and 99
+                        or 1 at random to four ports of device 3 at 100 Gb/s                                 with ``+both`` at 64
+                        (``+rate``), and after a window alone also 60 Gb/s                                   bytes, both states),
+                        (``+rate2``) to four ports of device 2 in the same                                   on every link (seed
+                        turn. In each phase the rates are measured at the                                    94) and with the drop
+                        egress between packet ends over 40,000 cycles                                        under load (seed 96);
+                        (``+window``) after 6,000 (``+settle``). Device 3 must                               seed 97 at 3,000 bytes
+                        stay within 1 % of its rate alone and device 2 within                                passes from zero state
+                        3 % of its offer. The window alone must carry 97 % of                                and fails from random
+                        the offer, device 1's ingress must take every beat,                                  state by 0.02 %, known
+                        device 3 must be offered the same packet count within                                issue
                         one in both windows, and every packet to devices 2 and
                         3 must arrive. ``+both`` leaves device 3 out on the
                         same link, ``+drop_at`` drops device 2 that many
@@ -1008,15 +1008,25 @@ Test                    Stimulus and checks                                     
                         packet to device 3 must arrive. With
                         ``+reach_link=-1`` device 2 is on every link and must
                         get 97 % of its offer.
-``reach_block_all``     as ``reach_retry_cost``, but device 2 is announced on   requirements, isolation      passes (seeds 101 and
-                        every link and the 16 ports of device 2 in use are                                   102, both states,
-                        held in xoff from the start of the loaded phase to the                               -0.59 to -0.83 %)
-                        end. Device 3 must stay within 1 % of its rate alone,
-                        its rate alone must reach 97 % of its offer, device
-                        1's ingress must take every beat, every packet to
-                        device 3 must arrive, and the packets not delivered
+``reach_block_all``     as ``reach_retry_cost``, but device 2 is announced on   requirements, isolation;     passes (seeds 101 and
+                        every link and the 16 ports of device 2 in use are      pk_ing_rx document, section  102, both states,
+                        held in xoff from the start of the loaded phase to the  4.2                          -0.49 to -0.93 %);
+                        end. Device 3 must stay within 1 % of its rate alone,                                seeds 103
+                        its rate alone must reach 97 % of its offer, device                                  (``+block_first``) and
+                        1's ingress must take every beat, every packet to                                    104 (``+block_own``)
+                        device 3 must arrive, and the packets not delivered                                  fail, known issues
                         must equal device 1's admission and descriptor
-                        refusals.
+                        refusals. With ``+block_first`` device 2's ports go
+                        into xoff after the window alone, and device 1 sends
+                        only the 1,500-byte packets to device 2 for 40,000
+                        cycles (``+fill``), which must end in admission
+                        refusals, before device 3's load starts again. With
+                        ``+block_own`` the 16 ports of device 1 are held in
+                        xoff as well, and the 1,500-byte packets go to both
+                        blocked devices, 256 VOQs. A window is lengthened
+                        where needed to hold 400 packets to device 3, so one
+                        packet moves the rate by a quarter of the tolerance at
+                        most.
 ``reach_remap``         device 1 sends 1,500-byte packets at 160 Gb/s to four   interface specification,     passes (seeds 111 to
                         ports each of devices 2 and 3. One port of device 2 is  sections 6.3 and 7.1;        118, both states)
                         held in xoff until its VOQ port holds packets. The VOQ  registers, tables; design

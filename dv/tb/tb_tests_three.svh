@@ -1240,6 +1240,14 @@ class tb_three extends tb_gaps;
   // Every packet to device 3 must arrive. The xoff is lifted at the end, and
   // every packet to device 2 that does not arrive then must be one that
   // device 1 counted as refused.
+  //
+  // With +block_first, device 2's ports go into xoff after the window alone
+  // and device 1 sends only device 2's packets at +rate2 Gb/s for +fill
+  // cycles, which must end in refusals, before the turn of both starts. With
+  // +block_own, device 1's own ports are held in xoff as well and device 2's
+  // share of the turn is split over both devices. The window is stretched
+  // where needed to hold 400 packets to device 3, a quarter of the
+  // tolerance each.
   task test_reach_block_all();
     int rate;
     int rate2;
@@ -1264,11 +1272,21 @@ class tb_three extends tb_gaps;
     real x_rate;
     real x_offer;
     real change;
+    bit first;
+    bit own;
+    int fill;
+    int least;
+    int free_pages[2];
+    int refused_fill[2];
+    string held_text;
 
     rate = arg_int("rate", 100);
     rate2 = arg_int("rate2", 100);
     len = arg_int("len", 64);
     len2 = arg_int("len2", 1500);
+    first = $test$plusargs("block_first");
+    own = $test$plusargs("block_own");
+    fill = arg_int("fill", 40000);
     nports = arg_int("ports", 16);
     classes = arg_int("classes", 2);
     classes2 = arg_int("classes2", 8);
@@ -1280,16 +1298,50 @@ class tb_three extends tb_gaps;
     // A quarter of the egress buffer per port, as in reach_retry_cost
     for (int d = 0; d < TB_DEVS; d++) share_egress_buffer(d, 4);
     beside_lists(classes, classes2, y_dests, y_classes, x_dests, x_classes);
+    if (own)
+      for (int tc = 0; tc < classes2; tc++)
+        foreach (ports[i]) begin
+          x_dests.push_back(sysport(0, ports[i]));
+          x_classes.push_back(tc);
+        end
+    held_text = own ? "every port of devices 1 and 2 in xoff" : "every port of device 2 in xoff";
+    if (first) held_text = {held_text, " from before device 3's load"};
+
+    // Window of 400 packets at least
+    least = int'($ceil(4000.0 / real'(RATE_TOLERANCE) * real'(len + LINE_OVERHEAD) * 4.8 / real'(rate)));
+    if (span < least) span = least;
 
     // Device 3 alone
     window_alone(rate, len, settle, span, y_dests, y_classes, refused[0], refused[1], y_rate[0], offered[0],
                  stall[0]);
 
-    // Device 2 blocked beside it
-    foreach (ports[i]) egr[1].hold_xoff(ports[i], 1 << 30, cycle);
+    // Blocked destinations
+    foreach (ports[i]) begin
+      egr[1].hold_xoff(ports[i], 1 << 30, cycle);
+      if (own) egr[0].hold_xoff(ports[i], 1 << 30, cycle);
+    end
+
+    // Blocked destinations alone
+    if (first) begin
+      reg_read(0, R_FREE_PAGES, free_pages[0]);
+      refusals(0, refused_fill[0]);
+      paced(0, rate2, x_dests, 0, len2);
+      ing[0].cfg.dest_tc = x_classes;
+      wait_cycles(fill);
+      reg_read(0, R_FREE_PAGES, free_pages[1]);
+      refusals(0, refused_fill[1]);
+      tb_log::info($sformatf("%0d-byte packets at %0d Gb/s to %0d VOQs with %s for %0d cycles: device 1 FREE_PAGES %0d before and %0d after, %0d packets refused at admission",
+                             len2, rate2, x_dests.size(), held_text, fill, free_pages[0], free_pages[1],
+                             refused_fill[1] - refused_fill[0]));
+      if (refused_fill[1] == refused_fill[0])
+        miss($sformatf("device 1 refused no packet in %0d cycles of load to blocked destinations, so they did not take the pool",
+                       fill));
+    end
+
+    // Device 3 beside them
     offer_beside(y_dests, y_classes, x_dests, x_classes, len, len2, rate, rate2, x_offer, spread);
-    tb_log::info($sformatf("every port of device 2 in xoff; %0d-byte packets to %0d VOQs of device 3 at %0d Gb/s and %0d-byte ones to %0d VOQs of device 2 at %0.3f Gb/s",
-                           len, y_dests.size(), rate, len2, x_dests.size(), x_offer));
+    tb_log::info($sformatf("%s; %0d-byte packets to %0d VOQs of device 3 at %0d Gb/s and %0d-byte ones to %0d blocked VOQs at %0.3f Gb/s; window %0d cycles",
+                           held_text, len, y_dests.size(), rate, len2, x_dests.size(), x_offer, span));
     window_beside(settle, span, refused[2], y_rate[1], x_rate, offered[1], stall[1]);
 
     change = y_rate[0] > 0.0 ? (y_rate[1] - y_rate[0]) * 100.0 / y_rate[0] : -100.0;
@@ -1305,8 +1357,8 @@ class tb_three extends tb_gaps;
       miss($sformatf("device 3 received %0.3f Gb/s alone of the %0d offered, so the build does not carry the load",
                      y_rate[0], rate));
     if (change >= real'(RATE_TOLERANCE) / 10.0 || change <= -real'(RATE_TOLERANCE) / 10.0)
-      miss($sformatf("device 3 received %0.3f Gb/s of %0d-byte packets from device 1 with every port of device 2 in xoff against %0.3f Gb/s alone (%0.2f %%), device 1 refused %0d packets at admission",
-                     y_rate[1], len, y_rate[0], change, refused[2] - refused[1]));
+      miss($sformatf("device 3 received %0.3f Gb/s of %0d-byte packets from device 1 with %s against %0.3f Gb/s alone (%0.2f %%), device 1 refused %0d packets at admission",
+                     y_rate[1], len, held_text, y_rate[0], change, refused[2] - refused[1]));
     if (stall[0] != 0 || stall[1] != 0)
       miss($sformatf("device 1's ingress refused beats for up to %0d and %0d cycles in the two windows, so the offered load was not constant",
                      stall[0], stall[1]));
@@ -1321,11 +1373,11 @@ class tb_three extends tb_gaps;
 
     // No drop cause other than admission is open to this test, so every
     // packet that did not arrive is one of device 1's refusals
-    blocked = sb.missed_pair[0][1] + sb.missed_pair[0][2];
+    blocked = sb.missed_pair[0][0] + sb.missed_pair[0][1] + sb.missed_pair[0][2];
     refused_end = cnt(0, C_ING_DROP_ADMISSION) + cnt(0, C_ING_DROP_NO_DESC);
-    tb_log::info($sformatf("packets from device 1 not delivered: %0d to device 2 and %0d to device 3; device 1 refused %0d at admission and %0d for descriptors",
-                           sb.missed_pair[0][1], sb.missed_pair[0][2], cnt(0, C_ING_DROP_ADMISSION),
-                           cnt(0, C_ING_DROP_NO_DESC)));
+    tb_log::info($sformatf("packets from device 1 not delivered: %0d to device 1, %0d to device 2 and %0d to device 3; device 1 refused %0d at admission and %0d for descriptors",
+                           sb.missed_pair[0][0], sb.missed_pair[0][1], sb.missed_pair[0][2],
+                           cnt(0, C_ING_DROP_ADMISSION), cnt(0, C_ING_DROP_NO_DESC)));
     if (blocked != refused_end)
       miss($sformatf("%0d packets from device 1 were not delivered (%0d to device 2) against %0d refused at its ingress",
                      blocked, sb.missed_pair[0][1], refused_end));

@@ -105,7 +105,7 @@ not built. Each figure names the make target that measured it.
 | Throughput, all-to-all through the loopback, reduced profile: each device offered 400 Gb/s counting length plus 20 bytes a packet, the 256 VOQs of its own ports and classes taken in turn (class outer, port inner), registers at reset, each size run alone from reset with empty queues and no credit held, two successive 90,000-cycle windows from 33,000 cycles | lowest to highest of both devices, both windows and seeds 47 to 49: 15.4 to 17.8 Gb/s at 64 B, 28.4 to 32.0 at 129, 32.5 to 37.3 at 146, 154.0 to 215.7 at 256, 140.1 to 179.2 at 1,500, 400.0 at 9,216 and 105.5 to 125.3 for the random mix of known issues, section 2 (target 400, missed, at 9,216 B by less than 0.1) | `make -C dv/tb build`, then `build/tb/rtl/Vtb_top +test=perf_tput +seed=47 +uniform +to_own +lens=64 +warmup=33000 +window=90000 +verilator+rand+reset+0` for seeds 47 to 49 and each size (`+lens=0` the mix), and again with `+warmup=123000` |
 | Throughput over 16 VOQs (four ports, four classes, raised thresholds), through the loopback, reduced profile | 237.9 Gb/s at 64 B, 299.2 at 128 B, 372.1 at 256 B, 397.7 at 1,500 B, 400.1 at 9,216 B, 401.0 for a random mix | `make test-top` (`perf_tput` seed 41) |
 | 129 and 146 bytes over 16 VOQs | 217.8 and 236.6 Gb/s, against host-bus limits of 357.6 and 398.4 | `make test-top` (`perf_tput` seed 42) |
-| One reorder context, through the loopback | 398.8 to 400.1 Gb/s at 1,500 B and 194.9 Gb/s at 64 B, from both initial states (target 400, missed) | `make test-top` (`perf_context` seed 43) |
+| One reorder context, through the loopback | 399.0 Gb/s at 1,500 B and 195.1 to 195.2 Gb/s at 64 B, from both initial states (target 400, missed) | `make test-top` (`perf_context` seed 43) |
 | Isolation, one of five egress ports blocked, 150 Gb/s per device, each port's `PAUSE_THRESHOLD` a fifth of the egress buffer (52,428 bytes) | largest change of another port 0.80 % from zero state, 0.23 % from random state (target under 1 %, met with these thresholds). At the reset threshold, the whole reduced egress buffer, the reduced profile gives no isolation (known issues); no make target measures that case | `make test-top` (`perf_isolation`) |
 | Peer reset beside a healthy pair, three devices, 40 Gb/s each way between the pair | the pair's rates change by -0.11 to +0.61 % through the third device's reset (target under 1 %, met); at 60 Gb/s each way -5.0 % (missed, listed) | `make test-top` (`peer_reset_rate`, `three.list`) |
 | Fairness, eight sources at 1:2:4:8, one 30,000-cycle window | port carries about 363 Gb/s; classes 0 and 1 get 71 to 80 % of their share (target 3 %, missed) | `make test-top` (`perf_fairness`) |
@@ -136,6 +136,10 @@ review. The main ones are these:
   missed. Fairness and reserved-flow latency are measured at the top level with two
   devices only, which cannot load a port 4:1, and the reference-model peer devices
   are not built.
+- A destination device that takes the ingress buffer while it is the only busy one
+  and is then blocked keeps it, and traffic to another device is refused
+  (`reach_block_all` seed 103); two blocked destinations are not limited against
+  each other (seed 104).
 - `link_loss_all` and the mesh test `mesh_link_fail` fail (own-port traffic changes
   when links are lost), and one mutant row survives waiting for a test. When a peer
   is declared lost, packets in flight to it are neither delivered nor counted.
