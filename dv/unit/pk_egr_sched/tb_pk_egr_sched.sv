@@ -606,6 +606,19 @@ module tb_pk_egr_sched;
     repeat (cycles) @(posedge clk);
   endtask
 
+  // Gives each used VOQ of a live source that has drained a new backlog of
+  // 1 to most bytes with a chance of one in odds
+  function automatic void refill_idle(int unsigned odds, int unsigned most);
+    foreach (used_list[index]) begin
+      int k;
+      k = used_list[index];
+      if (!dead[k%DEVS] && voq[k/(CLASSES*DEVS)][(k/DEVS)%CLASSES][k%DEVS].backlog == 0 &&
+          $urandom_range(0, odds - 1) == 0) begin
+        voq[k/(CLASSES*DEVS)][(k/DEVS)%CLASSES][k%DEVS].backlog = $urandom_range(1, most);
+      end
+    end
+  endfunction
+
   // Waits until nothing is left in flight anywhere in the model
   task automatic settle(longint limit, output bit ok);
     longint start;
@@ -986,16 +999,7 @@ module tb_pk_egr_sched;
     reset_at = -1;
     for (longint cycle = 0; cycle < cycles; cycle += 100) begin
       run(100);
-      foreach (used_list[index]) begin
-        int k;
-        k = used_list[index];
-        if (!dead[k%DEVS] && voq[k/(CLASSES*DEVS)][(k/DEVS)%CLASSES][k%DEVS].backlog == 0 &&
-            $urandom_range(
-                0, 39
-            ) == 0) begin
-          voq[k/(CLASSES*DEVS)][(k/DEVS)%CLASSES][k%DEVS].backlog = $urandom_range(1, 30000);
-        end
-      end
+      refill_idle(40, 30000);
       if (reset_at < 0 && cycle >= cycles / 2) begin
         // Everything of the victim in flight is lost with the reset
         reset_at = now;
@@ -1067,14 +1071,7 @@ module tb_pk_egr_sched;
     end
     for (longint cycle = 0; cycle < cycles; cycle += 100) begin
       run(100);
-      foreach (used_list[index]) begin
-        int k;
-        k = used_list[index];
-        if (voq[k/(CLASSES*DEVS)][(k/DEVS)%CLASSES][k%DEVS].backlog == 0 &&
-            $urandom_range(0, 39) == 0) begin
-          voq[k/(CLASSES*DEVS)][(k/DEVS)%CLASSES][k%DEVS].backlog = $urandom_range(1, 30000);
-        end
-      end
+      refill_idle(40, 30000);
     end
     lose_data_pct   = 0;
     lose_credit_pct = 0;
@@ -1113,14 +1110,7 @@ module tb_pk_egr_sched;
     end
     for (longint cycle = 0; cycle < cycles; cycle += 100) begin
       run(100);
-      foreach (used_list[index]) begin
-        int k;
-        k = used_list[index];
-        if (voq[k/(CLASSES*DEVS)][(k/DEVS)%CLASSES][k%DEVS].backlog == 0 &&
-            $urandom_range(0, 19) == 0) begin
-          voq[k/(CLASSES*DEVS)][(k/DEVS)%CLASSES][k%DEVS].backlog = $urandom_range(1, 20000);
-        end
-      end
+      refill_idle(20, 20000);
     end
     drain_and_check("debt return", "traffic did not settle", 50000);
     $display("debt return: %0d negative returns, %0d bytes returned in all", debt_returns,
