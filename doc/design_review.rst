@@ -224,8 +224,8 @@ A16   A VOQ port moved to another pair by the procedure    serious   every ``VOQ
       of the interface specification, section 7.1, keeps             VOQs: a negative balance and owed bytes go to the     device, another port of the same device, a pair
       the credit count of its VOQs, so the new                       old pair in one signed credit return, a positive      served before, a write under traffic); pk_voq unit
       destination's first credits fall outside the                   balance is written off, and the count is learned      bench (move phase) and pk_egr_sched
-      accepted window, its settles are dropped as stale              from the first credit message of the new pair. A      ``debt_return``; ``mesh_remap`` checks the move and
-      and the moved port's packets stay queued                       credit is taken only where ``MAP`` and ``VOQ_ATTR``   fails later on a count, known issue
+      accepted window, its settles are dropped as stale              from the first credit message of the new pair. A      ``debt_return``; ``mesh_remap`` (mesh build)
+      and the moved port's packets stay queued                       credit is taken only where ``MAP`` and ``VOQ_ATTR``
       (``reach_remap``, ``mesh_remap``); a pair named                name the same pair, any other is answered with OFF
       again keeps the old owner's debt                               and a probe also with a zero settle. A negative
                                                                      return fences the old destination's older settles.

@@ -70,17 +70,10 @@ Test                       Reason
                            rule, one fell outside 1 %, and one seed at 6,000 bytes gave -1.48 %. The
                            windows have not been lengthened to resolve the tolerance as those of
                            ``reach_shared_link`` and ``reach_stall_link`` were.
-``mesh_remap`` seeds 351   Every check of the move passes (the moved port gets 19.65 to 20.33 Gb/s of
-to 354 (mesh list)         20 with no refusal), and the end check then finds device 1's
-                           ``VOQ_CREDIT_IN`` 5 to 30 below the credit messages that the fabric model
-                           delivered to it (both states). Runs on the design before the move fix were
-                           9 and 12 short as well, so the count is short without a move, as in
-                           ``perf_tput`` seed 53 below. The cause has not been analysed.
-``perf_tput`` seed 53      From zero state device 2's ``VOQ_CREDIT_IN`` ends one below the credits
-(``make perf``)            that the fabric model delivered to it (4,213 against 4,214), and this
-                           end check fails before the rate miss that the entry names, so ``make
-                           perf`` reports the run as ``FAIL``. From random state the run fails
-                           with the listed rate miss. The cause has not been analysed.
+``perf_tput`` seed 53      Egress reaches 389.3 Gb/s at 1,500 bytes from zero state and 398.5 Gb/s at
+(``make perf``)            9,216 bytes at device 2 from random state. An earlier run also saw a probe
+                           leave with a credit count older than a credit sent before it, which has not
+                           been checked again.
 ``perf_tput`` seed 41      Egress through the loopback reaches 237.9 Gb/s of 400 at 64 bytes (65:
                            241.0, 101: 288.8, 128: 299.2, 256: 372.1, 257: 289.4, 1,500: 397.7,
                            9,216: 400.1, mix: 401.0) with the ingress at 400 (section 2).

@@ -853,10 +853,10 @@ Test                    Stimulus and checks                                     
                         ``STATUS_INTERVAL`` (seeds 278 and 328) and at
                         ``STATUS_INTERVAL`` 1 (276 and 326), and 1,450 cycles
                         apart with the roles swapped at 1 (277 and 327)
-``mesh_remap``          device 1 sends 1,500-byte or 2,028-byte packets to a    interface specification,     fails (seeds 351 to
-                        port a of device 2 through VOQ port v, holding a in     sections 6.3 and 7.1;        354, both states) on
-                        xoff until v queues packets, until classes 0 and 1      design review row A16        ``VOQ_CREDIT_IN``,
-                        have taken eight credits or more. v is then moved to                                 known issue
+``mesh_remap``          device 1 sends 1,500-byte or 2,028-byte packets to a    interface specification,     passes
+                        port a of device 2 through VOQ port v, holding a in     sections 6.3 and 7.1;
+                        xoff until v queues packets, until classes 0 and 1      design review row A16
+                        have taken eight credits or more. v is then moved to
                         an unused port b of device 2 by the procedure of the
                         interface specification, section 7.1. After the
                         ``VOQ_ATTR`` write every VOQ must read its balance

@@ -440,7 +440,11 @@ module pk_voq
   logic                      peer_flush_valid;
   logic      [   VOQ_AW-1:0] peer_flush_voq;
   logic                      peer_flush_room;
+  logic                      credit_taken;
+  // Credit messages are counted as pk_voq_cin takes them
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                      credit_in;
+  /* verilator lint_on UNUSEDSIGNAL */
   // Flush completions are counted by pk_buf
   /* verilator lint_off UNUSEDSIGNAL */
   logic                      flush_done;
@@ -468,6 +472,7 @@ module pk_voq
     .i_rpt_valid      (i_rpt_valid),
     .i_rpt            (i_rpt),
     .i_ctl_msg_valid  (i_ctl_msg_valid),
+    .o_credit_taken   (credit_taken),
     .o_ctl_msg_ready  (o_ctl_msg_ready),
     .i_ctl_msg        (i_ctl_msg),
     .i_peer_gen       (gen_r),
@@ -757,7 +762,7 @@ module pk_voq
     if (!i_rst_n) begin
       o_stats <= '0;
     end else begin
-      o_stats.credit_in       <= credit_in;
+      o_stats.credit_in       <= credit_taken;
       o_stats.credit_returned <= sent && (out_r.msg.msg_type == MSG_CREDIT_RET);
       o_stats.status_on_sent  <= sent && (out_r.msg.msg_type == MSG_FLOW_STATUS) && out_r.msg.on;
       o_stats.status_off_sent <= sent && (out_r.msg.msg_type == MSG_FLOW_STATUS) && !out_r.msg.on;

@@ -47,6 +47,7 @@ module pk_voq_cin
   // is taken in
   input  logic                                  i_ctl_msg_valid,
   output logic                                  o_ctl_msg_ready,
+  output logic                                  o_credit_taken,
   // Only credits are taken; tag and flow bits are unused
   /* verilator lint_off UNUSEDSIGNAL */
   input  peer_msg_t                             i_ctl_msg,
@@ -301,6 +302,10 @@ module pk_voq_cin
   assign m2_mapped = map_rd_data[MAP_W-1]
                   && ({1'b0, map_rd_data[VOQ_PORT_W-1:0]} < (VOQ_PORT_W + 1)'(VOQ_PORTS));
   assign m2_push = m2_valid;
+
+  // Count every credit message here, ahead of the queue, because merged and
+  // replaced entries leave fewer operations than messages
+  assign o_credit_taken = m0_valid;
 
   always_comb begin
     cq_in.voq      = {m2_mapped ? map_rd_data[VP_AW-1:0] : VP_AW'(0), m2_tc};

@@ -368,7 +368,7 @@ module tb_pk_voq;
       gen_model[int'(peer_reset_dev)]++;
       gen_changed[int'(peer_reset_dev)] = cycle;
     end
-    if (rst_n && stats.credit_in) begin
+    if (rst_n && u_dut.u_credit.o_credit_in) begin
       credits_in++;
     end
     if (rst_n && elig_valid && elig.burst_done) begin
