@@ -61,15 +61,14 @@ Test                       Reason
                            requires of its own stimulus. One admitted packet was once found neither
                            delivered nor counted, and none of these 42 runs shows it, so that failure
                            is in no run of the lists and its cause is not found.
-``reach_plane_drop`` seed  Two devices each left out by one link and offered 60 Gb/s of 3,000-byte
-97 (``+both``,             packets: device 3 changes by -0.96 % beside device 2 from zero state,
-``+len=3000``)             which passes, and by -1.02 % from random state, which fails the 1 % limit.
-                           The 40,000-cycle windows hold about 160 packets of 3,000 bytes to device
-                           3, so the latency at the window ends moves the figure by about 1 %. On six
-                           further seeds at 3,000 bytes, run on an earlier state of the present hold
-                           rule, one fell outside 1 %, and one seed at 6,000 bytes gave -1.48 %. The
-                           windows have not been lengthened to resolve the tolerance as those of
-                           ``reach_shared_link`` and ``reach_stall_link`` were.
+``reach_plane_drop`` seed  Two devices each left out by one link and offered 60 Gb/s of 6,000-byte
+408 (``+both``,            packets: device 3 changes by -0.88 % beside device 2 from zero state
+``+len=6000``)             (device 2 -1.46 %) and by -1.28 % from random state (device 2 -1.19 %).
+                           Device 3's latency climbs by about 3,400 cycles over 100,000 cycles or
+                           more after device 2's load starts, while device 1 parks its destinations
+                           6,600 to 6,900 times (2,700 to 3,700 at seed 407). A window of 481,600
+                           cycles gives -0.67 %, and 120,000 cycles of settling before the windows
+                           give -0.02 and -0.11 %. The cause of the slow rise has not been analysed.
 ``perf_tput`` seed 53      Egress reaches 389.3 Gb/s at 1,500 bytes from zero state and 398.5 Gb/s at
 (``make perf``)            9,216 bytes at device 2 from random state. An earlier run also saw a probe
                            leave with a credit count older than a credit sent before it, which has not

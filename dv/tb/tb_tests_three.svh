@@ -938,6 +938,14 @@ class tb_three extends tb_gaps;
   // device 2's load starts, and the packets to device 2 must arrive from
   // +lead cycles after the change on, while earlier ones may be counted as
   // lost. With +drop_link=-1 every link reaches both devices.
+  //
+  // Both windows are timed between packet ends to device 3, so a rate is off
+  // by the change in device 3's packets in flight between the two ends, over
+  // the packets in the window. That change is a packet or two, and a few
+  // dozen cycles of traffic for short packets. Each window therefore holds
+  // 500 of device 3's packets, (len + 20) * 4.8 / rate cycles apart, so that
+  // one packet is a fifth of the 1 % tolerance, and lasts at least 40,000
+  // cycles.
   task test_reach_plane_drop();
     int rate;
     int rate2;
@@ -967,13 +975,17 @@ class tb_three extends tb_gaps;
     real x_rate;
     real carry;
     real change;
+    real spacing;
     string route;
 
     rate = arg_int("rate", 100);
     rate2 = arg_int("rate2", 60);
     len = arg_int("len", 1500);
     classes = arg_int("classes", 2);
-    span = arg_int("window", 40000);
+    spacing = real'(len + LINE_OVERHEAD) * 4.8 / real'(rate);
+    span = int'(5000.0 * spacing / real'(RATE_TOLERANCE));
+    if (span < 40000) span = 40000;
+    span = arg_int("window", span);
     settle = arg_int("settle", 6000);
     drop_at = arg_int("drop_at", -1);
     lead = arg_int("lead", 2000);
