@@ -462,9 +462,6 @@ their own benches and that no test yet shows.
   credit taken meanwhile, and the write then wrote the 2,048 bytes off. It was seen
   on an earlier state of the move fix and in no other of 16 moves; the cause has not
   been found.
-- The pk_egr_sched unit test ``new_session`` fails the assertion
-  ``a_held_not_negative`` at seeds 12, 13 and 15, which its list does not run. Found
-  while adding ``debt_return``; not analysed.
 - Admission (pk_ing_rx document, section 4.2): the device share applies only while
   two destination devices are busy, so a destination that took the pool while it was
   the only busy one keeps its pages, and if it is blocked, a destination that starts

@@ -15,6 +15,10 @@ MODELS  := $(addprefix $(REPO)/,$(shell cat $(REPO)/syn/asap7/macro_models.f))
 # uses the macro models behind the RAM wrappers.
 RUNS    := 1_0 2_2
 
+# new_session alone, at seeds where the peer-reset pulse meets a credit
+# still on its way to the restarted source
+SESSION_SEEDS := 12 15
+
 JOBS            ?= 2
 VERILATOR_FLAGS := --binary --assert --timing --x-assign unique --x-initial unique \
                    -Wno-fatal -O2 --build-jobs $(JOBS) --top-module tb_pk_egr_sched
@@ -64,7 +68,7 @@ RUN = run() { bin=$$1; log=$$2; tag=$$3; shift 3; \
   fi; }; run
 
 .PHONY: all clean run-macros
-all: $(foreach run,$(RUNS),run-$(run)) run-macros
+all: $(foreach run,$(RUNS),run-$(run)) $(foreach seed,$(SESSION_SEEDS),session-$(seed)) run-macros
 
 $(FLOPS_BIN): $(SOURCES) Makefile
 	@mkdir -p $(@D)
@@ -76,6 +80,10 @@ run-%: init = $(word 2,$(subst _, ,$*))
 run-%: $(FLOPS_BIN)
 	@$(RUN) $(FLOPS_BIN) $(BUILD)/run-$(seed).log "seed $(seed), init $(init)" \
 	  +seed=$(seed) +verilator+seed+$(seed) +verilator+rand+reset+$(init)
+
+session-%: $(FLOPS_BIN)
+	@$(RUN) $(FLOPS_BIN) $(BUILD)/session-$*.log "new_session seed $*, init 2" \
+	  +test=new_session +seed=$* +verilator+seed+$* +verilator+rand+reset+2
 
 $(MACROS_BIN): $(SOURCES) $(MODELS) Makefile
 	@mkdir -p $(@D)

@@ -1228,8 +1228,10 @@ module tb_pk_egr_sched;
   endtask
 
   // The restarted source begins a new session with nothing held, and what
-  // its old session had outstanding is written off
+  // its old session had outstanding is written off. Credits and probes of
+  // the old session still on their way carry its epoch and are dropped.
   function automatic void restart_source(int src);
+    credit_q = credit_q.find(entry) with (entry.src != src);
     foreach (used_list[index]) begin
       int k;
       int port;
