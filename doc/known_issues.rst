@@ -83,6 +83,26 @@ Test                       Reason
                            both initial states (``make test``), so the run fails on the 1,500-byte
                            line. The 64-byte rate is limited by the reorder parser, and pk_buf holds
                            no burst of the run for pool room.
+``perf_isolation`` seed    Both devices send 150 Gb/s to five ports of device 2 in all eight classes,
+451 (``+classes=8``)       80 VOQs. Device 2 delivers 54.8 to 56.8 Gb/s of the 60 offered to each
+                           port before the block, and the other ports rise by 4.7 to 6.6 % when one
+                           is held in xoff, from both states. The egress device check lets about
+                           twelve VOQs of the reduced buffer hold a credit at once (pk_egr_sched
+                           document, section 3.2), so the device is overloaded before the block.
+``perf_isolation`` seed    As seed 451 at 100 Gb/s from each device, 40 Gb/s offered to each port:
+453 (``+classes=8``)       the other ports fall from 40.3 to 41.4 Gb/s to 39.3 to 39.6 (-1.9 to -4.6
+                           %), from both states, with no packet refused at admission. With the held
+                           port's packets withdrawn (``+offer_held=0``) they fall by 1.8 to 3.9 %, so
+                           the cause is on the egress side. The cause has not been analysed.
+``perf_isolation`` seed    Both devices send 150 Gb/s to five ports of each device in all eight
+452 (``+classes=8``,       classes. With one port of device 2 held in xoff, device 2's other ports
+``+to_all``)               fall from 30.2 to 30.3 Gb/s to 17.1 to 21.3 (-29 to -43 %), from both
+                           states, and each source refuses about 2,130 packets in the window against
+                           about 570 offered to the held port. The held port's eight VOQs fill device
+                           2's share of the shared pool while two destination devices are busy
+                           (pk_ing_rx document, section 4.2), and every other VOQ of device 2 is then
+                           refused too. With the held port's packets withdrawn, device 2's other
+                           ports change by -1.8 to +0.2 %.
 ``perf_reserved``          Two devices load the port to about 300 Gb/s through the loopback, so it
                            is not overloaded. The reserved flow of 80 Gb/s stays within 540 cycles
                            against 328 + 1,200.
@@ -207,14 +227,19 @@ cycle windows)                              port, and in each of seven consecuti
 Reserved-flow latency                       two devices load a port 2:1 (full) or 1.4:1 (reduced), not 4:1.
                                             At the full profile a 200 Gb/s reserved flow reached 2,199 cycles
                                             against 439 + 1,200 (``make perf``).
-Isolation (under 1 %)                       met at 150 Gb/s per device with one of five egress ports blocked
-                                            and each port's ``PAUSE_THRESHOLD`` a fifth of the egress buffer
-                                            (largest change 0.80 %, ``perf_isolation``). At the reset
-                                            threshold, the whole reduced egress buffer, one port in xoff slows
-                                            every other port by far more than 1 % in the reduced profile; no
-                                            make target measures that case. At 200 Gb/s per device the
-                                            other ports rise by 15 % at the full profile, because the device
-                                            delivers about 377 Gb/s of the 400 offered.
+Isolation (under 1 %)                       missed. It is met at 150 Gb/s per device in one class with one of
+                                            five egress ports blocked and each port's ``PAUSE_THRESHOLD`` a
+                                            fifth of the egress buffer (largest change 0.80 %,
+                                            ``perf_isolation``). At the reset threshold, the whole reduced
+                                            egress buffer, one port in xoff slows every other port by far more
+                                            than 1 % in the reduced profile; no make target measures that
+                                            case. At 200 Gb/s per device the other ports rise by 15 % at the
+                                            full profile, because the device delivers about 377 Gb/s of the
+                                            400 offered. With all eight classes sent to every port, a held
+                                            port changes the others by 4.7 to 6.6 % (overloaded, seed 451) and
+                                            1.9 to 4.6 % (40 Gb/s a port, seed 453), and by 29 to 43 % when
+                                            both devices are busy destinations (seed 452, ``perf_isolation``,
+                                            ``make test``).
 Single reorder context at 400 Gb/s          560 Gb/s (0.91 beats per cycle) in the pk_reo unit test
                                             (``make -C dv/unit/pk_reo``); at the top level
                                             399.0 Gb/s at 1,500 bytes and 195.1 to 195.2 Gb/s at 64

@@ -1171,6 +1171,12 @@ Test                 Stimulus and measurement                                   
                      five ports of device 2 and of the lengths 64, 1,500, 300
                      and 700. One port is then held in xoff for good, and the
                      rate of every other port is compared with its rate before
+                     it, each within 1 %. With ``+classes=N`` each device sends
+                     every port in classes 0 to N-1, and with ``+to_all`` to
+                     five ports of each device. The held port's packets are
+                     still offered, or with ``+offer_held=0`` go to an unmapped
+                     port. The admission refusals and ``FREE_PAGES`` of each
+                     source are printed for both windows.
 ``perf_reserved``    a reserved flow of ``+rsv`` Gb/s from device 1 (VOQ          reserved-flow latency
                      minimum 64 pages). Its zero-load latency is the mean over    within 1,200 cycles
                      16 packets of 512 bytes sent one at a time. Device 1 then
@@ -1213,9 +1219,17 @@ throughput, 129 / 146 bytes     219.0 / 237.4 Gb/s, host-bus      missed, below 
 one context, 1,500 and 64       399.9 and 196.1 Gb/s, every       missed
 bytes                           single packet on the idle VOQ
                                 admitted
-isolation, 150 Gb/s from each   largest change 0.27 % (0.57 %     met
+isolation, 150 Gb/s from each   largest change 0.44 % (0.32 %     met
 device to five ports            from random state) over 60,000
                                 cycles
+isolation, eight classes, 150   other ports rise by 4.7 to 6.6    missed
+Gb/s to five ports (seed 451)   %, from 54.8 to 56.8 Gb/s of 60
+                                offered before the block
+isolation, eight classes, 100   other ports fall by 1.9 to 4.6    missed
+Gb/s to five ports (seed 453)   %, with no packet refused
+isolation, eight classes, 150   device 2's other ports fall by    missed
+Gb/s to five ports of each      29 to 43 %
+device (seed 452)
 reserved flow, 80 Gb/s          up to 540 cycles against a        not reached: the port carries 299.7 Gb/s,
                                 zero-load mean of 328             so it is not overloaded
 fairness, eight sources,        port total about 363 Gb/s,        missed: sources below their demand get

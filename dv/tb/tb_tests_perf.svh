@@ -394,47 +394,125 @@ class tb_perf extends tb_features;
   // Isolation
   // ---------------------------------------------------------------------------
 
+  // Admission refusals of each source over a window, and its free pages at
+  // the end
+  int iso_refused[TB_DEVS];
+
+  task ingress_refusals(string when, bit start);
+    for (int d = 0; d < TB_DEVS; d++) begin
+      int refused;
+      int free_pages;
+      reg_read(d, C_ING_DROP_ADMISSION, refused);
+      if (start) begin
+        iso_refused[d] = refused;
+        continue;
+      end
+      reg_read(d, R_FREE_PAGES, free_pages);
+      tb_log::info($sformatf("RATE isolation device %0d ingress %s: %0d packets refused at admission over the window, FREE_PAGES %0d of %0d at its end",
+                             dev_id[d], when, refused - iso_refused[d], free_pages, reset_free_pages[d]));
+    end
+  endtask
+
   // Both devices send paced traffic in a fixed turn of ports and lengths to
-  // five ports of device 2. One of them is then held in xoff for good, and
-  // the rate of every other port must stay within 1 % of its rate before.
+  // five ports of device 2 in class 2. With +classes=N the turn covers every
+  // port in classes 0 to N-1, class outer and port inner, and with +to_all
+  // the ports of both devices. One port of device 2 is then held in xoff for
+  // good, and the rate of every other port must stay within 1 % of its rate
+  // before. The held port's packets go on being offered, or with
+  // +offer_held=0 they go to an unmapped port instead, so the other ports
+  // see the same stimulus either way.
   task test_perf_isolation();
     int rate;
+    int classes;
+    bit all;
+    bit offer_held;
     int held;
-    rate_tally_t from[TB_PORTS];
-    real base_rate[TB_PORTS];
+    int held_sysport;
+    int dests[$];
+    int dest_classes[$];
+    int measured[$];
+    int lens[$];
+    rate_tally_t from[TB_DEVS][TB_PORTS];
+    rate_tally_t to[TB_DEVS][TB_PORTS];
+    real base_rate[TB_DEVS][TB_PORTS];
     rate = arg_int("rate", 200);
+    classes = arg_int("classes", 0);
+    all = $test$plusargs("to_all");
+    offer_held = arg_int("offer_held", 1) != 0;
     perf_bring_up(5);
     for (int d = 0; d < TB_DEVS; d++) share_egress_buffer(d, arg_int("shares", ports.size()));
+
+    // Turn of destinations, the held port's device first
+    measured.push_back(1);
+    if (all) for (int d = 0; d < TB_DEVS; d++) if (d != 1) measured.push_back(d);
+    for (int tc = 0; tc < (classes > 0 ? classes : 1); tc++)
+      foreach (measured[i])
+        foreach (ports[k]) begin
+          dests.push_back(sysport(measured[i], ports[k]));
+          dest_classes.push_back(classes > 0 ? tc : 2);
+        end
+
+    // A turn of even length would tie each entry to some of the four lengths,
+    // so the lengths then move on by one entry from each turn to the next
+    lens = '{64, 1500, 300, 700};
+    if (dests.size() % 2 == 0) begin
+      int rotated[$];
+      for (int turn = 0; turn < lens.size(); turn++)
+        foreach (dests[i]) rotated.push_back(lens[(i + turn) % lens.size()]);
+      lens = rotated;
+    end
+
     for (int d = 0; d < TB_DEVS; d++) begin
-      int dests[$];
-      ports_of(1, dests);
       paced(d, rate, dests, 2, 0);
+      ing[d].cfg.dest_tc = dest_classes;
       ing[d].cfg.len_mode = LEN_CYCLE;
-      ing[d].cfg.len_cycle = '{64, 1500, 300, 700};
+      ing[d].cfg.len_cycle = lens;
+      ing[d].cfg.len_next = 0;
     end
     held = ports[0];
+    held_sysport = sysport(1, held);
+    tb_log::info($sformatf("isolation: %0d Gb/s from each device in a turn of %0d destinations (%0d classes), %0.2f Gb/s offered to each port, held port %0d of device %0d %s",
+                           rate, dests.size(), classes > 0 ? classes : 1,
+                           real'(rate * TB_DEVS) / real'(measured.size() * ports.size()), held, dev_id[1],
+                           offer_held ? "offered throughout" : "withdrawn at the block"));
     wait_cycles(warmup);
-    foreach (ports[i]) from[ports[i]] = egress_tally(1, ports[i]);
+    ingress_refusals("before the block", 1);
+    foreach (measured[i]) foreach (ports[k]) from[measured[i]][ports[k]] = egress_tally(measured[i], ports[k]);
     wait_cycles(window);
-    foreach (ports[i]) base_rate[ports[i]] = tally_rate(from[ports[i]], egress_tally(1, ports[i]));
+    foreach (measured[i])
+      foreach (ports[k])
+        base_rate[measured[i]][ports[k]] = tally_rate(from[measured[i]][ports[k]], egress_tally(measured[i], ports[k]));
+    ingress_refusals("before the block", 0);
 
+    // Block
     egr[1].hold_xoff(held, 1 << 30, cycle);
+    if (!offer_held)
+      for (int d = 0; d < TB_DEVS; d++)
+        for (int i = 0; i < ing[d].cfg.dests.size(); i++)
+          if (ing[d].cfg.dests[i] == held_sysport) ing[d].cfg.dests[i] = sysport(1, unused_port());
     wait_cycles(warmup);
-    foreach (ports[i]) from[ports[i]] = egress_tally(1, ports[i]);
+    ingress_refusals("with the port blocked", 1);
+    foreach (measured[i]) foreach (ports[k]) from[measured[i]][ports[k]] = egress_tally(measured[i], ports[k]);
     wait_cycles(window);
-    foreach (ports[i]) begin
-      real blocked_rate;
-      real change;
-      int p;
-      p = ports[i];
-      blocked_rate = tally_rate(from[p], egress_tally(1, p));
-      change = base_rate[p] > 0.0 ? (blocked_rate - base_rate[p]) * 100.0 / base_rate[p] : 100.0;
-      tb_log::info($sformatf("RATE isolation device 2 port %0d%s: %0.2f Gb/s before, %0.2f Gb/s with port %0d blocked, change %0.2f %%",
-                             p, p == held ? " (blocked)" : "", base_rate[p], blocked_rate, held, change));
-      if (p != held && (change >= real'(ISO_PERMILLE) / 10.0 || change <= -real'(ISO_PERMILLE) / 10.0))
-        miss($sformatf("port %0d of device 2 changed from %0.2f to %0.2f Gb/s (%0.2f %%) with port %0d blocked", p,
-                       base_rate[p], blocked_rate, change, held));
-    end
+    foreach (measured[i]) foreach (ports[k]) to[measured[i]][ports[k]] = egress_tally(measured[i], ports[k]);
+    ingress_refusals("with the port blocked", 0);
+    foreach (measured[i])
+      foreach (ports[k]) begin
+        real blocked_rate;
+        real change;
+        int m;
+        int p;
+        m = measured[i];
+        p = ports[k];
+        blocked_rate = tally_rate(from[m][p], to[m][p]);
+        change = base_rate[m][p] > 0.0 ? (blocked_rate - base_rate[m][p]) * 100.0 / base_rate[m][p] : 100.0;
+        tb_log::info($sformatf("RATE isolation device %0d port %0d%s: %0.2f Gb/s before, %0.2f Gb/s with port %0d blocked, change %0.2f %%",
+                               dev_id[m], p, m == 1 && p == held ? " (blocked)" : "", base_rate[m][p], blocked_rate, held,
+                               change));
+        if (!(m == 1 && p == held) && (change >= real'(ISO_PERMILLE) / 10.0 || change <= -real'(ISO_PERMILLE) / 10.0))
+          miss($sformatf("port %0d of device %0d changed from %0.2f to %0.2f Gb/s (%0.2f %%) with port %0d blocked", p,
+                         dev_id[m], base_rate[m][p], blocked_rate, change, held));
+      end
     egr[1].release_xoff();
     stop_traffic();
     drain();

@@ -106,7 +106,7 @@ not built. Each figure names the make target that measured it.
 | Throughput over 16 VOQs (four ports, four classes, raised thresholds), through the loopback, reduced profile | 237.9 Gb/s at 64 B, 299.2 at 128 B, 372.1 at 256 B, 397.7 at 1,500 B, 400.1 at 9,216 B, 401.0 for a random mix | `make test-top` (`perf_tput` seed 41) |
 | 129 and 146 bytes over 16 VOQs | 217.8 and 236.6 Gb/s, against host-bus limits of 357.6 and 398.4 | `make test-top` (`perf_tput` seed 42) |
 | One reorder context, through the loopback | 399.0 Gb/s at 1,500 B and 195.1 to 195.2 Gb/s at 64 B, from both initial states (target 400, missed) | `make test-top` (`perf_context` seed 43) |
-| Isolation, one of five egress ports blocked, 150 Gb/s per device, each port's `PAUSE_THRESHOLD` a fifth of the egress buffer (52,428 bytes) | largest change of another port 0.80 % from zero state, 0.23 % from random state (target under 1 %, met with these thresholds). At the reset threshold, the whole reduced egress buffer, the reduced profile gives no isolation (known issues); no make target measures that case | `make test-top` (`perf_isolation`) |
+| Isolation, one of five egress ports blocked, 150 Gb/s per device in one class, each port's `PAUSE_THRESHOLD` a fifth of the egress buffer (52,428 bytes) | largest change of another port 0.80 % from zero state, 0.23 % from random state (target under 1 %, met with these thresholds). At the reset threshold, the whole reduced egress buffer, the reduced profile gives no isolation (known issues); no make target measures that case. With all eight classes sent to every port the other ports change by 1.9 to 6.6 %, and by 29 to 43 % when both devices are busy destinations (missed, known issues) | `make test-top` (`perf_isolation`) |
 | Peer reset beside a healthy pair, three devices, 40 Gb/s each way between the pair | the pair's rates change by -0.11 to +0.61 % through the third device's reset (target under 1 %, met); at 60 Gb/s each way -5.0 % (missed, listed) | `make test-top` (`peer_reset_rate`, `three.list`) |
 | Fairness, eight sources at 1:2:4:8, one 30,000-cycle window | port carries about 363 Gb/s; classes 0 and 1 get 71 to 80 % of their share (target 3 %, missed) | `make test-top` (`perf_fairness`) |
 | Reserved flow of 80 Gb/s under 1.4:1 load | within 540 cycles against 328 + 1,200, but the port is not overloaded | `make test-top` (`perf_reserved`) |
