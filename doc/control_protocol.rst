@@ -48,7 +48,9 @@ The following table gives the fields that the two handshakes use.
      - Setup: rate and buffer minimum. Sync ack: bits [1:0] hold the epoch
        that the requester stamps on its cells (the answerer's new receive
        epoch for it), bits [3:2] the answerer's new transmit epoch (the epoch
-       that the requester accepts). Zero in every other handshake message.
+       that the requester accepts). Sync request and Sync ack: bit 4 is the
+       sender's clean flag (section 3.6). Zero in every other handshake
+       message.
 
 A destination identifies a guaranteed flow by (source device, tag). Port and
 class identify the VOQ and are not used for matching.
@@ -223,12 +225,15 @@ A synchronized device that receives a request outside its guard time treats
 the sender as reset. This is a full sync, in which the answerer:
 
 - drops the sender's reorder contexts and their buffered cells (counted),
+  and either restarts them or keeps their packet indexes as section 3.6
+  gives,
 - clears the sender's active-source bits and its setup entries at this
   destination (held flows and tombstones),
 - frees the buffer minimum of every setup entry of its own toward the sender
   in WAIT or ACTIVE, moves it to RELEASING and tells software, so that a
   Setup still in flight is released or refused at the sender,
-- restarts its own sequence numbers toward the sender,
+- restarts its own sequence numbers toward the sender, and its packet
+  indexes toward it when the request carries the clean flag,
 - writes off the credit balance of its VOQs toward the sender without a
   message, flushes those VOQs and sends their flow status again (interface
   specification, section 6.4),
@@ -236,8 +241,9 @@ the sender as reset. This is a full sync, in which the answerer:
 - answers with both epochs and the request's tag, and starts its guard time.
 
 The requester takes the ack, stamps the epoch in bits [1:0], accepts the
-epoch in bits [3:2], starts its sequence numbers and reorder contexts toward
-the answerer from zero, and starts its own guard time. The answerer sends
+epoch in bits [3:2], starts its sequence numbers toward the answerer from
+zero, restarts or keeps its packet indexes and reorder contexts by the ack's
+clean flag (section 3.6), and starts its own guard time. The answerer sends
 data to the requester only against credit that the requester issued after it
 took the ack.
 
@@ -260,8 +266,9 @@ The following table gives the per-peer states.
      - Meaning
    * - HOLD
      - for twice the guard time after core reset, an enable or a peer-loss
-       declaration. Traffic state toward the peer is at its reset value. The
-       epochs are 0 after core reset and enable, and those of the session
+       declaration. After core reset the traffic state toward the peer is at
+       its reset value, and after a declaration too, apart from the packet
+       indexes (section 3.6). The epochs are 0 after core reset and enable, and those of the session
        that ended after a declaration.
    * - REQUEST
      - Sync request sent, waiting for the ack
@@ -344,12 +351,15 @@ link to the peer is usable and restarts at zero whenever one is, and the peer is
 declared lost when it reaches eight ticks, so after 7 to 8 ticks without a link
 (896 to 1,024 cycles at reset). The own device, and a peer that is not
 synchronized or not enabled, is never declared lost. Toward a declared peer the
-device then does what a core reset of its own would do, and nothing more:
+device then does what a core reset of its own would do, apart from the packet
+indexes, and nothing more:
 
 - it gives the peer-reset pulse of a full sync, so the peer's reorder contexts are
   dropped (counted), its charges, active-source bits and rate reservations are
   written off, and the balances of the own VOQs toward it are cleared without a
-  credit return,
+  credit return. The pulse keeps the packet indexes (section 3.6), so each
+  reorder context of the peer counts its open packet and the next session counts
+  the packets that the outage lost,
 - it closes the setup entries toward the peer as a full sync does,
 - it moves the peer to HOLD, keeping both epochs of the session that ended, and
   requests Sync after the hold-off, as after a core reset.
@@ -410,6 +420,86 @@ A peer that can reach this device while this device cannot reach it is declared
 lost by this device only. Its own charges for this device's credit stay until it
 can reach this device again.
 
+3.6 Packet indexes across sessions
+----------------------------------
+
+The packet index of a reorder context (interface specification, section 5.3)
+runs on across sessions. The first packet header of a context in a new session
+then tells the destination how many packets of the ended session it did not
+receive, and it counts them as lost (interface specification, section 7.1). This
+holds only while the source's index and the destination's expected index belong
+together, which a core reset of either device ends.
+
+Each device therefore keeps a used flag per peer. The flag is set once the packet
+indexes toward the peer or the reorder contexts from it may have left their reset
+value, and the device sends its inverse, the clean flag, in bit 4 of the argument
+of every Sync request and Sync ack. The ack carries the flag as it stands after the
+answerer's own decision, so a full sync that restarts sends it set. Every peer
+reset is one of two kinds:
+
+- restart: the packet indexes toward the peer start again at 0, and the reorder
+  contexts from it start afresh without counting the packet each leaves open,
+- continue: the packet indexes run on, and each reorder context counts its open
+  packet in ``REO_LOSS_DROP`` of its class and waits for the next packet header
+  with its expected index kept.
+
+The following table gives the events that change the flag and the kind of each
+peer reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 14 46
+
+   * - Event
+     - Used flag
+     - Packet indexes and reorder contexts
+   * - core reset
+     - cleared
+     - reset value
+   * - a credit or any other message but Sync taken from the synchronized
+       peer, or a credit sent to it
+     - set
+     - unchanged
+   * - full sync on a request, or taken ack, whose clean flag is set
+     - cleared
+     - restart
+   * - full sync on a request, or taken ack, whose clean flag is clear
+     - kept
+     - continue
+   * - peer-loss declaration
+     - kept
+     - continue
+   * - late retry, disable and enable of the peer
+     - kept
+     - unchanged, no peer reset
+
+The clean flag states that the sender's own state toward the peer is at its reset
+value, so it is true whenever it is sent, also in a late retry and in a second full
+sync after a lost ack. Between a full sync and the requester's taking of the ack
+neither device takes a message other than Sync from the other, because the
+requester sends only Sync and drops the flow status that the answerer sends again,
+and no credit of the new session exists yet. A device that hears the flag set
+restarts its own side to match. A device that hears it clear keeps its side, which
+still matches the peer's, because the two sides move only together or restart
+together: data needs a credit, and a credit sets the flag at the device that issues
+it and at the device that takes it.
+
+The rule relies on the epoch check of credit messages (section 3.4) and on the
+guard time exceeding the delay of the credits in flight at a full sync. A credit of
+an ended session that is taken in the new one would let data move the destination's
+reorder context behind a clean flag. The pk_index model fails without either
+(section 6).
+
+A disable leaves the flag, the packet indexes and the reorder contexts in place and
+gives no peer reset, so the Sync after the enable continues unless either device was
+core reset meanwhile.
+
+Packets that a device places in cells toward a peer between the peer's core reset
+and the restart are counted nowhere. The destination drops their cells as
+unsynchronized or stale, and its expected index was lost with its core reset. The
+device sends such packets only against credit that it held at the peer's reset,
+until it declares the peer lost or takes its request.
+
 4. Timers
 =========
 
@@ -468,7 +558,7 @@ walk reaches its entry (pk_egr_sched document, section 7).
 5. Model checking
 =================
 
-``make model`` runs both models with rumur and fails on any error, on a
+``make model`` runs the three models with rumur and fails on any error, on a
 property that is not met and on a run that takes longer than five minutes.
 ``make -C dv/model cex`` clears each rule switch of section 6 in turn and
 requires the model to fail. Time is abstract in the models. A timer may
@@ -505,9 +595,19 @@ states that were measured on 8 threads.
        control messages in flight each way, two data cells in flight, 2-bit
        epochs, two cells per session, retry tags 0 and 1
      - 670,001
+   * - pk_index
+     - the pk_sync properties, and in addition: a clean flag comes only from a
+       device whose traffic state toward the peer is at its reset value, and the
+       destination never accepts a current cell while its expected packet index
+       does not belong to the source's index
+     - as pk_sync with every pk_sync rule in force, one data cell in flight and
+       one per session, retry tag 0 only, credits that carry the epoch of
+       section 3.4
+     - 442,598
 
 On 8 threads pk_setup finishes in seconds and pk_sync in 76 seconds, or in up to
-222 seconds on a loaded machine. The peer-loss declaration of section 3.5 is modelled at any moment
+222 seconds on a loaded machine. pk_index took 25 and 57 seconds in two runs of
+``make model`` on a loaded machine. The peer-loss declaration of section 3.5 is modelled at any moment
 in SYNCED, which covers every link history, so the link state is left out. Apart
 from the kept epochs it has the effect of a core reset toward the peer. Only the
 lower id keeps them in HOLD and REQUEST, because the higher id never answers
@@ -532,6 +632,15 @@ to 670,001 states. pk_sync also passes with 1-bit epochs (334,601 states), so th
 - the epoch check at the requester of a full sync. Made there, with every
   session after a reset left unchecked, it fails in the second and third cases
   of section 3.5.
+- in pk_index, the packet index itself. Ghost flags stand for its value: whether
+  each side is at its reset value and whether the two belong together. The
+  counting of lost packets, the wrap of the index and the open packet of a
+  reorder context are left to the unit and top-level tests.
+- in pk_index, a second data cell in flight, a second retry tag and a second cell
+  per session. With two cells in flight and two tags the model has 4,706,773
+  states, which takes longer than five minutes.
+- in pk_index, control messages other than Sync and credits. Only B's credits to
+  A set a used flag, at B when it sends one and at A when it takes one.
 
 6. Counterexamples
 ==================
@@ -674,3 +783,36 @@ reset within the guard time, which the model confirmed in both of its forms.
      - ``peer_loss_twice``: fail every link of one device twice for longer
        than the loss time under traffic, check that the data cells of each
        device carry other epochs in each session than in the one before
+
+The following table gives the cases of the packet index rule of section 3.6,
+each found by pk_index with its switch cleared.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 22 18 30
+
+   * - Failing case found
+     - Rule
+     - Switch
+     - Top-level test
+   * - A is reset and sends a clean request. B answers with a full sync but keeps
+       its expected index, and A's first cell after the sync is taken against it.
+     - a peer reset on a clean message restarts the indexes
+     - RULE_CLEAN_RESTART
+     - ``peer_reset_ctx``, for the mirror case of a destination reset: no
+       ``REO_LOSS_DROP`` at the reset device after the Sync
+   * - B issues a credit without setting its flag, A sends a cell on it, and B's
+       next request says clean although its reorder context has moved.
+     - a credit sent sets the flag
+     - RULE_CREDIT_USED
+     - none
+   * - A takes a credit of an ended session, and B's late-retry ack says clean
+       after B took A's cell sent on it.
+     - credits carry the epoch (section 3.4)
+     - RULE_CREDIT_EPOCH
+     - none
+   * - Four full syncs with lost acks wrap the epoch back onto an old credit,
+       with the same result.
+     - the guard time outlives the credits in flight at a full sync
+     - RULE_GUARD_CREDIT
+     - none

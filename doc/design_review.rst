@@ -241,6 +241,14 @@ A17   A VOQ port moved away from a device that is not      serious   an event th
       pk_ing_sched, because an event on a queued lane                once to the end, as for a device that leaves its
       does not queue it again, so its packets wait for               pool
       good
+A18   A peer declared lost before the loss timeout can     serious   the per-context packet index continues across peer    top-level link_loss_all (end check of every
+      count the gaps, a reset flush that counts cells,               resets and restarts only when a Sync request or ack   admitted packet), pk_reo reset_keep and
+      and cells lost after the last one a receiver saw               says its sender is clean (argument bit 4, from a      reset_keep_restart, pk_seg unit bench, make model
+      leave packets in flight to a lost or reset peer                per-peer used flag), a reset flush counts the open    (pk_index); a tail on a context with no later
+      neither delivered nor counted (link_loss_all: 4 and            packet and keeps the expected index, so the first     packet stays pending, known issues
+      7 packets)                                                     header after the reset counts the gap in
+                                                                     REO_LOSS_DROP, and SEG_PKT_DISCARDED counts only
+                                                                     packets whose first beat was dropped
 ====  ===================================================  ========  ====================================================  ===================================================
 
 The protocol models found further faults, which the control protocol document lists

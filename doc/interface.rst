@@ -249,9 +249,10 @@ burst ends and no burst of the same context follows at once. A cell that is not
 full is padded with zeros to a 16-byte boundary and to at least 4 words. The
 payload bytes field tells where the padding starts.
 
-Sequence numbers count the cells of a context from 0 and wrap at 2^14. The packet
-index counts the packet headers of a context from 0 and wraps at 2^16. Both restart
-when the two devices synchronize. Cells of one context may take different links,
+Sequence numbers count the cells of a context from 0 and wrap at 2^14, and restart
+when the two devices synchronize. The packet index counts the packet headers of a
+context and wraps at 2^16. It starts from 0 after a core reset of either device
+and runs on across every other session change (section 7.1). Cells of one context may take different links,
 but each link must deliver the cells of a context in the order they were sent on
 it. A cell that arrives behind a later cell of its context on the same link is
 handled as lost: the loss timeout skips it, and it is then dropped and counted out
@@ -511,11 +512,13 @@ for every VOQ whose destination is that peer.
   no settle.
 - A burst started before the full sync and reported after it does not charge the
   new balance. Its cost is added to both the consumed and the credited total.
-  It dequeues no packet after the full sync, and every packet it dequeued that
-  is not wholly packed into cells by then is discarded before segmentation and
-  counted in ``SEG_PKT_DISCARDED``, so no packet of the old session crosses the
-  fabric in the new one. The same holds at every other peer reset: the taking
-  of a Sync ack and a peer-loss declaration.
+  It dequeues no packet after the full sync, and no packet of the old session
+  crosses the fabric in the new one. Every packet it dequeued whose first beat
+  is not yet packed into a cell is discarded before segmentation and counted in
+  ``SEG_PKT_DISCARDED``. The remaining beats of a packet whose first beat is
+  packed are discarded too, and the destination counts that packet from its
+  packet index (section 7.1). The same holds at every other peer reset: the
+  taking of a Sync ack and a peer-loss declaration.
 - Enqueues, bursts and credits to every device continue without a pause. A pass
   over all VOQs completes within eight cycles per VOQ (8,192 cycles in the
   reduced profile, 65,536 in the full profile), and bursts to other devices lose
@@ -539,6 +542,47 @@ dropped by exactly one cause of section 7.2. Packets with the same source port,
 destination system port and class are delivered in the order they were accepted.
 A delivered packet carries the bytes it was accepted with, the class it was sent
 with, and its source system port.
+
+A packet whose header the source has placed in a cell and that does not reach
+the destination's egress buffer whole is counted once by the destination, in
+``REO_LOSS_DROP`` of its class. The source counts only packets whose header never
+entered a cell (``SEG_PKT_DISCARDED``, ``BUF_PKT_FLUSHED``). The destination counts
+a packet in one of three places:
+
+- the loss timeout, for a packet cut by a gap in its context or skipped behind it,
+- the flush of a continued peer reset (control protocol, section 3.6), for the
+  packet that a reorder context holds open,
+- the first packet header of the context after a peer reset, for the packets
+  between the index it expected and the index of that header.
+
+The third case covers packets lost at the end of a session, for example cells
+discarded or lost in the fabric when the links fail, and packets whose cells the
+flush dropped. It relies on the packet index running on across the session change.
+The index restarts at 0 only at a Sync whose request or ack carries the clean flag
+(control protocol, section 3.6), which a device sends until its traffic state
+toward the peer leaves its reset value after a core reset. A context that carries
+no packet after a session end keeps its count pending until its next packet.
+
+The count is the difference of two packet indexes modulo 2^16, so it is exact while
+fewer than 32,768 packets of one context are neither delivered nor counted at a
+session end. Those packets were all sent against credit that the destination
+issued. The device check of pk_egr_sched keeps that credit below the egress buffer
+in units of the packet cost times the page factor, and the page rule makes each
+packet's share at least 256 bytes (pk_egr_sched document, sections 3.1 and 3.2).
+With one overrun packet for each of the 32 VOQs that feed one context, the bound
+per session is the egress buffer / 256 + 64 packets: 1,088 in the reduced profile
+and 4,160 in the full profile. The bound holds per session. A context that
+receives no cell through several session ends adds their losses up.
+
+Two cases are counted nowhere or twice:
+
+- packets that a device places in cells toward a peer between the peer's core
+  reset and the Sync that restarts the index. Their destination lost its counters
+  and its expected index with the reset.
+- a packet that the egress buffer refused (``EGR_DROP_OVERFLOW``) while later
+  cells of it were still held in the reorder buffer, when a continued peer reset
+  or the loss timeout then ends it. It counts in ``REO_LOSS_DROP`` as well. This
+  needs a full egress buffer, which the page rule prevents.
 
 A VOQ is (destination VOQ port, class), and its number in ``FLUSH``, ``SETUP_VOQ``
 and the entries of ``VOQ_MIN`` and ``VOQ_STATE`` is VOQ port x 8 + class. Each VOQ
@@ -652,19 +696,24 @@ Malformed frame                             frame dropped                    ``F
 Cell out of window                          cell dropped                     ``REO_DROP_WINDOW``
 Cell with a stale epoch                     cell dropped                     ``REO_DROP_EPOCH``
 Cell from an unsynchronized source          cell dropped                     ``REO_DROP_UNSYNCED``
-Loss timeout                                partial and skipped packets      ``REO_LOSS_DROP[c]``
+Lost between segmentation and reassembly    counted once by the loss         ``REO_LOSS_DROP[c]``
+                                            timeout, a peer-reset flush or
+                                            the next header (section 7.1)
 Link down                                   TX FIFO cells discarded          ``FTX_LINK_DOWN[l]``
 Spray head cell with no usable link         cell discarded                   ``FTX_NO_ROUTE``
 Egress buffer full                          packet dropped                   ``EGR_DROP_OVERFLOW``
 VOQ flush                                   queued packets discarded         ``BUF_PKT_FLUSHED``
 Destination reset after the buffer read     packet discarded before its      ``SEG_PKT_DISCARDED``
-                                            cells are built
+                                            header is packed
 ==========================================  ===============================  =======================
 
-A packet discarded at segmentation may have sent its first cells before the reset
-of its destination. Those cells carry the old session's epoch and are dropped at
-the destination, where they count per cell (``REO_DROP_UNSYNCED`` or
-``REO_DROP_EPOCH``). The packet itself counts once, in ``SEG_PKT_DISCARDED``.
+A packet whose first beat was packed before the reset of its destination is not
+counted at segmentation. Those of its cells that arrive after the destination's
+flush carry the old session's epoch and count per cell (``REO_DROP_UNSYNCED`` or
+``REO_DROP_EPOCH``), and the packet counts once at the destination
+(``REO_LOSS_DROP``, section 7.1). ``REO_DROP_RESET`` counts the cells that a
+peer-reset flush frees, for diagnosis, and is not part of the balance of
+section 7.1.
 
 Admission decides once per packet at its first beat. A packet is admitted when its
 VOQ's page count is below the VOQ's reserved minimum, or below the free shared pages

@@ -20,13 +20,20 @@ Test                       Reason
 ``link_loss_all``          Traffic to each device's own ports changes by far more than 1 % when the
                            other device loses its links (36,915 to 49,697 bytes in windows of three
                            stimulus periods at device 1, 16,623 to 77,142 at device 2). Idle VOQs
-                           keep credit that the egress device check charges, so both devices'
-                           VOQs share that room until the lost device's charges are written off
-                           (section 5, own-port isolation). The test also finds 6 admitted
-                           packets neither delivered nor counted (section 5, peer loss).
+                           keep credit that the egress device check charges, so both devices' VOQs
+                           share that room until the lost device's charges are written off (section
+                           5, own-port isolation).
 ``reset_core_one`` seed    Device 1's own ports receive nothing in 2 of 9 windows of 2,000 cycles
 35 (``+own_progress``)     while device 2 is in core reset and hold-off before its Sync, although
-                           device 1's ingress takes every beat. The cause has not been analysed.
+                           device 1's ingress takes every beat. Device 1's pk_egr_sched keeps giving
+                           credit to device 2's VOQs, whose ON bits stay set until device 2's Sync
+                           about 9,500 cycles after its reset (the hold-off of twice ``SYNC_GUARD``).
+                           Every such credit is lost and keeps its charge, so device 2's charges rise
+                           from 238 to 986 pages against the device check's 852, and no decision
+                           starts for about 4,100 cycles. A limit on the charge of one source device,
+                           tried in a scratch copy, passes this run but breaks seq_wrap seed 30 and
+                           link_fail_one seed 31, and a reset notice sent at the start of the
+                           hold-off would need a protocol change.
 ``peer_reset_rate`` seed   With three devices at 60 Gb/s each way between devices 1 and 2, the 1 to
 53                         2 rate changes by -5.0 % during device 3's reset from zero state (-6.6 %
                            from random state), and packets are lost to the loss timeout with no
@@ -68,7 +75,13 @@ Test                       Reason
                            more after device 2's load starts, while device 1 parks its destinations
                            6,600 to 6,900 times (2,700 to 3,700 at seed 407). A window of 481,600
                            cycles gives -0.67 %, and 120,000 cycles of settling before the windows
-                           give -0.02 and -0.11 %. The cause of the slow rise has not been analysed.
+                           give -0.02 and -0.11 %. A 6,000-byte packet fills a link pool, so each
+                           device moves between pools about once a packet, and pk_ftx_pool lets a
+                           held device take any link one cell better that is already safe for reorder
+                           rather than wait a few cell times for the emptiest, so links run dry 3 to
+                           18 % of the time and device 1's backlog grows. A rule that targets only
+                           the links with the fewest cells passes seed 408 in a scratch copy and is
+                           not yet built.
 ``perf_tput`` seed 53      Egress reaches 389.3 Gb/s at 1,500 bytes from zero state and 398.5 Gb/s at
 (``make perf``)            9,216 bytes at device 2 from random state. An earlier run also saw a probe
                            leave with a credit count older than a credit sent before it, which has not
@@ -376,19 +389,15 @@ their own benches and that no test yet shows.
   a peer-reset pulse that names the device of the waiting message, a compare of the
   pulse's device id between pk_ctl's flop and pk_ctl's input queue. pk_regs'
   interrupt output can stay high in the first cycle of a core reset.
-- Peer loss and packet accounting: a peer is declared lost after 896 to 1,024 cycles,
-  before the loss timeout (1,200 cycles and a tick) can count the gaps, and the
-  reorder flush of the resulting peer reset counts cells (``REO_DROP_RESET``), not
-  packets. Packets in flight to a lost peer are therefore neither delivered nor
-  counted, which breaks the exactly-once-or-counted invariant (``link_loss_all``
-  shows about 13). Counting packets on a peer-reset flush as a loss-timeout expiry
-  does, or a declaration time above the loss timeout, tick and skew, would close
-  most of it. Packets whose cells were all lost cannot be counted at the receiver.
-- One-way loss can count a packet twice: when device 1 no longer reaches device 2
-  but device 2 still reaches device 1, a packet that pk_seg has open toward device 2
-  at the declaration is counted in ``SEG_PKT_DISCARDED`` at device 1 and again by
-  device 2's loss timer in ``REO_LOSS_DROP``. Found by reading pk_seg and pk_reo; no
-  test shows it.
+- Packet accounting at a peer reset (interface specification, section 7.1): the
+  packets of a context lost at a peer loss or reset are counted in ``REO_LOSS_DROP``
+  at the first packet header of that context after the reset, so a context that
+  carries no later packet keeps its count pending. Packets that a device places in
+  cells toward a peer between that peer's core reset and the restart of the pair are
+  counted nowhere. A packet that pk_egr_tx refused for a full egress buffer and that
+  a reset flush then drops while it is still open is counted twice, which needs an
+  egress buffer fuller than the page rule allows. No top-level test yet covers one-way
+  loss, a tail lost on an idle context, or a sender's core reset during an outage.
 - A session can still repeat the epochs of the session before when the answering
   peer was reset, when a full sync whose ack was lost put the requester ahead, or
   after three lost acks wrap the 2-bit epochs (control protocol, section 3.5). The

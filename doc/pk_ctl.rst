@@ -58,6 +58,7 @@ Port                            Dir  Type                   Use
 ``o_tx_epoch``                  out  per device, 2 bits     epoch stamped on data cells to the peer
 ``o_rx_epoch``                  out  per device, 2 bits     epoch accepted on data cells from the peer
 ``o_peer_reset_valid/dev``      out  pulse, device id       restart of the traffic state toward a peer
+``o_peer_reset_restart``        out  with the pulse         packet indexes restart too, section 5.2
 ``o_stats``                     out  ``ctl_stats_t``        event pulses, section 9
 ==============================  ===  =====================  ==============================================
 
@@ -198,11 +199,24 @@ peer state. The actions are those of the control protocol document, section
 clear the setup state toward the peer (section 6.3). For a requester after
 its own core reset the pulse finds nothing to clear. After a disable and
 enable it restarts the sequence numbers, reorder contexts and credits
-toward the answerer, which the answerer restarted too.
+toward the answerer, which the answerer restarted too. The packet indexes
+restart only when ``o_peer_reset_restart`` is set with the pulse.
+
+Each peer has a used flag (control protocol document, section 3.6). It is set
+one cycle after pk_ctl_rx dispatches a message other than Sync from the synced
+peer, and in the cycle after a credit to the synced peer enters the queue from
+pk_egr_sched. It is cleared by core reset and by a restart toward the peer, which
+wins over a credit in the same cycle. A disable and a declaration leave it. A
+request carries the inverse of the flag, the clean flag, in argument bit 4, and
+an ack carries it as it stands after the decision, so set after a restart. The
+pulse of a full sync or taken ack restarts when the decided message has its clean
+flag set. A declaration never restarts. pk_ctl_rx holds every message behind a
+Sync message that is being decided, so a flag set by a message taken before the
+Sync message is seen by its decision.
 
 An ack carries in argument bits [1:0] the epoch that the requester stamps
 (the answerer's receive epoch) and in bits [3:2] the epoch that the requester
-accepts (the answerer's transmit epoch). A request carries a zero argument.
+accepts (the answerer's transmit epoch). A request carries only the clean flag.
 An ack that finds the four-entry Sync output queue full is dropped, and the
 requester's retry is answered as a late retry.
 
@@ -353,8 +367,8 @@ in one cycle. The following table gives the sizes.
 =====================================  ====================  ==================
 Table                                  Full                  Reduced
 =====================================  ====================  ==================
-peer table (state, ages, tag, epochs,  128 x 27 bits         16 x 27 bits
-link, pending), flops
+peer table (state, ages, tag, epochs,  128 x 28 bits         16 x 28 bits
+link, pending, used), flops
 source tags (state, age, flow, peer),  128 x 21 bits         32 x 19 bits
 flops
 source flows (state, tag, marks, VOQ,  64 x 33 bits          16 x 31 bits

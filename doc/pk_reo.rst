@@ -47,6 +47,7 @@ Port                      Dir  Type                       Use
 ``i_peer_synced``         in   per device                 source synchronized, else its cells drop
 ``i_peer_reset_valid``    in   pulse                      flush every context of one source
 ``i_peer_reset_dev``      in   device id                  source of the flush
+``i_peer_reset_restart``  in   with the pulse             the source restarts its packet indexes
 ``o_free_slots``          out  ``[SLOT_W:0]``             free slots, registered, to pk_egr_sched
 ``o_stats``               out  ``reo_stats_t``            event pulses, see section 7
 ========================  ===  =========================  ============================================
@@ -140,6 +141,9 @@ queues                                                 reads registers only
 Context flags          10 bits per context             read by all contexts at once on every expiry
                                                        tick: queued, waiting, resume, expired and the
                                                        6-bit oldest stamp
+Flush requests         2 bits per source, and 3 bits   a pending flush and a waiting restart per
+                                                       source, and the kind and repeat flag of the
+                                                       pass under way
 =====================  ==============================  ================================================
 
 A cell of up to 128 payload bytes takes one slot, a longer one two slots in two
@@ -308,9 +312,11 @@ nearest in sequence, drops the open packet (a drop beat if its first beat was se
 and its slots, and resumes at the first packet header that starts in a cell, using
 the cell's first offset. The partial packet counts one loss drop, and the packets
 between it and that header count the difference of the packet indexes. A new or
-reset context starts from packet index 0, as its sender does, so the packets of
-cells lost before the first header that the context sees are counted too. The counts
-are made per class and leave one pulse per cycle.
+restarted context starts from packet index 0, as its sender does, and a kept flush
+(section 6) leaves the index that the ended session expected next. The packets of
+cells lost before the first header that the context sees are therefore counted too,
+also those lost at the end of a session. The counts are made per class and leave
+one pulse per cycle.
 
 At the end of every turn the oldest stamp among the held cells is recomputed. When
 that cell has already waited the timeout, the context is expired at once. After a
@@ -348,22 +354,44 @@ Peer reset while the cell waits at the input   cell dropped, slots freed       `
 Sequence outside the window of 2^13            cell dropped, slots freed       ``drop_window``
 Duplicate left behind the release point        cell freed by the walker        ``drop_window``
 Loss timeout                                   partial and skipped packets     ``loss_drop[tc]``
+Kept peer reset                                open packet of each context     ``loss_drop[tc]``
+First header after a kept peer reset           packets of the ended session    ``loss_drop[tc]``
+                                               that never arrived
 Peer reset                                     every held cell of the source   ``reset_drop``
 =============================================  ==============================  =================
 
 A peer reset flushes the eight contexts of the source one after another. Each flush
 pops every cell of every list, frees the cell of an unfinished beat, sends a drop
-beat for an open packet and writes fresh context and stream records, so the source
-restarts at sequence 0 and its first packet header. Cells of that source wait at the
-input until the last of its contexts is clean.
+beat for an open packet and writes a fresh context record, so the source restarts
+at sequence 0 and its first packet header. Cells of that source wait at the input
+until the last of its contexts is clean. The stream record depends on the kind of
+the reset (control protocol document, section 3.6):
+
+* A restart (``i_peer_reset_restart`` set) writes a fresh stream at packet index 0
+  and counts nothing. The open packet belonged to a sender whose counters went
+  with its core reset.
+* A kept reset counts the open packet, or one whose header was parsed and whose
+  first beat is still pending, in ``loss_drop`` of its class, as a loss-timeout
+  turn does. It writes a stream that hunts for the next packet header with the
+  expected packet index kept, so the first header of the next session counts the
+  packets that the ended session lost (section 5).
+
+``reset_drop`` counts cells, not packets, and is not part of the packet balance.
+
+A pass latches its kind when it starts: it keeps the indexes unless a restart of
+its device waits. Another pulse of the device that arrives during the pass runs the
+pass again after it, so a restart that arrives while a kept pass is under way
+still leaves every class afresh. The second pass counts nothing more, because the
+first left no packet open and no cell of the source enters a context meanwhile.
 
 A cell that waits in the header skid was checked against the epoch of the cycle in
 which it was taken. When its source resets while it waits, the cell is marked and
 leaves the skid through the slot free port, counted as a stale epoch, because it
 belongs to the session that ended. A second reset of a source whose flush has not
 finished therefore never lets a cell of the session in between reach the contexts
-of the new one. The pending flush of the first reset serves the second as well,
-because no cell of the source has entered a context since the first pulse.
+of the new one. A second reset during the flush pass runs the pass once more
+(above), and one that arrives before the pass starts is served by it, because no
+cell of the source has entered a context since the first pulse.
 
 7 Statistics
 ============
@@ -376,7 +404,8 @@ Field                 Event
 ``drop_window``       cell outside the window, or a duplicate freed
 ``drop_epoch``        cell with a stale epoch
 ``drop_unsynced``     cell from a source that is not synchronized
-``loss_drop[c]``      packet of class c dropped by the loss timeout
+``loss_drop[c]``      packet of class c lost: loss timeout, kept flush, first
+                      header after a kept flush
 ``pkt_released``      packet sent whole (``eop`` without ``drop``)
 ``reset_drop``        cell flushed by a peer reset
 ====================  ===================================================
@@ -446,22 +475,27 @@ full build, each on two seeds from random initial state, and ``basic``, ``loss``
 (``PK_MACRO_MODELS``). The following table gives the tests and their results
 (reduced build, seed 1).
 
-===============  =========================================================  ==================================
-Test             Case                                                       Result
-===============  =========================================================  ==================================
-``basic``        12 contexts on 3 sources with loopback, 30 % backpressure  300 packets, pass
-``loss``         one lost cell holding ends and starts of several packets   492 delivered, 8 lost, pass
-``loss_first``   the same with the first cell of the context lost           395 delivered, 5 lost, pass
-``link_fail``    eight lost cells on one link, about every fourth sequence  recovered in 1,635 cycles, pass
-``scatter``      24 contexts on 4 sources, 1 % of cells lost on every link  2,295 delivered, 105 lost, pass
-``wrap``         over 2^14 cells on one context with 600-cycle skew         3,000 packets, pass
-``drops``        stale epoch, unsynchronized and out-of-window cells        counted exactly, pass
-``throughput``   one context, 8 to 9 KiB packets, no backpressure           0.911 beats per cycle, pass
-``reset``        peer reset under traffic, new epoch traffic after it       flushed, new traffic exact, pass
-``reset_twice``  second peer reset while the flush of the first waits on a  waiting cells dropped, new traffic
-                 stalled egress and cells of the session between wait at    exact, pass
-                 the input
-===============  =========================================================  ==================================
+======================  =========================================================  ==================================
+Test                    Case                                                       Result
+======================  =========================================================  ==================================
+``basic``               12 contexts on 3 sources with loopback, 30 % backpressure  300 packets, pass
+``loss``                one lost cell holding ends and starts of several packets   492 delivered, 8 lost, pass
+``loss_first``          the same with the first cell of the context lost           395 delivered, 5 lost, pass
+``link_fail``           eight lost cells on one link, about every fourth sequence  recovered in 1,635 cycles, pass
+``scatter``             24 contexts on 4 sources, 1 % of cells lost on every link  2,295 delivered, 105 lost, pass
+``wrap``                over 2^14 cells on one context with 600-cycle skew         3,000 packets, pass
+``drops``               stale epoch, unsynchronized and out-of-window cells        counted exactly, pass
+``throughput``          one context, 8 to 9 KiB packets, no backpressure           0.911 beats per cycle, pass
+``reset``               peer reset under traffic, new epoch traffic after it, the  flushed, new traffic exact,
+                        sender's packet index restarted                            nothing counted, pass
+``reset_keep``          the same with the packet index kept, and the cells of one  12 and 10 old packets counted,
+                        context lost for 400 cycles before the reset               each undelivered one once, pass
+``reset_twice``         second peer reset while the flush of the first waits on a  waiting cells dropped, new traffic
+                        stalled egress and cells of the session between wait at    exact, pass
+                        the input
+``reset_keep_restart``  the same with a kept first reset and a restart as the      new traffic at index 0 exact, one
+                        second, which meets the kept pass                          open packet counted per class, pass
+======================  =========================================================  ==================================
 
 On the full build ``link_fail`` recovers in 1,712 cycles. With the immediate expiry
 of section 5 removed (``store_late`` tied low), the reduced build recovers only after

@@ -33,13 +33,15 @@ words              length of the cell in words, as above
 source device      ``cfg.dev_id``
 destination        ``dst_dev`` of the beats
 class              ``tc`` of the beats
-sequence           per context, 0 after reset or a peer reset, modulo 2^14
+sequence           per context, 0 after reset or any peer reset, modulo 2^14
 epoch              ``i_tx_epoch[dst_dev]`` one cycle before the cell's last chunk
                    is packed
 first offset       payload offset of the first packet header that starts in the
                    cell, ``NO_FIRST_HEADER`` if none starts
 packet index       per-context index of that header, or of the next header to
-                   start when none starts here, modulo 2^16
+                   start when none starts here, modulo 2^16. 0 after reset or a
+                   peer reset with ``i_peer_reset_restart``, and kept across
+                   every other peer reset
 flags              ``CELL_FLAG_BURST_END`` on a cell closed by a burst end
 payload bytes      payload bytes used, 1 to 236
 =================  =============================================================
@@ -59,7 +61,7 @@ Port                       Dir  Type                     Use
 ``i_cfg``                  in   ``regs_cfg_t``           ``dev_id``
 ``i_beat_valid/ready``     in   handshake                one beat per cycle from pk_buf
 ``i_beat``                 in   ``seg_beat_t``           bytes from byte 0, context and generation
-                                                        on every beat
+                                                         on every beat
 ``o_cell_valid/ready``     out  handshake                one whole cell per cycle to pk_ftx
 ``o_cell``                 out  ``cell_t``               cell, word 0 at bits [127:0]
 ``o_cell_pool``            out  pool                     pool of the cell, with ``o_cell``
@@ -67,8 +69,9 @@ Port                       Dir  Type                     Use
 ``i_tx_epoch``             in   per device, 2 bits       epoch stamped on cells to each device
 ``i_peer_reset_valid``     in   pulse                    restart the contexts of one device
 ``i_peer_reset_dev``       in   device id                device of the restart
+``i_peer_reset_restart``   in   with the pulse           restart the packet indexes too
 ``o_stats``                out  ``seg_stats_t``          ``cell_sent`` per cell handed over,
-                                                        ``pkt_discarded`` packets discarded
+                                                         ``pkt_discarded`` packets discarded
 =========================  ===  =======================  =========================================
 
 Every beat except a packet's last carries 128 bytes, and ``burst_end`` is set only
@@ -134,11 +137,12 @@ The context state table holds, per context, the 14-bit sequence number and the
 Array                            Full               Reduced         Depth set by
 ===============================  =================  ==============  ==============================
 Context state, ``pk_ram_1r1w``   1,024 x 30 bits    128 x 30 bits   one entry per context
-Known-context flags, flops       1,024 bits         128 bits        one per context, cleared by
-                                                                    device at once
+Known-context flags, flops       2 x 1,024 bits     2 x 128 bits    two per context (sequence and
+                                                                    index), cleared by device at
+                                                                    once
 Beat registers, flops            3 x 1,077 bits     3 x 1,077 bits  skid, S0 and P1 stages
 Chunk length and fill, flops     16 bits            16 bits         P1 stage
-Known flag of the beat, flop     1 bit              1 bit           P1 stage
+Known flags of the beat, flops   2 bits             2 bits          P1 stage
 Chunk, fill and shift, flops     1,104 bits         1,104 bits      P2 stage
 Cell register, flops             2,016 bits         2,016 bits      output cell or open cell
 Spill register, flops            1,080 bits         1,080 bits      start of the next cell
@@ -171,16 +175,23 @@ extra cycle once per burst.
 A beat's state read can miss the writes of the two beats ahead of it. P1 keeps the
 last two writes and takes the newer of a matching write over the table data.
 
-The known flag of the P1 beat's context sits in a register next to the beat. It is
-loaded from the flags as the beat leaves S0, set when the beat committed in that
-cycle has the same context, and cleared by every peer reset of the beat's device,
-so it always equals the flag of the context.
+Each context has two known flags, one for its sequence number and one for its
+packet index. A commit sets both, every peer reset of the device clears the
+sequence flags, and only a restart (``i_peer_reset_restart``) clears the index
+flags. P1 takes the sequence and the index from the table only while their flag
+is set, and zero otherwise. The flags of the P1 beat's context sit in registers
+next to the beat. They are loaded from the flags as the beat leaves S0, set when
+the beat committed in that cycle has the same context, and cleared by the peer
+resets that clear the context's flags, so they always equal the flags of the
+context.
 
-A peer reset clears the known flags of the device's eight contexts and drops the
-matching kept writes, so the next read of those contexts yields zero. When a peer
-reset and a write of the same device meet in one cycle, the reset wins, and the
-beat committed in that cycle keeps the numbers it was given. Cells that are already
-past P1 keep their numbers too. They hold only bytes of the old session (section 6).
+A peer reset clears the sequence of the kept writes of its device, and a restart
+drops those writes, so the next read of the device's contexts yields sequence zero
+and, after a restart, index zero. When a peer reset and a write of the same device
+meet in one cycle, the reset wins over the sequence, and the beat committed in that
+cycle keeps the numbers it was given. Its packet index still counts, so the
+next header of the context takes the index after it. Cells that are already past
+P1 keep their numbers too. They hold only bytes of the old session (section 6).
 
 6 Peer resets
 =============
@@ -207,13 +218,14 @@ second cell. No beat of another context, device or generation is therefore packe
 behind bytes of a reset device, and the first cell of each context of the device
 after the reset starts with a packet header at offset zero.
 
-A packet counts once in ``pkt_discarded`` when any of its bytes is discarded:
-at its first dropped beat, or, when it ends in an emptied cell, as the cell is
-emptied. The beats of a packet arrive together and a tag only grows older, so
-every beat after the first dropped one is dropped too. An open cell holds at most
-27 packet ends, a 1-byte tail spilled from the cell before it and 26 packets of 1
-byte with their headers, so the field is 5 bits wide. The counter is
-``SEG_PKT_DISCARDED``.
+A packet counts in ``pkt_discarded`` only when its first beat is dropped, because
+its header then never enters a cell and it takes no packet index. The beats of a
+packet arrive together and a tag only grows older, so every later beat of such a
+packet is dropped too. A packet whose header is already in a cell, sent or in the
+open cell that the reset empties, is not counted here. Its later beats are
+dropped, and the destination counts it from the packet index (interface
+specification, section 7.1). At most one packet counts per cycle. The field keeps
+its 5-bit width of ``seg_stats_t``. The counter is ``SEG_PKT_DISCARDED``.
 
 The tag aliases when a device resets eight times between the pop of a packet in
 pk_buf and its beats' entry into S0, or between pk_voq's start of a burst and
@@ -286,7 +298,7 @@ numbers, burst-end flags and that a short cell ends exactly at a burst end. A lo
 instance takes 1,000 single-packet bursts of 101 bytes and 1,000 of 128 bytes
 back to back and must emit 1,000 cells each with no input stall. Back-to-back
 bursts of one context must give only full cells but the last. The ``peer_reset``
-test checks that the sequence and packet index restart at zero.
+test checks that the sequence and packet index restart at zero after a restart.
 
 The unit testbench ``dv/unit/pk_seg`` drives one segmenter with bursts of 1 to
 9,216 byte packets to three devices and resets the devices under traffic, at
@@ -294,8 +306,13 @@ random times, while the output is held, twice for one device within three cycles
 and for two devices in consecutive cycles. Its model keeps one byte stream per
 device and generation, checks each cell against the stream of the session its
 epoch names, and at the end requires every byte of each current session to have
-been sent and ``pkt_discarded`` to sum to the packets of older sessions that never
-left whole. Each burst carries its device's pool and the cells reserved for each
+been sent. One reset in three restarts the packet index. Each session starts its
+index at 0 after a restart, and after a kept reset where the sessions before it
+ended, plus between none and all of their headers that never left in a cell. A
+last packet to every context before the end makes every such start visible. The
+headers that never left are then split exactly between ``pkt_discarded`` and the
+index steps, apart from those of sessions that a restart ended, which only bound
+the split. Each burst carries its device's pool and the cells reserved for each
 packet as pk_buf computes them, with the packet overhead at zero in half the
 packets, and a device moves to another pool in one burst of four. Every byte of a
 cell must come from a burst of that cell's pool, and per pool the cells sent plus
@@ -306,9 +323,11 @@ each other directly, so that an open cell meets a change of pool. ``make`` there
 runs both tests from zero and from random initial flops. The following table gives
 the results.
 
-=============  =============  =======  ================================================
-Test           Initial flops  Resets   Result
-=============  =============  =======  ================================================
-``discard``    zero, random   425      pass, 5,810 packets discarded, 331 sessions
-``open_cell``  zero, random   200      pass, 3,346 packets discarded, 201 sessions
-=============  =============  =======  ================================================
+=============  =============  ===============  ==============================================
+Test           Initial flops  Resets (kept)    Result
+=============  =============  ===============  ==============================================
+``discard``    zero, random   417 (273)        pass, 5,701 packets discarded, none skipped in
+                                               the index, 329 sessions
+``open_cell``  zero, random   200 (139)        pass, 2,605 packets discarded, 483 skipped in
+                                               the index, 203 sessions
+=============  =============  ===============  ==============================================

@@ -175,7 +175,7 @@ releasing another minimum. After a kept write it holds the new minimum, with bit
 set when that minimum is not zero. A read answers [14:0] alone.
 
 The interrupt causes are setup done (bit 0), setup refused or timed out (1), link
-down (2), frame CRC error (3), loss-timeout drop (4) and egress overflow (5).
+down (2), frame CRC error (3), loss drop (4) and egress overflow (5).
 ``o_irq`` is high while any enabled cause is set. The following table gives the
 event that sets each cause.
 
@@ -186,7 +186,7 @@ Bit   Cause                       Set by
 1     setup refused or timed out  an event of ``CTL_SETUP_REFUSED`` or ``CTL_SETUP_TIMEOUT``
 2     link down                   a link's status falling
 3     frame CRC error             an event of any ``FRX_CRC_ERROR`` counter
-4     loss-timeout drop           an event of any ``REO_LOSS_DROP`` counter
+4     loss drop                   an event of any ``REO_LOSS_DROP`` counter
 5     egress overflow             an event of ``EGR_DROP_OVERFLOW``
 ====  ==========================  ==============================================================
 
@@ -221,16 +221,21 @@ Offset   Name                         Event
 0x1040   ``SCHED_BURST``              dequeue burst started
 0x1044   ``SCHED_PARKED``             destination parked
 0x1050   ``SEG_CELL_SENT``            data cell built
-0x1054   ``SEG_PKT_DISCARDED``        packet discarded at segmentation because its
-                                      destination device was reset (peer reset at a
-                                      Sync ack, at a full sync or at a peer-loss
-                                      declaration) after it left the buffer
+0x1054   ``SEG_PKT_DISCARDED``        packet discarded at segmentation before its
+                                      header was packed, because its destination
+                                      device was reset (peer reset at a Sync ack,
+                                      at a full sync or at a peer-loss declaration)
+                                      after it left the buffer
 0x1060   ``FTX_NO_ROUTE``             spray head cell with no usable link
 0x1070   ``REO_DROP_WINDOW``          cell out of window
 0x1074   ``REO_DROP_EPOCH``           cell with a stale epoch
 0x1078   ``REO_DROP_UNSYNCED``        cell from an unsynchronized source
 0x107C   ``REO_PKT_RELEASED``         packet released to the egress buffer
-0x1080   ``REO_LOSS_DROP0..7``        loss-timeout packet drops per class, stride 4
+0x1080   ``REO_LOSS_DROP0..7``        packets lost between segmentation and
+                                      reassembly per class, counted by the loss
+                                      timeout, a peer-reset flush or the first
+                                      header after a peer reset (interface
+                                      specification, section 7.1), stride 4
 0x10A0   ``SCHED_CREDIT_ISSUED``      credit issued
 0x10A4   ``SCHED_CREDIT_RETURNED``    credit return received, a negative one included
 0x10A8   ``SCHED_CREDIT_SETTLED``     credit settle that retired credit
@@ -253,7 +258,8 @@ Offset   Name                         Event
 0x10D0   ``EGR_PKT_SENT``             packet sent on the egress stream
 0x10D4   ``EGR_DROP_OVERFLOW``        egress buffer full
 0x10D8   ``EGR_PKT_ABORTED``          open egress packet freed by a drop beat
-0x10E0   ``REO_DROP_RESET``           reorder cell flushed by a peer reset
+0x10E0   ``REO_DROP_RESET``           reorder cell flushed by a peer reset, for
+                                      diagnosis only
 0x10E4   ``SCHED_SETTLED_BYTES``      bytes of credit retired by settles, added per
                                       settle
 0x1100   ``FTX_CELL_SENT0..11``       cells sent per link, stride 4

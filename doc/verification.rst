@@ -506,18 +506,19 @@ Test                    Stimulus and checks                                     
                         ``REO_LOSS_DROP`` of their class must rise by four and
                         ``SCHED_SETTLED_BYTES`` of device 2 by exactly their
                         cost within the retirement bound.
-``link_loss_all``       all four links of device 2 fail under traffic for       design review B8, corner     fails: device 1's
-                        9,852 cycles (four stimulus periods and 1,500). A data  case: a link failing with    own ports carry
-                        device 2 was sending or offering on a link as it went   cells in flight; isolation   49,697 bytes in the
-                        down must be counted as ``FTX_NO_ROUTE`` or             target                       outage window
-                        ``FTX_LINK_DOWN``, traffic resumes afterwards, and                                   against 36,915
-                        each device's traffic to its own ports, sent in a                                    before, device 2's
-                        fixed turn of ports and lengths, delivers within 1 %                                 77,142 against
-                        of the same bytes in a window of three stimulus                                      16,623, and 6
-                        periods (6,264 cycles) that starts one period after                                  admitted packets
-                        the failure, past the write-off bound, as in the                                     are neither
-                        window four periods earlier. The flushes toward the                                  delivered nor
-                        declared peer are expected.                                                          counted
+``link_loss_all``       all four links of device 2 fail under traffic for       design review B8, corner     fails: device 1's own
+                        9,852 cycles (four stimulus periods and 1,500). A data  case: a link failing with    ports carry 49,697
+                        device 2 was sending or offering on a link as it went   cells in flight; isolation   bytes in the outage
+                        down must be counted as ``FTX_NO_ROUTE`` or             target                       window against 36,915
+                        ``FTX_LINK_DOWN``, traffic resumes afterwards, and                                   before, device 2's
+                        each device's traffic to its own ports, sent in a                                    77,142 against 16,623;
+                        fixed turn of ports and lengths, delivers within 1 %                                 every admitted packet
+                        of the same bytes in a window of three stimulus                                      is delivered or
+                        periods (6,264 cycles) that starts one period after                                  counted
+                        the failure, past the write-off bound, as in the
+                        window four periods earlier. The flushes toward the
+                        declared peer are expected, and every admitted packet
+                        must be delivered or counted.
 ``reset_apb``           APB reset alone, four times in mid-traffic, cutting a   interface specification,     passes
                         write to ``SCRATCH``. The first access after the        section 8
                         reset completes normally, the cut write has no effect,

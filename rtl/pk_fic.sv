@@ -211,6 +211,7 @@ module pk_fic
   logic [DEVICES-1:0][EPOCH_W-1:0] rx_epoch;
   logic                         peer_reset_valid;
   logic [DEV_W-1:0]             peer_reset_dev;
+  logic                         peer_reset_restart;
 
   // ---------------------------------------------------------------------------
   // Registers
@@ -415,6 +416,7 @@ module pk_fic
     .i_tx_epoch          (tx_epoch),
     .i_peer_reset_valid  (peer_reset_valid),
     .i_peer_reset_dev    (peer_reset_dev),
+    .i_peer_reset_restart(peer_reset_restart),
     .o_stats             (seg_stats)
   );
 
@@ -505,6 +507,7 @@ module pk_fic
     .i_peer_synced       (peer_synced),
     .i_peer_reset_valid  (peer_reset_valid),
     .i_peer_reset_dev    (peer_reset_dev),
+    .i_peer_reset_restart(peer_reset_restart),
     .o_free_slots        (reo_free_slots),
     .o_stats             (reo_stats)
   );
@@ -603,6 +606,7 @@ module pk_fic
     .o_rx_epoch          (rx_epoch),
     .o_peer_reset_valid  (peer_reset_valid),
     .o_peer_reset_dev    (peer_reset_dev),
+    .o_peer_reset_restart(peer_reset_restart),
     .o_stats             (ctl_stats)
   );
 

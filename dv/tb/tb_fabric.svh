@@ -294,6 +294,8 @@ class fabric_model extends pkt_sink;
   // figures kept here to match them
   virtual function void device_reset(int d);
     int keys[$];
+    foreach (streams[k])
+      if ((k >> 10) == sb.dev_id[d] || ((k >> 3) & 'h7F) == sb.dev_id[d]) streams[k].device_reset();
     for (int l = 0; l < TB_LINKS; l++) begin
       if (ep[d][l].peer_id_valid)
         foreach (streams[k]) if ((k >> 10) == ep[d][l].peer_id) keys.push_back(k);
@@ -329,6 +331,14 @@ class fabric_model extends pkt_sink;
     bit lost;
     lost = ack_seen[a][b] && (isolated_at[a] > session_start[a][b] || isolated_at[b] > session_start[a][b]);
     if (ack_seen[a][b] && ack_epochs[a][b] == epochs && !lost) return;
+    foreach (streams[k]) begin
+      int src;
+      int dst;
+      src = k >> 10;
+      dst = (k >> 3) & 'h7F;
+      if ((src == sb.dev_id[a] && dst == sb.dev_id[b]) || (src == sb.dev_id[b] && dst == sb.dev_id[a]))
+        streams[k].session_started();
+    end
     if (lost && ack_epochs[a][b] == epochs)
       foreach (streams[k]) begin
         int src;
@@ -678,6 +688,11 @@ class fabric_model extends pkt_sink;
     if (!streams.exists(key)) begin
       streams[key] = new($sformatf("context %0d->%0d tc %0d", src, dst, tc), src, dst, tc, this, 0);
       streams[key].gap_wait = stream_gap_wait;
+      // A pair without a Sync ack since the last core reset of either device
+      // restarts the packet index at its next session
+      for (int a = 0; a < TB_DEVS; a++)
+        for (int b = 0; b < TB_DEVS; b++)
+          if (sb.dev_id[a] == src && sb.dev_id[b] == dst && a != b && !ack_seen[a][b]) streams[key].device_reset();
     end
     return streams[key];
   endfunction

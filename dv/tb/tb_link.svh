@@ -448,6 +448,15 @@ class ctx_stream;
   pkt_sink sink;
   bit      keep_bytes;
 
+  // The packet index restarts at 0 in the first session that starts after a
+  // core reset of either device, and runs on across every other session
+  // change. Cells of a session older than the reset can still change the
+  // epoch after it, so the reset arms the restart only once the next Sync
+  // ack of the pair has passed.
+  bit      fresh;
+  bit      index_reset_seen;
+  bit      index_restart;
+
   // Parser
   bit          synced;
   int          hdr_got;
@@ -475,22 +484,42 @@ class ctx_stream;
     st_packets = 0;
     st_skipped_cells = 0;
     st_lost_packets = 0;
+    index_reset_seen = 0;
+    index_restart = 0;
     restart(0);
+    fresh = 1;
   endfunction
 
-  // After a synchronization both counts start again from zero
+  // A new session restarts the sequence numbers. Unless the packet index
+  // restarts too, the packet in progress is lost, and the first header of
+  // the new session counts the packets that the ended one lost.
   function void restart(int new_epoch);
     epoch = new_epoch;
     next_seq = 0;
     pending.delete();
     lost_seq.delete();
-    synced = 1;
+    gap_since = -1;
+    if (index_restart || fresh) begin
+      synced = 1;
+      pkt_count = 0;
+      partial_lost = 0;
+      index_restart = 0;
+    end else begin
+      if (synced && (hdr_got != 0 || remaining != 0)) partial_lost = 1;
+      synced = 0;
+    end
     hdr_got = 0;
     remaining = 0;
-    pkt_count = 0;
     cur_bytes.delete();
-    gap_since = -1;
-    partial_lost = 0;
+  endfunction
+
+  function void device_reset();
+    index_reset_seen = 1;
+  endfunction
+
+  function void session_started();
+    if (index_reset_seen) index_restart = 1;
+    index_reset_seen = 0;
   endfunction
 
   function int ahead(int seq);
@@ -505,6 +534,9 @@ class ctx_stream;
         tb_log::note($sformatf("%s: epoch %0d to %0d, stream restarts", name, epoch, hdr_epoch(f.data)));
       restart(hdr_epoch(f.data));
     end
+    // A new stream starts at index 0 in the session of its first cell
+    if (fresh) index_restart = 0;
+    fresh = 0;
     if (ahead(seq) >= SEQ_WIN) begin
       tb_log::error($sformatf("%s: cell seq %0d behind the stream at %0d (duplicate or reordered on one link)", name,
                               seq, next_seq));
@@ -619,7 +651,10 @@ class ctx_stream;
       begin
         bit [15:0] skipped;
         skipped = 16'(hdr_pkt_index(f.data)) - pkt_count;
-        if (partial_lost || skipped != 0) begin
+        if (skipped >= 16'h8000)
+          tb_log::error($sformatf("%s: packet index %0d behind the stream at %0d", where, hdr_pkt_index(f.data),
+                                  pkt_count));
+        else if (partial_lost || skipped != 0) begin
           st_lost_packets += longint'(skipped) + (partial_lost ? 1 : 0);
           sink.lost(src_dev, dst_dev, tc, int'(skipped) + (partial_lost ? 1 : 0));
         end

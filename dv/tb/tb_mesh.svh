@@ -331,7 +331,10 @@ class mesh_model extends fabric_model;
   // Cells of the reset device's contexts start again from sequence zero
   virtual function void device_reset(int d);
     int keys[$];
-    foreach (streams[k]) if ((k >> 10) == sb.dev_id[d]) keys.push_back(k);
+    foreach (streams[k]) begin
+      if ((k >> 10) == sb.dev_id[d]) keys.push_back(k);
+      else if (((k >> 3) & 'h7F) == sb.dev_id[d]) streams[k].device_reset();
+    end
     foreach (keys[i]) streams.delete(keys[i]);
     credit_units_out[d] = 0;
     for (int l = 0; l < TB_LINKS; l++) begin

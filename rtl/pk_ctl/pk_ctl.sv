@@ -63,6 +63,7 @@ module pk_ctl
   output logic [DEVICES-1:0][EPOCH_W-1:0] o_rx_epoch,
   output logic                            o_peer_reset_valid,
   output logic [DEV_W-1:0]                o_peer_reset_dev,
+  output logic                            o_peer_reset_restart,
 
   output ctl_stats_t                      o_stats
 );
@@ -161,6 +162,9 @@ module pk_ctl
   logic               rx_held;
   logic               dst_held;
   logic               lost_held;
+  logic               rx_taken_valid;
+  logic [DEV_W-1:0]   rx_taken_dev;
+  logic               credit_sent;
 
   pk_ctl_rx #(
     .BUILD (BUILD)
@@ -188,6 +192,8 @@ module pk_ctl
     .o_dst_valid      (dst_in_valid),
     .i_dst_ready      (dst_in_ready),
     .o_hs             (hs_msg),
+    .o_taken_valid    (rx_taken_valid),
+    .o_taken_dev      (rx_taken_dev),
     .o_cell_received  (rx_cell_received),
     .o_protocol_error (rx_error)
   );
@@ -207,6 +213,9 @@ module pk_ctl
   // or the setup destination
   assign lost_held = rx_held || dst_held;
 
+  // Credits from pk_egr_sched as they enter the transmit queue
+  assign credit_sent = i_sched_msg_valid && o_sched_msg_ready && (i_sched_msg.msg.msg_type == MSG_CREDIT);
+
   pk_ctl_sync #(
     .BUILD       (BUILD),
     .HOLD_TICKS  (DOUBLE_TICKS),
@@ -222,6 +231,10 @@ module pk_ctl
     .i_tick           (guard_tick),
     .i_linked         (linked_r),
     .i_loss_tick      (loss_tick_r),
+    .i_taken_valid    (rx_taken_valid),
+    .i_taken_dev      (rx_taken_dev),
+    .i_credit_valid   (credit_sent),
+    .i_credit_dev     (i_sched_msg.peer),
     .i_rx_valid       (sync_in_valid),
     .i_rx             (hs_msg),
     .o_busy           (sync_busy),
@@ -233,6 +246,7 @@ module pk_ctl
     .o_rx_epoch       (rx_epoch),
     .o_reset_valid    (o_peer_reset_valid),
     .o_reset_dev      (o_peer_reset_dev),
+    .o_reset_restart  (o_peer_reset_restart),
     .o_lost_dev       (lost_dev),
     .i_lost_held      (lost_held),
     .o_sync_done      (sync_done),

@@ -42,6 +42,10 @@ module pk_ctl_rx
   input  logic               i_dst_ready,
   output peer_msg_t          o_hs,
 
+  // A message other than Sync taken from a synced peer
+  output logic               o_taken_valid,
+  output logic [DEV_W-1:0]   o_taken_dev,
+
   output logic               o_cell_received,
   output logic               o_protocol_error
 );
@@ -209,6 +213,19 @@ module pk_ctl_rx
 
   assign o_protocol_error = go && (cell_bad || (target == TARGET_ERROR));
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_taken_valid <= 1'b0;
+    end else begin
+      o_taken_valid <= dispatch && ((target == TARGET_VOQ) || (target == TARGET_SCHED) ||
+                                    (target == TARGET_SRC) || (target == TARGET_DST));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_taken_dev <= hdr.src_dev;
+  end
+
   logic                 voq_out_valid;
   logic                 sched_out_valid;
   logic [OUT_CNT_W-1:0] voq_out_count;
@@ -293,6 +310,11 @@ module pk_ctl_rx
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (dispatch && ((target == TARGET_VOQ) || (target == TARGET_SCHED))) |-> src_synced)
   else $error("pk_ctl_rx: data-side message from a peer that is not synced");
+
+  a_taken_synced :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (dispatch && (target != TARGET_SYNC) && (target != TARGET_DROP) && (target != TARGET_ERROR)) |-> src_synced)
+  else $error("pk_ctl_rx: message taken from a peer that is not synced");
 
   a_sync_not_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sync_valid |-> !i_sync_busy)

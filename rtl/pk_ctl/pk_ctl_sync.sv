@@ -23,6 +23,12 @@ module pk_ctl_sync
   input  logic [DEVICES-1:0]              i_linked,
   input  logic                            i_loss_tick,
 
+  // Messages other than Sync taken from a peer, and credits sent to it
+  input  logic                            i_taken_valid,
+  input  logic [DEV_W-1:0]                i_taken_dev,
+  input  logic                            i_credit_valid,
+  input  logic [DEV_W-1:0]                i_credit_dev,
+
   // Sync messages from the receive side
   input  logic                            i_rx_valid,
   input  peer_msg_t                       i_rx,
@@ -39,6 +45,7 @@ module pk_ctl_sync
   output logic [DEVICES-1:0][EPOCH_W-1:0] o_rx_epoch,
   output logic                            o_reset_valid,
   output logic [DEV_W-1:0]                o_reset_dev,
+  output logic                            o_reset_restart,
 
   // Device of the next loss pulse, and whether a message of it still waits
   // for pk_egr_sched or the setup destination
@@ -86,6 +93,7 @@ module pk_ctl_sync
   logic [DEVICES-1:0]              synced_r;
   logic [DEVICES-1:0][AGE_W-1:0]   loss_age_r;
   logic [DEVICES-1:0]              lost_pend_r;
+  logic [DEVICES-1:0]              used_r;
 
   peer_state_e [DEVICES-1:0]       state_nxt;
   logic [DEVICES-1:0][AGE_W-1:0]   age_nxt;
@@ -124,6 +132,8 @@ module pk_ctl_sync
   logic [EPOCH_W-1:0] in_rx;
   logic [EPOCH_W-1:0] ack_stamp;
   logic [EPOCH_W-1:0] ack_accept;
+  logic               in_clean;
+  logic               ack_clean;
   logic               full_sync;
   logic               late_retry;
   logic               take_ack;
@@ -156,6 +166,7 @@ module pk_ctl_sync
   assign in_rx      = rx_epoch_r[in_peer];
   assign ack_stamp  = in_r.msg.arg[EPOCH_W-1:0];
   assign ack_accept = in_r.msg.arg[2*EPOCH_W-1:EPOCH_W];
+  assign in_clean   = in_r.msg.arg[SYNC_ARG_CLEAN];
 
   // Crossed requests go to the lower id, which answers with a full sync
   always_comb begin
@@ -199,13 +210,16 @@ module pk_ctl_sync
   end
 
   // The ack tells the requester to stamp the epoch this device accepts and
-  // to accept the epoch this device stamps.
+  // to accept the epoch this device stamps. Its clean flag describes the
+  // traffic state after this decision, which a restart has just cleared.
+  assign ack_clean = !used_r[in_peer] || (full_sync && in_clean);
+
   always_comb begin
     ack_msg              = '0;
     ack_msg.peer         = in_r.peer;
     ack_msg.msg.msg_type = MSG_SYNC_ACK;
     ack_msg.msg.tag      = in_r.msg.tag;
-    ack_msg.msg.arg      = 32'({dec_tx, dec_rx});
+    ack_msg.msg.arg      = 32'({ack_clean, dec_tx, dec_rx});
   end
 
   // ---------------------------------------------------------------------------
@@ -247,6 +261,7 @@ module pk_ctl_sync
     req_msg.peer[DEV_AW-1:0] = walk_index;
     req_msg.msg.msg_type = MSG_SYNC_REQ;
     req_msg.msg.tag      = tag_r[walk_index];
+    req_msg.msg.arg[SYNC_ARG_CLEAN] = !used_r[walk_index];
   end
 
   assign push     = ack_push || walk_fire;
@@ -424,6 +439,42 @@ module pk_ctl_sync
   assign o_rx_epoch = rx_epoch_r;
 
   // ---------------------------------------------------------------------------
+  // Traffic state in use
+  // ---------------------------------------------------------------------------
+
+  // A peer's flag is set once the packet index toward it or the reorder
+  // streams from it may have left their reset value, which needs a credit
+  // taken from it or sent to it in a session. It is cleared by core reset
+  // and by a restart, and kept by a declaration and by a disable, which
+  // leave that state in place. A restart in the cycle of a credit wins,
+  // because the credit still carries the old epoch.
+  logic [DEVICES-1:0] used_nxt;
+  logic               restart;
+
+  assign restart = sync_reset && in_clean;
+
+  always_comb begin
+    for (int unsigned d = 0; d < DEVICES; d++) begin
+      used_nxt[d] = used_r[d];
+      if (synced_r[d] && ((i_taken_valid && (i_taken_dev == DEV_W'(d))) ||
+                          (i_credit_valid && (i_credit_dev == DEV_W'(d))))) begin
+        used_nxt[d] = 1'b1;
+      end
+      if (restart && (in_peer == DEV_AW'(d))) begin
+        used_nxt[d] = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      used_r <= '0;
+    end else begin
+      used_r <= used_nxt;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Peer reset and statistics
   // ---------------------------------------------------------------------------
 
@@ -446,12 +497,14 @@ module pk_ctl_sync
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_reset_valid    <= 1'b0;
+      o_reset_restart  <= 1'b0;
       o_sync_done      <= 1'b0;
       o_peer_lost      <= 1'b0;
       o_protocol_error <= 1'b0;
       lost_index_r     <= '0;
     end else begin
       o_reset_valid    <= sync_reset || lost_fire;
+      o_reset_restart  <= restart;
       o_sync_done      <= sync_reset;
       o_peer_lost      <= lost_fire;
       o_protocol_error <= dec_error;
@@ -507,6 +560,19 @@ module pk_ctl_sync
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_tx_valid && !i_tx_ready) |=> (o_tx_valid && $stable(o_tx)))
   else $error("pk_ctl_sync: Sync message changed while stalled");
+
+  a_restart_clears_used :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_reset_valid && o_reset_restart) |-> !used_r[o_reset_dev[DEV_AW-1:0]])
+  else $error("pk_ctl_sync: traffic state marked in use after a restart");
+
+  a_loss_continues :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_peer_lost |-> !o_reset_restart)
+  else $error("pk_ctl_sync: peer-loss declaration restarts the packet indexes");
+
+  a_restart_is_reset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_reset_restart |-> o_reset_valid)
+  else $error("pk_ctl_sync: restart flag without a peer reset");
 
   a_reset_enabled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -31,6 +31,7 @@ module pk_reo
   input  logic [DEVICES-1:0]              i_peer_synced,
   input  logic                            i_peer_reset_valid,
   input  logic [DEV_W-1:0]                i_peer_reset_dev,
+  input  logic                            i_peer_reset_restart,
 
   output logic [SLOT_W:0]                 o_free_slots,
   output reo_stats_t                      o_stats
@@ -50,15 +51,19 @@ module pk_reo
   logic [DEVICES-1:0][EPOCH_W-1:0] epoch_r;
   logic [DEVICES-1:0]              synced_r;
   logic                            peer_reset_r;
+  logic                            peer_restart_r;
   logic [DEV_INDEX_W-1:0]          peer_reset_dev_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      synced_r     <= '0;
-      peer_reset_r <= 1'b0;
+      synced_r       <= '0;
+      peer_reset_r   <= 1'b0;
+      peer_restart_r <= 1'b0;
     end else begin
-      synced_r     <= i_peer_synced;
-      peer_reset_r <= i_peer_reset_valid && ((DEV_W + 1)'(i_peer_reset_dev) < (DEV_W + 1)'(DEVICES));
+      synced_r       <= i_peer_synced;
+      peer_reset_r   <= i_peer_reset_valid && ((DEV_W + 1)'(i_peer_reset_dev) < (DEV_W + 1)'(DEVICES));
+      peer_restart_r <= i_peer_reset_valid && i_peer_reset_restart &&
+                        ((DEV_W + 1)'(i_peer_reset_dev) < (DEV_W + 1)'(DEVICES));
     end
   end
 
@@ -72,8 +77,14 @@ module pk_reo
   // ---------------------------------------------------------------------------
 
   // The eight contexts of a reset peer are flushed one after another. Cells
-  // from that peer wait at the input until every one of them is clean.
+  // from that peer wait at the input until every one of them is clean. A
+  // pass keeps the packet indexes unless a restart of its device waited.
+  // Another pulse of the device that meets its pass runs the pass again
+  // afterwards, so that a restart reaches every class it arrives after.
   logic [DEVICES-1:0]     flush_pending_r;
+  logic [DEVICES-1:0]     flush_restart_r;
+  logic                   flush_keep_r;
+  logic                   flush_again_r;
   logic                   flush_active_r;
   logic [DEV_INDEX_W-1:0] flush_dev_r;
   logic [TC_W-1:0]        flush_class_r;
@@ -101,25 +112,39 @@ module pk_reo
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       flush_pending_r <= '0;
+      flush_restart_r <= '0;
+      flush_keep_r    <= 1'b0;
+      flush_again_r   <= 1'b0;
       flush_active_r  <= 1'b0;
       flush_dev_r     <= '0;
       flush_class_r   <= '0;
     end else begin
       if (!flush_active_r) begin
         if (flush_any) begin
-          flush_active_r <= 1'b1;
-          flush_dev_r    <= flush_next;
-          flush_class_r  <= '0;
+          flush_active_r              <= 1'b1;
+          flush_dev_r                 <= flush_next;
+          flush_class_r               <= '0;
+          flush_keep_r                <= !flush_restart_r[flush_next];
+          flush_restart_r[flush_next] <= 1'b0;
+          flush_again_r               <= peer_reset_r && (peer_reset_dev_r == flush_next);
         end
-      end else if (flush_take) begin
-        flush_class_r <= flush_class_r + 1'b1;
-        if (flush_class_r == TC_W'(CLASSES - 1)) begin
-          flush_active_r               <= 1'b0;
-          flush_pending_r[flush_dev_r] <= 1'b0;
+      end else begin
+        if (flush_take) begin
+          flush_class_r <= flush_class_r + 1'b1;
+          if (flush_class_r == TC_W'(CLASSES - 1)) begin
+            flush_active_r               <= 1'b0;
+            flush_pending_r[flush_dev_r] <= flush_again_r;
+          end
+        end
+        if (peer_reset_r && (peer_reset_dev_r == flush_dev_r)) begin
+          flush_again_r <= 1'b1;
         end
       end
       if (peer_reset_r) begin
         flush_pending_r[peer_reset_dev_r] <= 1'b1;
+        if (peer_restart_r) begin
+          flush_restart_r[peer_reset_dev_r] <= 1'b1;
+        end
       end
     end
   end
@@ -394,6 +419,7 @@ module pk_reo
     .o_age_store_oldest    (age_store_oldest),
     .i_flush_valid         (flush_active_r),
     .i_flush_ctx           (flush_ctx),
+    .i_flush_keep          (flush_keep_r),
     .o_flush_take          (flush_take),
     .i_expired_valid       (expired_valid),
     .i_expired_ctx         (expired_ctx),
@@ -656,6 +682,15 @@ module pk_reo
   a_spare_only_when_stalled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) spare_valid_r |-> a0_valid_r)
   else $error("pk_reo: spare input entry without a waiting cell");
+
+  a_restart_follows_keep :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (flush_active_r && flush_keep_r && flush_restart_r[flush_dev_r]) |-> flush_again_r)
+  else $error("pk_reo: restart of a device left behind its kept flush");
+
+  a_restart_with_reset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) peer_restart_r |-> peer_reset_r)
+  else $error("pk_reo: restart flag without a peer reset");
 
   a_store_has_slots :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) in_store |-> alloc_ok)

@@ -41,6 +41,7 @@ module pk_reo_ctx
   // Turn candidates
   input  logic                      i_flush_valid,
   input  logic [CTX_W-1:0]          i_flush_ctx,
+  input  logic                      i_flush_keep,
   output logic                      o_flush_take,
   input  logic                      i_expired_valid,
   input  logic [CTX_W-1:0]          i_expired_ctx,
@@ -258,7 +259,7 @@ module pk_reo_ctx
   always_comb begin
     if (flush_ok) begin
       load_ctx  = i_flush_ctx;
-      load_turn = TURN_FLUSH;
+      load_turn = i_flush_keep ? TURN_FLUSH_KEEP : TURN_FLUSH;
     end else if (expired_ok) begin
       load_ctx  = i_expired_ctx;
       load_turn = TURN_LOSS;
@@ -345,7 +346,7 @@ module pk_reo_ctx
     end else if (store_now) begin
       wr_valid = 1'b1;
       wr_index = index_of(entry_ctx_r[store_entry]);
-      wr_data  = (entry_turn_r[store_entry] == TURN_FLUSH) ? fresh_record() : rec_r[store_entry];
+      wr_data  = is_flush(entry_turn_r[store_entry]) ? fresh_record() : rec_r[store_entry];
     end
   end
 
@@ -573,9 +574,9 @@ module pk_reo_ctx
   // The ready decision joins what the walker saw with arrivals it did not
   assign o_age_store_valid   = store_now;
   assign o_age_store_ctx     = entry_ctx_r[store_entry];
-  assign o_age_store_requeue = (entry_turn_r[store_entry] != TURN_FLUSH) &&
+  assign o_age_store_requeue = !is_flush(entry_turn_r[store_entry]) &&
                                (scan_ready_r[store_entry] || abs_ready_r[store_entry]);
-  assign o_age_store_held    = (entry_turn_r[store_entry] != TURN_FLUSH) &&
+  assign o_age_store_held    = !is_flush(entry_turn_r[store_entry]) &&
                                (scan_held_r[store_entry] || abs_since_r[store_entry]);
   assign o_age_store_oldest  = scan_held_r[store_entry] ? scan_oldest_r[store_entry] :
                                                           abs_stamp_r[store_entry];
@@ -760,7 +761,7 @@ module pk_reo_ctx
       if (owning(state_r[entry]) && (entry_ctx_r[entry] == i_query_ctx)) begin
         o_query_owned = 1'b1;
       end
-      if ((state_r[entry] != ENTRY_FREE) && (entry_turn_r[entry] == TURN_FLUSH) &&
+      if ((state_r[entry] != ENTRY_FREE) && is_flush(entry_turn_r[entry]) &&
           (entry_ctx_r[entry][TC_W+:DEV_INDEX_W] == i_busy_dev[DEV_INDEX_W-1:0])) begin
         o_busy_dev = 1'b1;
       end

@@ -232,8 +232,9 @@ module pk_reo_parse
   // ---------------------------------------------------------------------------
 
   // Packets between the last header seen and the one found are lost. A
-  // new or reset context starts from index 0, as the sender does, so the
-  // packets of lost cells before its first header count as well.
+  // new or restarted context starts from index 0, as the sender does, and a
+  // kept flush leaves the index that the ended session expected next, so
+  // the packets of lost cells before the first header count as well.
   logic                   u_skip;
   logic [PKT_INDEX_W-1:0] skipped;
 
@@ -279,7 +280,7 @@ module pk_reo_parse
     offset             = cursor[SLOT_OFFSET_W-1:0];
     step_free          = 1'b0;
     step_release.location  = i_item.location;
-    step_release.flush = (turn == TURN_FLUSH);
+    step_release.flush = is_flush(turn);
     step_loss          = '0;
     step_stale         = 1'b0;
 
@@ -295,6 +296,9 @@ module pk_reo_parse
           step_free         = 1'b1;
           step_release.location = stream.resume_cell;
         end
+        // A restart drops the open packet uncounted, because its sender's
+        // counters went with the core reset that the restart follows. The
+        // loss timeout and a kept flush count it and hunt on.
         if (turn == TURN_FLUSH) begin
           stream_nxt = fresh_stream();
         end else begin
@@ -456,6 +460,8 @@ module pk_reo_parse
     end_loss   = '0;
     if (turn_r == TURN_FLUSH) begin
       end_stream = fresh_stream();
+    end else if (turn_r == TURN_FLUSH_KEEP) begin
+      end_stream = hunt_stream(stream_r.pkt_next);
     end else if (held_r != '0) begin
       if (commit_cur_r && cur_valid_r) begin
         end_stream.resume        = 1'b1;
@@ -567,7 +573,7 @@ module pk_reo_parse
 
   assign free_push     = (step_fire && step_free) || (end_fire && end_free);
   assign free_in.location  = end_pending_r ? cur_r : step_release.location;
-  assign free_in.flush = end_pending_r ? (turn_r == TURN_FLUSH) : step_release.flush;
+  assign free_in.flush = end_pending_r ? is_flush(turn_r) : step_release.flush;
   assign end_push      = end_fire;
 
   // verilator lint_off UNUSEDSIGNAL
@@ -600,7 +606,7 @@ module pk_reo_parse
   end_t end_out;
 
   assign end_in.ctx    = ctx_r;
-  assign end_in.resume = end_stream.resume && (turn_r != TURN_FLUSH);
+  assign end_in.resume = end_stream.resume && !is_flush(turn_r);
 
   pk_fifo #(
     .WIDTH ($bits(end_t)),
@@ -725,6 +731,16 @@ module pk_reo_parse
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_run_valid && !o_run.drop && o_run.eop) |-> (o_run.bytes <= BEAT_CNT_W'(REO_SLOT_BYTES)))
   else $error("pk_reo_parse: packet end past one beat");
+
+  a_flush_starts_with_mark :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (step_fire && is_flush(turn) && !active_r) |-> (i_item.kind == ITEM_MARK))
+  else $error("pk_reo_parse: flush turn without its mark");
+
+  a_kept_flush_hunts :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (end_fire && (turn_r == TURN_FLUSH_KEEP)) |-> (held_r == '0))
+  else $error("pk_reo_parse: kept flush ended with bytes held");
 
   a_free_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) free_push |-> free_room)

@@ -73,10 +73,13 @@ package pk_reo_pkg;
   // Turn tokens and read items
   // ---------------------------------------------------------------------------
 
+  // A flush at a restart starts the stream afresh, and a kept flush hunts
+  // on from the next packet index of the session that ended
   typedef enum logic [1:0] {
-    TURN_NORMAL = 2'd0,
-    TURN_LOSS   = 2'd1,
-    TURN_FLUSH  = 2'd2
+    TURN_NORMAL     = 2'd0,
+    TURN_LOSS       = 2'd1,
+    TURN_FLUSH      = 2'd2,
+    TURN_FLUSH_KEEP = 2'd3
   } turn_e;
 
   typedef enum logic [1:0] {
@@ -156,11 +159,23 @@ package pk_reo_pkg;
   // Helpers
   // ---------------------------------------------------------------------------
 
+  function automatic logic is_flush(turn_e turn);
+    return (turn == TURN_FLUSH) || (turn == TURN_FLUSH_KEEP);
+  endfunction
+
   // A new or reset context waits for its first packet header
   function automatic stream_t fresh_stream();
     stream_t stream;
     stream         = '0;
     stream.hunting = 1'b1;
+    return stream;
+  endfunction
+
+  // The same, counting the packets it missed from the index it expects next
+  function automatic stream_t hunt_stream(logic [PKT_INDEX_W-1:0] pkt_next);
+    stream_t stream;
+    stream          = fresh_stream();
+    stream.pkt_next = pkt_next;
     return stream;
   endfunction
 

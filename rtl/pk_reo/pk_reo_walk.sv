@@ -143,7 +143,7 @@ module pk_reo_walk
     quota_slots <= (i_cfg.reo_quota[15:SLOT_SHIFT] == '0) ? USED_W'(1) :
                    USED_W'(i_cfg.reo_quota[15:SLOT_SHIFT]);
   end
-  assign flush       = (i_walk_turn == TURN_FLUSH);
+  assign flush       = is_flush(i_walk_turn);
   assign token_turn  = as_normal_r ? TURN_NORMAL : i_walk_turn;
   assign load        = i_walk_valid && !copy_valid_r;
   assign running     = i_walk_valid && copy_valid_r && fresh_r;

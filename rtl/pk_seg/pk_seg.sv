@@ -37,6 +37,7 @@ module pk_seg
   // Device ids above the build's device count never occur
   input logic [  DEV_W-1:0]              i_peer_reset_dev,
   // verilator lint_on UNUSEDSIGNAL
+  input logic                            i_peer_reset_restart,
 
   output seg_stats_t o_stats
 );
@@ -54,7 +55,6 @@ module pk_seg
   localparam int unsigned FILL_W      = $clog2(CELL_MAX_PAYLOAD);
   localparam int unsigned SUM_W       = FILL_W + 1;
   localparam int unsigned WORD_SHIFT  = $clog2(WORD_BYTES);
-  localparam int unsigned ENDS_W      = SEG_DISCARD_W;
 
   typedef struct packed {
     logic [SEQ_W-1:0]       seq;
@@ -326,7 +326,9 @@ module pk_seg
   // ---------------------------------------------------------------------------
 
   logic       [ CONTEXTS-1:0] ctx_known_r;
+  logic       [ CONTEXTS-1:0] ctx_index_known_r;
   logic                       p1_known_r;
+  logic                       p1_index_known_r;
   ctx_write_t                 recent_r    [2];
   logic       [CTX_IDX_W-1:0] s0_ctx;
   logic       [CTX_IDX_W-1:0] p1_ctx;
@@ -341,20 +343,34 @@ module pk_seg
     return i_peer_reset_valid && (dev == i_peer_reset_dev[DEV_IDX_W-1:0]);
   endfunction
 
-  // The known flag of the beat's context is looked up as the beat leaves S0
-  // and then follows the flags, which keeps their wide select out of P1
+  function automatic logic clears_index(logic [DEV_IDX_W-1:0] dev);
+    return clears_known(dev) && i_peer_reset_restart;
+  endfunction
+
+  // The known flags of the beat's context are looked up as the beat leaves
+  // S0 and then follow the flags, which keeps their wide select out of P1.
+  // Every peer reset clears the sequence flag, and only a restart the index
+  // flag, so the packet index runs on across a continued session.
   always_ff @(posedge i_clk) begin
     if (s0_to_p1) begin
-      p1_known_r <= (ctx_known_r[s0_ctx] || (p1_commit && p1_ctx == s0_ctx))
-                    && !clears_known(s0_beat_r.dst_dev[DEV_IDX_W-1:0]);
-    end else if (clears_known(p1_beat_r.dst_dev[DEV_IDX_W-1:0])) begin
-      p1_known_r <= 1'b0;
+      p1_known_r       <= (ctx_known_r[s0_ctx] || (p1_commit && p1_ctx == s0_ctx))
+                          && !clears_known(s0_beat_r.dst_dev[DEV_IDX_W-1:0]);
+      p1_index_known_r <= (ctx_index_known_r[s0_ctx] || (p1_commit && p1_ctx == s0_ctx))
+                          && !clears_index(s0_beat_r.dst_dev[DEV_IDX_W-1:0]);
+    end else begin
+      if (clears_known(p1_beat_r.dst_dev[DEV_IDX_W-1:0])) begin
+        p1_known_r <= 1'b0;
+      end
+      if (clears_index(p1_beat_r.dst_dev[DEV_IDX_W-1:0])) begin
+        p1_index_known_r <= 1'b0;
+      end
     end
   end
 
   // The two most recent writes are newer than any read still in flight
   always_comb begin
-    p1_state = p1_known_r ? p1_stored : '0;
+    p1_state.seq   = p1_known_r ? p1_stored.seq : '0;
+    p1_state.index = p1_index_known_r ? p1_stored.index : '0;
     if (recent_r[1].valid && recent_r[1].ctx == p1_ctx) begin
       p1_state = recent_r[1].state;
     end
@@ -449,7 +465,8 @@ module pk_seg
     end
   end
 
-  // Recent writes, less any that a peer reset has made stale
+  // Recent writes of a reset device keep their index with the sequence
+  // cleared, and a restart drops them
   ctx_write_t recent_nxt[2];
 
   always_comb begin
@@ -461,7 +478,10 @@ module pk_seg
     if (i_peer_reset_valid) begin
       for (int k = 0; k < 2; k++) begin
         if (recent_nxt[k].ctx[CTX_IDX_W-1:TC_W] == i_peer_reset_dev[DEV_IDX_W-1:0]) begin
-          recent_nxt[k].valid = 1'b0;
+          recent_nxt[k].state.seq = '0;
+          if (i_peer_reset_restart) begin
+            recent_nxt[k].valid = 1'b0;
+          end
         end
       end
     end
@@ -474,28 +494,17 @@ module pk_seg
   logic                    abandon_new;
   logic [  CTX_IDX_W-1:0]  open_ctx_nxt;
   logic [     FILL_W-1:0]  fill_nxt;
-  logic [     ENDS_W-1:0]  open_ends_r;
-  logic [     ENDS_W-1:0]  open_ends_nxt;
 
   assign abandon = advance && abandon_pending_r;
 
   always_comb begin
-    open_ctx_nxt  = open_ctx_r;
-    fill_nxt      = fill_r;
-    open_ends_nxt = open_ends_r;
+    open_ctx_nxt = open_ctx_r;
+    fill_nxt     = fill_r;
     if (p1_commit) begin
       open_ctx_nxt = p1_ctx;
       fill_nxt     = close ? '0 : remain;
-      if (close) begin
-        open_ends_nxt = '0;
-      end else if (full) begin
-        open_ends_nxt = ENDS_W'(p1_beat_r.eop && (remain != '0));
-      end else begin
-        open_ends_nxt = open_ends_r + ENDS_W'(p1_beat_r.eop);
-      end
     end else if (abandon) begin
-      fill_nxt      = '0;
-      open_ends_nxt = '0;
+      fill_nxt = '0;
     end
     abandon_new = reset_hits(open_ctx_nxt[CTX_IDX_W-1:TC_W]) && (fill_nxt != '0);
   end
@@ -508,7 +517,6 @@ module pk_seg
       open_first_r       <= '0;
       open_first_index_r <= '0;
       open_ctx_r         <= '0;
-      open_ends_r        <= '0;
       close_pending_r    <= 1'b0;
       abandon_pending_r  <= 1'b0;
       recent_r[0]        <= '0;
@@ -517,7 +525,6 @@ module pk_seg
       recent_r          <= recent_nxt;
       open_ctx_r        <= open_ctx_nxt;
       fill_r            <= fill_nxt;
-      open_ends_r       <= open_ends_nxt;
       abandon_pending_r <= (abandon_pending_r && !advance) || abandon_new;
       if (advance && close_pending_r) begin
         close_pending_r <= 1'b0;
@@ -619,28 +626,12 @@ module pk_seg
   assign o_pool_ret_valid = ret_valid_r;
   assign o_pool_ret       = ret_r;
 
-  // Discarded packets: a packet counts at its first dropped beat, and the
-  // packets that end in an emptied cell count when it is emptied. The beats
-  // of a packet arrive together and its tag only ages, so once one beat is
-  // dropped every later beat of the packet is dropped too.
-  logic                cut_r;
-  logic [ENDS_W-1:0]   discarded;
+  // Discarded packets: only a packet whose first beat is dropped counts
+  // here, because it took no packet index. A packet whose header went into
+  // a cell, sent or emptied, is counted by the receiver from the index.
+  logic discarded;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      cut_r <= 1'b0;
-    end else if (p1_drop) begin
-      cut_r <= !p1_beat_r.eop;
-    end
-  end
-
-  always_comb begin
-    if (abandon) begin
-      discarded = open_ends_r;
-    end else begin
-      discarded = ENDS_W'(p1_drop && !cut_r);
-    end
-  end
+  assign discarded = p1_drop && p1_beat_r.sop;
 
   always_ff @(posedge i_clk) begin
     if (p1_commit && full && close_cell) begin
@@ -651,14 +642,19 @@ module pk_seg
   // A peer reset wins over a write in the same cycle
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ctx_known_r <= '0;
+      ctx_known_r       <= '0;
+      ctx_index_known_r <= '0;
     end else begin
       if (p1_commit) begin
-        ctx_known_r[p1_ctx] <= 1'b1;
+        ctx_known_r[p1_ctx]       <= 1'b1;
+        ctx_index_known_r[p1_ctx] <= 1'b1;
       end
       if (i_peer_reset_valid) begin
         for (int unsigned c = 0; c < CLASSES; c++) begin
           ctx_known_r[{i_peer_reset_dev[DEV_IDX_W-1:0], TC_W'(c)}] <= 1'b0;
+          if (i_peer_reset_restart) begin
+            ctx_index_known_r[{i_peer_reset_dev[DEV_IDX_W-1:0], TC_W'(c)}] <= 1'b0;
+          end
         end
       end
     end
@@ -746,7 +742,7 @@ module pk_seg
       stats_r <= '0;
     end else begin
       stats_r.cell_sent     <= cell_valid && i_cell_ready;
-      stats_r.pkt_discarded <= discarded;
+      stats_r.pkt_discarded <= SEG_DISCARD_W'(discarded);
     end
   end
 
@@ -812,12 +808,6 @@ module pk_seg
     p1_commit |-> p1_beat_r.gen == gen_r[p1_beat_r.dst_dev[DEV_IDX_W-1:0]])
   else $error("pk_seg: beat of an old generation packed");
 
-  // A one-byte tail spilled from the last cell, then packets of one byte
-  a_open_ends :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    32'(open_ends_r) <= 1 + (CELL_MAX_PAYLOAD - 1) / (PKT_HDR_BYTES + MIN_PKT_BYTES))
-  else $error("pk_seg: more packet ends than fit an open cell");
-
   a_held_covers :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) p1_take |-> held_in >= held_used)
   else $error("pk_seg: cell without a reserved pool unit");
@@ -830,6 +820,19 @@ module pk_seg
   a_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) p1_valid_r |-> p1_known_r == ctx_known_r[p1_ctx])
   else $error("pk_seg: known flag of the stage 1 context out of step");
+
+  a_index_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    p1_valid_r |-> p1_index_known_r == ctx_index_known_r[p1_ctx])
+  else $error("pk_seg: index flag of the stage 1 context out of step");
+
+  a_index_covers_sequence :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (ctx_known_r & ~ctx_index_known_r) == '0)
+  else $error("pk_seg: sequence known for a context whose index is not");
+
+  a_restart_with_reset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_peer_reset_restart |-> i_peer_reset_valid)
+  else $error("pk_seg: restart flag without a peer reset");
 
   a_full_fill :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -330,6 +330,10 @@ package pk_pkg;
            (msg_type == MSG_CREDIT_SETTLE);
   endfunction
 
+  // Sync request and ack: argument bit of the sender's clean flag, above the
+  // two epochs of the ack
+  localparam int unsigned SYNC_ARG_CLEAN = 2 * EPOCH_W;
+
   // Eight bytes, byte 0 first, multi-byte fields little-endian
   typedef struct packed {
     logic [31:0]            arg;            // bytes 4..7

@@ -159,6 +159,7 @@ module tb_link;
     .i_tx_epoch        (epoch),
     .i_peer_reset_valid(1'b0),
     .i_peer_reset_dev  ('0),
+    .i_peer_reset_restart(1'b0),
     .o_stats           (seg_stats)
   );
 
@@ -317,6 +318,7 @@ module tb_link;
     .i_tx_epoch        (epoch),
     .i_peer_reset_valid(x_peer_reset_valid),
     .i_peer_reset_dev  (x_peer_reset_dev),
+    .i_peer_reset_restart(x_peer_reset_valid),
     .o_stats           (x_stats)
   );
 

@@ -4,7 +4,8 @@
 
 ROOT       := $(abspath ../../..)
 BUILD_DIR  ?= $(ROOT)/build/reo/sim
-TESTS      ?= basic loss loss_first link_fail scatter wrap drops throughput reset reset_twice
+TESTS      ?= basic loss loss_first link_fail scatter wrap drops throughput reset reset_twice reset_keep \
+              reset_keep_restart
 FULL_TESTS ?= basic link_fail reset
 MACRO_TESTS ?= basic loss reset
 SEEDS      ?= 1 2

@@ -40,6 +40,7 @@ module tb_pk_reo
   logic [DEVICES-1:0]              peer_synced;
   logic                            peer_reset_valid;
   logic [DEV_W-1:0]                peer_reset_dev;
+  logic                            peer_reset_restart;
   logic [SLOT_W:0]                 free_slots;
   reo_stats_t                      stats;
 
@@ -61,6 +62,7 @@ module tb_pk_reo
     .i_peer_synced      (peer_synced),
     .i_peer_reset_valid (peer_reset_valid),
     .i_peer_reset_dev   (peer_reset_dev),
+    .i_peer_reset_restart (peer_reset_restart),
     .o_free_slots       (free_slots),
     .o_stats            (stats)
   );
@@ -95,6 +97,7 @@ module tb_pk_reo
     byte unsigned data[];
     bit          dropped;
     bit          may_open;
+    bit          done;
     longint      start;
     longint      stop;
   endclass
@@ -156,6 +159,9 @@ module tb_pk_reo
   longint     fail_time;
   int         fail_count;
   longint     fail_first;
+  int         tail_ctx;
+  longint     tail_from;
+  longint     tail_to;
 
   // Counts
   int         errors;
@@ -170,6 +176,12 @@ module tb_pk_reo
   int         window_expected;
   int         epoch_expected;
   int         unsynced_expected;
+
+  // Packets of sessions that a kept flush ended: each one is delivered or
+  // counted once as lost. A kept flush that a restart follows may count the
+  // open packet of each class, up to the slack.
+  packet_c    kept_old      [CLASSES][$];
+  int         loss_slack    [CLASSES];
   longint     beats_out;
   longint     progress_in;
   longint     progress_out;
@@ -368,6 +380,10 @@ module tb_pk_reo
     c.cells_sent++;
     c.last_seq = seq;
     wc.lane = lane;
+    if ((c.ctx == tail_ctx) && (cycle >= tail_from) && (cycle < tail_to)) begin
+      mark_lost(c, low, high);
+      return 1'b1;
+    end
     if ((c.ctx == lose_ctx) && (seq >= lose_seq) && (wc.headers >= 3)) begin
       mark_lost(c, low, high);
       lose_ctx = -1;
@@ -607,6 +623,7 @@ module tb_pk_reo
         fail($sformatf("ctx %0d packet %0d delivered although a cell of it was lost", c.ctx,
                        c.open_pkt.index));
       end
+      c.open_pkt.done = 1'b1;
       void'(c.pending.pop_front());
       c.open = 1'b0;
       delivered++;
@@ -646,9 +663,20 @@ module tb_pk_reo
     return 1'b1;
   endfunction
 
+  function automatic int loss_expected(int tc);
+    int count;
+    count = dropped_model[tc];
+    foreach (kept_old[tc][index]) begin
+      if (!kept_old[tc][index].done && !kept_old[tc][index].dropped) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
   function automatic bit losses_settled();
     for (int tc = 0; tc < CLASSES; tc++) begin
-      if (loss_counted[tc] != dropped_model[tc]) begin
+      if (loss_counted[tc] < loss_expected(tc)) begin
         return 1'b0;
       end
     end
@@ -656,9 +684,10 @@ module tb_pk_reo
   endfunction
 
   task automatic reset_dut();
-    rst_n            = 1'b0;
-    peer_reset_valid = 1'b0;
-    peer_reset_dev   = '0;
+    rst_n              = 1'b0;
+    peer_reset_valid   = 1'b0;
+    peer_reset_dev     = '0;
+    peer_reset_restart = 1'b0;
     repeat (4) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
@@ -694,8 +723,9 @@ module tb_pk_reo
       end
     end
     for (int tc = 0; tc < CLASSES; tc++) begin
-      if (loss_counted[tc] != dropped_model[tc]) begin
-        fail($sformatf("class %0d loss drops %0d, expected %0d", tc, loss_counted[tc], dropped_model[tc]));
+      if ((loss_counted[tc] < loss_expected(tc)) || (loss_counted[tc] > loss_expected(tc) + loss_slack[tc])) begin
+        fail($sformatf("class %0d loss drops %0d, expected %0d to %0d", tc, loss_counted[tc], loss_expected(tc),
+                       loss_expected(tc) + loss_slack[tc]));
       end
     end
     if (window_counted != window_expected) begin
@@ -862,10 +892,15 @@ module tb_pk_reo
   endtask
 
   // A peer resets in mid-traffic. Its old packets may still complete or be
-  // dropped, its stale cells are dropped, and its new traffic is exact.
-  function automatic void restart(context_c c, int epoch, int packets, longint hold);
+  // dropped, its stale cells are dropped, and its new traffic is exact. A
+  // kept session end leaves the sender's packet index running, and every
+  // old packet that is not delivered counts once as lost.
+  function automatic void restart(context_c c, int epoch, int packets, longint hold, bit keep = 1'b0);
     foreach (c.pending[index]) begin
       c.pending[index].optional = 1'b1;
+      if (keep) begin
+        kept_old[c.tc].push_back(c.pending[index]);
+      end
     end
     c.ready_cells.delete();
     c.stream.delete();
@@ -873,14 +908,20 @@ module tb_pk_reo
     c.hdr_index.delete();
     c.live.delete();
     c.seq          = 0;
-    c.pkt_index    = 0;
+    if (!keep) begin
+      c.pkt_index = 0;
+    end
     c.epoch        = epoch;
     c.packets_left = packets;
     c.hold_until   = hold;
     sent_end[c.ctx] = c.base;
   endfunction
 
-  task automatic test_reset();
+  // The restart form starts the sender's packet index at 0, and the kept
+  // form lets it run on. In the kept form the last cells of one context
+  // before the reset are lost as well, so that packets end the session
+  // unseen behind the stream and only the first header after it counts them.
+  task automatic test_reset(string name, bit keep);
     context_c first;
     context_c second;
     int       epoch;
@@ -891,24 +932,34 @@ module tb_pk_reo
     second = add_context(5, 6, 60, 1, 5000, 3);
     void'(add_context(7, 2, 80, 1, 5000, 3));
     generating = 1'b1;
+    if (keep) begin
+      tail_ctx  = first.ctx;
+      tail_from = 2600;
+      tail_to   = 3001;
+    end
     repeat (3000) @(posedge clk);
     @(negedge clk);
-    epoch            = (int'(rx_epoch[5]) + 1) % 4;
-    rx_epoch[5]      = EPOCH_W'(epoch);
-    peer_reset_valid = 1'b1;
-    peer_reset_dev   = DEV_W'(5);
-    restart(first, epoch, 40, cycle + 600);
-    restart(second, epoch, 40, cycle + 600);
+    epoch              = (int'(rx_epoch[5]) + 1) % 4;
+    rx_epoch[5]        = EPOCH_W'(epoch);
+    peer_reset_valid   = 1'b1;
+    peer_reset_dev     = DEV_W'(5);
+    peer_reset_restart = !keep;
+    restart(first, epoch, 40, cycle + 600, keep);
+    restart(second, epoch, 40, cycle + 600, keep);
     @(negedge clk);
-    peer_reset_valid = 1'b0;
-    epoch_expected   = -1;
-    wait_done("reset", 100);
+    peer_reset_valid   = 1'b0;
+    peer_reset_restart = 1'b0;
+    epoch_expected     = -1;
+    wait_done(name, 100);
     if (epoch_counted + reset_counted == 0) begin
       fail("peer reset dropped nothing");
     end
-    $display("  peer reset: %0d stale cells dropped at the input, %0d cells flushed",
-             epoch_counted, reset_counted);
-    finish_test("reset");
+    if (keep && (loss_expected(0) - dropped_model[0] == 0)) begin
+      fail("no old packet of class 0 left undelivered, so the kept count was not met");
+    end
+    $display("  peer reset: %0d stale cells dropped at the input, %0d cells flushed, %0d and %0d old packets counted lost",
+             epoch_counted, reset_counted, loss_counted[0], loss_counted[6]);
+    finish_test(name);
   endtask
 
   // A peer resets, the flush of its contexts waits behind a release that the
@@ -916,7 +967,11 @@ module tb_pk_reo
   // The peer then resets again. The waiting cells belong to the session that
   // ended, so they are dropped and their slots freed, and the traffic of the
   // third session is exact.
-  task automatic test_reset_twice();
+  // In the kept form the first reset keeps the packet indexes and the second
+  // restarts them while the flush of the first is still in its pass. Every
+  // class then starts afresh, so the index 0 of the third session counts
+  // nothing, and only the open packets of the kept flush may count.
+  task automatic test_reset_twice(string name, bit keep_first);
     context_c first;
     context_c second;
     int       epoch;
@@ -931,33 +986,48 @@ module tb_pk_reo
     repeat (200) @(posedge clk);
 
     @(negedge clk);
-    epoch            = (int'(rx_epoch[5]) + 1) % 4;
-    rx_epoch[5]      = EPOCH_W'(epoch);
-    peer_reset_valid = 1'b1;
-    peer_reset_dev   = DEV_W'(5);
-    restart(first, epoch, 20, cycle + 50);
-    restart(second, epoch, 20, cycle + 50);
+    epoch              = (int'(rx_epoch[5]) + 1) % 4;
+    rx_epoch[5]        = EPOCH_W'(epoch);
+    peer_reset_valid   = 1'b1;
+    peer_reset_dev     = DEV_W'(5);
+    peer_reset_restart = !keep_first;
+    restart(first, epoch, 20, cycle + 50, keep_first);
+    restart(second, epoch, 20, cycle + 50, keep_first);
     @(negedge clk);
-    peer_reset_valid = 1'b0;
+    peer_reset_valid   = 1'b0;
+    peer_reset_restart = 1'b0;
     repeat (400) @(posedge clk);
     if (!dut.flush_pending_r[5] || !dut.a0_valid_r || (int'(dut.a0_r.src_dev) != 5)) begin
       fail("no cell of the second session waits behind the flush");
     end
 
+    if (keep_first && !dut.flush_keep_r) begin
+      fail("the first flush pass does not keep the indexes");
+    end
+
+    // The restart ends the kept session too, so its packets become optional
     @(negedge clk);
-    epoch            = (epoch + 1) % 4;
-    rx_epoch[5]      = EPOCH_W'(epoch);
-    peer_reset_valid = 1'b1;
+    epoch              = (epoch + 1) % 4;
+    rx_epoch[5]        = EPOCH_W'(epoch);
+    peer_reset_valid   = 1'b1;
+    peer_reset_restart = 1'b1;
     restart(first, epoch, 60, cycle + 600);
     restart(second, epoch, 60, cycle + 600);
+    if (keep_first) begin
+      kept_old[0].delete();
+      kept_old[6].delete();
+      loss_slack[0] = 1;
+      loss_slack[6] = 1;
+    end
     @(negedge clk);
-    peer_reset_valid = 1'b0;
-    ready_percent    = 70;
-    epoch_expected   = -1;
-    wait_done("reset_twice", 100);
-    $display("  two peer resets: %0d stale cells dropped at the input, %0d cells flushed",
-             epoch_counted, reset_counted);
-    finish_test("reset_twice");
+    peer_reset_valid   = 1'b0;
+    peer_reset_restart = 1'b0;
+    ready_percent      = 70;
+    epoch_expected     = -1;
+    wait_done(name, 100);
+    $display("  two peer resets: %0d stale cells dropped at the input, %0d cells flushed, %0d and %0d counted lost",
+             epoch_counted, reset_counted, loss_counted[0], loss_counted[6]);
+    finish_test(name);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -989,6 +1059,12 @@ module tb_pk_reo
     scatter_rate  = 0;
     fail_count    = 0;
     fail_first    = -1;
+    tail_ctx      = -1;
+    tail_from     = 0;
+    tail_to       = 0;
+    for (int tc = 0; tc < CLASSES; tc++) begin
+      loss_slack[tc] = 0;
+    end
     generating    = 1'b0;
     cell_valid    = 1'b0;
     for (int lane = 0; lane < WIRES; lane++) begin
@@ -1006,8 +1082,10 @@ module tb_pk_reo
       "wrap":       test_wrap();
       "drops":      test_drops();
       "throughput": test_throughput();
-      "reset":      test_reset();
-      "reset_twice": test_reset_twice();
+      "reset":      test_reset("reset", 1'b0);
+      "reset_keep": test_reset("reset_keep", 1'b1);
+      "reset_twice": test_reset_twice("reset_twice", 1'b0);
+      "reset_keep_restart": test_reset_twice("reset_keep_restart", 1'b1);
       default: begin
         $display("FAIL %s: unknown test", name);
         errors++;

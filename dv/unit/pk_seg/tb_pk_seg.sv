@@ -1,5 +1,5 @@
 // =============================================================================
-// tb_pk_seg.sv : segmenter under peer resets, old-session discard
+// tb_pk_seg.sv : segmenter under peer resets, discard and packet index
 // =============================================================================
 
 `timescale 1ns / 1ps
@@ -53,6 +53,7 @@ module tb_pk_seg;
   logic      [DEVICES-1:0][EPOCH_W-1:0]  epoch;
   logic                                  reset_valid;
   logic      [  DEV_W-1:0]               reset_dev;
+  logic                                  reset_restart;
   seg_stats_t                            stats;
 
   pk_seg #(
@@ -73,6 +74,7 @@ module tb_pk_seg;
     .i_tx_epoch        (epoch),
     .i_peer_reset_valid(reset_valid),
     .i_peer_reset_dev  (reset_dev),
+    .i_peer_reset_restart(reset_restart),
     .o_stats           (stats)
   );
 
@@ -104,8 +106,14 @@ module tb_pk_seg;
   // ---------------------------------------------------------------------------
 
   // One model per device and generation. The epoch of a device is its
-  // generation modulo four, so a cell's epoch names its session.
+  // generation modulo four, so a cell's epoch names its session. The model
+  // counts packet indexes from the session's start, and the first cell of a
+  // context gives that start where it is not known: 0 after a restart, and
+  // after a continued reset whatever the old session had reached.
   seg_model  sessions   [int];
+  bit        restarted  [int];
+  longint    start_of   [longint];
+  int        resets_kept = 0;
   pool_trace traces     [int];
   int        gen        [DEVICES];
   seg_beat_t beat_q     [$];
@@ -134,6 +142,28 @@ module tb_pk_seg;
     key = session_key(dev, generation);
     if (!sessions.exists(key)) sessions[key] = new($sformatf("device %0d generation %0d", dev, generation));
     return sessions[key];
+  endfunction
+
+  function automatic longint start_key(int key, int c);
+    return longint'(key) * MODEL_CTXS + longint'(c);
+  endfunction
+
+  function automatic bit starts_at_zero(int key);
+    return (key % 4096 == 0) || (restarted.exists(key) && restarted[key]);
+  endfunction
+
+  // The cell's index relative to its session's start, as the model counts
+  function automatic cell_t relative_index(int key, cell_t sent);
+    cell_hdr_t hdr;
+    longint    sk;
+    cell_t     shifted;
+    hdr = sent.data[WORD_W-1:0];
+    sk  = start_key(key, seg_model::context_of(hdr.dst_dev, hdr.tc));
+    if (!start_of.exists(sk)) start_of[sk] = starts_at_zero(key) ? 0 : longint'(hdr.pkt_index);
+    hdr.pkt_index = hdr.pkt_index - PKT_INDEX_W'(start_of[sk]);
+    shifted       = sent;
+    shifted.data[WORD_W-1:0] = hdr;
+    return shifted;
   endfunction
 
   function automatic pool_trace trace(int dev, int generation);
@@ -211,8 +241,11 @@ module tb_pk_seg;
   endfunction
 
   // A reset of a device in this cycle: its generation and epoch advance
-  // together, as pk_ctl moves the epoch with the reset pulse
+  // together, as pk_ctl moves the epoch with the reset pulse. A restart
+  // comes with one reset in three.
   task automatic peer_reset(int dev);
+    bit restart;
+    restart = ($urandom_range(2) == 0);
     while (!may_reset(dev)) @(posedge clk);
     for (int k = 0; k < session_q.size(); k++) begin
       if (int'(beat_q[k].dst_dev) == dev) begin
@@ -222,11 +255,15 @@ module tb_pk_seg;
     end
     gen[dev]++;
     resets++;
-    reset_valid <= 1'b1;
-    reset_dev   <= DEV_W'(dev);
-    epoch[dev]  <= EPOCH_W'(gen[dev]);
+    if (!restart) resets_kept++;
+    restarted[session_key(dev, gen[dev])] = restart;
+    reset_valid   <= 1'b1;
+    reset_dev     <= DEV_W'(dev);
+    reset_restart <= restart;
+    epoch[dev]    <= EPOCH_W'(gen[dev]);
     @(posedge clk);
-    reset_valid <= 1'b0;
+    reset_valid   <= 1'b0;
+    reset_restart <= 1'b0;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -271,7 +308,8 @@ module tb_pk_seg;
         if (owner < 0) begin
           fail($sformatf("cell to device %0d with epoch %0d of no recent session", dev, hdr.epoch));
         end else begin
-          reason = session(dev, owner).check_cell(out_cell, OWN_DEV, hdr.epoch);
+          reason = session(dev, owner).check_cell(relative_index(session_key(dev, owner), out_cell), OWN_DEV,
+                                                  hdr.epoch);
           if (reason == "") begin
             reason = trace(dev, owner).check(seg_model::context_of(hdr.dst_dev, hdr.tc), int'(hdr.payload_bytes),
                                              int'(out_pool));
@@ -309,28 +347,64 @@ module tb_pk_seg;
     repeat (n) @(posedge clk);
   endtask
 
+  // One packet more to every context, so that each chain ends on a session
+  // whose start is seen
   task automatic drain();
+    for (int dev = FIRST; dev < FIRST + COUNT; dev++)
+      for (int tc = 0; tc < CLASSES; tc++) add_burst(dev, tc, 1);
     while ((beat_q.size() > 0 || beat_valid) && errors == 0) @(posedge clk);
     ready_pct = 100;
     run_cycles(50);
   endtask
 
-  // Packets of an old session that never left whole: those whose header is
-  // still in the stream, and the one cut inside when the stream left starts
-  // inside a packet
-  function automatic longint old_session_left(seg_model model);
-    longint n;
-    n = 0;
-    for (int c = 0; c < MODEL_CTXS; c++) begin
-      n += model.hdr_at[c].size();
-      if (model.stream[c].size() > 0 && (model.hdr_at[c].size() == 0 || model.hdr_at[c][0] != model.base[c])) n++;
+  // Packet headers of old sessions that never left in a cell. Each one was
+  // either discarded before it took an index, or placed in the open cell
+  // that the reset emptied, which moves the index on.
+  longint unsent     = 0;
+  longint skipped    = 0;
+  longint unknown    = 0;
+
+  // Walks the sessions of each context in order. A continued session starts
+  // where the one before ended, plus the headers that the emptied cell took,
+  // which lie between none and all of the headers it never sent. After a
+  // restart that share cannot be seen, so it only bounds the discards.
+  function automatic void check_index_chain(int dev, int tc);
+    int     c;
+    longint anchor;
+    longint sent_since;
+    longint unsent_since;
+    c            = seg_model::context_of(DEV_W'(dev), TC_W'(tc));
+    anchor       = 0;
+    sent_since   = 0;
+    unsent_since = 0;
+    for (int g = 0; g <= gen[dev]; g++) begin
+      int     key;
+      longint sk;
+      key = session_key(dev, g);
+      sk  = start_key(key, c);
+      if (starts_at_zero(key)) begin
+        unknown     += unsent_since;
+        anchor       = 0;
+        sent_since   = 0;
+        unsent_since = 0;
+      end else if (start_of.exists(sk)) begin
+        if (start_of[sk] < anchor + sent_since || start_of[sk] > anchor + sent_since + unsent_since)
+          fail($sformatf("device %0d class %0d generation %0d starts at packet index %0d, expected %0d to %0d", dev, tc,
+                         g, start_of[sk], anchor + sent_since, anchor + sent_since + unsent_since));
+        skipped     += start_of[sk] - anchor - sent_since;
+        anchor       = start_of[sk];
+        sent_since   = 0;
+        unsent_since = 0;
+      end
+      if (sessions.exists(key)) begin
+        sent_since   += longint'(sessions[key].hdr_passed[c]);
+        unsent_since += longint'(sessions[key].hdr_at[c].size());
+      end
     end
-    return n;
+    unknown += unsent_since;
   endfunction
 
   function automatic void final_checks();
-    longint expected;
-    expected = 0;
     foreach (sessions[key]) begin
       int dev;
       int generation;
@@ -341,14 +415,16 @@ module tb_pk_seg;
           fail($sformatf("device %0d: %0d bytes of the current session not sent", dev,
                          sessions[key].pending_bytes()));
       end else begin
-        expected += old_session_left(sessions[key]);
+        for (int c = 0; c < MODEL_CTXS; c++) unsent += longint'(sessions[key].hdr_at[c].size());
       end
     end
+    for (int dev = FIRST; dev < FIRST + COUNT; dev++)
+      for (int tc = 0; tc < CLASSES; tc++) check_index_chain(dev, tc);
     cells_checked = 0;
     foreach (sessions[key]) cells_checked += sessions[key].cells;
-    if (discarded != expected)
-      fail($sformatf("%0d packets counted as discarded, %0d of the old sessions never left whole", discarded,
-                     expected));
+    if (discarded + skipped > unsent || discarded + skipped + unknown < unsent)
+      fail($sformatf("%0d packets counted as discarded and %0d skipped in the index, %0d headers of old sessions never sent (%0d of them after a restart)",
+                     discarded, skipped, unsent, unknown));
 
     // Every unit back once the stream is drained
     for (int p = 0; p < POOLS; p++) begin
@@ -356,8 +432,8 @@ module tb_pk_seg;
         fail($sformatf("pool %0d: %0d units reserved, %0d spent on cells and %0d returned", p, reserved[p],
                        spent[p], returned[p]));
     end
-    $display("INFO %s: %0d resets (%0d with beats of the device queued), %0d packets discarded, %0d sessions",
-             test_name, resets, resets_hit, discarded, sessions.size());
+    $display("INFO %s: %0d resets (%0d kept, %0d with beats of the device queued), %0d packets discarded, %0d skipped in the index, %0d unsent headers, %0d sessions",
+             test_name, resets, resets_kept, resets_hit, discarded, skipped, unsent, sessions.size());
     $display("INFO %s: %0d pool units reserved, %0d spent on cells, %0d returned in %0d returns", test_name,
              reserved.sum(), spent.sum(), returned.sum(), returns);
     if (returns == 0) fail("weak stimulus: no pool units returned");
@@ -452,8 +528,9 @@ module tb_pk_seg;
     end
     drain();
     final_checks();
-    if (discarded < 2 * resets || cells_checked == 0)
-      fail($sformatf("weak stimulus: %0d packets discarded at %0d resets", discarded, resets));
+    if (discarded < resets || skipped == 0 || cells_checked == 0)
+      fail($sformatf("weak stimulus: %0d packets discarded and %0d skipped in the index at %0d resets", discarded,
+                     skipped, resets));
   endtask
 
   // ---------------------------------------------------------------------------
@@ -470,6 +547,7 @@ module tb_pk_seg;
     out_ready  = 1'b1;
     reset_valid = 1'b0;
     reset_dev   = '0;
+    reset_restart = 1'b0;
     foreach (gen[d]) gen[d] = 0;
     foreach (dev_pool[d]) dev_pool[d] = 1 + d % (POOLS - 1);
     foreach (reserved[p]) begin
