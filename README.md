@@ -141,8 +141,12 @@ review. The main ones are these:
   (`reach_block_all` seed 103); two blocked destinations are not limited against
   each other (seed 104).
 - `link_loss_all` and the mesh test `mesh_link_fail` fail (own-port traffic changes
-  when links are lost), and one mutant row survives waiting for a test. When a peer
-  is declared lost, packets in flight to it are neither delivered nor counted.
+  when links are lost), and one mutant row survives waiting for a test. Packets
+  lost at a peer loss or reset are counted at the next packet header of their
+  context, so a context that carries no later packet keeps its count pending.
+- Isolation in all eight classes (`perf_isolation` seeds 451 to 453) and
+  `reset_core_one` seed 35 miss; `reach_plane_drop` seed 408 misses from random
+  state.
 - Synthesis (`make synth`): with the present constraints five units keep less
   than the 200 ps target after repair at the reduced profile, pk_reo least
   (+18.3), and pk_reo is over 60,000 cells. pk_reo misses the clock by 14.2 ps at
