@@ -34,6 +34,30 @@ Test                       Reason
                            tried in a scratch copy, passes this run but breaks seq_wrap seed 30 and
                            link_fail_one seed 31, and a reset notice sent at the start of the
                            hold-off would need a protocol change.
+``peer_loss_oneway``       While device 2 cannot reach device 1 and device 1 still reaches device 2,
+                           device 1's own ports carry 0 to 4,351 bytes in windows of three stimulus
+                           periods against 32,559 to 42,516 before, and nothing in 7 to 9 of the 10
+                           windows of 2,000 cycles of the cut, from both states. Device 1 keeps the
+                           charges of the credit it issued to device 2 until device 2 reaches it
+                           again (control protocol, section 3.5), so its egress device check stays
+                           full for as long as the one-way loss lasts.
+``peer_loss_tail`` seeds   A 1,500-byte packet alone on an idle context whose first six cells (1,408
+517 and 518                bytes, exactly 11 beats) arrive and whose last cell is lost is never
+(``+keep_cells=6``)        counted in ``REO_LOSS_DROP``, so one admitted packet is neither delivered
+                           nor counted. With one cell kept, which leaves a beat unfinished, the loss
+                           timeout counts it within 1,777 cycles. The pk_reo document, section 5,
+                           puts only a context that holds an unfinished beat on the loss timer.
+``peer_loss_tail`` seeds   A packet all of whose cells are lost at the tail of a context that carries
+519 to 522                 no later packet is never counted, with or without a later outage of device
+(``+keep_cells=0``)        2, because no gap shows. The interface specification, section 7.1, counts
+                           it only at the context's next packet header after a peer reset, so the
+                           requirement that every packet be counted is missed by the specification
+                           itself.
+``reset_in_outage``        While device 2 has no link and either device takes a core reset, the own
+                           ports of the device that was not reset rise by 38 to 2,008 % in windows of
+                           three stimulus periods (device 1: 27,957 to 42,225 bytes before, 55,188 to
+                           70,113 during; device 2: 4,157 to 18,740 before, 64,633 to 87,628 during),
+                           the cause of the ``link_loss_all`` entry.
 ``peer_reset_rate`` seed   With three devices at 60 Gb/s each way between devices 1 and 2, the 1 to
 53                         2 rate changes by -5.0 % during device 3's reset from zero state (-6.6 %
                            from random state), and packets are lost to the loss timeout with no
@@ -396,8 +420,9 @@ their own benches and that no test yet shows.
   cells toward a peer between that peer's core reset and the restart of the pair are
   counted nowhere. A packet that pk_egr_tx refused for a full egress buffer and that
   a reset flush then drops while it is still open is counted twice, which needs an
-  egress buffer fuller than the page rule allows. No top-level test yet covers one-way
-  loss, a tail lost on an idle context, or a sender's core reset during an outage.
+  egress buffer fuller than the page rule allows. One-way loss, a tail lost on an idle
+  context and a core reset during an outage are tested by ``peer_loss_oneway``,
+  ``peer_loss_tail`` and ``reset_in_outage`` (section 1).
 - A session can still repeat the epochs of the session before when the answering
   peer was reset, when a full sync whose ack was lost put the requester ahead, or
   after three lost acks wrap the 2-bit epochs (control protocol, section 3.5). The

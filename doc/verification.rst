@@ -802,6 +802,50 @@ Test                    Stimulus and checks                                     
                         and keep its rate once every walk has ended, and after
                         its teardown the port must take a flow of seven
                         eighths.
+``peer_loss_oneway``    every plane stops carrying cells from device 2 to       control protocol section     fails: device 1's own
+                        device 1 and leaves device 1 out of the reachability    3.5; corner case: peer loss  ports carry 0 to 4,351
+                        it sends to device 2 for 21,768 cycles, while device 1  in one direction; isolation  bytes against 32,559
+                        still reaches device 2, under the stimulus of           target                       to 42,516 before; the
+                        ``link_loss_all``. Device 2 alone must declare device                                other checks pass
+                        1 lost and device 1 must stay synchronized. Each
+                        device's own ports must deliver within 1 % of the
+                        bytes of a window of three stimulus periods before the
+                        cut in a window that starts one period into it. Once
+                        the way is open again, the pair must synchronize
+                        within three guard ticks, 32 cycles and two
+                        control-cell crossings of 1,000 cycles after device
+                        2's hold-off, a packet accepted after the Sync must
+                        arrive each way within 14,288 cycles (the peer-reset
+                        pass, two resend intervals and two crossings), and
+                        every admitted packet must be delivered or counted.
+``peer_loss_tail``      one 1,500-byte packet alone in class 7 from device 1    interface specification      passes with 1 cell
+                        to device 2, on a context that carries no other         section 7.1; pk_reo          kept; fails with 6
+                        packet, loses every cell from its ``+keep_cells`` one   document section 5; corner   kept (ends on a beat
+                        on (1 by default, 6 ends the kept bytes on a beat       case: lost tail on an idle   boundary) and with
+                        boundary, 0 loses the whole packet) in the fabric       context                      none kept: never
+                        (cells counted by sequence number), among about 60                                   counted
+                        Gb/s of class 0 to 5 traffic from each device. Device
+                        2 must count it in ``REO_LOSS_DROP7`` within twice the
+                        loss timeout and tick plus 800 cycles after its last
+                        cell left device 1, or, with ``+outage``, where every
+                        link of device 2 then fails for 8,000 cycles, within
+                        the write-off bound and 500 cycles of the failure.
+                        After a sweep of every other context the count must
+                        still be one and every admitted packet must be
+                        delivered or counted.
+``reset_in_outage``     every link of device 2 fails for 9,852 cycles under     control protocol sections    fails: own ports of
+                        the stimulus of ``link_loss_all``, and 1,500 cycles in  3.5 and 3.6; corner case:    the device not reset
+                        (300 with ``+reset_at``) device 2, or device 1 with     core reset of a device       rise by 38 to 2,008 %;
+                        ``+reset_dev=1``, takes a core reset and is configured  during an outage; isolation  the other checks pass
+                        again. The device that was not reset must declare its   target
+                        peer lost exactly once and the reset one never. Once
+                        the links are back and both hold-offs have passed, the
+                        pair must synchronize and resume within the bounds of
+                        ``peer_loss_oneway``, the reset device must count no
+                        lost packet, every admitted packet must be delivered
+                        or counted within the reset allowance, and the own
+                        ports of the device that was not reset must deliver
+                        within 1 % as in ``link_loss_all``.
 ======================  ======================================================  ===========================  ======================
 
 

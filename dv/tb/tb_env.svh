@@ -151,6 +151,7 @@ class tb_env;
   bit           link_bounced[TB_DEVS][TB_LINKS];
   bit           expect_no_overflow;
   bit           flushes;            // VOQs flushed by register
+  bit           stale_cells;        // a peer sends in a session the other ended
   int           counters[TB_DEVS][int];
 
   // Progress of one device's enqueues and own-port deliveries, in windows
@@ -188,6 +189,7 @@ class tb_env;
     faults = 0;
     expect_no_overflow = 1;
     flushes = 0;
+    stale_cells = 0;
     for (int d = 0; d < TB_DEVS; d++) begin
       dev_id[d] = d + 1;
       sb.dev_id[d] = dev_id[d];
@@ -749,7 +751,8 @@ class tb_env;
   task end_of_test();
     // A charge left by a lost cell or control message is retired within two
     // settle waits, one holder-queue pass and two control-cell delays
-    if (fe.ctrl_dropped + fe.late_for_down + fe.discarded_down + fe.links_lost + fe.cells_corrupted != 0)
+    if (fe.ctrl_dropped + fe.late_for_down + fe.discarded_down + fe.links_lost + fe.cells_corrupted +
+        fe.cut_dropped != 0)
       wait_cycles(TB_SETTLE_BOUND);
     fork
       begin
@@ -919,7 +922,7 @@ class tb_env;
           tb_log::error($sformatf("%s BUF_PKT_FLUSHED is %0d, expected at most %0d (packets toward a declared peer that never crossed the fabric)",
                                   dev, cnt(d, C_BUF_PKT_FLUSHED), flush_max));
       end
-      if (!sb.device_reset_seen) begin
+      if (!sb.device_reset_seen && !stale_cells) begin
         check_eq({dev, " REO_DROP_EPOCH"}, cnt(d, C_REO_DROP_EPOCH), 0);
         check_eq({dev, " REO_DROP_UNSYNCED"}, cnt(d, C_REO_DROP_UNSYNCED), 0);
       end

@@ -148,6 +148,22 @@ class fabric_model extends pkt_sink;
   // Data cells of a device that were waiting at a link when it went down
   int           cells_waiting_down[TB_DEVS];
 
+  // One-way loss: while cut_to[s][d] is set, no plane carries a cell from s
+  // to d, and the planes leave d out of the reachability they send to s
+  bit           cut_to[TB_DEVS][TB_DEVS];
+  longint       cut_at[TB_DEVS][TB_DEVS];   // last cycle the cut was in force
+  longint       cut_dropped;
+
+  // Lost tail: data cells of context tail_key from sequence tail_seq +
+  // tail_keep on are corrupted on their way to the destination. Cells of a
+  // context can reach the fabric out of order over different links.
+  int           tail_key;
+  int           tail_seq;
+  int           tail_keep;
+  int           tail_seen;
+  int           tail_cut;
+  int           tail_first_offset;
+
   // Credit counts per VOQ in the pair's session: last sent by the scheduler,
   // and last taken by the source from the cells passed on
   int           sent_count[int];
@@ -180,6 +196,7 @@ class fabric_model extends pkt_sink;
     drop_off_left = 0;
     drop_off_to_credit = 0;
     drop_off_at = -1;
+    tail_key = -1;
     watch_src = -1;
     watch_dst = -1;
     for (int l = 0; l < TB_LINKS; l++) ctrl_gap[l] = 0;
@@ -208,6 +225,10 @@ class fabric_model extends pkt_sink;
         drop_ctrl[d][l] = 0;
         hidden[d][l] = 0;
       end
+      for (int e = 0; e < TB_DEVS; e++) begin
+        cut_to[d][e] = 0;
+        cut_at[d][e] = -1;
+      end
       for (int t = 0; t < 16; t++) begin
         drop_msg[d][t] = 0;
         hold_msg_left[d][t] = 0;
@@ -232,6 +253,7 @@ class fabric_model extends pkt_sink;
     ctrl_dropped = 0;
     links_lost = 0;
     cells_corrupted = 0;
+    cut_dropped = 0;
     last_cell_move = 0;
     st_wire_packets = 0;
     st_wire_lost = 0;
@@ -319,7 +341,25 @@ class fabric_model extends pkt_sink;
       any_up = 0;
       for (int l = 0; l < TB_LINKS; l++) any_up |= up[d][l];
       if (!any_up) isolated_at[d] = now;
+      for (int e = 0; e < TB_DEVS; e++) if (cut_to[d][e]) cut_at[d][e] = now;
     end
+  endfunction
+
+  // Every plane announces again at once, so the devices see the cut in a
+  // cell time
+  function void set_cut(int s, int d, bit on);
+    cut_to[s][d] = on;
+    for (int l = 0; l < TB_LINKS; l++) reach_dirty[l] = 1;
+    tb_log::note($sformatf("device %0d %s device %0d", s, on ? "no longer reaches" : "reaches again", d));
+  endfunction
+
+  function void watch_tail(int src_id, int dst_id, int tc, int keep);
+    tail_key = (src_id << 10) | (dst_id << 3) | tc;
+    tail_seq = streams.exists(tail_key) ? streams[tail_key].next_seq : 0;
+    tail_keep = keep;
+    tail_seen = 0;
+    tail_cut = 0;
+    tail_first_offset = -1;
   endfunction
 
   // A Sync ack with epochs other than the last ones of the pair starts a
@@ -329,7 +369,8 @@ class fabric_model extends pkt_sink;
   // epochs, and its context streams start from zero.
   function void sync_ack(longint now, int a, int b, int epochs);
     bit lost;
-    lost = ack_seen[a][b] && (isolated_at[a] > session_start[a][b] || isolated_at[b] > session_start[a][b]);
+    lost = ack_seen[a][b] && (isolated_at[a] > session_start[a][b] || isolated_at[b] > session_start[a][b] ||
+                              cut_at[a][b] > session_start[a][b] || cut_at[b][a] > session_start[a][b]);
     if (ack_seen[a][b] && ack_epochs[a][b] == epochs && !lost) return;
     foreach (streams[k]) begin
       int src;
@@ -625,6 +666,13 @@ class fabric_model extends pkt_sink;
 
   function void forward(longint now, int d, int l, frame_t f);
     int out;
+    int to;
+    to = sb.index_of(f.dst_dev);
+    if (to >= 0 && cut_to[d][to]) begin
+      if (f.kind == FT_CTRL) control_lost(d, f);
+      cut_dropped++;
+      return;
+    end
     out = output_of(l, f.dst_dev);
     if (out < 0) begin
       int target;
@@ -657,6 +705,17 @@ class fabric_model extends pkt_sink;
         corrupt_to_dev[out][l]--;
         f.corrupt = 1;
         cells_corrupted++;
+      end
+      if (((f.src_dev << 10) | (f.dst_dev << 3) | hdr_tc(f.data)) == tail_key) begin
+        int offset;
+        offset = (hdr_seq(f.data) - tail_seq + (1 << 14)) % (1 << 14);
+        if (offset == 0) tail_first_offset = hdr_first(f.data);
+        if (offset >= tail_keep && !f.corrupt) begin
+          f.corrupt = 1;
+          cells_corrupted++;
+          tail_cut++;
+        end
+        tail_seen++;
       end
       ep[out][l].q_data.push_back(f);
     end else begin
@@ -886,6 +945,7 @@ class fabric_model extends pkt_sink;
       f.data[23:16] = 8'(TB_FE_ID);
       f.data[30:24] = ep[d][l].peer_id_valid ? 7'(ep[d][l].peer_id) : 7'd0;
       f.data[255:128] = bitmap;
+      for (int e = 0; e < TB_DEVS; e++) if (cut_to[d][e]) f.data[128 + sb.dev_id[e]] = 1'b0;
       f.data = frame_seal(f.data, 4);
       f.words = 4;
       f.kind = FT_REACH;

@@ -71,6 +71,7 @@ class scoreboard;
 
   longint    delivered_pair[TB_DEVS][TB_DEVS];
   longint    missed_pair[TB_DEVS][TB_DEVS];
+  int        last_uid[TB_DEVS][TB_DEVS];       // of the last packet delivered, by source and destination
 
   // Missing packets never seen on the fabric, per source and VOQ
   longint    missed_off_wire[TB_DEVS][int];
@@ -137,7 +138,10 @@ class scoreboard;
     alt_window = 0;
     for (int d = 0; d < TB_DEVS; d++) begin
       clear_device(d);
-      for (int e = 0; e < TB_DEVS; e++) strict_from[d][e] = 64'h7FFF_FFFF_FFFF_FFFF;
+      for (int e = 0; e < TB_DEVS; e++) begin
+        strict_from[d][e] = 64'h7FFF_FFFF_FFFF_FFFF;
+        last_uid[d][e] = 0;
+      end
       strict_port[d] = -1;
       strict_missed_from[d] = 0;
     end
@@ -438,6 +442,7 @@ class scoreboard;
         latency_at.push_back(now);
       end
       delivered[dst]++;
+      last_uid[p.src][dst] = p.uid;
       if (p.src == dst) own_bytes[dst] += longint'(p.len);
       if (p.src != dst) port_delivered[dst][port]++;
       last_delivery = now;
