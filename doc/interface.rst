@@ -550,6 +550,8 @@ entered a cell (``SEG_PKT_DISCARDED``, ``BUF_PKT_FLUSHED``). The destination cou
 a packet in one of three places:
 
 - the loss timeout, for a packet cut by a gap in its context or skipped behind it,
+  and for a packet that its context holds open when no further cell of it arrives
+  within the loss timeout,
 - the flush of a continued peer reset (control protocol, section 3.6), for the
   packet that a reorder context holds open,
 - the first packet header of the context after a peer reset, for the packets
@@ -562,6 +564,10 @@ The index restarts at 0 only at a Sync whose request or ack carries the clean fl
 (control protocol, section 3.6), which a device sends until its traffic state
 toward the peer leaves its reset value after a core reset. A context that carries
 no packet after a session end keeps its count pending until its next packet.
+
+Packets all of whose cells are lost at the tail of a context that then carries no
+cell show no gap, so the destination counts them only at the context's next packet
+header.
 
 The count is the difference of two packet indexes modulo 2^16, so it is exact while
 fewer than 32,768 packets of one context are neither delivered nor counted at a

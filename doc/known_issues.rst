@@ -41,18 +41,12 @@ Test                       Reason
                            charges of the credit it issued to device 2 until device 2 reaches it
                            again (control protocol, section 3.5), so its egress device check stays
                            full for as long as the one-way loss lasts.
-``peer_loss_tail`` seeds   A 1,500-byte packet alone on an idle context whose first six cells (1,408
-517 and 518                bytes, exactly 11 beats) arrive and whose last cell is lost is never
-(``+keep_cells=6``)        counted in ``REO_LOSS_DROP``, so one admitted packet is neither delivered
-                           nor counted. With one cell kept, which leaves a beat unfinished, the loss
-                           timeout counts it within 1,777 cycles. The pk_reo document, section 5,
-                           puts only a context that holds an unfinished beat on the loss timer.
 ``peer_loss_tail`` seeds   A packet all of whose cells are lost at the tail of a context that carries
-519 to 522                 no later packet is never counted, with or without a later outage of device
-(``+keep_cells=0``)        2, because no gap shows. The interface specification, section 7.1, counts
-                           it only at the context's next packet header after a peer reset, so the
-                           requirement that every packet be counted is missed by the specification
-                           itself.
+519 to 522                 no later cell is never counted, with or without a later outage of device
+(``+keep_cells=0``)        2, because the destination sees neither a gap nor an open packet. The
+                           interface specification, section 7.1, counts it only at the context's next
+                           packet header. The receiver can learn of the loss only from something the
+                           sender sends after the lost cells, so the fix needs a protocol change.
 ``reset_in_outage``        While device 2 has no link and either device takes a core reset, the own
                            ports of the device that was not reset rise by 38 to 2,008 % in windows of
                            three stimulus periods (device 1: 27,957 to 42,225 bytes before, 55,188 to

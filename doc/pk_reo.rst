@@ -139,7 +139,7 @@ Residue                1 x 1,024                       the beat in progress
 Parser free and end    2 x 24 and 2 x 11               two-entry skids, so the parser's room test
 queues                                                 reads registers only
 Context flags          10 bits per context             read by all contexts at once on every expiry
-                                                       tick: queued, waiting, resume, expired and the
+                                                       tick: queued, waiting, open, expired and the
                                                        6-bit oldest stamp
 Flush requests         2 bits per source, and 3 bits   a pending flush and a waiting restart per
                                                        source, and the kind and repeat flag of the
@@ -310,33 +310,45 @@ context expires at most once per timeout, so none waits behind more than the
 contexts that expired with it. The turn moves the release point to the held cell
 nearest in sequence, drops the open packet (a drop beat if its first beat was sent)
 and its slots, and resumes at the first packet header that starts in a cell, using
-the cell's first offset. The partial packet counts one loss drop, and the packets
-between it and that header count the difference of the packet indexes. A new or
-restarted context starts from packet index 0, as its sender does, and a kept flush
-(section 6) leaves the index that the ended session expected next. The packets of
-cells lost before the first header that the context sees are therefore counted too,
-also those lost at the end of a session. The counts are made per class and leave
-one pulse per cycle.
+the cell's first offset. The partial packet counts one loss drop, also when only
+part of its header was received, and the packets between it and that header count
+the difference of the packet indexes. A new or restarted context starts from packet
+index 0, as its sender does, and a kept flush (section 6) leaves the index that the
+ended session expected next. The packets of cells lost before the first header that
+the context sees are therefore counted too, also those lost at the end of a
+session. The counts are made per class and leave one pulse per cycle.
 
 At the end of every turn the oldest stamp among the held cells is recomputed. When
 that cell has already waited the timeout, the context is expired at once. After a
 link failure every later gap is therefore skipped as soon as the turn reaches it,
-not one timeout per gap. A context that holds only the cell of an unfinished beat
-(section 4) also waits on the timer, so a lost last cell does not keep its packet
-open.
+not one timeout per gap.
+
+A context whose turn leaves a packet open also waits on the timer, whether or not
+it holds a cell. A packet is open from the first byte of its header that the
+context takes until its last byte. This covers a partly received header, a parsed
+header whose first beat is pending, the cell of an unfinished beat (section 4) and
+packet bytes that end on a beat boundary, so a lost last cell never keeps its
+packet open. The open timer is stamped when the parser reports the end of the
+turn. A context that receives no further cell is noticed between ``loss_timeout``
+and ``loss_timeout`` plus one tick after that report, and its loss turn, which
+finds no held cell, ends the packet and counts it as above. A missing cell that
+arrives later is in sequence, and the context, which hunts for a header by then,
+frees it without a count. The ``tail`` test of section 10 counts such packets
+1,292 to 1,306 cycles after the last cell is taken at the reset values
+(``make -C dv/unit/pk_reo``, reduced build, seed 1).
 
 The parser ends a turn some cycles after the walker, and by then the walker may
 have run the context's next turn, which reads the same cell again. The parser
-therefore reports every turn end, and a resume timer is set only while the
-context is neither queued nor in a turn. The end of a later turn without a resume
-cell clears a timer that is still only a resume timer. A gap that opens while a
-resume timer runs restarts the timer from the first cell of the gap, so an
-overtaken resume timer cannot expire the gap early. A lost last cell is then
+therefore reports every turn end, and an open timer is set only while the context
+is neither queued nor in a turn. The end of a later turn that leaves no packet
+open clears a timer that is still only an open timer. A gap that opens while an
+open timer runs restarts the timer from the first cell of the gap, so an
+overtaken open timer cannot expire the gap early. A lost last cell is then
 noticed up to one timeout later than a gap would be.
 
 The oldest stamp of each context has a single write port, which an arrival that
-opens a gap, a write-back and a resume timer share. An arrival reaches the flags in
-stage 4 with the tick of the cycle before, and a resume timer takes that tick as
+opens a gap, a write-back and an open timer share. An arrival reaches the flags in
+stage 4 with the tick of the cycle before, and an open timer takes that tick as
 well, so the two agree. A write-back never meets an arrival, and a turn end report
 waits while a write-back is made.
 
@@ -370,11 +382,10 @@ the reset (control protocol document, section 3.6):
 * A restart (``i_peer_reset_restart`` set) writes a fresh stream at packet index 0
   and counts nothing. The open packet belonged to a sender whose counters went
   with its core reset.
-* A kept reset counts the open packet, or one whose header was parsed and whose
-  first beat is still pending, in ``loss_drop`` of its class, as a loss-timeout
-  turn does. It writes a stream that hunts for the next packet header with the
-  expected packet index kept, so the first header of the next session counts the
-  packets that the ended session lost (section 5).
+* A kept reset counts the open packet (section 5) in ``loss_drop`` of its class,
+  as a loss-timeout turn does. It writes a stream that hunts for the next packet
+  header with the expected packet index kept, so the first header of the next
+  session counts the packets that the ended session lost (section 5).
 
 ``reset_drop`` counts cells, not packets, and is not part of the packet balance.
 
@@ -495,6 +506,9 @@ Test                    Case                                                    
                         the input
 ``reset_keep_restart``  the same with a kept first reset and a restart as the      new traffic at index 0 exact, one
                         second, which meets the kept pass                          open packet counted per class, pass
+``tail``                packets whose cells stop, with nothing after them on the   each counted once, 1,292 to 1,306
+                        context, at a beat boundary, inside and just after a       cycles after the last cell, pass
+                        header, and one whose lost cell arrives after the count
 ======================  =========================================================  ==================================
 
 On the full build ``link_fail`` recovers in 1,712 cycles. With the immediate expiry
@@ -508,7 +522,8 @@ of section 5 removed (``store_late`` tied low), the reduced build recovers only 
 netlist at the slow corner. The following table gives the figures of the current
 RTL and of the RTL before the turn entries, the write history and the context flags
 were reduced. The current figures do not include the flag that marks a cell held in
-the header skid across a peer reset (section 6), one flop per skid entry.
+the header skid across a peer reset (section 6), one flop per skid entry, nor the
+open timer of section 5, which adds no flop and a few gates to the parser.
 
 =========================  ===============  ===============
 Figure                     Current RTL      Previous RTL

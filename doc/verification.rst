@@ -818,12 +818,12 @@ Test                    Stimulus and checks                                     
                         arrive each way within 14,288 cycles (the peer-reset
                         pass, two resend intervals and two crossings), and
                         every admitted packet must be delivered or counted.
-``peer_loss_tail``      one 1,500-byte packet alone in class 7 from device 1    interface specification      passes with 1 cell
-                        to device 2, on a context that carries no other         section 7.1; pk_reo          kept; fails with 6
-                        packet, loses every cell from its ``+keep_cells`` one   document section 5; corner   kept (ends on a beat
-                        on (1 by default, 6 ends the kept bytes on a beat       case: lost tail on an idle   boundary) and with
-                        boundary, 0 loses the whole packet) in the fabric       context                      none kept: never
-                        (cells counted by sequence number), among about 60                                   counted
+``peer_loss_tail``      one 1,500-byte packet alone in class 7 from device 1    interface specification      passes with 1 and 6
+                        to device 2, on a context that carries no other         section 7.1; pk_reo          cells kept; fails
+                        packet, loses every cell from its ``+keep_cells`` one   document section 5; corner   with none kept:
+                        on (1 by default, 6 ends the kept bytes on a beat       case: lost tail on an idle   never counted
+                        boundary, 0 loses the whole packet) in the fabric       context
+                        (cells counted by sequence number), among about 60
                         Gb/s of class 0 to 5 traffic from each device. Device
                         2 must count it in ``REO_LOSS_DROP7`` within twice the
                         loss timeout and tick plus 800 cycles after its last

@@ -361,7 +361,7 @@ module pk_reo
   logic               turn_end_ready;
   logic [CTX_W-1:0]   turn_end_ctx;
   logic               turn_end_owned;
-  logic               turn_end_resume;
+  logic               turn_end_open;
 
   logic               walk_valid;
   logic [ENTRY_W-1:0] walk_entry;
@@ -489,7 +489,7 @@ module pk_reo
     .o_end_ready       (turn_end_ready),
     .i_end_ctx         (turn_end_ctx),
     .i_end_owned       (turn_end_owned),
-    .i_end_resume      (turn_end_resume),
+    .i_end_open        (turn_end_open),
     .o_ready_valid     (ready_valid),
     .o_ready_ctx       (ready_ctx),
     .i_ready_pop       (ready_pop),
@@ -613,7 +613,7 @@ module pk_reo
     .o_end_valid    (turn_end_valid),
     .i_end_ready    (turn_end_ready),
     .o_end_ctx      (turn_end_ctx),
-    .o_end_resume   (turn_end_resume),
+    .o_end_open     (turn_end_open),
     .o_loss_drop    (loss_drop),
     .o_reset_drop   (reset_drop),
     .o_stale_drop   (stale_drop)

@@ -36,7 +36,7 @@ module pk_reo_age
   input  logic               i_store_held,
   input  logic [STAMP_W-1:0] i_store_oldest,
 
-  // Turn end from the parser, and whether it left a resume cell
+  // Turn end from the parser, and whether it left a packet open
   input  logic               i_end_valid,
   output logic               o_end_ready,
   // verilator lint_off UNUSEDSIGNAL
@@ -44,7 +44,7 @@ module pk_reo_age
   input  logic [CTX_W-1:0]   i_end_ctx,
   // verilator lint_on UNUSEDSIGNAL
   input  logic               i_end_owned,
-  input  logic               i_end_resume,
+  input  logic               i_end_open,
 
   // Ready contexts
   output logic               o_ready_valid,
@@ -162,7 +162,7 @@ module pk_reo_age
 
   logic [CONTEXTS-1:0]              queued_r;
   logic [CONTEXTS-1:0]              hold_r;
-  logic [CONTEXTS-1:0]              resume_r;
+  logic [CONTEXTS-1:0]              open_r;
   logic [CONTEXTS-1:0]              expired_r;
   logic [CONTEXTS-1:0][STAMP_W-1:0] oldest_r;
 
@@ -186,15 +186,17 @@ module pk_reo_age
   assign store_age  = expiry_now_r - i_store_oldest;
   assign store_late = expiry_run_r && i_store_held && (store_age != '0) && (store_age < AGE_LIMIT);
 
-  // The parser ends a turn after the walker, and the walker may already have
-  // run the context's next turn. A resume timer is therefore set only while
-  // the context is idle, and the end of a later turn without a resume cell
-  // clears one that is still only a resume timer, because that turn has
-  // consumed the cell. An arrival or a load of the same context in the same
-  // cycle rewrites the flags itself, so the report is taken and dropped.
+  // A turn that leaves a packet open sets an open timer, so a packet whose
+  // last cells are lost expires even when no cell is held for it. The
+  // parser ends a turn after the walker, and the walker may already have
+  // run the context's next turn. An open timer is therefore set only while
+  // the context is idle, and the end of a later turn that closes the packet
+  // clears one that is still only an open timer. An arrival or a load of
+  // the same context in the same cycle rewrites the flags itself, so the
+  // report is taken and dropped.
   //
   // Every context has one stamp write port. An arrival carries the tick of
-  // the cycle before, from stage 3 of the context pipeline, and a resume
+  // the cycle before, from stage 3 of the context pipeline, and an open
   // timer takes that tick too, so the two share the value. A write-back
   // never meets an arrival, and the report waits while one is made.
   logic [STAMP_W-1:0] stamp_last_r;
@@ -258,9 +260,9 @@ module pk_reo_age
 
     assign near    = near_hit[index];
     assign store   = store_hit[index];
-    assign idle    = !queued_r[index] && (!hold_r[index] || resume_r[index]);
-    assign take    = end_hit[index] && !near && i_end_resume && idle;
-    assign clear   = end_hit[index] && !near && !i_end_resume && !queued_r[index] && resume_r[index];
+    assign idle    = !queued_r[index] && (!hold_r[index] || open_r[index]);
+    assign take    = end_hit[index] && !near && i_end_open && idle;
+    assign clear   = end_hit[index] && !near && !i_end_open && !queued_r[index] && open_r[index];
     assign late    = expiry_tick && hold_r[index] && (oldest_r[index] == expiry_now_r);
     assign expired = expired_r[index] || late;
 
@@ -268,26 +270,26 @@ module pk_reo_age
       if (!i_rst_n) begin
         queued_r[index]  <= 1'b0;
         hold_r[index]    <= 1'b0;
-        resume_r[index]  <= 1'b0;
+        open_r[index]    <= 1'b0;
         expired_r[index] <= 1'b0;
       end else begin
         queued_r[index] <= (near && near_in_order) || (store && i_store_requeue) ||
                            (queued_r[index] && !(near && near_dequeue));
 
-        // A gap that opens under a resume timer restarts the timer from its
-        // first cell. The resume timer may belong to a turn already
+        // A gap that opens under an open timer restarts the timer from its
+        // first cell. The open timer may belong to a turn already
         // overtaken, so its older stamp could expire the gap early.
         if (near) begin
           hold_r[index]    <= near_gap && (hold_r[index] || !queued_r[index]);
-          resume_r[index]  <= 1'b0;
+          open_r[index]    <= 1'b0;
           expired_r[index] <= near_gap && !idle && expired;
         end else if (store) begin
           hold_r[index]    <= store_hold;
-          resume_r[index]  <= 1'b0;
+          open_r[index]    <= 1'b0;
           expired_r[index] <= store_expire;
         end else if (take || clear) begin
           hold_r[index]    <= take;
-          resume_r[index]  <= take;
+          open_r[index]    <= take;
           expired_r[index] <= 1'b0;
         end else begin
           expired_r[index] <= expired;
@@ -420,13 +422,20 @@ module pk_reo_age
     (i_store_valid && i_arrive_valid) |-> (i_store_ctx != i_arrive_ctx))
   else $error("pk_reo_age: store and arrival on one context");
 
-  a_resume_has_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (resume_r & ~hold_r) == '0)
-  else $error("pk_reo_age: resume timer without a hold");
+  a_open_has_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (open_r & ~hold_r) == '0)
+  else $error("pk_reo_age: open timer without a hold");
 
   a_expired_has_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (expired_r & ~hold_r) == '0)
   else $error("pk_reo_age: expired context that holds nothing");
+
+  a_open_end_timed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (end_valid && i_end_open && !near_hit[end_index] && !queued_r[end_index] &&
+     (!hold_r[end_index] || open_r[end_index])) |=>
+    (hold_r[$past(end_index)] && open_r[$past(end_index)]))
+  else $error("pk_reo_age: idle context left open without a timer");
 
   a_take_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_expired_take |-> o_expired_valid)

@@ -448,7 +448,7 @@ module pk_reo_ctx
   logic [SLOT_W-1:0] c3_link_slot;
 
   // A cell is stamped here, so the stamp that the age flags get in stage 4
-  // is the tick of the cycle before, which a resume timer uses as well
+  // is the tick of the cycle before, which an open timer uses as well
   link_t c3_link;
 
   always_comb begin

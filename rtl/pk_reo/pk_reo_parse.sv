@@ -38,11 +38,11 @@ module pk_reo_parse
   output logic [CTX_W-1:0]   o_str_wr_ctx,
   output stream_t            o_str_wr_data,
 
-  // Turn ends for the loss timer, with or without a resume cell
+  // Turn ends for the loss timer, and whether a packet is left open
   output logic               o_end_valid,
   input  logic               i_end_ready,
   output logic [CTX_W-1:0]   o_end_ctx,
-  output logic               o_end_resume,
+  output logic               o_end_open,
 
   // Statistics
   output logic [CLASSES-1:0] o_loss_drop,
@@ -237,9 +237,13 @@ module pk_reo_parse
   // the packets of lost cells before the first header count as well.
   logic                   u_skip;
   logic [PKT_INDEX_W-1:0] skipped;
+  logic [PKT_INDEX_W-1:0] pkt_following;
+  logic                   partial_header;
 
-  assign u_skip  = !i_item.view.hit || (i_item.view.first < cursor);
-  assign skipped = i_item_info.pkt_index - stream.pkt_next;
+  assign u_skip         = !i_item.view.hit || (i_item.view.first < cursor);
+  assign skipped        = i_item_info.pkt_index - stream.pkt_next;
+  assign pkt_following  = stream.pkt_next + 1'b1;
+  assign partial_header = (header_count != '0);
 
   // ---------------------------------------------------------------------------
   // Step
@@ -298,11 +302,16 @@ module pk_reo_parse
         end
         // A restart drops the open packet uncounted, because its sender's
         // counters went with the core reset that the restart follows. The
-        // loss timeout and a kept flush count it and hunt on.
+        // loss timeout and a kept flush count it and hunt on. A packet with
+        // only part of its header counts here as well and moves the index
+        // past it, because nothing may follow it on the context.
         if (turn == TURN_FLUSH) begin
           stream_nxt = fresh_stream();
         end else begin
-          step_loss                = (PKT_INDEX_W + 1)'(stream.open || stream.sop_pending);
+          step_loss                = (PKT_INDEX_W + 1)'(stream.open || stream.sop_pending || partial_header);
+          if (partial_header) begin
+            stream_nxt.pkt_next = pkt_following;
+          end
           stream_nxt.hunting       = 1'b1;
           stream_nxt.open          = 1'b0;
           stream_nxt.sop_pending   = 1'b0;
@@ -357,7 +366,7 @@ module pk_reo_parse
             run.length              = header.length;
             stream_nxt.header       = joined;
             stream_nxt.header_count = '0;
-            stream_nxt.pkt_next     = stream.pkt_next + 1'b1;
+            stream_nxt.pkt_next     = pkt_following;
             if (h_eop) begin
               stream_nxt.remaining   = '0;
               stream_nxt.open        = 1'b0;
@@ -599,14 +608,19 @@ module pk_reo_parse
 
   typedef struct packed {
     logic [CTX_W-1:0] ctx;
-    logic             resume;
+    logic             open;
   } end_t;
 
   end_t end_in;
   end_t end_out;
+  logic end_open;
 
-  assign end_in.ctx    = ctx_r;
-  assign end_in.resume = end_stream.resume && !is_flush(turn_r);
+  // A packet left open waits on the loss timer whether or not the turn kept
+  // a cell for its unfinished beat. Its cells may stop at a beat boundary,
+  // and then no held cell would ever expire the context.
+  assign end_open    = end_stream.open || end_stream.sop_pending || (end_stream.header_count != '0);
+  assign end_in.ctx  = ctx_r;
+  assign end_in.open = end_open && !is_flush(turn_r);
 
   pk_fifo #(
     .WIDTH ($bits(end_t)),
@@ -623,8 +637,8 @@ module pk_reo_parse
     .o_count (end_count)
   );
 
-  assign o_end_ctx    = end_out.ctx;
-  assign o_end_resume = end_out.resume;
+  assign o_end_ctx  = end_out.ctx;
+  assign o_end_open = end_out.open;
 
   // ---------------------------------------------------------------------------
   // Stream write-back
@@ -741,6 +755,22 @@ module pk_reo_parse
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (end_fire && (turn_r == TURN_FLUSH_KEEP)) |-> (held_r == '0))
   else $error("pk_reo_parse: kept flush ended with bytes held");
+
+  a_resume_is_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (end_fire && !is_flush(turn_r) && end_stream.resume) |-> end_open)
+  else $error("pk_reo_parse: resume cell kept without an open packet");
+
+  a_open_not_hunting :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (end_fire && end_open) |-> !end_stream.hunting)
+  else $error("pk_reo_parse: open packet on a hunting stream");
+
+  a_partial_header_counted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (step_fire && (i_item.kind == ITEM_MARK) && (turn != TURN_FLUSH) && partial_header) |->
+    (step_loss == (PKT_INDEX_W + 1)'(1'b1)))
+  else $error("pk_reo_parse: packet with a partial header not counted at its mark");
 
   a_free_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) free_push |-> free_room)

@@ -3,9 +3,10 @@
 # =============================================================================
 
 ROOT       := $(abspath ../../..)
-BUILD_DIR  ?= $(ROOT)/build/reo/sim
+BUILD      ?= $(ROOT)/build/reo/sim
+BUILD_DIR  ?= $(BUILD)
 TESTS      ?= basic loss loss_first link_fail scatter wrap drops throughput reset reset_twice reset_keep \
-              reset_keep_restart
+              reset_keep_restart tail
 FULL_TESTS ?= basic link_fail reset
 MACRO_TESTS ?= basic loss reset
 SEEDS      ?= 1 2

@@ -173,6 +173,8 @@ module tb_pk_reo
   int         unsynced_counted;
   int         released_counted;
   int         reset_counted;
+  longint     loss_first    [CLASSES];
+  longint     taken_at      [int];
   int         window_expected;
   int         epoch_expected;
   int         unsynced_expected;
@@ -240,40 +242,45 @@ module tb_pk_reo
     return data;
   endfunction
 
+  // A packet is added to the context's byte stream
+  function automatic void add_packet(context_c c, int length);
+    packet_c p = new();
+    int      id;
+    p.ctx    = c.ctx;
+    p.index  = c.pkt_index;
+    p.id     = c.next_id;
+    c.next_id = (c.next_id + 1) % ID_MOD;
+    p.length = length;
+    p.data   = new[p.length];
+    p.start  = c.base + c.stream.size();
+    p.stop   = p.start + PKT_HDR_BYTES + p.length;
+    id       = p.id;
+    c.hdr_pos.push_back(p.start);
+    c.hdr_index.push_back(p.index);
+    c.stream.push_back(8'(p.length));
+    c.stream.push_back(8'(p.length >> 8));
+    c.stream.push_back(8'(id % EGR_PORTS));
+    c.stream.push_back(8'(id / EGR_PORTS));
+    c.stream.push_back(8'((id / EGR_PORTS) >> 8));
+    c.stream.push_back(8'h00);
+    c.stream.push_back(8'h00);
+    c.stream.push_back(8'h00);
+    for (int b = 0; b < p.length; b++) begin
+      p.data[b] = 8'(rnd());
+      c.stream.push_back(p.data[b]);
+    end
+    c.live.push_back(p);
+    c.pending.push_back(p);
+    c.pkt_index = (c.pkt_index + 1) % (1 << PKT_INDEX_W);
+  endfunction
+
   // A burst of packets is packed into full cells. The last cell of a burst
   // is closed short when no further burst follows at once.
   function automatic void make_burst(context_c c);
     int count;
     count = rand_range(1, c.burst_max);
     for (int n = 0; n < count && c.packets_left > 0; n++) begin
-      packet_c p = new();
-      int      id;
-      p.ctx    = c.ctx;
-      p.index  = c.pkt_index;
-      p.id     = c.next_id;
-      c.next_id = (c.next_id + 1) % ID_MOD;
-      p.length = rand_range(c.min_len, c.max_len);
-      p.data   = new[p.length];
-      p.start  = c.base + c.stream.size();
-      p.stop   = p.start + PKT_HDR_BYTES + p.length;
-      id       = p.id;
-      c.hdr_pos.push_back(p.start);
-      c.hdr_index.push_back(p.index);
-      c.stream.push_back(8'(p.length));
-      c.stream.push_back(8'(p.length >> 8));
-      c.stream.push_back(8'(id % EGR_PORTS));
-      c.stream.push_back(8'(id / EGR_PORTS));
-      c.stream.push_back(8'((id / EGR_PORTS) >> 8));
-      c.stream.push_back(8'h00);
-      c.stream.push_back(8'h00);
-      c.stream.push_back(8'h00);
-      for (int b = 0; b < p.length; b++) begin
-        p.data[b] = 8'(rnd());
-        c.stream.push_back(p.data[b]);
-      end
-      c.live.push_back(p);
-      c.pending.push_back(p);
-      c.pkt_index = (c.pkt_index + 1) % (1 << PKT_INDEX_W);
+      add_packet(c, rand_range(c.min_len, c.max_len));
       c.packets_left--;
     end
     while (c.stream.size() >= CELL_MAX_PAYLOAD) begin
@@ -470,6 +477,7 @@ module tb_pk_reo
       if (taken) begin
         cells_in    <= cells_in + 1;
         progress_in <= cycle;
+        taken_at[int'(in_cell.data[23:16]) * CLASSES + int'(in_cell.data[39:32])] = cycle;
       end
       if (!cell_valid || taken) begin
         cell_valid <= 1'b0;
@@ -530,6 +538,9 @@ module tb_pk_reo
     if (rst_n) begin
       for (int tc = 0; tc < CLASSES; tc++) begin
         loss_counted[tc] += int'(stats.loss_drop[tc]);
+        if (stats.loss_drop[tc] && (loss_first[tc] < 0)) begin
+          loss_first[tc] = cycle;
+        end
       end
       window_counted   += int'(stats.drop_window);
       epoch_counted    += int'(stats.drop_epoch);
@@ -1030,6 +1041,128 @@ module tb_pk_reo
     finish_test(name);
   endtask
 
+  // Cells of a packet stop and nothing follows on its context. The loss
+  // timeout must count the packet between loss_timeout and loss_timeout
+  // plus one tick after its last turn, which ends a few tens of cycles after
+  // the last kept cell is taken. In the first context the kept cells end on
+  // a beat boundary (1,408 bytes of a 1,500-byte packet in six cells), in
+  // the second they end inside the next packet header, and in the third
+  // just after it. In the fourth the missing cell arrives after the count
+  // and is freed without a second count.
+  task automatic test_tail();
+    localparam int TURN_MARGIN = 100;
+    context_c   beat_end;
+    context_c   split_header;
+    context_c   after_header;
+    context_c   late_cell;
+    context_c   tails[4];
+    int         keep[4];
+    wire_cell_t held;
+    int         held_lane;
+    longint     tick;
+    longint     low_bound;
+    longint     high_bound;
+    longint     start;
+    max_skew      = 0;
+    rate_permille = 0;
+    ready_percent = 100;
+    tick = longint'(cfg.loss_tick);
+    if (tick < longint'(cfg.loss_timeout) / 8 + 1) begin
+      tick = longint'(cfg.loss_timeout) / 8 + 1;
+    end
+    low_bound  = longint'(cfg.loss_timeout);
+    high_bound = longint'(cfg.loss_timeout) + tick + TURN_MARGIN;
+
+    beat_end     = add_context(5, 1, 0, 1, 1, 1);
+    split_header = add_context(5, 2, 0, 1, 1, 1);
+    after_header = add_context(5, 4, 0, 1, 1, 1);
+    late_cell    = add_context(7, 5, 0, 1, 1, 1);
+    add_packet(beat_end, 1500);
+    add_packet(split_header, CELL_MAX_PAYLOAD - PKT_HDR_BYTES - PKT_HDR_BYTES / 2);
+    add_packet(split_header, 1000);
+    add_packet(after_header, CELL_MAX_PAYLOAD - 2 * PKT_HDR_BYTES);
+    add_packet(after_header, 1000);
+    add_packet(late_cell, 1500);
+    tails = '{beat_end, split_header, after_header, late_cell};
+    keep  = '{6, 1, 1, 6};
+
+    // Cells over the links in turn, the lost ones marked in the model
+    held_lane = -1;
+    foreach (tails[index]) begin
+      context_c c = tails[index];
+      while (c.stream.size() > 0) begin
+        cut_cell(c, (c.stream.size() < CELL_MAX_PAYLOAD) ? c.stream.size() : CELL_MAX_PAYLOAD);
+      end
+      while (c.ready_cells.size() > 0) begin
+        wire_cell_t wc;
+        longint     high;
+        int         seq;
+        int         lane;
+        wc   = c.ready_cells.pop_front();
+        seq  = int'(wc.data[53:40]);
+        high = cell_end(c, wc);
+        lane = (c.ctx + seq) % LINKS;
+        c.cells_sent++;
+        c.last_seq = seq;
+        if (seq >= keep[index]) begin
+          mark_lost(c, high - longint'(wc.data[95:88]), high);
+          if (c == late_cell) begin
+            held      = wc;
+            held_lane = lane;
+          end
+          continue;
+        end
+        wc.lane   = lane;
+        wc.arrive = (cycle > wire_last[lane]) ? cycle : wire_last[lane] + 1;
+        wire_last[lane] = wc.arrive;
+        wires[lane].push_back(wc);
+      end
+    end
+    if ((keep[0] * CELL_MAX_PAYLOAD - PKT_HDR_BYTES) % BEAT_BYTES != 0) begin
+      fail("the kept cells of the first context do not end on a beat boundary");
+    end
+
+    // Each class counts its packet once, within the timeout window
+    start = cycle;
+    while ((cycle - start < 4 * high_bound) &&
+           ((loss_first[1] < 0) || (loss_first[2] < 0) || (loss_first[4] < 0) || (loss_first[5] < 0))) begin
+      @(posedge clk);
+    end
+    foreach (tails[index]) begin
+      context_c c = tails[index];
+      longint   delay;
+      if (loss_first[c.tc] < 0) begin
+        fail($sformatf("ctx %0d tail packet not counted within %0d cycles", c.ctx, cycle - start));
+        continue;
+      end
+      delay = loss_first[c.tc] - taken_at[c.ctx];
+      $display("  ctx %0d class %0d: %0d cells kept, counted %0d cycles after the last was taken",
+               c.ctx, c.tc, keep[index], delay);
+      if ((delay < low_bound) || (delay > high_bound)) begin
+        fail($sformatf("ctx %0d counted after %0d cycles, expected %0d to %0d", c.ctx, delay, low_bound,
+                       high_bound));
+      end
+      if (loss_counted[c.tc] != 1) begin
+        fail($sformatf("class %0d counted %0d losses, expected 1", c.tc, loss_counted[c.tc]));
+      end
+    end
+
+    // The missing cell of the last context arrives late
+    if (held_lane < 0) begin
+      fail("no cell held back");
+    end else begin
+      held.lane   = held_lane;
+      held.arrive = (cycle > wire_last[held_lane]) ? cycle : wire_last[held_lane] + 1;
+      wire_last[held_lane] = held.arrive;
+      wires[held_lane].push_back(held);
+    end
+    wait_done("tail", 2 * int'(high_bound));
+    if (taken_at[late_cell.ctx] < loss_first[late_cell.tc]) begin
+      fail("the late cell was not taken after the count");
+    end
+    finish_test("tail");
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
@@ -1064,6 +1197,7 @@ module tb_pk_reo
     tail_to       = 0;
     for (int tc = 0; tc < CLASSES; tc++) begin
       loss_slack[tc] = 0;
+      loss_first[tc] = -1;
     end
     generating    = 1'b0;
     cell_valid    = 1'b0;
@@ -1086,6 +1220,7 @@ module tb_pk_reo
       "reset_keep": test_reset("reset_keep", 1'b1);
       "reset_twice": test_reset_twice("reset_twice", 1'b0);
       "reset_keep_restart": test_reset_twice("reset_keep_restart", 1'b1);
+      "tail":       test_tail();
       default: begin
         $display("FAIL %s: unknown test", name);
         errors++;
