@@ -193,11 +193,11 @@ A13   A device that some links do not reach fills its      serious   pk_buf rese
                                                                      turn, and moves under skew; every fault found was
                                                                      fixed but the one that the known issues list
 A14   A device that some links do not reach is held after  serious   a burst on a link pool starts only while the pool is  top-level ``reach_plane_drop`` seeds 91 to 99
-      every move between its link pools until its old                open (room for 41 cells) and stops adding packets     (seeds 97 and 98: two such devices at 3,000 and
-      link has drained to within 11 cells of the new one,            once it has reserved 22 cells, its first packet       9,216 bytes; seed 97 fails from random state by
-      because one burst of pk_buf fills the whole link               excepted, so a link pool holds at most 37 cells       0.02 %, known issue), ``reach_partial_rate``,
-      pool (56 cells), so the new link idles                         after a burst whose first packet takes at most 22     ``reach_stall_link``, ``reach_shared_link``; pk_buf
-      (``reach_plane_drop`` seed 93: 51.1 and 33.8 of 60             cells. Worked through by a reviewer who did not       ``link_burst`` and ``turn``; assertions
+      every move between its link pools until its old                open (room for 41 cells) and stops adding packets     (seeds 97, 98, 407 and 408: two such devices at
+      link has drained to within 11 cells of the new one,            once it has reserved 22 cells, its first packet       3,000, 6,000 and 9,216 bytes),
+      because one burst of pk_buf fills the whole link               excepted, so a link pool holds at most 37 cells       ``reach_partial_rate``, ``reach_stall_link``,
+      pool (56 cells), so the new link idles                         after a burst whose first packet takes at most 22     ``reach_shared_link``; pk_link ``pool_fewest``;
+      (``reach_plane_drop`` seed 93: 51.1 and 33.8 of 60             cells. Worked through by a reviewer who did not       pk_buf ``link_burst`` and ``turn``; assertions
       Gb/s; seed 95 with two such devices: 38 to 45 Gb/s             write it, with cases of two devices sharing the       ``a_link_open_start``, ``a_link_burst_cap`` and
       each, and device 1 refuses packets)                            pools, 64-byte and 9,216-byte packets, returns of     ``a_sent_held``
                                                                      unused cells, links lost mid-burst, flush and peer
@@ -206,7 +206,9 @@ A14   A device that some links do not reach is held after  serious   a burst on 
                                                                      refill level or the move is safe at once, with
                                                                      occupancy compared with occupancy (pk_ftx document,
                                                                      section 3.3); this later change had no review of its
-                                                                     own
+                                                                     own, nor had the later rule that a held device moves
+                                                                     only to the better link with the fewest cells and
+                                                                     waits until that move is safe
 A15   A destination device with many backlogged VOQs (one  serious   while two destination devices are busy, a unicast     top-level ``reach_retry_cost`` seeds 81 to 85 and
       link, or every port in xoff) takes 830 to 930 of               packet through the shared pool also needs 2 x pages   ``reach_block_all`` 101 and 102 (both states)
       the 1,024 pages of the reduced profile, because                of its device < free shared pages + pages of all

@@ -86,20 +86,6 @@ Test                       Reason
                            requires of its own stimulus. One admitted packet was once found neither
                            delivered nor counted, and none of these 42 runs shows it, so that failure
                            is in no run of the lists and its cause is not found.
-``reach_plane_drop`` seed  Two devices each left out by one link and offered 60 Gb/s of 6,000-byte
-408 (``+both``,            packets: device 3 changes by -0.88 % beside device 2 from zero state
-``+len=6000``)             (device 2 -1.46 %) and by -1.28 % from random state (device 2 -1.19 %).
-                           Device 3's latency climbs by about 3,400 cycles over 100,000 cycles or
-                           more after device 2's load starts, while device 1 parks its destinations
-                           6,600 to 6,900 times (2,700 to 3,700 at seed 407). A window of 481,600
-                           cycles gives -0.67 %, and 120,000 cycles of settling before the windows
-                           give -0.02 and -0.11 %. A 6,000-byte packet fills a link pool, so each
-                           device moves between pools about once a packet, and pk_ftx_pool lets a
-                           held device take any link one cell better that is already safe for reorder
-                           rather than wait a few cell times for the emptiest, so links run dry 3 to
-                           18 % of the time and device 1's backlog grows. A rule that targets only
-                           the links with the fewest cells passes seed 408 in a scratch copy and is
-                           not yet built.
 ``perf_tput`` seed 53      Egress reaches 389.3 Gb/s at 1,500 bytes from zero state and 398.5 Gb/s at
 (``make perf``)            9,216 bytes at device 2 from random state. An earlier run also saw a probe
                            leave with a credit count older than a credit sent before it, which has not
@@ -290,8 +276,9 @@ profiles                                    pk_reo (+18.3, 21 levels from the li
                                             budget). Every unit meets 600 MHz at the reduced profile. At the
                                             full profile with the present constraints pk_egr_sched keeps
                                             +98.5 (12 levels from the reservation request input into the
-                                            registered port rate), and pk_buf, pk_ftx, pk_ing_sched and
-                                            pk_seg meet the target. With
+                                            registered port rate) and pk_ftx +194.7 (the free-slot
+                                            search of its cell store), and pk_buf, pk_ing_sched
+                                            and pk_seg meet the target. With
                                             the earlier constraints pk_reo misses the clock at the full
                                             profile (-14.2, 25 levels on the same walker path) (``make
                                             synth``, timing document section 4)

@@ -206,9 +206,14 @@ cells at or ahead of the device's last cell on l. Each of
 those cells holds a unit of pool l until it leaves, so ``ahead[l]`` is also kept at
 or below the occupancy. The units that pk_seg returns unused thus leave the count as
 well. This matters for short packets, because a 64-byte packet reserves a whole cell
-and fills less than a third of one. The device moves to m once ``ahead[l]`` is at
-most the count of cells queued on m plus K, and goes back to l instead if m is no
-longer better. A device that every live link now reaches leaves its
+and fills less than a third of one. The target m is the better link whose pool holds
+the fewest cells, leaving out links onto which a device has moved within the last 32
+cycles, and of equal ones the first at or after d mod LINKS. The device moves to m
+once ``ahead[l]`` is at most the count of cells queued on m plus K, and goes back to l
+instead if no link is better any longer. It waits for m even while a fuller better
+link is already safe. A device moved to a link only a cell better would take its next
+burst there at once, and the emptier link would then stay out of its reach until it
+had run dry. A device that every live link now reaches leaves its
 link pool for the group pool the same way, once ``ahead[l]`` is 0, so that none of
 its group cells can overtake an old cell on link l. Pool l stays open to its other
 devices throughout. A group queue head whose device some live links no longer reach
@@ -243,16 +248,17 @@ only while the pool is open and ends it once it has reserved 22 cells, unless it
 first packet alone is larger (pk_buf document, section 5.3). A link pool therefore
 holds at most 37 cells after a burst whose first packet takes at most 22 cells (5,164
 bytes), and 15 plus that packet's cells otherwise, up to the whole pool of 56. A hold
-starts at most 2 cells above the reopening level, so a device moving to an empty link
-is held while its old link drains from at most 17 to 11 cells, 6 cell times, and for
-no longer than its settle when the target still holds cells.
+starts while pool l holds at most 24 cells, because in the second case pool m is open
+and its side queue holds at most 15. A held device waits after its settle until
+``ahead[l]`` has drained to 11 plus the cells queued on the target, which takes 13
+cell times from 24 cells and 6 from the refill level.
 
 K also bounds the rate of one device. A device that moves for every packet drains at
 least the packet's cells less K from its current link between two moves, so with
 9,216-byte packets (40 cells) it sends one packet per 29 cell times at most, about
 1.38 links. Two partly reachable devices offered 60 Gb/s each over the same three
 links keep their rates from 1,500 to 9,216 bytes (top-level ``reach_plane_drop`` seeds
-95, 97 and 98 of ``dv/tb/three.list``).
+95, 97, 407, 408 and 98 of ``dv/tb/three.list``).
 
 Device 5 reachable over link 3 only and devices 6 to 8 over all twelve links, each
 offered 100 Gb/s, show the effect. Device 5's cells wait in side queue 3 and never
@@ -370,7 +376,7 @@ reachability table     devices x      16 x 4      128 x 12   one bit per device 
                        links
 pool placement, flops  devices x 9    16          128        pool, link and hold bit per device, section 3.3
 move state, flops      links x        4           12         ``ahead``, the sent-cell age, the two timers and
-                       (3 links+23)                          the pool compares per link, section 3.3
+                       (4 links+23)                          the pool compares per link, section 3.3
 =====================  =============  ==========  =========  ==================================================
 
 A reference (``ref``) is the slot, the destination and the length. Every queue on a
@@ -569,21 +575,23 @@ of the worst repaired path, buffers and inverters left out.
 Profile    Cells       Flops    Macros  Slack        Slack       Levels
                                         (netlist)    (repaired)
 =========  ==========  =======  ======  ===========  ==========  ======
-reduced    50,481      6,919    179     -50.4        +377.3      14
-full       200,540     18,326   370     -669.3       +250.3      14
+reduced    52,076      6,975    179     -45.5        +369.2      15
+full       207,006     18,686   370     -703.7       +194.7      15
 =========  ==========  =======  ======  ===========  ==========  ======
 
-The worst repaired path starts at the free slot map (``avail_r``) in both profiles.
-At the reduced profile it runs through the search for the first free slot into the
-spare slot (``spare_slot_r``), and the link paths from ``i_tx_ready`` into the
-credit frame CRC and from the word count into the frame triggers follow at +404.7
-ps. At the full profile it runs through the map clear back into the map, with the
-spare slot at +252.0 ps and the path from a group queue head through the transfer
-choice into the link's reserved count at +275.3 ps. Both profiles meet the 200 ps
-that a unit needs for layout (Pukaki-FIC Timing, section 3). The input handshake
-only loads the next slot (``next_slot_r``) and does not reach the map. The netlist
-before repair fails on the fanout of ``next_slot_r`` at the full profile and on the
-store write from ``i_cell_pool`` at the reduced profile, and repair buffers both.
+The worst repaired path starts at the free slot map (``avail_r``) in both profiles
+and runs through the search for the first free slot into the spare slot
+(``spare_slot_r``). At the reduced profile the map clear back into the map follows
+at +378.5 ps, and the link paths from the serializer's busy word into the output
+word and from ``i_tx_ready`` into the credit frame CRC at +402.9 and +417.8 ps. At
+the full profile the map clear follows at +231.7 ps, and the path from a group queue
+head through the transfer choice into the link's reserved count at +290.6 ps. The
+reduced profile meets the 200 ps that a unit needs for layout (Pukaki-FIC Timing,
+section 3), and the full profile misses it by 5.3 ps on the spare slot. The input
+handshake only loads the next slot (``next_slot_r``) and does not reach the map. The
+netlist before repair fails on the fanout of ``next_slot_r`` at the full profile and
+on the store write from ``i_cell_pool`` at the reduced profile, and repair buffers
+both.
 
 The following table gives the largest parts of the reduced build. Each cell is
 counted with the register or macro input that it feeds first.
@@ -650,6 +658,12 @@ Test                Checks
                     device 5 as well: device 5 moves to link 3, and no cell of its
                     contexts leaves more than 600 cycles after a later one (the test
                     fails with the check against K removed)
+``pool_fewest``     device 5, reached over links 1 to 3, beside device 6 on link 2
+                    only, whose pool is kept at 15 cells: every move of device 5
+                    goes to the better link with the fewest cells, at least three
+                    times it waits for that link while link 2 is better, and no
+                    cell of its contexts leaves more than 600 cycles after a later
+                    one (the test fails when any safe better link is taken)
 ==================  ===============================================================
 
 ``make -C dv/unit/pk_link macros`` runs five of the tests with every RAM wrapper on

@@ -1011,17 +1011,17 @@ Test                    Stimulus and checks                                     
                         (``+lead``). ``+no_stall`` measures the same windows
                         with no stall.
 ``reach_plane_drop``    the fabric element of one link (random,                 requirements, isolation;     passes (seeds 91 to
-                        ``+drop_link``) leaves device 2 out of its              pk_ftx document, section     93; 95, 97 to 99 and
-                        announcements and routes, and every link announces      3.3                          407 with ``+both`` at
-                        device 3. Device 1 sends 1,500-byte packets of class 0                               1,500, 3,000, 6,000,
-                        or 1 at random to four ports of device 3 at 100 Gb/s                                 9,216 and 64 bytes;
-                        (``+rate``), and after a window alone also 60 Gb/s                                   both states), on every
-                        (``+rate2``) to four ports of device 2 in the same                                   link (seed 94) and
-                        turn. In each phase the rates are measured at the                                    with the drop under
-                        egress between packet ends over windows that hold 500                                load (seed 96); seed
-                        of device 3's packets and last at least 40,000 cycles                                408 at 6,000 bytes
-                        (``+window``) after 6,000 (``+settle``). Device 3 must                               fails from random
-                        stay within 1 % of its rate alone and device 2 within                                state, known issue
+                        ``+drop_link``) leaves device 2 out of its              pk_ftx document, section     93; 95, 97 to 99, 407
+                        announcements and routes, and every link announces      3.3                          and 408 with ``+both``
+                        device 3. Device 1 sends 1,500-byte packets of class 0                               at 1,500, 3,000,
+                        or 1 at random to four ports of device 3 at 100 Gb/s                                 6,000, 9,216 and 64
+                        (``+rate``), and after a window alone also 60 Gb/s                                   bytes; both states),
+                        (``+rate2``) to four ports of device 2 in the same                                   on every link (seed
+                        turn. In each phase the rates are measured at the                                    94) and with the drop
+                        egress between packet ends over windows that hold 500                                under load (seed 96)
+                        of device 3's packets and last at least 40,000 cycles
+                        (``+window``) after 6,000 (``+settle``). Device 3 must
+                        stay within 1 % of its rate alone and device 2 within
                         3 % of its offer. The window alone must carry 97 % of
                         the offer, device 1's ingress must take every beat,
                         device 3 must be offered the same packet count within

@@ -130,6 +130,7 @@ module pk_ftx_pool
   link_mask_t [LINKS-1:0]                 safe_r;
   link_mask_t [LINKS-1:0]                 near_r;
   link_mask_t                             better_any_r;
+  link_mask_t [LINKS-1:0]                 fewer_r;
   logic       [LINKS-1:0][SIDE_CNT_W-1:0] ahead_r;
   logic       [LINKS-1:0][SIDE_CNT_W-1:0] occ;
 
@@ -149,6 +150,7 @@ module pk_ftx_pool
   // NEAR_SLACK cells to spare, and pool m takes bursts, so that a hold toward
   // m ends after its settle. Both read the cells queued on m, because cells
   // reserved there for another device can still be popped after the mover's.
+  // fewer_r[l][m]: pool m holds fewer cells than pool l.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       occ_r        <= '0;
@@ -156,6 +158,7 @@ module pk_ftx_pool
       safe_r       <= '0;
       near_r       <= '0;
       better_any_r <= '0;
+      fewer_r      <= '0;
     end else begin
       occ_r <= occ;
       for (int unsigned l = 0; l < LINKS; l++) begin
@@ -165,6 +168,7 @@ module pk_ftx_pool
           safe_r[l][m] <= 32'(ahead_r[l]) <= 32'(i_side_count[m]) + SKEW_CELLS;
           near_r[l][m] <= !MESH && i_pool_open[LINK_POOL_BASE+m]
                           && 32'(occ[l]) + NEAR_SLACK <= 32'(i_side_count[m]) + SKEW_CELLS;
+          fewer_r[l][m] <= occ[m] < occ[l];
         end
         better_any_r[l] <= better_r[l] != '0;
       end
@@ -450,6 +454,8 @@ module pk_ftx_pool
   logic                                    decide;
   logic                                    s_settled;
   link_mask_t                              s_want;
+  link_mask_t                              s_open;
+  link_mask_t                              s_fewest;
   link_mask_t                              s_hold_to;
   link_mask_t                              s_target;
   link_mask_t                              s_late;
@@ -467,7 +473,15 @@ module pk_ftx_pool
     decide    = pick_valid_r && !(act_hold_r || act_move_r || act_group_r || act_release_r);
     s_settled = !(settle_r != '0 && settle_link_r == pick_link_r);
     s_want    = pick_moving_r & better_r[pick_link_r];
-    s_target  = s_want & safe_r[pick_link_r] & ~cooling;
+    s_open    = s_want & ~cooling;
+
+    // The target is a link with the fewest cells, and the device waits until
+    // it is safe. Moved to a link only a cell better, it would refill that
+    // link at once and keep the emptier one out of reach until it ran dry.
+    for (int unsigned m = 0; m < LINKS; m++) begin
+      s_fewest[m] = s_open[m] && (s_open & fewer_r[m]) == '0;
+    end
+    s_target = s_fewest & safe_r[pick_link_r];
 
     // A hold toward another link starts where the device would take its next
     // burst on l, or where the move is safe at once. Started earlier, it could
@@ -698,6 +712,21 @@ module pk_ftx_pool
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    act_move |-> pick_moving_r[move_link] && better_r[pick_link_r][move_link] && safe_r[pick_link_r][move_link])
   else $error("pk_ftx_pool: move to a link that is not better or not safe");
+
+  // Checked against occ_r, which is registered with better_r, not fewer_r
+  link_mask_t occ_below_target;
+
+  always_comb begin
+    for (int unsigned l = 0; l < LINKS; l++) begin
+      occ_below_target[l] = occ_r[l] < occ_r[move_link];
+    end
+  end
+
+  a_move_fewest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   act_move |-> !cooling[move_link]
+                                && (s_want & ~cooling & occ_below_target) == '0)
+  else $error("pk_ftx_pool: move to a link with more cells than another target");
 
   a_leave_settled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -1996,6 +1996,132 @@ module tb_link;
     reconcile();
   endtask
 
+  // Device 5 behind links 1, 2 and 3, offered more than one link carries.
+  // Device 6 behind link 2 only keeps that pool at FILL_LEVEL cells, a cell
+  // or two below the level at which device 5 is held, while the link that
+  // device 5 left last is nearly empty. A held device must move to the link
+  // with the fewest cells and wait there until the move is safe, so it never
+  // takes link 2 while another of its links holds fewer cells. Occupancies
+  // are those of the testbench's pools, kept over HISTORY cycles because the
+  // unit decides on registered ones.
+  task automatic test_pool_fewest();
+    localparam int FILL_LEVEL = 15;
+    localparam int HISTORY    = 8;
+    localparam int SLACK      = 2;
+    bit              [MAX_DEVICES-1:0] toward_a   [LINKS];
+    bit              [MAX_DEVICES-1:0] toward_b   [LINKS];
+    int                                occ_hist   [HISTORY][LINKS];
+    int                                fill_pool;
+    int                                from_link;
+    int                                held_at;
+    int                                better_cycles;
+    int                                holds;
+    int                                moves;
+    int                                waits;
+    int                                wrong;
+    int                                longest;
+    logic            [    POOL_W-1:0] last_pool;
+    longint unsigned                   sent_before[LINKS];
+    longint                            skew;
+    for (int l = 0; l < LINKS; l++) begin
+      toward_a[l] = (MAX_DEVICES'(1) << DEV_B) | ((l >= 1) ? (MAX_DEVICES'(1) << 5) : '0)
+                    | ((l == 2) ? (MAX_DEVICES'(1) << 6) : '0);
+      toward_b[l] = MAX_DEVICES'(1) << DEV_A;
+    end
+    announce(toward_a, toward_b);
+    fill_pool = 1 + int'(BUILD.groups) + 2;
+    if (int'(dev_pool[AT_A][6]) != fill_pool) fail($sformatf("device 6 placed on pool %0d", dev_pool[AT_A][6]));
+
+    check_ctx_order     = 1'b1;
+    skew_dev            = 5;
+    direct_mode         = 1'b1;
+    direct_honour_ready = 1'b1;
+    direct_packet[5]    = packet_cells(1500);
+    direct_dev          = {5};
+    direct_left         = 1000000;
+    ahead_dev           = 6;
+    ahead_pool          = POOL_W'(fill_pool);
+    ahead_pct           = 100;
+    for (int k = 0; k < HISTORY; k++) begin
+      for (int l = 0; l < LINKS; l++) occ_hist[k][l] = 0;
+    end
+    for (int l = 0; l < LINKS; l++) sent_before[l] = sent_to(5, l);
+
+    from_link     = -1;
+    held_at       = 0;
+    better_cycles = 0;
+    holds         = 0;
+    moves         = 0;
+    waits         = 0;
+    wrong         = 0;
+    longest       = 0;
+    last_pool     = dev_pool[AT_A][5];
+    for (int t = 0; t < 12000; t++) begin
+      logic [POOL_W-1:0] pool;
+      @(posedge clk);
+
+      // Level of link 2, one cell at a time
+      if (ahead_left == 0 && int'(pool_cells(BUILD, fill_pool)) - pool_room[AT_A][fill_pool] < FILL_LEVEL) begin
+        pool_room[AT_A][fill_pool]--;
+        ahead_left = 1;
+      end
+
+      for (int k = HISTORY - 1; k > 0; k--) occ_hist[k] = occ_hist[k-1];
+      for (int l = 0; l < LINKS; l++) begin
+        int p;
+        p              = 1 + int'(BUILD.groups) + l;
+        occ_hist[0][l] = int'(pool_cells(BUILD, p)) - pool_room[AT_A][p];
+      end
+
+      // Holds and moves of device 5
+      pool = dev_pool[AT_A][5];
+      if (pool != last_pool) begin
+        if (pool == POOL_W'(POOL_NONE)) begin
+          from_link     = int'(last_pool) - 1 - int'(BUILD.groups);
+          held_at       = t;
+          better_cycles = 0;
+          holds++;
+        end else if (last_pool == POOL_W'(POOL_NONE) && from_link >= 0) begin
+          int to_link;
+          to_link = int'(pool) - 1 - int'(BUILD.groups);
+          if (t - held_at > longest) longest = t - held_at;
+          if (to_link != from_link) begin
+            moves++;
+            if (to_link != 2 && better_cycles > 0) waits++;
+            for (int n = 1; n < LINKS; n++) begin
+              int least;
+              if (n == from_link || n == to_link) continue;
+              least = occ_hist[0][to_link] - occ_hist[0][n];
+              for (int k = 1; k < HISTORY; k++) begin
+                if (occ_hist[k][to_link] - occ_hist[k][n] < least) least = occ_hist[k][to_link] - occ_hist[k][n];
+              end
+              if (least > SLACK) begin
+                wrong++;
+                fail($sformatf("device 5 moved from link %0d to link %0d, which held %0d cells more than link %0d",
+                               from_link, to_link, least, n));
+              end
+            end
+          end
+          from_link = -1;
+        end
+      end
+      if (pool == POOL_W'(POOL_NONE) && from_link >= 0 && occ_hist[0][2] + 1 <= occ_hist[0][from_link]) begin
+        better_cycles++;
+      end
+      last_pool = pool;
+    end
+    skew = worst_skew();
+    $display("INFO %s: %0d holds, %0d moves, %0d waits beside a better link 2, longest hold %0d cycles, device 5 cells on links 1 to 3 %0d %0d %0d, worst skew %0d cycles",
+             test_name, holds, moves, waits, longest, sent_to(5, 1) - sent_before[1], sent_to(5, 2) - sent_before[2],
+             sent_to(5, 3) - sent_before[3], skew);
+    if (waits < 3) fail($sformatf("device 5 waited for the emptiest link only %0d times beside a better link 2", waits));
+    if (skew > 600) fail($sformatf("a cell left %0d cycles after a later cell of its context", skew));
+    direct_left = 0;
+    wait (ahead_left == 0);
+    drain(400000);
+    reconcile();
+  endtask
+
   // Receivers that stall in runs of 1 to 8 cycles (control 1 to 12). Data
   // cells arrive faster than they are taken, so staging stays full and every
   // cycle in which the receiver is ready must carry a cell.
@@ -2238,6 +2364,7 @@ module tb_link;
       "pool_plane": test_pool_plane();
       "pool_spread": test_pool_spread();
       "pool_skew": test_pool_skew();
+      "pool_fewest": test_pool_fewest();
       default:      fail({"unknown test ", test_name});
     endcase
     finish_test();

@@ -145,8 +145,7 @@ review. The main ones are these:
   lost at a peer loss or reset are counted at the next packet header of their
   context, so a context that carries no later packet keeps its count pending.
 - Isolation in all eight classes (`perf_isolation` seeds 451 to 453) and
-  `reset_core_one` seed 35 miss; `reach_plane_drop` seed 408 misses from random
-  state.
+  `reset_core_one` seed 35 miss.
 - Synthesis (`make synth`): with the present constraints five units keep less
   than the 200 ps target after repair at the reduced profile, pk_reo least
   (+18.3), and pk_reo is over 60,000 cells. pk_reo misses the clock by 14.2 ps at
