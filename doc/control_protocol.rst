@@ -558,7 +558,7 @@ walk reaches its entry (pk_egr_sched document, section 7).
 5. Model checking
 =================
 
-``make model`` runs the three models with rumur and fails on any error, on a
+``make model`` runs the four models with rumur and fails on any error, on a
 property that is not met and on a run that takes longer than five minutes.
 ``make -C dv/model cex`` clears each rule switch of section 6 in turn and
 requires the model to fail. Time is abstract in the models. A timer may
@@ -604,10 +604,20 @@ states that were measured on 8 threads.
        one per session, retry tag 0 only, credits that carry the epoch of
        section 3.4
      - 442,598
+   * - pk_credit
+     - the egress buffer bound of the device check (the held charge of one VOQ
+       never negative) under the overdraft right, flag P and the stop and
+       return rules of the pk_voq and pk_egr_sched documents; on lossless links
+       with no timer, the backlog always drains
+     - one VOQ and its scheduler, credit of 2 units, packets of 1 and 4, two
+       packets queued; lossy links with VOQ moves, flushes, peer resets and a
+       ``VOQ_ATTR`` write of the same pair; lossless links with one swap of
+       credit messages
+     - 5,468,694
 
 On 8 threads pk_setup finishes in seconds and pk_sync in 76 seconds, or in up to
 222 seconds on a loaded machine. pk_index took 25 and 57 seconds in two runs of
-``make model`` on a loaded machine. The peer-loss declaration of section 3.5 is modelled at any moment
+``make model`` on a loaded machine, and pk_credit 94 and 100 seconds. The peer-loss declaration of section 3.5 is modelled at any moment
 in SYNCED, which covers every link history, so the link state is left out. Apart
 from the kept epochs it has the effect of a core reset toward the peer. Only the
 lower id keeps them in HOLD and REQUEST, because the higher id never answers
@@ -641,6 +651,16 @@ to 670,001 states. pk_sync also passes with 1-bit epochs (334,601 states), so th
   states, which takes longer than five minutes.
 - in pk_index, control messages other than Sync and credits. Only B's credits to
   A set a used flag, at B when it sends one and at A when it takes one.
+- in pk_credit, every VOQ but one. The room of the device check taken by the
+  others is a constant, so the model shows the bound and the drain of one VOQ
+  and not the fairness between holders.
+- in pk_credit, reordering of the source's own messages. Flow status, settles and
+  returns of one VOQ stay in order, so the settle that overtakes a move return
+  (known issues) is outside the checked model, and so is a probe that overtakes a
+  credit toward a pair that software then moves away.
+- in pk_credit, reserved credits, the owed bitmap of pk_voq, the resend and walker
+  timers on lossy links, and the page factor, which is 1. The charge and the
+  packet costs are in units of half a credit.
 
 6. Counterexamples
 ==================

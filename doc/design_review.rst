@@ -90,7 +90,7 @@ B6    One scheduler decision per 25 cycles is below the    minor     at least on
       24.6 that a 400 Gb/s port needs
 B7    Three-card mesh to two peers needs 216.7 Gb/s per    minor     none, because four links per peer are the             not measured yet, listed in the known issues
       peer and four links carry 199.7 Gb/s                           customer's
-B8    Cells for a device that loses every link block the   serious   a spray head cell with no usable link is discarded    pk_link ``no_route``; ``link_loss_all`` fails
+B8    Cells for a device that loses every link block the   serious   a spray head cell with no usable link is discarded    pk_link ``no_route``; ``link_loss_all`` passes
       single spray queue                                             and counted
 ====  ===================================================  ========  ====================================================  ===================================================
 
@@ -143,8 +143,8 @@ A3    64-byte packets take a 256-byte page each, while     serious   egress occu
       occupancy and credit counted bytes, so a port in               charge of outstanding credit is scaled by a page
       xoff overflows below its threshold                             factor K = 2^a + 2^b set by software
 A4    Credit held by a device with no usable link fills    serious   a peer with no usable link for the loss time is       ``make model`` (pk_sync, peer loss); top-level
-      the pause limit of the ports it was issued for,                declared lost and reset toward, and the pair          ``link_loss_all`` still fails (known issue)
-      so the device's own ports stop                                 resynchronizes through Sync, with a hold-off first
+      the pause limit of the ports it was issued for,                declared lost and reset toward, and the pair          ``link_loss_all``, ``peer_loss_oneway`` and
+      so the device's own ports stop                                 resynchronizes through Sync, with a hold-off first    ``reset_in_outage`` (with row A19)
 A5    One peer's reset stalls every enqueue for a pass     serious   a per-device generation renews each VOQ of the        top-level ``reset_core_one``, ``reset_core_twice``
       over all VOQs                                                  reset device at its first operation, and a
                                                                      background pass reaches the rest
@@ -251,6 +251,20 @@ A18   A peer declared lost before the loss timeout can     serious   the per-con
       7 packets)                                                     header after the reset counts the gap in
                                                                      REO_LOSS_DROP, and SEG_PKT_DISCARDED counts only
                                                                      packets whose first beat was dropped
+A19   The egress device check fills with charges rather    serious   a source overdraws its balance only with the          top-level ``link_loss_all`` (48,474 bytes in every
+      than bytes: every VOQ that holds credit is charged             overdraft right, which a credit message carries       window at both devices, both states),
+      a 9,216-byte last packet, an empty VOQ keeps a                 unless the VOQ's latest ON said that one credit       ``egress_small``, ``status_off_lost``; pk_voq unit
+      credit for ``RTT_INTERVAL``, and a VOQ takes a                 covers its lack; the scheduler charges the last-      bench (right, unfit stop, stop in debt, credit
+      credit at each turn until its OFF arrives, so about            packet term only while a credit with the right can    queue flag, same-pair ``VOQ_ATTR`` write); pk_buf
+      twelve holders fill the reduced check while the                still land (flag P), and otherwise K x O with a       unit bench (fit stop and head cost); pk_egr_sched
+      egress buffer is nearly empty (``link_loss_all``:              floor of one credit; an ON saying one credit does     ``single`` (single credit, clear, charge, negative
+      own-port traffic changed by far more than 1 % when             gets one credit and a conditional clear of its bit;   return); assertion ``a_held_not_negative``
+      the other device lost its links)                               a burst that stops at a head it may not pay returns
+                                                                     its balance and asks again; ``RTT_INTERVAL`` resets
+                                                                     to 0. Worked through by a reviewer who did not write
+                                                                     it, with a model of one VOQ and its scheduler under
+                                                                     loss, reordering, settles, moves and resets; every
+                                                                     fault found was fixed
 ====  ===================================================  ========  ====================================================  ===================================================
 
 The protocol models found further faults, which the control protocol document lists

@@ -329,7 +329,8 @@ Bytes       Bits      Field             Meaning
 1           [6:5]     epoch             credit, credit return, credit settle: the
                                         sender's epoch (control protocol document)
 2           [2:0]     class             traffic class
-2           [3]       on                flow status: 1 ON, 0 OFF
+2           [3]       on                flow status: 1 ON, 0 OFF; credit: overdraft
+                                        right (section 6.2)
 2           [7:4]     count [11:8]      credit, credit settle: credit count, high bits
 3           [7:0]     tag, count [7:0]  handshake tag, or the credit count's low bits
 4 to 7      [31:0]    argument          depends on the type
@@ -340,7 +341,7 @@ The following table gives the message types.
 =======  =============  ===============================  ====================================
 Type     Name           Direction                        Argument
 =======  =============  ===============================  ====================================
-1        flow status    source VOQ to egress scheduler   none
+1        flow status    source VOQ to egress scheduler   [0] one credit covers the lack (ON only)
 2        credit         egress scheduler to source VOQ   credits added, 1, or 0 for a probe
 3        setup          source to destination            rate [15:0], buffer minimum [30:16]
 4        accept         destination to source            none
@@ -365,7 +366,8 @@ the source.
 The egress scheduler counts, per source VOQ (egress port, class, source device),
 the credits it has issued modulo 4,096, and every credit message carries that count
 after the message in its count field (bytes 2 and 3). The argument holds 1 for a
-credit and 0 for a probe, which adds no credit and asks the source for a settle. The
+credit and 0 for a probe, which adds no credit and asks the source for a settle.
+Byte 2 bit 3 carries the overdraft right of section 6.2, and is zero in a probe. The
 source keeps, per VOQ, the count of credits it has taken. A credit message with
 count *n* gives the VOQ *g* = (*n* - count) mod 4,096 credits when *g* is 1 to
 2,047, and sets its count to *n*. Otherwise it gives nothing. So a credit message
@@ -403,11 +405,47 @@ must count the same cost for a packet.
 
 A VOQ's flow status toward its destination device is ON while the VOQ holds a
 packet and its balance is below two credits (4,096 bytes), and OFF otherwise. The
-source sends ON when an enqueue finds the VOQ empty with a balance below two
-credits, and sends the new status when a burst changes it. A credit that leaves the
-status OFF sends OFF again. The status walker sends ON again for every VOQ that is
-ON, one VOQ every ``STATUS_INTERVAL`` cycles. A VOQ whose VOQ port is not mapped
-toward a synchronized peer sends nothing.
+source sends ON when an enqueue finds the VOQ empty with a balance at or below zero,
+and sends the new status when a burst changes it. A burst that leaves the VOQ
+holding a packet at a balance at or below zero sends ON in every case. A credit that
+leaves the status OFF sends OFF again. The status walker sends ON again for every VOQ that is ON, one
+VOQ every ``STATUS_INTERVAL`` cycles. A VOQ whose VOQ port is not mapped toward a
+synchronized peer sends nothing.
+
+Bit 0 of the argument of an ON is set when one credit covers what the VOQ lacks,
+that is when the cost of its packets, counted as their bytes plus 256 per packet,
+less its balance is below 2,048 bytes. The count of 256 per packet covers any
+``PKT_OVERHEAD``, so the bit is never set when one credit would not do. An OFF
+carries argument zero, and so may an ON whose VOQ takes an enqueue in the cycle of
+the decision.
+
+A packet may take the balance to zero or below only when the latest credit that the
+VOQ took carried the overdraft right. The latest credit is that of the latest
+credit message that gave the VOQ at least one credit; a probe, a duplicate and an
+older message overtaken by a newer one leave the right as it is. Otherwise a packet
+is sent only when its cost is less than the balance. A burst that stops at a packet
+whose cost is at least the balance, without the right, is decided again on the
+balance and the right after it: when a credit taken meanwhile carried the right, or
+raised the balance above the packet's cost, the VOQ sends on. Otherwise it returns
+the whole balance in one credit return and sends ON, so a VOQ that waits for credit
+holds none. A credit taken without the right after which the VOQ still lacks
+credit, at a balance below two credits, sends ON. The following table gives the rule
+of the egress scheduler.
+
+=====================================  =============================================
+Latest flow status of the VOQ          Credits sent to it
+=====================================  =============================================
+OFF                                    none
+ON, bit 0 clear                        credits with the right, until the next flow
+                                       status
+ON, bit 0 set                          one credit without the right, then none until
+                                       the next flow status
+=====================================  =============================================
+
+A credit of a reserved flow always carries the right, and a probe never does. One
+credit without the right
+lets the head packet go whenever bit 0 was set, and one credit with the right lets
+any head packet go, so a VOQ that waits for credit is moved by its next credit.
 
 A VOQ waits for credit while it holds a packet, its balance is at or below zero, its
 peer is synchronized and, after a reset of the peer, the pass of section 6.4 has
@@ -426,9 +464,10 @@ the status walker.
 An empty VOQ keeps at most one credit and returns the rest with a credit return
 (type 10) whose argument is the bytes returned. A flush returns the whole positive
 balance. A VOQ that stays empty with a positive balance for ``RTT_INTERVAL`` cycles
-returns all of it. The argument is two's complement, and the scheduler lowers its
-outstanding credit for the VOQ by it. It is negative only in the return that a
-``VOQ_ATTR`` write sends to the old pair (section 7.1).
+returns all of it, at once at the reset value of zero. The argument is two's
+complement, and the scheduler lowers its outstanding credit for the VOQ by it. It is
+negative only in the return that a ``VOQ_ATTR`` write sends to the old pair (section
+7.1), and the scheduler then charges that credit as one that carried the right.
 
 The source takes every credit message in the cycle it is offered, whatever the
 state of its own outgoing messages. A flow status or a credit return that cannot
@@ -612,8 +651,9 @@ positive balance is written off without a message, because a burst on the way ma
 still spend it, and the old destination retires what is left with its next probe.
 A VOQ that holds packets then sends its flow status to the pair that the entry
 names now. No burst starts while the write is performed, so each burst goes to the
-pair named when it started, against that pair's balance. A write of the value
-already held renews the VOQs in the same way.
+pair named when it started, against that pair's balance. A write of the pair that
+the entry already holds renews nothing: balances, counts and owed bytes stay, and
+it is answered as soon as it is performed.
 
 Software moves a VOQ port to another pair in the following order.
 

@@ -17,12 +17,6 @@ that fail on the design as it stands.
 =========================  ==========================================================================
 Test                       Reason
 =========================  ==========================================================================
-``link_loss_all``          Traffic to each device's own ports changes by far more than 1 % when the
-                           other device loses its links (36,915 to 49,697 bytes in windows of three
-                           stimulus periods at device 1, 16,623 to 77,142 at device 2). Idle VOQs
-                           keep credit that the egress device check charges, so both devices' VOQs
-                           share that room until the lost device's charges are written off (section
-                           5, own-port isolation).
 ``reset_core_one`` seed    Device 1's own ports receive nothing in 2 of 9 windows of 2,000 cycles
 35 (``+own_progress``)     while device 2 is in core reset and hold-off before its Sync, although
                            device 1's ingress takes every beat. Device 1's pk_egr_sched keeps giving
@@ -34,28 +28,12 @@ Test                       Reason
                            tried in a scratch copy, passes this run but breaks seq_wrap seed 30 and
                            link_fail_one seed 31, and a reset notice sent at the start of the
                            hold-off would need a protocol change.
-``peer_loss_oneway``       While device 2 cannot reach device 1 and device 1 still reaches device 2,
-                           device 1's own ports carry 0 to 4,351 bytes in windows of three stimulus
-                           periods against 32,559 to 42,516 before, and nothing in 7 to 9 of the 10
-                           windows of 2,000 cycles of the cut, from both states. Device 1 keeps the
-                           charges of the credit it issued to device 2 until device 2 reaches it
-                           again (control protocol, section 3.5), so its egress device check stays
-                           full for as long as the one-way loss lasts.
 ``peer_loss_tail`` seeds   A packet all of whose cells are lost at the tail of a context that carries
 519 to 522                 no later cell is never counted, with or without a later outage of device
 (``+keep_cells=0``)        2, because the destination sees neither a gap nor an open packet. The
                            interface specification, section 7.1, counts it only at the context's next
                            packet header. The receiver can learn of the loss only from something the
                            sender sends after the lost cells, so the fix needs a protocol change.
-``reset_in_outage``        While device 2 has no link and either device takes a core reset, the own
-                           ports of the device that was not reset rise by 38 to 2,008 % in windows of
-                           three stimulus periods (device 1: 27,957 to 42,225 bytes before, 55,188 to
-                           70,113 during; device 2: 4,157 to 18,740 before, 64,633 to 87,628 during),
-                           the cause of the ``link_loss_all`` entry.
-``peer_reset_rate`` seed   With three devices at 60 Gb/s each way between devices 1 and 2, the 1 to
-53                         2 rate changes by -5.0 % during device 3's reset from zero state (-6.6 %
-                           from random state), and packets are lost to the loss timeout with no
-                           fault injected (section 5, three devices).
 ``reach_block_all`` seed   Device 2's 16 ports are held in xoff and device 1 sends it 1,500-byte
 103 (``+block_first``)     packets at 100 Gb/s alone for 40,000 cycles, in which device 1's
                            ``FREE_PAGES`` fall from 850 to 46 and 241 (zero state) or 243 (random
@@ -72,20 +50,6 @@ Test                       Reason
                            admission. The two blocked destinations count each other's pages, so the
                            device share does not limit them against each other (pk_ing_rx document,
                            section 4.2).
-``mesh_link_fail`` seeds   In the reduced mesh build device 2's own-port traffic stalls while one
-5 and 7                    link of the group is down. The stall comes from the egress device check,
-                           which stays full (850 to 990 of 852 pages charged while the egress buffer
-                           is nearly empty), while the source round robin of each port and class
-                           starts at device 1 and so favours it. Seeds 1 to 20 and 43 were run from
-                           both initial states on the mesh build (``make -C dv/tb build-mesh``).
-                           Seeds 5 and 7 show the stall from both states and are listed (seed 5 from
-                           zero state now only in the 4,000 cycles after the link returns), seeds 8,
-                           9 and 20 show it in one state or only after the link returns, and seed 43
-                           passes and is listed as a plain run. Seed 12 fails from both states
-                           because its link went down with no cell on the wire, which the test
-                           requires of its own stimulus. One admitted packet was once found neither
-                           delivered nor counted, and none of these 42 runs shows it, so that failure
-                           is in no run of the lists and its cause is not found.
 ``perf_tput`` seed 53      Egress reaches 389.3 Gb/s at 1,500 bytes from zero state and 398.5 Gb/s at
 (``make perf``)            9,216 bytes at device 2 from random state. An earlier run also saw a probe
                            leave with a credit count older than a credit sent before it, which has not
@@ -101,33 +65,20 @@ Test                       Reason
                            line. The 64-byte rate is limited by the reorder parser, and pk_buf holds
                            no burst of the run for pool room.
 ``perf_isolation`` seed    Both devices send 150 Gb/s to five ports of device 2 in all eight classes,
-451 (``+classes=8``)       80 VOQs. Device 2 delivers 54.8 to 56.8 Gb/s of the 60 offered to each
-                           port before the block, and the other ports rise by 4.7 to 6.6 % when one
-                           is held in xoff, from both states. The egress device check lets about
-                           twelve VOQs of the reduced buffer hold a credit at once (pk_egr_sched
-                           document, section 3.2), so the device is overloaded before the block.
-``perf_isolation`` seed    As seed 451 at 100 Gb/s from each device, 40 Gb/s offered to each port:
-453 (``+classes=8``)       the other ports fall from 40.3 to 41.4 Gb/s to 39.3 to 39.6 (-1.9 to -4.6
-                           %), from both states, with no packet refused at admission. With the held
-                           port's packets withdrawn (``+offer_held=0``) they fall by 1.8 to 3.9 %, so
-                           the cause is on the egress side. The cause has not been analysed.
-``perf_isolation`` seed    Both devices send 150 Gb/s to five ports of each device in all eight
-452 (``+classes=8``,       classes. With one port of device 2 held in xoff, device 2's other ports
-``+to_all``)               fall from 30.2 to 30.3 Gb/s to 17.1 to 21.3 (-29 to -43 %), from both
-                           states, and each source refuses about 2,130 packets in the window against
-                           about 570 offered to the held port. The held port's eight VOQs fill device
-                           2's share of the shared pool while two destination devices are busy
-                           (pk_ing_rx document, section 4.2), and every other VOQ of device 2 is then
-                           refused too. With the held port's packets withdrawn, device 2's other
-                           ports change by -1.8 to +0.2 %.
+451 (``+classes=8``)       80 VOQs. Device 2 delivers 59.6 to 60.7 Gb/s of the 60 offered to each
+                           port before the block. With one port held in xoff the others change by
+                           -0.68 to +0.24 % from zero state, but port 24 falls by 1.33 % (60.50 to
+                           59.70 Gb/s) from random state, while each source refuses about 390
+                           packets at admission. The random-state fall has not been analysed.
 ``perf_reserved``          Two devices load the port to about 300 Gb/s through the loopback, so it
                            is not overloaded. The reserved flow of 80 Gb/s stays within 540 cycles
                            against 328 + 1,200.
 ``perf_fairness``          The port carries about 363 Gb/s, not 400, under 1.4:1 load, so the class
                            0 and 1 sources get 16.0 and 32.1 Gb/s against shares of 22.5 and 40 to
                            45 Gb/s, while the classes 2 and 3 come within 3.6 %.
-``perf_tput`` seeds 47     All-to-all traffic through the loopback misses 400 Gb/s below 9,216 bytes,
-and 48                     limited by the egress device check. Each entry runs its sizes one after
+``perf_tput`` seeds 47     All-to-all traffic through the loopback misses 400 Gb/s below 1,500 bytes
+and 48                     (239.3 Gb/s at 64 bytes, 372.1 at 256), at the rates that the reorder
+                           parser sets for 16 VOQs in seed 41. Each entry runs its sizes one after
                            another and measures each over one 6,000-cycle window from 3,000 cycles
                            after the size starts. Between two sizes the sources stop for one window
                            at most, which is shorter than the backlog of a size below 9,216 bytes
@@ -135,8 +86,9 @@ and 48                     limited by the egress device check. Each entry runs i
                            measure short windows near the start of each size and not sustained rates,
                            which section 2 gives.
 ``perf_tput`` seed 49      All-to-all traffic to both devices (``+to_all``) misses 400 Gb/s at every
-                           size, limited by the egress device check, with half of it crossing four
-                           links of 199.7 Gb/s. The entry measures its sizes as seeds 47 and 48 do,
+                           size (73.4 Gb/s at 64 bytes, 353.9 at 9,216), with half of it crossing
+                           four links of 199.7 Gb/s and the egress device check shared by both
+                           devices' VOQs; the part of each has not been analysed. The entry measures its sizes as seeds 47 and 48 do,
                            so its figures are not sustained rates, and no sustained rate has been
                            measured for this traffic.
 pk_egr_sched ``fairness``  In each of seven consecutive windows of 30,000 cycles the class 0 sources
@@ -186,7 +138,12 @@ uniform all-to-all                          Gb/s at its ingress, counting every 
                                             256, 397.7 to 416.4 at 1,500, 400.0 to 400.1 at 9,216 and 396.0 to
                                             409.0 for the mix through the loopback (``+to_own``, seed 67), so
                                             the lowest figures across the fabric also hold through the
-                                            loopback, which carries as much or more at every size. At 9,216
+                                            loopback, which carries as much or more at every size. The
+                                            reduced-profile figures predate the overdraft right and single
+                                            credits (interface specification, section 6.2), with which the
+                                            list entries reach 239.3 Gb/s at 64 bytes and 372.1 at 256
+                                            through the loopback (seeds 47 and 48, ``make test``); the
+                                            sustained reduced rates have not been measured again. At 9,216
                                             bytes the windows that show 400.0 Gb/s (every window of the
                                             reduced profile and the first through the loopback at the full
                                             profile) are reported as misses by less than the 0.1 Gb/s that the
@@ -212,12 +169,8 @@ uniform all-to-all                          Gb/s at its ingress, counting every 
                                             ``FTX_CELL_SENT`` of link 2 reads 66 control cells where the
                                             fabric model counted 74 (device 2's ``FRX_CELL_RECEIVED`` of that
                                             link the same). The cause has not been analysed. The other runs
-                                            were stopped after their window. In the reduced profile the egress
-                                            device check (pk_egr_sched document, section 3.2) lets only a few
-                                            VOQs hold a credit at once, about twelve in the reduced buffer,
-                                            and an idle VOQ keeps its credit for ``RTT_INTERVAL``, so traffic
-                                            spread over 256 VOQs is held by that check rather than by the port
-                                            rates. Admission drops the excess, and every drop is counted.
+                                            were stopped after their window. Admission drops the excess, and
+                                            every drop is counted.
 Throughput over 16 VOQs                     missed below 9,216 bytes with four ports and four classes and
                                             the pause thresholds raised: 237.9 Gb/s at 64 bytes up to 397.7
                                             at 1,500 bytes (``perf_tput`` seed 41, ``make test-top``).
@@ -253,10 +206,10 @@ Isolation (under 1 %)                       missed. It is met at 150 Gb/s per de
                                             case. At 200 Gb/s per device the other ports rise by 15 % at the
                                             full profile, because the device delivers about 377 Gb/s of the
                                             400 offered. With all eight classes sent to every port, a held
-                                            port changes the others by 4.7 to 6.6 % (overloaded, seed 451) and
-                                            1.9 to 4.6 % (40 Gb/s a port, seed 453), and by 29 to 43 % when
-                                            both devices are busy destinations (seed 452, ``perf_isolation``,
-                                            ``make test``).
+                                            port changes the others by at most 0.19 % at 40 Gb/s a port (seed
+                                            453) and 0.31 % when both devices are busy destinations (seed
+                                            452), but by up to 1.33 % from random state at 60 Gb/s a port
+                                            (seed 451, ``perf_isolation``, ``make test``).
 Single reorder context at 400 Gb/s          560 Gb/s (0.91 beats per cycle) in the pk_reo unit test
                                             (``make -C dv/unit/pk_reo``); at the top level
                                             399.0 Gb/s at 1,500 bytes and 195.1 to 195.2 Gb/s at 64
@@ -293,7 +246,10 @@ CI wall time, about ten minutes             missed: ``make ci`` took 2,685 s on 
 Coverage and formal in CI                   not in CI. ``make model`` runs the protocol models outside CI.
 Mutants in CI                               the rows of the library, pk_buf, pk_ing_rx and pk_seg run in CI (``make mutants-ci``); the
                                             other units' rows run only under ``make mutants``, and six rows
-                                            whose lines are gone were replaced by a later draw.
+                                            whose lines are gone were replaced by a later draw. Row 36
+                                            (``msg_room_r`` of pk_voq_credit) names a line that the credit
+                                            path no longer has, so ``make mutants`` reports it as line gone
+                                            until it is drawn again.
 ==========================================  ==================================================================
 
 3 Features not yet shown at the top level
@@ -351,7 +307,8 @@ their own benches and that no test yet shows.
   VOQ's flush reaches pk_buf. The 6-bit peer generation of pk_voq aliases only
   after 64 resets of one device within one pass.
 - Peer loss: only the side that cannot reach the other declares it, so with one-way
-  reachability the other side keeps its charges. Any outage longer than the loss time
+  reachability the other side keeps its charges, although its own ports still pass
+  the 1 % check of ``peer_loss_oneway``. Any outage longer than the loss time
   resets the pair, which drops reorder contexts and releases reservations. With every
   peer lost at once, charges are written off within 5,000 cycles (reduced, 15 peers) or
   34,680 cycles (full, 127 peers).
@@ -403,23 +360,38 @@ their own benches and that no test yet shows.
   a reset flush then drops while it is still open is counted twice, which needs an
   egress buffer fuller than the page rule allows. One-way loss, a tail lost on an idle
   context and a core reset during an outage are tested by ``peer_loss_oneway``,
-  ``peer_loss_tail`` and ``reset_in_outage`` (section 1).
+  ``peer_loss_tail`` and ``reset_in_outage``, of which only ``peer_loss_tail`` with
+  no cell kept fails (section 1).
 - A session can still repeat the epochs of the session before when the answering
   peer was reset, when a full sync whose ack was lost put the requester ahead, or
   after three lost acks wrap the 2-bit epochs (control protocol, section 3.5). The
   hold-off and the guard time keep old messages out in these cases.
+- ``mesh_link_fail`` lists seeds 5, 7 and 43, which pass from both states. Seeds 8,
+  9 and 20 stalled device 2's own-port traffic before the egress device check
+  charged by the overdraft right and have not been run since, and seed 12 fails its
+  own premise because its link went down with no cell on the wire. One admitted
+  packet was once found neither delivered nor counted in this test, in no run of
+  the lists, and its cause is not found.
 - Mesh control traffic: when the link that carries a peer's control cells fails, the
   control moves to another link with 4 control credits against a credit round trip
   of about 1,200 cycles at the mesh skew bound, and the shared pk_ctl cell queue and
   pk_ftx control skid hold control for every destination, the loopback included,
   behind it.
-- Isolation at the reset values: the egress device check charges 17,408 bytes per
-  credit held, and an idle VOQ keeps one credit for ``RTT_INTERVAL``, so in the reduced
-  build about twelve idle holders fill it and every source's credit rate depends on
-  how fast other sources' charges retire. With ``RTT_INTERVAL`` at 1, ``link_loss_all``
-  changes own-port traffic by 1.6 to 5.7 % instead of 136 %. A design change (no
-  retained credit at an empty VOQ, or a smaller charge per credit) needs a design
-  review before it is made.
+- Isolation at the reset values: the egress device check charges a VOQ that holds
+  one credit 8,192 bytes when its ON said that one credit covers its lack, and
+  17,408 bytes when it holds credit with the overdraft right, which every backlogged
+  VOQ takes. About 24 single-credit holders, or twelve with the right, fill the
+  reduced check, so traffic spread over many backlogged VOQs can still be limited
+  by the check rather than by the port rates. No test separates that limit from
+  the reorder parser's and the fabric links' in ``perf_tput`` seed 49.
+- Overdraft right and single credits (interface specification, section 6.2): a VOQ
+  that lacks more than one credit takes credits with the right and is charged the
+  last-packet term as before, so fan-in of many backlogged VOQs keeps the room it
+  had. A source sends ON after each credit without the right that leaves it short
+  and after each burst that leaves it waiting, and the control load this adds has
+  not been measured. A scheduler built without these rules never sends the right,
+  and a source of these rules then returns its balance at every head larger than
+  it, so devices with and without the rules must not share a fabric.
 - The page memory now takes a write into its bank or skid in the cycle it is
   accepted, so the write key reaches the bank enables and addresses in that cycle,
   and a macro output passes the row and bank select before the output register.
@@ -438,13 +410,12 @@ their own benches and that no test yet shows.
 - ``status_off_lost`` keeps dropping the VOQ's OFF messages until the first credit
   for it passes, for at most 6,000 cycles. A scheduler that sends no credit in that
   time fails the test on that check, not on data.
-- Three devices: at 60 Gb/s each way between devices 1 and 2 and 30 Gb/s between
-  device 3 and each of them (``peer_reset_rate`` seed 53) carry only 54.6 of 60 Gb/s
-  before any fault, and devices 1 and 2 drop over 100 packets each to the loss
-  timeout with no fault injected. Every control cell toward device 2 takes one fabric
-  link, whose data cells then wait up to 1,536 cycles against a loss timeout of
-  1,200. The fabric-element model applies no backpressure at its output queues, which
-  may add to it.
+- Three devices: every control cell toward a device takes one fabric link, whose
+  data cells can then wait longer than the loss timeout, and the fabric-element
+  model applies no backpressure at its output queues. ``peer_reset_rate`` seed 53
+  (60 Gb/s each way between devices 1 and 2, ``make -C dv/tb run-three``) carries
+  59.9 Gb/s and changes by at most 0.33 % through device 3's reset, but device 2
+  still counts one packet lost to the loss timeout with no fault injected.
 - Packets that a device accepts toward a peer before that peer's Sync after its core
   reset are dropped there as cells of an unsynchronized peer and counted per cell,
   not per packet.
@@ -464,20 +435,6 @@ their own benches and that no test yet shows.
   had no review of their own (design review table, section 6).
 - pk_reo serves expired contexts lowest index first, so a high-index context can wait
   behind lower ones when many expire together.
-- Own-port isolation when the other device loses every link (``link_loss_all``) was
-  measured and analysed. Idle VOQs keep a credit for ``RTT_INTERVAL`` at a charge of
-  about 15,000 bytes, every credit is charged 9,216 bytes for a last packet of any
-  size, and a VOQ takes more credits than its packets need while its OFF is on the
-  way, so about twelve credits fill the reduced device check while the egress buffer
-  is nearly empty, and each device receives 32 to 50 % of the traffic offered to it.
-  A change of the credit rules (no credit kept at an empty VOQ, an overdraft only
-  from a balance of a full credit with a charge for short VOQs, credits only for what
-  is queued) and of the peer-loss accounting (packet indexes continued across
-  sessions, context close messages with an acknowledgment) has been written and
-  reviewed twice with worked cases and a credit-loop model. The second review left
-  amendments (a return that ends a short VOQ's trust, a settle that repairs a lost
-  credits-wanted status, a restart at most once per boot of the peer), so none of it
-  is built yet.
 - VOQ port moves (interface specification, section 7.1): a negative move return lost
   in a control cell leaves the debt at the old destination until the next peer
   reset, and a VOQ port that names the pair again before it can hold that much more
@@ -485,7 +442,12 @@ their own benches and that no test yet shows.
   burst is in pk_buf leaves up to one packet's cost in the same way. Settles that
   reach the old destination out of order across a change of its link set can escape
   the fence that a negative return sets. No test loses a move return or breaks the
-  procedure this way.
+  procedure this way. A destination keeps issuing to a moved pair while its bit is
+  set, so when the flush's OFF is lost, a probe that overtakes a credit of the pair
+  is answered with a zero settle, and the pair is named again before that credit
+  arrives, the settle retires a credit that the source then takes and spends
+  uncharged. This was found with a model of one VOQ and its scheduler; no test
+  shows it.
 - The answer to a ``VOQ_ATTR`` write now waits for the renewals of its eight VOQs
   and for room in pk_voq's message queue, and no bound against the table timeout of
   pk_regs has been derived. A move away from a device that is not ready is covered

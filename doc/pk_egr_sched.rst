@@ -12,7 +12,8 @@ flow of the port that has a full credit of tokens, otherwise DWRR over the 8 cla
 with active sources, and within the class round-robin over the active-source bitmap
 after the class's pointer. Flow-status messages from the sources set and clear the
 bitmap bits. A credit leaves as a ``MSG_CREDIT`` message to pk_ctl with ``peer`` the
-source device, the port and class, and the VOQ's credit count (section 3.3).
+source device, the port and class, the VOQ's credit count (section 3.3) and the
+overdraft right in the ``on`` bit (section 3.1).
 
 Every credit is charged to its port, in buffer bytes, until it is spent, returned or
 settled, and a port takes a credit only while its buffer occupancy plus that charge
@@ -69,15 +70,20 @@ the full profile. Flow-status messages and reservations are taken meanwhile.
 3.1 Outstanding credit and charge
 ---------------------------------
 
-A source VOQ sends while its balance is positive, so its last packet may take the
-balance negative by up to one packet. For each source VOQ *v* (port, class, source
-device) the unit keeps the outstanding credit
+A source VOQ sends while its balance is positive. Its last packet may take the
+balance to zero or below by up to one packet, but only when the latest credit it
+took carried the overdraft right. Otherwise every packet costs less than the balance
+it is sent from (interface specification, section 6.2). For each source VOQ *v*
+(port, class, source device) the unit keeps the outstanding credit
 
   O(v) = issued(v) - consumed(v) - returned(v) - settled(v),
 
 where consumed counts the cost (length plus ``pkt_overhead``) of each reported
-arrival. While O(v) > 0 the source can still cause packets of total cost below O(v)
-and then one packet of any size to arrive. The last packet takes at most 36 pages,
+arrival, and an overdraft flag P(v). A credit issued with the right and a credit
+return with a negative argument set P(v), and every other operation of the VOQ that
+finds O(v) at or below zero, or leaves it there, clears it. While O(v) > 0 the
+source can still cause packets of total cost below O(v) to arrive and, only while
+P(v) is set, then one packet of any size. The last packet takes at most 36 pages,
 9,216 bytes. An earlier packet of length *L* takes 256 x ceil(*L* / 256) bytes, at
 most K times its cost if the page factor K = 2^a + 2^b (``PAGE_FACTOR``) satisfies
 
@@ -85,29 +91,43 @@ most K times its cost if the page factor K = 2^a + 2^b (``PAGE_FACTOR``) satisfi
 
 for every packet length *L* the port can receive. The charge of *v* is therefore
 
-  F(v) = ceil(K x O(v)) + 9,216 when O(v) > 0, and 0 otherwise,
+  F(v) = ceil(K x O(v)) + 9,216         when O(v) > 0 and P(v) is set,
+  F(v) = max(ceil(K x O(v)), 2,048)     when O(v) > 0 and P(v) is clear,
+  F(v) = 0                              when O(v) <= 0,
 
-and the charge of a port, S(p), is the sum of F over its VOQs. At the reset factor 4
-and overhead 20 the rule holds from 44 bytes. Packets of 1,500 bytes and more need
+and the charge of a port, S(p), is the sum of F over its VOQs. The floor of one
+credit bounds the number of VOQs that hold a charge by the buffer (section 4.3). At
+the reset factor 4 and overhead 20 the rule holds from 44 bytes. Packets of 1,500 bytes and more need
 only 1.17. A port that can receive shorter packets needs a larger factor, and every
 credit then costs more headroom (section 3.2).
 
 Packets of one VOQ arrive in the order sent. While any of them is in flight, O(v) is
 at least the balance the source had before its last packet, which was positive. So
 O(v) <= 0 means that nothing is in flight and nothing more will be sent until new
-credit arrives.
+credit arrives. The right in force at the source is that of the latest credit it
+took, which was issued while P(v) was set if it carried the right, and P(v) stays
+set while O(v) > 0. A packet that overdraws is therefore always charged with the
+last-packet term until it lands.
+
+A credit carries the right unless it is a shared credit to a source whose latest
+ON said that one credit covers its lack (section 4.4). A reserved credit always
+carries it, and a probe never does, so a source that takes lost credits through a
+probe sends only packets that fit its balance.
 
 A credit return lowers O(v) by its argument, which is two's complement. A negative
 argument comes only from a ``VOQ_ATTR`` write at the source, which writes off the
 VOQ's debt of at most one packet and returns it (interface specification, section
 7.1). It raises O(v) by the debt, so that O(v) again counts only the credit on its
-way to the source, which the source no longer takes.
+way to the source, which the source no longer takes. It also sets P(v), so that
+this credit is charged with the last-packet term as long as O(v) > 0.
 
 3.2 Pause rule and bound
 ------------------------
 
 A credit adds at most Q = K x 2,048 + 9,216 to S(p), 17,408 bytes at the reset
-factor. A decision for port *p* starts only when
+factor, whether or not it carries the right. A credit without the right to a VOQ
+that holds nothing adds max(K x 2,048, 2,048), 8,192 bytes at the reset factor. A
+decision for port *p* starts only when
 
   occupancy(p) + S(p) + Q <= ``pause_threshold[p]``
 
@@ -129,9 +149,10 @@ it never lets more bytes arrive. The bound does not depend
 on the round-trip time, on xoff, or on how long a source keeps an idle balance.
 
 A threshold must cover K times the port's rate times the credit round trip, plus
-9,216 for each source expected to hold credit at once, plus Q and three pages. A
-threshold below Q plus three pages stops the port. pk_voq returns an idle balance
-after ``cfg.rtt_interval`` cycles, and the charge of that source then falls to zero.
+9,216 for each source expected to hold credit with the right at once, plus Q and
+three pages. A threshold below Q plus three pages stops the port. pk_voq returns an
+idle balance after ``cfg.rtt_interval`` cycles, at once at the reset value of zero,
+and the charge of that source then falls to zero.
 
 The reset threshold is 262,144 bytes, the whole egress buffer of the reduced profile
 and a quarter of the full one. With one source holding credit at the reset factor 4
@@ -140,11 +161,12 @@ which is the reset port rate of 83.3 bytes per cycle (400 Gb/s) for a credit rou
 trip of up to 704 cycles, at every packet size. In the reduced profile the device
 check binds first: 852 pages less one decision's Q and one source's 9,216 bytes
 leave 47,872 bytes, line rate up to a round trip of 574 cycles. Each further source
-that holds credit at once takes 9,216 bytes of that room, 2,304 bytes of credit in
-flight. A VOQ that holds one credit is charged 17,408 bytes at the reset factor, so
-the reduced buffer lets about twelve VOQs hold a credit at once. Traffic spread thinly
-over more VOQs than that, each keeping an idle credit for ``cfg.rtt_interval``, is
-limited by the device check rather than by the port rates. The test ``line_rate``
+that holds credit with the right at once takes 9,216 bytes of that room, 2,304 bytes
+of credit in flight. A VOQ that holds one credit with the right is charged 17,408
+bytes at the reset factor, and one without it 8,192 bytes, so the reduced buffer
+lets about 24 VOQs hold a credit each at once when their ON said that one credit
+does. Sources of sporadic packets ask for single credits, and sources with a backlog
+for credits with the right, which they use as before. The test ``line_rate``
 (section 8) measures the port at the reset values and a round trip of 500 cycles,
 and finds it at its line rate.
 
@@ -197,11 +219,11 @@ by a lost cell or control message is retired within
 
   2 x ``settle_wait`` + C + 2 x (largest control-cell delay) + 4 x settle-queue depth
 
-cycles, where C is one circulation of the holder queue (section 4.3), at most 256
-cycles in the reduced and 1,024 in the full profile. A lost probe or settle adds one
+cycles, where C is one circulation of the holder queue (section 4.3), at most 1,024
+cycles in the reduced and 4,096 in the full profile. A lost probe or settle adds one
 ``settle_wait``. A port that is paused only by lost charges issues no credit, its
 sources go quiet within ``rtt_interval``, and the port resumes within the bound. At
-reset values in the reduced profile this is about 17,000 cycles plus two control-cell
+reset values in the reduced profile this is about 18,400 cycles plus two control-cell
 delays.
 
 3.5 Invariant
@@ -327,7 +349,8 @@ E3       outstanding O and the held charge G - P, count difference of a settle
 E4       new outstanding of a credit, return or reset, or the bound E of a settle
          and its comparison with O
 E5       settle takes the lower value, the value kept scaled by K
-E6       charge F, settled bytes, new I
+E6       charge F (term while P, floor of a credit otherwise), settled bytes,
+         new I
 E7       change of the port charge F - (G - P), new base F + P, queue check
 E8       commit of the operation table, the queue and the port charge
 =======  ======================================================================
@@ -371,9 +394,10 @@ A sweep of a VOQ with O(v) > 0 sends its probe when the VOQ has not been probed 
 the current probe round. The probe waits in a register and leaves when no credit
 waits, and a sweep sends no probe while one waits. A credit of the same VOQ that
 commits while the probe waits leaves before it, so the probe takes that credit's
-count. No credit message then carries a count older than one sent before it. The queue holds 2 x HOLDERS entries, where HOLDERS is the power of two
-at or above the buffer size divided by 9,216 (32 reduced, 128 full): the pause rule
-allows no more VOQs with O(v) > 0, because each is charged at least 9,216 bytes, and
+count. No credit message then carries a count older than one sent before it. The
+queue holds 2 x HOLDERS entries, where HOLDERS is the power of two
+at or above the buffer size divided by 2,048 (128 reduced, 512 full): the pause rule
+allows no more VOQs with O(v) > 0, because each is charged at least 2,048 bytes, and
 the second half holds VOQs whose outstanding fell to zero since their last sweep.
 
 Settles wait in arrival order in a queue of 2 x HOLDERS entries with their arrival
@@ -395,9 +419,23 @@ takes one update per cycle. It forwards the writes of the two cycles before its
 data, and a word not written since reset reads as empty. A per-(port, class) active
 flag in flops follows every write. The peer-reset walker clears bits through the
 same pipeline and goes first, then refresh reads for new reserved flows, then
-flow-status messages. A third RAM holds the session marks of section 7, one
-256-bit word per device. It is read with the bitmap word, and a flow-status update
-writes it back with its own mark set. The walker's write keeps the bit when the
+flow-status messages. Each word holds, beside every active bit, a single bit: set by
+an ON whose argument says that one credit covers the source's lack, cleared by any
+other flow status and by the walker with the active bit. The decision reads both
+halves. A credit to a source whose single bit it read carries no right, and its
+commit queues a conditional clear, which enters the pipeline ahead of the walker
+and clears the active bit and the single bit only while the single bit is still
+set. An ON with argument 0 that arrived since leaves the bit set. An ON with
+argument 1 that arrived since is cleared with it, and the source asks again when it
+takes the credit and still lacks. Commits come at most every other cycle, so a
+walker step waits one cycle at most and the four-entry clear queue never fills
+(asserted). A port's next decision reads the bitmap after the clear of its previous
+commit has been written. A clear whose device has been reset since its commit is
+dropped. The single bit of the source found is taken from a copy of the word one
+cycle after the search, in D9, so the search stays the only logic in front of the
+accounting's read. A third RAM holds the session marks of section 7, one 256-bit
+word per device. It is read with the bitmap word, and a flow-status update writes it
+back with its own mark set. The walker's write keeps the bit when the
 mark read with it is set. The marks written in the two cycles before are forwarded
 as in the bitmaps.
 
@@ -456,21 +494,24 @@ to fewer cells than the wrapper's binary row select over the same macro outputs.
 =========================  ===============  ===============  ===========  ==========================================
 Storage                    Full             Reduced          Kind         Depth set by
 =========================  ===============  ===============  ===========  ==========================================
-operation table            32,768 x 58      4,096 x 58       RAM          one word per VOQ
+operation table            32,768 x 59      4,096 x 59       RAM          one word per VOQ
 arrival table and copy     32,768 x 46, 2   4,096 x 46, 2    RAM          one word per VOQ
-holder queue               256 x 16         64 x 13          RAM (FIFO)   2 x HOLDERS, section 4.3
-settle queue               256 x 76         64 x 73          RAM (FIFO)   two probe rounds of HOLDERS settles
+holder queue               1,024 x 16       256 x 13         RAM (FIFO)   2 x HOLDERS, section 4.3
+settle queue               1,024 x 76       256 x 73         RAM (FIFO)   two probe rounds of HOLDERS settles
 settle fence               128 + 3 x 9      16 + 3 x 7       flops        a bit per device, queue and fence counts
-bitmaps, two copies        256 x 128        256 x 16         RAM          one word per (port, class)
+bitmaps, two copies        256 x 256        256 x 32         RAM          one word per (port, class), active
+                                                                          and single bits
 session marks              128 x 256        16 x 256         RAM          one word per device, so that a reset
                                                                           ages the device's marks at once
 stale-mark flags           128              16               flops        one per device, section 7
 DWRR deficits              32 x 136         32 x 136         RAM          one word per port
 class pointers             32 x 3           32 x 3           flops        read in D2 to find the next active class
 round-robin pointers       256 x 7          256 x 4          RAM          one per (port, class)
-credit queue               8 x 29           8 x 26           flops        decisions in flight, one per two cycles
+credit queue               8 x 30           8 x 27           flops        decisions in flight, one per two cycles
                                                                           over the 16 cycles to the commit
-probe register             1 x 29           1 x 26           flops        no probe is sent while one waits
+probe register             1 x 30           1 x 27           flops        no probe is sent while one waits
+clear queue                4 x 16           4 x 13           flops        one commit per two cycles, each clear
+                                                                          taken in the next cycle
 message queue              2 x 73           2 x 73           flops        ready output from a flop, stale flag
 return queue               4 x 47           4 x 44           flops        one return per cycle from pk_ctl
 port charges               32 x 24          32 x 24          flops        read all at once by the pause checks
@@ -491,6 +532,11 @@ Case                                                 Outcome
 ===================================================  ==========================================
 flow status and a decision read of the same word     either order, the decision fails if the
 in the same cycle                                    bit it needed was cleared
+conditional clear and a flow status of the same      the clear goes first; an ON with argument
+source, port and class                               0 keeps the bit, one with argument 1 is
+                                                     cleared and asked again by the source
+conditional clear and a walker step or refresh       the clear goes first, the other waits a
+                                                     cycle
 two updates of one bitmap word in successive cycles  both applied, in arrival order
 arrival and an operation of one VOQ in one cycle     the arrival counts before the operation
                                                      if it committed before the operation's
@@ -534,9 +580,9 @@ operations for *d* still before E8. A credit committed in the cycle after the re
 pulse, and every credit or probe of *d* that waits for pk_ctl at the pulse, is
 dropped at the output, and the walk writes the credits off with the rest. After eight
 cycles, so that arrivals already reported have landed, a walker takes 256 steps, one
-per (port, class). Each step clears bit *d* of the bitmap word unless the current
-session of *d* wrote it, writes off the outstanding of VOQ (port, class, *d*), sets
-its count to zero and, in the first ``BUILD.rsv_flows`` steps, releases flow *step*
+per (port, class). Each step clears bit *d* of the bitmap word and its single bit
+unless the current session of *d* wrote them, writes off the outstanding of VOQ
+(port, class, *d*) and clears its overdraft flag, sets its count to zero and, in the first ``BUILD.rsv_flows`` steps, releases flow *step*
 if its source is *d* and the current session of *d* did not set it up. A step takes
 at least one cycle and more when the operation pipeline is busy. The block ends with the
 last walk due for *d*. Flow-status messages wait while the walker uses the bitmap

@@ -14,7 +14,9 @@ which VOQs are eligible.
 
 A VOQ is eligible when it is non-empty and its balance is positive. A credit is
 2,048 bytes, and a packet costs its length plus ``cfg.pkt_overhead``. A burst may take
-the balance below zero by one packet at most.
+the balance to zero or below by one packet at most, and only when the latest credit
+the VOQ took carried the overdraft right (interface specification, section 6.2).
+Without the right a packet goes only when it costs less than the balance.
 
 2 Ports
 =======
@@ -63,15 +65,15 @@ Table                  Words            Word                                    
 =====================  ===============  ===========================================  ================
 enqueued totals        VOQs x 40        packets 16, bytes 24                         enqueue side
 copy for credit side   VOQs x 46        as above, generation of the last enqueue     enqueue side
-credit word            VOQs x 190       dequeued packets 16, dequeued bytes 24,      credit side
+credit word            VOQs x 191       dequeued packets 16, dequeued bytes 24,      credit side
                                         credited 24, consumed 24, returned 24,
                                         balance 24, owed 24, credit count 12,
                                         count unknown, move count 3, generation 6,
-                                        flushed, idle mark, credit taken, flush
-                                        reports 5
+                                        flushed, idle mark, credit taken,
+                                        overdraft right, flush reports 5
 copy for enqueue side  VOQs x 46        dequeued packets, balance, generation        credit side
-copy for burst path    VOQs x 38        balance, flush reports, generation, move     credit side
-                                        count
+copy for burst path    VOQs x 39        balance, flush reports, generation, move     credit side
+                                        count, overdraft right
 flushes issued         VOQs x 5         flushes handed to pk_buf                     burst path
 VOQ attributes         VOQ ports x 12   three copies, one per reader                 table
 mapping copy           devices x 32     [15] valid, [9:0] VOQ port                   table
@@ -116,8 +118,11 @@ replica has ``set_refs`` with ``refs`` = the replica count; a unicast descriptor
 ``set_refs`` with ``refs`` = 1.
 
 An enqueue to an empty VOQ sends an eligible event if the balance is positive, and
-flow status ON if the balance is below two credits and the peer is synchronized. A
-balance of an older generation (section 8) counts as zero here. The ON goes to a
+flow status ON if the balance is at or below zero and the peer is synchronized. A
+VOQ with a positive balance asks for nothing here, because its burst either takes
+the packet or stops at it and asks then (section 5.2). The ON says that one credit
+covers the lack when the packet's length plus 256, less the balance, is below 2,048
+bytes. A balance of an older generation (section 8) counts as zero here. The ON goes to a
 four-entry queue, and when that queue is full the VOQ's owed bit is set instead
 (section 5.3), so flow status never holds an enqueue. An ON at a balance at or below
 zero in a word of the current generation also starts a wait for credit (section 5.5).
@@ -176,7 +181,13 @@ Operation       Effect
 ==============  ==================================================================
 burst report    dequeued totals += packets and bytes, consumed += cost; if empty,
                 return all but one credit; event with ``burst_done``, eligible when
-                non-empty with a positive balance; flow status sent when it changes
+                non-empty with a positive balance; flow status sent when it
+                changes, and ON whenever the VOQ is left non-empty at a balance at
+                or below zero; a report that says the burst stopped at a head its
+                balance does not cover (``unfit``) compares the head's cost with
+                the balance after the report: when the VOQ holds no right and the
+                cost is not below that balance, it returns the whole balance,
+                sends ON and is not eligible, otherwise it is eligible
 flush report    dequeued totals += packets and bytes, cost ignored; return the whole
                 positive balance; flow status sent (ON only if packets arrived after
                 the flush and the balance is below two credits); event without
@@ -184,10 +195,13 @@ flush report    dequeued totals += packets and bytes, cost ignored; return the w
 credit          only of the pair that the VOQ port names (section 5.6);
                 g = count - K modulo 4,096, or with the count unknown the count
                 less the count before the first merged message, and K := count;
-                when 1 <= g <= 2,047, credited and balance += 2,048 x g; if
-                empty, return all of it when flushed, otherwise all but one
-                credit; OFF resent whenever the status after the credit is OFF;
-                eligible event when a non-empty VOQ's balance turns positive; a
+                when 1 <= g <= 2,047, credited and balance += 2,048 x g, and
+                the overdraft right becomes the message's; if empty, return all
+                of it when flushed, otherwise all but one credit; OFF resent
+                whenever the status after the credit is OFF; ON sent when the
+                credit came without the right and the VOQ still lacks credit
+                below two credits; eligible event when a non-empty VOQ's balance
+                turns positive; a
                 probe also sends a settle of K and the balance when the message
                 queue has room and the balance fits 20 bits
 unnamed credit  no word written; OFF to the credit's own pair, and for a probe a
@@ -211,7 +225,9 @@ state read      no change; answers the word of section 10
 C2 adds a credit to the balance and the credited total in the same three-operand
 sums that take a report's cost. The credit's term is 2,048 times the arriving count
 less 2,048 times K, where K is taken as K - 4,096 when the arriving count is below
-it, so the term is 2,048 x g also when the count has wrapped.
+it, so the term is 2,048 x g also when the count has wrapped. For a report C2 also
+forms the balance after the report less the cost of the head that stopped the
+burst, a three-operand sum beside the balance, so C3 compares only its sign.
 
 Returns and flow status are decided only toward a synchronized peer. Before any of
 these rules, an operation that finds the VOQ's generation older than its device's
@@ -219,7 +235,16 @@ renews the word (section 8).
 
 Flow status is ON while the VOQ is non-empty and its balance is below two credits,
 and OFF otherwise. A burst report compares the status before and after and sends
-the new one when they differ; an enqueue to an empty VOQ sends ON (section 4).
+the new one when they differ, and sends ON whenever it leaves the VOQ non-empty at
+a balance at or below zero, because the scheduler may have cleared its bit after a
+credit without the right or taken an OFF that a credit sent while the VOQ was
+empty. An enqueue to an empty VOQ at a balance at or below zero sends ON (section
+4). Every ON of the credit side carries in its argument
+whether one credit covers the lack: the backlog bytes plus 256 per packet, less
+the balance after the operation, below 2,048 bytes. The sum is formed in C4 from
+registers, beside the message queue's push. A VOQ lacks credit when that sum is
+zero or more. An ON of an operation that met an enqueue of its VOQ says that one
+credit does not do.
 
 Every operation except a state read also writes the credit-taken bit as (non-empty
 after the operation) and (the bit before, zero in a word of an older generation, or
@@ -234,12 +259,13 @@ An empty VOQ keeps at most one credit and returns the rest at once, in one
 ``MSG_CREDIT_RET`` whose ``arg`` is the bytes returned, sign-extended to 32 bits.
 Only a move operation returns a negative amount (section 5.6). A VOQ left empty with a positive
 balance enters the idle queue with its enqueued count and a time stamp. When
-``cfg.rtt_interval`` cycles have passed, an idle check returns the whole balance if no
+``cfg.rtt_interval`` cycles have passed (none at the reset value of zero), an idle
+check returns the whole balance if no
 packet has been enqueued since. So an idle VOQ returns every byte of credit within
 ``rtt_interval`` cycles plus the queue delay, and a destination can account every
 credit it issued as consumed, returned or held by a VOQ with traffic. This settles
 the review case of 128 idle VOQs each keeping 1,964 bytes: after ``rtt_interval``
-(2,048 cycles at reset) each returns its 1,964 bytes. If the idle queue is full, the
+(at once at reset) each returns its 1,964 bytes. If the idle queue is full, the
 walker returns the balance within two walker rounds instead.
 
 A return is decided whenever the rules call for it and the peer is synchronized.
@@ -355,7 +381,11 @@ asks for no flush. The write is answered, and the burst path released, when the
 eighth has passed C4, so a ``VOQ_STATE`` read after the answer shows the renewed
 words. Operations of the VOQ port that decide between the write and the answer never
 ask for a peer-reset flush, because their words look stale only through the new
-device.
+device. A write of the pair that the entry already holds starts no move operation
+and is answered, and the burst path released, in the cycle after it is performed.
+Renewing then would make the count unknown while credits of the same pair are still
+on their way, and the VOQ would take them as new credit against an outstanding count
+that its destination has already lowered.
 
 From the write's arrival to its answer the issue stage takes no operation of the
 VOQ port other than credits and the move operations, and the report queue, the
@@ -592,7 +622,9 @@ word and sends only OFF and a settle, that a move operation asks for no flush, t
 its return is never owed and at most one maximum packet cost below zero, that only
 credits and move operations of a VOQ port issue during its ``VOQ_ATTR`` write, that
 the balance is never below minus one maximum packet
-cost (9,216 + 255 bytes), that a VOQ that returns credit keeps at most one credit,
+cost (9,216 + 255 bytes), that an unfit stop leaves no balance and asks for credit,
+that a report that leaves a VOQ with packets at a balance at or below zero sends ON,
+that a VOQ that returns credit keeps at most one credit,
 and that the backlog never goes negative. For the resends it asserts that the
 credit-taken bit is set only in the word of a VOQ that holds packets, that waits
 start and resends leave only for a VOQ that waits toward a synchronized peer and
@@ -622,9 +654,9 @@ Array                      Words x     Depth set by                             
 =========================  ==========  ============================================  ==============
 enqueued totals            VOQs x 40   one word per VOQ                              macro / macro
 copy for credit side       VOQs x 46   one word per VOQ                              macro / macro
-credit word                VOQs x 190  one word per VOQ                              macro / macro
+credit word                VOQs x 191  one word per VOQ                              macro / macro
 copy for enqueue side      VOQs x 46   one word per VOQ                              macro / macro
-copy for burst path        VOQs x 38   one word per VOQ                              macro / macro
+copy for burst path        VOQs x 39   one word per VOQ                              macro / macro
 flushes issued             VOQs x 5    one count per VOQ                             macro / macro
 VOQ attributes (3 copies)  ports x 12  one word per VOQ port                         macro / macro
 mapping copy               512 x 11    one word per system port                      macro / macro

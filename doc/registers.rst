@@ -50,9 +50,9 @@ Offset   Name                       Bits      Reset        Function
                                                            data-cell lifetime and the peer-reset walks
                                                            (control protocol, section 4)
 0x0038   ``SETUP_TIMEOUT``          [15:0]    16384        guaranteed-flow setup timeout in cycles
-0x003C   ``RTT_INTERVAL``           [15:0]    2048         credit round-trip interval in cycles, and
-                                                           the shortest flow-status ON resend
-                                                           interval (interface, section 6.2)
+0x003C   ``RTT_INTERVAL``           [15:0]    0            cycles an empty VOQ keeps its credit before
+                                                           it returns it, and the shortest flow-status
+                                                           ON resend interval (interface, section 6.2)
 0x0040   ``REO_QUOTA``              [15:0]    2048         bytes a reorder context releases per turn
 0x0044   ``MESH_PEER``              [22:0]    0            mesh peer device of group 0 [6:0], 1 [14:8],
                                                            2 [22:16]; bits 7 and 15 read zero

@@ -506,15 +506,15 @@ Test                    Stimulus and checks                                     
                         ``REO_LOSS_DROP`` of their class must rise by four and
                         ``SCHED_SETTLED_BYTES`` of device 2 by exactly their
                         cost within the retirement bound.
-``link_loss_all``       all four links of device 2 fail under traffic for       design review B8, corner     fails: device 1's own
-                        9,852 cycles (four stimulus periods and 1,500). A data  case: a link failing with    ports carry 49,697
-                        device 2 was sending or offering on a link as it went   cells in flight; isolation   bytes in the outage
-                        down must be counted as ``FTX_NO_ROUTE`` or             target                       window against 36,915
-                        ``FTX_LINK_DOWN``, traffic resumes afterwards, and                                   before, device 2's
-                        each device's traffic to its own ports, sent in a                                    77,142 against 16,623;
-                        fixed turn of ports and lengths, delivers within 1 %                                 every admitted packet
-                        of the same bytes in a window of three stimulus                                      is delivered or
-                        periods (6,264 cycles) that starts one period after                                  counted
+``link_loss_all``       all four links of device 2 fail under traffic for       design review B8, corner     passes: both devices'
+                        9,852 cycles (four stimulus periods and 1,500). A data  case: a link failing with    own ports carry 48,474
+                        device 2 was sending or offering on a link as it went   cells in flight; isolation   bytes in both windows,
+                        down must be counted as ``FTX_NO_ROUTE`` or             target                       from both states;
+                        ``FTX_LINK_DOWN``, traffic resumes afterwards, and                                   every admitted packet
+                        each device's traffic to its own ports, sent in a                                    is delivered or
+                        fixed turn of ports and lengths, delivers within 1 %                                 counted
+                        of the same bytes in a window of three stimulus
+                        periods (6,264 cycles) that starts one period after
                         the failure, past the write-off bound, as in the
                         window four periods earlier. The flushes toward the
                         declared peer are expected, and every admitted packet
@@ -802,11 +802,11 @@ Test                    Stimulus and checks                                     
                         and keep its rate once every walk has ended, and after
                         its teardown the port must take a flow of seven
                         eighths.
-``peer_loss_oneway``    every plane stops carrying cells from device 2 to       control protocol section     fails: device 1's own
-                        device 1 and leaves device 1 out of the reachability    3.5; corner case: peer loss  ports carry 0 to 4,351
-                        it sends to device 2 for 21,768 cycles, while device 1  in one direction; isolation  bytes against 32,559
-                        still reaches device 2, under the stimulus of           target                       to 42,516 before; the
-                        ``link_loss_all``. Device 2 alone must declare device                                other checks pass
+``peer_loss_oneway``    every plane stops carrying cells from device 2 to       control protocol section     passes: both devices'
+                        device 1 and leaves device 1 out of the reachability    3.5; corner case: peer loss  own ports carry 48,474
+                        it sends to device 2 for 21,768 cycles, while device 1  in one direction; isolation  bytes in both windows,
+                        still reaches device 2, under the stimulus of           target                       from both states
+                        ``link_loss_all``. Device 2 alone must declare device
                         1 lost and device 1 must stay synchronized. Each
                         device's own ports must deliver within 1 % of the
                         bytes of a window of three stimulus periods before the
@@ -833,11 +833,11 @@ Test                    Stimulus and checks                                     
                         After a sweep of every other context the count must
                         still be one and every admitted packet must be
                         delivered or counted.
-``reset_in_outage``     every link of device 2 fails for 9,852 cycles under     control protocol sections    fails: own ports of
+``reset_in_outage``     every link of device 2 fails for 9,852 cycles under     control protocol sections    passes: own ports of
                         the stimulus of ``link_loss_all``, and 1,500 cycles in  3.5 and 3.6; corner case:    the device not reset
-                        (300 with ``+reset_at``) device 2, or device 1 with     core reset of a device       rise by 38 to 2,008 %;
-                        ``+reset_dev=1``, takes a core reset and is configured  during an outage; isolation  the other checks pass
-                        again. The device that was not reset must declare its   target
+                        (300 with ``+reset_at``) device 2, or device 1 with     core reset of a device       carry 48,474 bytes in
+                        ``+reset_dev=1``, takes a core reset and is configured  during an outage; isolation  both windows, from
+                        again. The device that was not reset must declare its   target                       both states
                         peer lost exactly once and the reset one never. Once
                         the links are back and both hold-offs have passed, the
                         pair must synchronize and resume within the bounds of
@@ -870,9 +870,9 @@ Test                    Stimulus and checks                                     
                         loopback, 1 % to unmapped ports, egress backpressure
                         and random xoff, skews up to 600 cycles. Every pair
                         of devices, the loopback included, must deliver.
-``mesh_link_fail``      one random link of the group fails for 1,000 to 3,000   corner case: a link failing  passes on seed 43,
-                        cycles under traffic both ways. A cell must have been   with cells in flight         fails on seeds 5 and
-                        on the wire, every pair must deliver while the link                                  7, known issue
+``mesh_link_fail``      one random link of the group fails for 1,000 to 3,000   corner case: a link failing  passes (seeds 5, 7
+                        cycles under traffic both ways. A cell must have been   with cells in flight         and 43, both states)
+                        on the wire, every pair must deliver while the link
                         is down, and the link must carry cells again within
                         4,000 cycles of its return. One packet on every
                         context then exposes a loss at the tail.
@@ -938,8 +938,9 @@ Test                    Stimulus and checks                                     
 ``peer_reset_rate``     devices 1 and 2 exchange paced traffic at               requirements, isolation      passes at 40 Gb/s
                         ``+peer_rate`` (40 Gb/s by default) each way over two   through a peer reset;        (seeds 51 and 52, both
                         ports, and device 3 sends half that rate to each of     interface specification,     states, changes -0.11
-                        them and receives the same from each, in class 2 with   section 6.4                  to +0.61 %); fails at
-                        lengths of 64, 1,500, 300, 700 and 129 bytes in turn.                                60 Gb/s (seed 53)
+                        them and receives the same from each, in class 2 with   section 6.4                  to +0.61 %) and at 60
+                        lengths of 64, 1,500, 300, 700 and 129 bytes in turn.                                Gb/s (seed 53, at most
+                                                                                                             0.33 %)
                         Device 3 then takes a core reset and comes back
                         through Sync. The 1-to-2 and 2-to-1 rates are measured
                         at the egress between packet ends, in a window of
@@ -1267,13 +1268,14 @@ bytes                           single packet on the idle VOQ
 isolation, 150 Gb/s from each   largest change 0.44 % (0.32 %     met
 device to five ports            from random state) over 60,000
                                 cycles
-isolation, eight classes, 150   other ports rise by 4.7 to 6.6    missed
-Gb/s to five ports (seed 451)   %, from 54.8 to 56.8 Gb/s of 60
+isolation, eight classes, 150   other ports change by -0.68 to    missed from random state
+Gb/s to five ports (seed 451)   +0.24 % (-1.33 % from random
+                                state), 59.6 to 60.7 Gb/s of 60
                                 offered before the block
-isolation, eight classes, 100   other ports fall by 1.9 to 4.6    missed
-Gb/s to five ports (seed 453)   %, with no packet refused
-isolation, eight classes, 150   device 2's other ports fall by    missed
-Gb/s to five ports of each      29 to 43 %
+isolation, eight classes, 100   largest change 0.19 % (0.10 %     met
+Gb/s to five ports (seed 453)   from random state)
+isolation, eight classes, 150   largest change 0.28 % (0.31 %     met
+Gb/s to five ports of each      from random state)
 device (seed 452)
 reserved flow, 80 Gb/s          up to 540 cycles against a        not reached: the port carries 299.7 Gb/s,
                                 zero-load mean of 328             so it is not overloaded
@@ -1359,11 +1361,10 @@ backlog left by the cycles before it drains. The reduced runs of seed 47 with
 the second window and the full-profile runs through the loopback at 64 bytes
 were taken to their end checks, which pass but for a link cell count in one of
 them (known issues, section 2), and the other runs were stopped after their
-window. In the reduced profile the egress device check of the scheduler lets
-only a few VOQs hold a credit at once, about twelve in the reduced buffer
-(pk_egr_sched document, section 3.2), and an idle VOQ keeps its credit for
-``RTT_INTERVAL``, so the rate is set by that check rather than by the port
-rates. Destinations at random and traffic to both devices (``+to_all``) have not
+window. These reduced-profile windows were measured before the overdraft right
+and single credits (interface specification, section 6.2), when the egress
+device check let about twelve VOQs hold a credit at once; the list entries now
+reach 239.3 Gb/s at 64 bytes and 372.1 at 256 through the loopback. Destinations at random and traffic to both devices (``+to_all``) have not
 been measured over such windows. The list entries (``tests.list`` seeds 47 to
 49, ``perf.list`` seeds 62, 63, 66 and 67) measure their sizes one after
 another, over one window of 6,000 or 10,000 cycles each (section 5.1), so their

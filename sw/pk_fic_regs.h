@@ -111,7 +111,7 @@
 #define PK_RESET_LOSS_TICK          200u
 #define PK_RESET_SYNC_GUARD         8192u
 #define PK_RESET_SETUP_TIMEOUT      16384u
-#define PK_RESET_RTT_INTERVAL       2048u
+#define PK_RESET_RTT_INTERVAL       0u
 #define PK_RESET_REO_QUOTA          2048u
 #define PK_RESET_SETTLE_WAIT        8192u
 #define PK_RESET_PAGE_FACTOR        0x00000002u

@@ -53,7 +53,7 @@ static const reg_desc_t reg_map[] = {
   {0x0030, 1,  ACC_RW,        0x0000FFFFu, 200},           // LOSS_TICK
   {0x0034, 1,  ACC_RW,        0x0000FFFFu, 8192},          // SYNC_GUARD
   {0x0038, 1,  ACC_RW,        0x0000FFFFu, 16384},         // SETUP_TIMEOUT
-  {0x003C, 1,  ACC_RW,        0x0000FFFFu, 2048},          // RTT_INTERVAL
+  {0x003C, 1,  ACC_RW,        0x0000FFFFu, 0},             // RTT_INTERVAL
   {0x0040, 1,  ACC_RW,        0x0000FFFFu, 2048},          // REO_QUOTA
   {0x0044, 1,  ACC_RW,        0x007F7F7Fu, 0},             // MESH_PEER
   {0x0048, 1,  ACC_RW,        0xFFFFFFFFu, 0x22222222u},   // ALPHA

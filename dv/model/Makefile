@@ -12,7 +12,7 @@ RUMUR     ?= rumur
 MODEL_CC  ?= cc
 CFLAGS    := -O2 -mcx16
 LIMIT     := 300
-MODELS    := pk_setup pk_sync pk_index
+MODELS    := pk_setup pk_sync pk_index pk_credit
 
 .PHONY: all model cex clean
 

@@ -950,7 +950,7 @@ class tb_test extends tb_env;
     sb.strict_port[1] = held;
     sent = 0;
     pages = 0;
-    for (int k = 0; k < scaled(600); k++) begin
+    for (int k = 0; k < scaled(1000); k++) begin
       ing[0].push(sysport(1, held), k % 8, k % 32, (k % 3 == 2) ? 257 : 64);
       sent++;
       pages += (k % 3 == 2) ? 2 : 1;
@@ -958,9 +958,10 @@ class tb_test extends tb_env;
     end
     wait_cycles(20000);
 
-    // The packets need 800 pages, more than the device check of the egress
-    // buffer lets one port hold with its charges, so counted in pages the
-    // port must have paused with some of them still at device 1
+    // The packets need 1,333 pages, more than the device check of the egress
+    // buffer lets one port hold (852 pages less the charges and one
+    // decision), so counted in pages the port must have paused with some of
+    // them still at device 1. Counted in bytes they would all fit.
     arrived = sb.port_arrived[1][held] - arrived_before;
     tb_log::info($sformatf("%0d of %0d packets (%0d pages) reached device 2 for port %0d while it was held", arrived, sent,
                            pages, held));
@@ -1237,6 +1238,9 @@ class tb_test extends tb_env;
   // else the cell holds. The scheduler
   // still counts the source as active and sends it credit, and a credit that
   // reaches the VOQ while it is OFF must send OFF again, so the credits stop.
+  // The packets are 6,000 bytes, so every ON of the VOQ says that one credit
+  // does not cover its lack (6,000 + 256 less a balance below 4,096 is over
+  // 2,048), and the scheduler keeps its bit until the OFF.
   task test_status_off_lost();
     int port;
     int tc;
@@ -1263,7 +1267,7 @@ class tb_test extends tb_env;
     fe.drop_off_port = port;
     fe.drop_off_tc = tc;
     fe.drop_off_left = 1000;
-    for (int k = 0; k < 30; k++) ing[0].push(sysport(1, port), tc, 2, 1000);
+    for (int k = 0; k < 5; k++) ing[0].push(sysport(1, port), tc, 2, 6000);
     wait_drivers_idle();
     wait_delivered(20000);
     dropped = 1000 - fe.drop_off_left;

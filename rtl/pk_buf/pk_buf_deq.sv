@@ -148,6 +148,7 @@ module pk_buf_deq
     logic [VOQ_GEN_W-1:0]  gen;
     logic                  stale;     // destination reset since the burst started
     logic [POOL_W-1:0]     pool;
+    logic                  right;     // a packet may overdraw the balance
   } info_t;
 
   // Every write to view state in one cycle
@@ -191,6 +192,7 @@ module pk_buf_deq
     logic [VOQ_GEN_W-1:0]  gen;
     logic [POOL_W-1:0]     pool;
     logic [PKT_CELLS_W-1:0] cells;
+    logic                  unfit;
   } op_t;
 
   // ---------------------------------------------------------------------------
@@ -416,6 +418,7 @@ module pk_buf_deq
     accept_info.gen = i_burst.gen;
     accept_info.pool = dev_pool_r[i_burst.dst_dev[DEV_AW-1:0]];
     accept_info.stale = 1'b0;
+    accept_info.right = i_burst.right;
 
     stored_view.deq = i_view_deq_rd_data;
     stored_view.head[0] = head_t'(i_view_head_rd_data[0]);
@@ -540,6 +543,11 @@ module pk_buf_deq
   logic                      exists;
   link_t                     head_link;
   logic                      balance_ok;
+  logic                      big;
+  logic                      fit_ret;
+  logic                      fit_held;
+  logic                      fit_ok;
+  logic                      unfit;
   logic                      pop;
   logic signed [    BAL_W:0] bal_after_ret;
   logic signed [    BAL_W:0] bal_after_held;
@@ -588,6 +596,15 @@ module pk_buf_deq
 
     balance_ok     = !act_info_r.stale && (act_info_r.flush || !act_info_r.bal_m1[BAL_W]);
 
+    // Without the right a packet must cost less than the balance, which is
+    // a compare of its cost with the low bits of the balance less one. It
+    // sits beside the room compare, from flops and the returned link.
+    big            = !act_info_r.bal_m1[BAL_W] && (|act_info_r.bal_m1[BAL_W-1:COST_W]);
+    fit_ret        = c_next.cost <= act_info_r.bal_m1[COST_W-1:0];
+    fit_held       = held_link.cost <= act_info_r.bal_m1[COST_W-1:0];
+    fit_ok         = act_info_r.flush || act_info_r.right || big || (ret_hit[sub] ? fit_ret : fit_held);
+    unfit          = active_r && exists && balance_ok && !fit_ok;
+
     // A burst starts only while its pool takes bursts, is still its
     // device's and has room for the first packet, and no other device holds
     // the pool's turn. Each pop needs room for its own packet, compared for
@@ -615,11 +632,11 @@ module pk_buf_deq
                                           && (ret_hit[sub] ? fits_ret && link_ok_ret
                                                            : fits_held && link_ok_held));
 
-    pop            = active_r && exists && balance_ok && room_ok && (pq_slots_r != '0);
+    pop            = active_r && exists && balance_ok && fit_ok && room_ok && (pq_slots_r != '0);
     take           = pop && !act_info_r.flush;
-    short_tail     = !pop && active_r && exists && balance_ok && !room_ok && !act_first_r;
-    first_short    = !pop && active_r && exists && balance_ok && !act_info_r.flush && act_first_r && act_ok_r
-                     && act_turn_r && !room_ok;
+    short_tail     = !pop && active_r && exists && balance_ok && !(room_ok && fit_ok) && !act_first_r;
+    first_short    = !pop && active_r && exists && balance_ok && fit_ok && !act_info_r.flush && act_first_r
+                     && act_ok_r && act_turn_r && !room_ok;
 
     list_hit       = i_list_wr_valid && (i_list_wr_voq == act_info_r.voq);
     enq_next       = list_hit ? list_event.count : act_view_r.enq;
@@ -630,8 +647,8 @@ module pk_buf_deq
       finish = !(more && (act_info_r.flush || !bal_after[BAL_W]) && keep);
       ended_short  = more && !act_info_r.flush && !bal_after[BAL_W] && !keep;
     end else begin
-      finish = active_r && !(exists && balance_ok && room_ok);
-      ended_short  = active_r && exists && balance_ok && !room_ok;
+      finish = active_r && !(exists && balance_ok && fit_ok && room_ok);
+      ended_short  = active_r && exists && balance_ok && fit_ok && !room_ok;
     end
 
     view_upd = act_view_r;
@@ -776,7 +793,7 @@ module pk_buf_deq
       reset_end_valid_r <= 1'b0;
     end else begin
       act_end_valid_r   <= active_r && act_first_r && !act_info_r.flush
-                           && (take || !exists || !balance_ok || !act_ok_r);
+                           && (take || !exists || !balance_ok || !fit_ok || !act_ok_r);
       reset_end_valid_r <= peer_reset;
     end
   end
@@ -907,6 +924,7 @@ module pk_buf_deq
     a_op.gen            = act_info_r.gen;
     a_op.pool           = act_info_r.pool;
     a_op.cells          = act_info_r.flush ? '0 : head_cells;
+    a_op.unfit          = !pop && unfit;
   end
 
   // The link of element m + 2 is in the table read of stage A if it was
@@ -1035,6 +1053,8 @@ module pk_buf_deq
       rpt_r.cost    <= sum_cost;
       rpt_r.empty   <= c_r.empty;
       rpt_r.flush   <= c_r.flush;
+      rpt_r.unfit   <= c_r.unfit;
+      rpt_r.head    <= c_r.unfit ? PKT_COST_W'(c_r.link.cost) : '0;
     end
   end
 
@@ -1163,6 +1183,16 @@ module pk_buf_deq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     active_r |-> act_link_r == is_link_pool(act_info_r.pool))
   else $error("pk_buf_deq: pool %0d taken for the wrong kind", act_info_r.pool);
+
+  // A packet that overdraws the balance was popped with the right
+  a_overdraw_right :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (take && bal_after[BAL_W]) |-> act_info_r.right)
+  else $error("pk_buf_deq: VOQ %0d overdrew its balance without the right", act_info_r.voq);
+
+  a_unfit_ends :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) unfit |-> (finish && !pop && !act_info_r.flush))
+  else $error("pk_buf_deq: burst of VOQ %0d goes on past a head that does not fit", act_info_r.voq);
 
   a_short_tail :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) short_tail |-> b_pop_r && b_r.voq == act_info_r.voq)

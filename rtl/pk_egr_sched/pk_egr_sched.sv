@@ -39,8 +39,9 @@ module pk_egr_sched
   localparam int unsigned EXP_W = OCC_W + 3;
   localparam int unsigned PAGES_W = EXP_W - 8 + 2;
   localparam int unsigned CAPACITY = BUILD.egr_pages * PAGE_BYTES;
-  localparam int unsigned HOLDERS = 1 << $clog2((CAPACITY + MAX_PKT_BYTES - 1) / MAX_PKT_BYTES);
+  localparam int unsigned HOLDERS = 1 << $clog2((CAPACITY + CREDIT_BYTES - 1) / CREDIT_BYTES);
   localparam int unsigned SETTLE_DEPTH = 2 * HOLDERS;
+  localparam int unsigned CLEAR_DEPTH = 4;
   localparam int unsigned REO_LOW = BUILD.reo_slots / 16;
   localparam int unsigned TOKEN_W = 18;
   localparam int unsigned DEF_W = 17;
@@ -69,6 +70,7 @@ module pk_egr_sched
     logic [SRC_W-1:0]  src;
     logic [FLOW_W-1:0] flow;
     logic              fail;
+    logic              single;
   } dec_t;
 
   // DWRR deficits of one port
@@ -95,10 +97,30 @@ module pk_egr_sched
   logic [  SRC_W-1:0] b_op_src;
   logic               b_op_write;
   logic               b_op_on;
+  logic               b_op_single;
   logic               b_op_walk;
+  logic               b_op_clear;
   logic               b_rd_valid;
   logic [  QID_W-1:0] b_rd_qid;
   logic [DEVICES-1:0] b_rd_word;
+  logic [DEVICES-1:0] b_rd_single;
+
+  // Conditional clears after credits to sources whose ON said one credit
+  // covers the lack
+  typedef struct packed {
+    logic              generation;
+    logic [SRC_W-1:0]  src;
+    logic [PORT_W-1:0] port;
+    logic [TC_W-1:0]   tc;
+  } clear_t;
+
+  clear_t             clear_in;
+  clear_t             clear_head;
+  logic               clear_push;
+  logic               clear_push_ready;
+  logic               clear_valid;
+  logic               clear_old;
+  logic [$clog2(CLEAR_DEPTH+1)-1:0] clear_count;
   logic [ QUEUES-1:0] active;
   logic               evt_valid;
   logic [  QID_W-1:0] evt_qid;
@@ -115,12 +137,15 @@ module pk_egr_sched
     .i_op_src     (b_op_src),
     .i_op_write   (b_op_write),
     .i_op_on      (b_op_on),
+    .i_op_single  (b_op_single),
     .i_op_walk    (b_op_walk),
+    .i_op_clear   (b_op_clear),
     .i_reset_valid(reset_known),
     .i_reset_src  (i_peer_reset_dev[SRC_W-1:0]),
     .i_rd_valid   (b_rd_valid),
     .i_rd_qid     (b_rd_qid),
     .o_rd_word    (b_rd_word),
+    .o_rd_single  (b_rd_single),
     .o_active     (active),
     .o_evt_valid  (evt_valid),
     .o_evt_qid    (evt_qid),
@@ -176,6 +201,7 @@ module pk_egr_sched
   );
 
   logic                                 issue_slot;
+  logic                                 issue_right;
   logic                                 issue_valid;
   logic [         KEY_W-1:0]            issue_key;
   logic                                 issue_done;
@@ -216,6 +242,7 @@ module pk_egr_sched
     .i_issue_slot    (issue_slot),
     .i_issue_valid   (issue_valid),
     .i_issue_key     (issue_key),
+    .i_issue_right   (issue_right),
     .o_issue_done    (issue_done),
     .o_issue_ok      (issue_ok),
     .o_issue_count   (issue_count),
@@ -345,10 +372,12 @@ module pk_egr_sched
   assign msg_return = (msg.msg_type == MSG_CREDIT_RET);
   assign msg_settle = (msg.msg_type == MSG_CREDIT_SETTLE);
 
-  // The reset walker and reserved-flow refreshes go first on the bitmap port.
-  // Other message types are not for this unit and are dropped.
-  assign refresh_take = refresh_valid && !walk_b;
-  assign head_ready = msg_flow   ? (!walk_b && !refresh_valid) :
+  // Conditional clears go first on the bitmap port, then the reset walker
+  // and reserved-flow refreshes. A clear comes at most every other cycle, so
+  // a walker step waits one cycle at most. Other message types are not for
+  // this unit and are dropped.
+  assign refresh_take = refresh_valid && !walk_b && !clear_valid;
+  assign head_ready = msg_flow   ? (!walk_b && !refresh_valid && !clear_valid) :
                       msg_return ? ret_push_ready : 1'b1;
   assign head_pop = head_valid && head_ready;
   assign msg_take = head_pop && msg_known;
@@ -359,9 +388,17 @@ module pk_egr_sched
     b_op_qid   = {msg.port, msg.tc};
     b_op_src   = head.message.peer[SRC_W-1:0];
     b_op_write = 1'b1;
-    b_op_on    = msg.on;
-    b_op_walk  = 1'b0;
-    if (walk_b) begin
+    b_op_on     = msg.on;
+    b_op_single = msg.arg[0];
+    b_op_walk   = 1'b0;
+    b_op_clear  = 1'b0;
+    if (clear_valid) begin
+      b_op_valid = !clear_old;
+      b_op_qid   = {clear_head.port, clear_head.tc};
+      b_op_src   = clear_head.src;
+      b_op_on    = 1'b0;
+      b_op_clear = 1'b1;
+    end else if (walk_b) begin
       b_op_valid = 1'b1;
       b_op_qid   = walk_acct_key[KEY_W-1:SRC_W];
       b_op_src   = walk_dev_r[SRC_W-1:0];
@@ -525,12 +562,12 @@ module pk_egr_sched
 
   assign reset_known = i_peer_reset_valid && ({1'b0, i_peer_reset_dev} < (DEV_W + 1)'(DEVICES));
   assign walk_rsv_needed = ({1'b0, walk_step_r} < (QID_W + 1)'(FLOWS));
-  assign walk_b = (walk_state_r == WALK_STEP) && !walk_b_done_r;
+  assign walk_b = (walk_state_r == WALK_STEP) && !walk_b_done_r && !clear_valid;
   assign walk_acct_valid = (walk_state_r == WALK_STEP) && !walk_acct_done_r;
   assign walk_acct_key = {walk_step_r, walk_dev_r[SRC_W-1:0]};
   assign walk_rsv_valid = (walk_state_r == WALK_STEP) && !walk_rsv_done_r && walk_rsv_needed;
   assign walk_rsv_flow = walk_step_r[FLOW_W-1:0];
-  assign walk_step_done  = (walk_state_r == WALK_STEP) &&
+  assign walk_step_done  = (walk_state_r == WALK_STEP) && (walk_b_done_r || walk_b) &&
                            (walk_acct_done_r || walk_acct_ready) &&
                            (walk_rsv_done_r || !walk_rsv_needed || walk_rsv_ready);
 
@@ -579,7 +616,7 @@ module pk_egr_sched
               reset_block_r[walk_dev_r[SRC_W-1:0]] <= reset_pending_r[walk_dev_r[SRC_W-1:0]];
             end
           end else begin
-            walk_b_done_r    <= 1'b1;
+            walk_b_done_r    <= walk_b_done_r || walk_b;
             walk_acct_done_r <= walk_acct_done_r || walk_acct_ready;
             walk_rsv_done_r  <= walk_rsv_done_r || (walk_rsv_valid && walk_rsv_ready);
           end
@@ -1222,6 +1259,7 @@ module pk_egr_sched
     d5_r.port  <= d4_port_r;
     d5_r.flow  <= d4_rsv_flow_r;
     d5_r.fail  <= 1'b0;
+    d5_r.single <= 1'b0;
     if (d4_rsv_found_r) begin
       d5_r.pick <= PICK_RESERVED;
       d5_r.tc   <= flow_qid[d4_rsv_flow_r][TC_W-1:0];
@@ -1287,7 +1325,21 @@ module pk_egr_sched
     if (reset_block_r[d8.src]) begin
       d8.fail = 1'b1;
     end
+    d8.single = 1'b0;
   end
+
+  // Single bits of the word searched. The bit of the source found is taken
+  // a cycle after the search, from flops, and tells the accounting whether
+  // the credit carries the overdraft right. A reserved credit always does.
+  logic [DEVICES-1:0] d8_single_r;
+  logic [DEVICES-1:0] d9_single_r;
+
+  always_ff @(posedge i_clk) begin
+    d8_single_r <= b_rd_single;
+    d9_single_r <= d8_single_r;
+  end
+
+  assign issue_right = !tail_r[1].single;
 
   // A decision with a class takes its slot in the operation pipeline before
   // its source is known, so that the search stays off the table enables
@@ -1304,6 +1356,7 @@ module pk_egr_sched
     for (int unsigned stage = 1; stage < ISSUE_LATENCY; stage++) begin
       tail_r[stage] <= tail_r[stage-1];
     end
+    tail_r[1].single <= (tail_r[0].pick == PICK_SHARED) && d9_single_r[tail_r[0].src];
     if (!i_rst_n) begin
       for (int unsigned stage = 0; stage < ISSUE_LATENCY; stage++) begin
         tail_r[stage].valid <= 1'b0;
@@ -1314,6 +1367,32 @@ module pk_egr_sched
   // The accounting answers exactly when the decision reaches the end
   assign done_dec = tail_r[ISSUE_LATENCY-1];
   assign done_ok = done_dec.valid && !done_dec.fail && issue_ok;
+
+  // A credit without the right clears the source's bit, unless a flow status
+  // has rewritten the single bit since the read
+  assign clear_push = done_ok && (done_dec.pick == PICK_SHARED) && done_dec.single;
+  assign clear_in   = '{generation: generation_r[done_dec.src], src: done_dec.src, port: done_dec.port,
+                        tc: done_dec.tc};
+
+  pk_fifo #(
+    .WIDTH($bits(clear_t)),
+    .DEPTH(CLEAR_DEPTH)
+  ) u_clear_fifo (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_valid(clear_push),
+    .o_ready(clear_push_ready),
+    .i_data (clear_in),
+    .o_valid(clear_valid),
+    .i_ready(1'b1),
+    .o_data (clear_head),
+    .o_count(clear_count)
+  );
+
+  // A clear of a session that its device has since ended is dropped, so it
+  // cannot clear an ON of the new session
+  assign clear_old = made_before_reset(clear_head.src, clear_head.generation, reset_block_r, generation_r,
+                                       reset_known, i_peer_reset_dev[SRC_W-1:0]);
 
   assign consume_valid = done_ok && (done_dec.pick == PICK_RESERVED);
   assign consume_flow = done_dec.flow;
@@ -1347,6 +1426,7 @@ module pk_egr_sched
   // cycle itself.
   typedef struct packed {
     logic                      probe;
+    logic                      right;
     logic                      generation;
     logic [SRC_W-1:0]          src;
     logic [PORT_W-1:0]         port;
@@ -1379,9 +1459,9 @@ module pk_egr_sched
     return blocked[src] || (generations[src] != generation) || (pulse && (pulse_src == src));
   endfunction
 
-  assign credit = '{probe: 1'b0, generation: generation_r[done_dec.src], src: done_dec.src,
-                    port: done_dec.port, tc: done_dec.tc, count: issue_count};
-  assign probe  = '{probe: 1'b1, generation: generation_r[probe_key[SRC_W-1:0]],
+  assign credit = '{probe: 1'b0, right: !done_dec.single, generation: generation_r[done_dec.src],
+                    src: done_dec.src, port: done_dec.port, tc: done_dec.tc, count: issue_count};
+  assign probe  = '{probe: 1'b1, right: 1'b0, generation: generation_r[probe_key[SRC_W-1:0]],
                     src: probe_key[SRC_W-1:0], port: probe_key[KEY_W-1-:PORT_W],
                     tc: probe_key[SRC_W+:TC_W], count: probe_count};
 
@@ -1460,6 +1540,7 @@ module pk_egr_sched
     o_credit.msg.msg_type                      = MSG_CREDIT;
     o_credit.msg.port                          = out_r.port;
     o_credit.msg.tc                            = out_r.tc;
+    o_credit.msg.on                            = out_r.right && !out_r.probe;
     {o_credit.msg.reserved_tc, o_credit.msg.tag} = out_r.count;
     o_credit.msg.arg                           = {31'd0, !out_r.probe};
   end
@@ -1485,7 +1566,7 @@ module pk_egr_sched
   // The configuration carries every unit's fields, and this unit reads only
   // its own. The search valids repeat the stage valids.
   logic unused;
-  assign unused = ^{i_cfg, msg, rsv_search_valid, src_valid, check_want_valid, ret_count,
+  assign unused = ^{i_cfg, msg, clear_count, rsv_search_valid, src_valid, check_want_valid, ret_count,
                     settle_count, out_r.generation};
   // verilator lint_on UNUSEDSIGNAL
 
@@ -1494,6 +1575,15 @@ module pk_egr_sched
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
+  a_clear_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) clear_push |-> clear_push_ready)
+  else $error("pk_egr_sched: clear queue overflow");
+
+  // A credit clears a bit only when it was sent without the overdraft right
+  a_clear_unflagged :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) clear_push |-> !credit.right)
+  else $error("pk_egr_sched: clear queued for a credit with the overdraft right");
+
   a_credit_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) done_ok |-> credit_push_ready)
   else $error("pk_egr_sched: credit FIFO overflow");

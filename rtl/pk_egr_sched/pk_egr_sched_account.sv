@@ -18,6 +18,7 @@ module pk_egr_sched_account
   input  logic                                           i_issue_slot,
   input  logic                                           i_issue_valid,
   input  logic         [           KEY_W-1:0]            i_issue_key,
+  input  logic                                           i_issue_right,
   output logic                                           o_issue_done,
   output logic                                           o_issue_ok,
   output logic         [  CREDIT_COUNT_W-1:0]            o_issue_count,
@@ -49,8 +50,13 @@ module pk_egr_sched_account
 );
 
   // A source VOQ v is charged F(v) = K x O(v) + 9,216 bytes while its
-  // outstanding credit O(v) is positive, where K is the page factor. The
-  // state is split by writer. The arrival side owns the cost that arrived
+  // outstanding credit O(v) is positive and its overdraft flag is set, and
+  // max(K x O(v), 2,048) while O(v) is positive and the flag is clear, where
+  // K is the page factor. A credit issued with the overdraft right sets the
+  // flag, and an operation that finds or leaves O(v) at or below zero clears
+  // it, because the source then has no positive balance to overdraw from
+  // until a newer credit decides the right again. The state is split by
+  // writer. The arrival side owns the cost that arrived
   // (A) and the charge the arrivals took from the port (P). The operation side owns issued credit less returns,
   // settles and write-offs (I), the charge base and the credit count, so
   // O = I - A. An arrival lowers the port charge by the buffer bytes it
@@ -59,7 +65,7 @@ module pk_egr_sched_account
   // holds is never below F of its outstanding.
   localparam int unsigned VOQS = 1 << KEY_W;
   localparam int unsigned CAPACITY = BUILD.egr_pages * PAGE_BYTES;
-  localparam int unsigned HOLDERS = 1 << $clog2((CAPACITY + MAX_PKT_BYTES - 1) / MAX_PKT_BYTES);
+  localparam int unsigned HOLDERS = 1 << $clog2((CAPACITY + CREDIT_BYTES - 1) / CREDIT_BYTES);
   localparam int unsigned QUEUE_DEPTH = 2 * HOLDERS;
   localparam int unsigned QUEUE_CNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned OUT_W = OCC_W + 2;
@@ -84,6 +90,7 @@ module pk_egr_sched_account
     logic [OUT_W-1:0] issued;
     logic [OUT_W-1:0] base;
     logic [CNT_W-1:0] count;
+    logic             overdraft;
   } ops_word_t;
 
   // Arrival side RAM word
@@ -115,6 +122,8 @@ module pk_egr_sched_account
     logic [OUT_W-1:0]          retired;
     logic [SCALED_W-1:0]       scaled;
     logic                      positive;
+    logic                      right;
+    logic                      overdraft;
     logic [OUT_W-1:0]          charge;
     logic [EXP_W-1:0]          delta;
     logic                      queue_new;
@@ -599,6 +608,7 @@ module pk_egr_sched_account
     st_nxt[3].word            = st_r[2].bypass ? st_r[2].word : ops_rd_data;
     st_nxt[3].arrived         = arrived_view.cost;
     st_nxt[3].taken           = arrived_view.taken;
+    st_nxt[3].right           = (st_r[2].op == OP_ISSUE) && i_issue_right;
 
     // Outstanding and the charge held now
     st_nxt[4]                 = st_r[3];
@@ -619,6 +629,9 @@ module pk_egr_sched_account
     st_nxt[5]                 = st_r[4];
     st_nxt[5].cancel          = st_r[4].cancel || kill_sweep[4];
     st_nxt[5].stale           = (st_r[4].op == OP_SETTLE) && owed[CNT_W-1];
+    st_nxt[5].overdraft       = st_r[4].right || ((st_r[4].op == OP_RETURN) && st_r[4].amount[OUT_W-1]) ||
+                                (st_r[4].word.overdraft && !st_r[4].outstanding[OUT_W-1] &&
+                                 (st_r[4].outstanding != '0));
     st_nxt[5].keep            = (st_r[4].op == OP_SETTLE) && (owed[CNT_W-1] || !margin[OUT_W+1]);
     case (st_r[4].op)
       OP_ISSUE:  st_nxt[5].candidate = {st_r[4].outstanding[OUT_W-1], st_r[4].outstanding} + CREDIT;
@@ -642,8 +655,18 @@ module pk_egr_sched_account
     st_nxt[7]                 = st_r[6];
     st_nxt[7].cancel          = st_r[6].cancel || kill_sweep[6];
     st_nxt[7].retired         = st_r[6].outstanding - st_r[6].new_outstanding;
-    st_nxt[7].charge          = st_r[6].positive ?
-        OUT_W'((st_r[6].scaled + SCALED_W'(8 * LAST_PKT_BYTES + 7)) >> 3) : '0;
+    if (!st_r[6].positive) begin
+      st_nxt[7].charge = '0;
+    end else if (st_r[6].overdraft) begin
+      st_nxt[7].charge = OUT_W'((st_r[6].scaled + SCALED_W'(8 * LAST_PKT_BYTES + 7)) >> 3);
+    end else if ((st_r[6].scaled >> $clog2(8 * CREDIT_BYTES)) == '0) begin
+      // K x O within a credit, so the floor applies. The test of the high
+      // bits runs beside the adder.
+      st_nxt[7].charge = CREDIT;
+    end else begin
+      st_nxt[7].charge = OUT_W'((st_r[6].scaled + SCALED_W'(3'd7)) >> 3);
+    end
+    st_nxt[7].word.overdraft  = st_r[6].overdraft && st_r[6].positive;
     st_nxt[7].word.issued     = st_r[6].new_outstanding + st_r[6].arrived;
     if (st_r[6].op == OP_ISSUE) begin
       st_nxt[7].word.count = st_r[6].word.count + 1'b1;

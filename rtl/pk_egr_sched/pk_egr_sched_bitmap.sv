@@ -9,7 +9,8 @@ module pk_egr_sched_bitmap
   localparam int unsigned DEVICES = BUILD.devices,
   localparam int unsigned SRC_W   = $clog2(DEVICES),
   localparam int unsigned QID_W   = PORT_W + TC_W,
-  localparam int unsigned QUEUES  = EGR_PORTS * CLASSES
+  localparam int unsigned QUEUES  = EGR_PORTS * CLASSES,
+  localparam int unsigned BITMAP_W  = 2 * DEVICES
 ) (
   input  logic               i_clk,
   input  logic               i_rst_n,
@@ -18,12 +19,15 @@ module pk_egr_sched_bitmap
   input  logic [  SRC_W-1:0] i_op_src,
   input  logic               i_op_write,
   input  logic               i_op_on,
+  input  logic               i_op_single,
   input  logic               i_op_walk,
+  input  logic               i_op_clear,
   input  logic               i_reset_valid,
   input  logic [  SRC_W-1:0] i_reset_src,
   input  logic               i_rd_valid,
   input  logic [  QID_W-1:0] i_rd_qid,
   output logic [DEVICES-1:0] o_rd_word,
+  output logic [DEVICES-1:0] o_rd_single,
   output logic [ QUEUES-1:0] o_active,
   output logic               o_evt_valid,
   output logic [  QID_W-1:0] o_evt_qid,
@@ -40,6 +44,11 @@ module pk_egr_sched_bitmap
   // by every status taken since the device's latest reset. A reset makes the
   // whole word stale at once, and the next status of the device writes it
   // anew.
+  //
+  // Each word holds the active bits in its low half and, in its high half,
+  // the single bits of ON messages that said one credit covers the lack. A
+  // clear op, queued by a credit to such a source, clears both bits only
+  // while the single bit is still set.
   logic [ QUEUES-1:0] written_r;
   logic [ QUEUES-1:0] active_r;
 
@@ -52,14 +61,18 @@ module pk_egr_sched_bitmap
   logic [  SRC_W-1:0] b1_src_r;
   logic               b1_write_r;
   logic               b1_on_r;
+  logic               b1_single_r;
   logic               b1_walk_r;
+  logic               b1_clear_r;
   logic               b1_fresh_r;
   logic               b2_valid_r;
   logic [  QID_W-1:0] b2_qid_r;
   logic [  SRC_W-1:0] b2_src_r;
   logic               b2_write_r;
   logic               b2_on_r;
+  logic               b2_single_r;
   logic               b2_walk_r;
+  logic               b2_clear_r;
   logic               b2_fresh_r;
   logic [ QUEUES-1:0] b2_qid_sel_r;
   logic [DEVICES-1:0] b2_src_sel_r;
@@ -67,22 +80,24 @@ module pk_egr_sched_bitmap
   logic               b2_hit1_r;
   logic               b2_hit2_r;
   logic               b1_hit1;
-  logic [DEVICES-1:0] rmw_rd_data;
-  logic [DEVICES-1:0] old_word;
+  logic [ BITMAP_W-1:0] rmw_rd_data;
+  logic [ BITMAP_W-1:0] old_word;
   logic               old_bit;
+  logic               old_single;
   logic               old_others;
   logic               new_bit;
-  logic [DEVICES-1:0] new_word;
+  logic               new_single;
+  logic [ BITMAP_W-1:0] new_word;
   logic               wr_en;
   logic               mark_kept;
 
   // Writes of the last two cycles, which a read issued two cycles ago missed
   logic               hist1_valid_r;
   logic [  QID_W-1:0] hist1_qid_r;
-  logic [DEVICES-1:0] hist1_word_r;
+  logic [ BITMAP_W-1:0] hist1_word_r;
   logic               hist2_valid_r;
   logic [  QID_W-1:0] hist2_qid_r;
-  logic [DEVICES-1:0] hist2_word_r;
+  logic [ BITMAP_W-1:0] hist2_word_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -105,13 +120,17 @@ module pk_egr_sched_bitmap
     b1_src_r     <= i_op_src;
     b1_write_r   <= i_op_write;
     b1_on_r      <= i_op_on;
+    b1_single_r  <= i_op_single;
     b1_walk_r    <= i_op_walk;
+    b1_clear_r   <= i_op_clear;
     b1_fresh_r   <= !(i_reset_valid && (i_reset_src == i_op_src));
     b2_qid_r     <= b1_qid_r;
     b2_src_r     <= b1_src_r;
     b2_write_r   <= b1_write_r;
     b2_on_r      <= b1_on_r;
+    b2_single_r  <= b1_single_r;
     b2_walk_r    <= b1_walk_r;
+    b2_clear_r   <= b1_clear_r;
     b2_fresh_r   <= b1_fresh_r && !(i_reset_valid && (i_reset_src == b1_src_r));
     b2_qid_sel_r <= QUEUES'(1'b1) << b1_qid_r;
     b2_src_sel_r <= DEVICES'(1'b1) << b1_src_r;
@@ -120,11 +139,11 @@ module pk_egr_sched_bitmap
     b2_hit2_r    <= hist1_valid_r && (hist1_qid_r == b1_qid_r);
   end
 
-  function automatic logic [DEVICES-1:0] forward(
-      input logic [QID_W-1:0] qid, input logic [DEVICES-1:0] ram_word, input logic written,
-      input logic h1_valid, input logic [QID_W-1:0] h1_qid, input logic [DEVICES-1:0] h1_word,
-      input logic h2_valid, input logic [QID_W-1:0] h2_qid, input logic [DEVICES-1:0] h2_word);
-    logic [DEVICES-1:0] word;
+  function automatic logic [BITMAP_W-1:0] forward(
+      input logic [QID_W-1:0] qid, input logic [BITMAP_W-1:0] ram_word, input logic written,
+      input logic h1_valid, input logic [QID_W-1:0] h1_qid, input logic [BITMAP_W-1:0] h1_word,
+      input logic h2_valid, input logic [QID_W-1:0] h2_qid, input logic [BITMAP_W-1:0] h2_word);
+    logic [BITMAP_W-1:0] word;
     word = written ? ram_word : '0;
     if (h2_valid && (h2_qid == qid)) begin
       word = h2_word;
@@ -148,24 +167,41 @@ module pk_egr_sched_bitmap
   // Source bit and the OR of the other bits, taken from each word before the
   // forwarding choice
   always_comb begin
-    old_bit    = b2_written_r && (|(rmw_rd_data & b2_src_sel_r));
-    old_others = b2_written_r && (|(rmw_rd_data & ~b2_src_sel_r));
+    old_bit    = b2_written_r && (|(rmw_rd_data[DEVICES-1:0] & b2_src_sel_r));
+    old_single = b2_written_r && (|(rmw_rd_data[BITMAP_W-1:DEVICES] & b2_src_sel_r));
+    old_others = b2_written_r && (|(rmw_rd_data[DEVICES-1:0] & ~b2_src_sel_r));
     if (b2_hit2_r) begin
-      old_bit    = |(hist2_word_r & b2_src_sel_r);
-      old_others = |(hist2_word_r & ~b2_src_sel_r);
+      old_bit    = |(hist2_word_r[DEVICES-1:0] & b2_src_sel_r);
+      old_single = |(hist2_word_r[BITMAP_W-1:DEVICES] & b2_src_sel_r);
+      old_others = |(hist2_word_r[DEVICES-1:0] & ~b2_src_sel_r);
     end
     if (b2_hit1_r) begin
-      old_bit    = |(hist1_word_r & b2_src_sel_r);
-      old_others = |(hist1_word_r & ~b2_src_sel_r);
+      old_bit    = |(hist1_word_r[DEVICES-1:0] & b2_src_sel_r);
+      old_single = |(hist1_word_r[BITMAP_W-1:DEVICES] & b2_src_sel_r);
+      old_others = |(hist1_word_r[DEVICES-1:0] & ~b2_src_sel_r);
     end
   end
 
-  assign new_bit = b2_walk_r ? (old_bit && mark_kept) : b2_on_r;
+  // Walker step, conditional clear, flow status
+  always_comb begin
+    if (b2_walk_r) begin
+      new_bit    = old_bit && mark_kept;
+      new_single = old_single && mark_kept;
+    end else if (b2_clear_r) begin
+      new_bit    = old_bit && !old_single;
+      new_single = 1'b0;
+    end else begin
+      new_bit    = b2_on_r;
+      new_single = b2_on_r && b2_single_r;
+    end
+  end
 
   always_comb begin
     new_word = old_word;
     if (b2_write_r) begin
-      new_word = (old_word & ~b2_src_sel_r) | ({DEVICES{new_bit}} & b2_src_sel_r);
+      new_word[DEVICES-1:0] = (old_word[DEVICES-1:0] & ~b2_src_sel_r) | ({DEVICES{new_bit}} & b2_src_sel_r);
+      new_word[BITMAP_W-1:DEVICES] = (old_word[BITMAP_W-1:DEVICES] & ~b2_src_sel_r)
+                                 | ({DEVICES{new_single}} & b2_src_sel_r);
     end
   end
 
@@ -197,7 +233,7 @@ module pk_egr_sched_bitmap
   end
 
   pk_ram_1r1w #(
-    .WIDTH       (DEVICES),
+    .WIDTH       (BITMAP_W),
     .DEPTH       (QUEUES),
     .FORCE_MACROS(1'b1)
   ) u_rmw_ram (
@@ -257,7 +293,7 @@ module pk_egr_sched_bitmap
     mark_new[b2_qid_r] = 1'b1;
   end
 
-  assign mark_wr_en = b2_valid_r && b2_write_r && !b2_walk_r && b2_fresh_r;
+  assign mark_wr_en = b2_valid_r && b2_write_r && !b2_walk_r && !b2_clear_r && b2_fresh_r;
 
   // A reset in the cycle of a mark write wins
   always_ff @(posedge i_clk) begin
@@ -346,7 +382,8 @@ module pk_egr_sched_bitmap
   logic               r1_valid_r;
   logic [  QID_W-1:0] r1_qid_r;
   logic [  QID_W-1:0] r2_qid_r;
-  logic [DEVICES-1:0] sched_rd_data;
+  logic [ BITMAP_W-1:0] sched_rd_data;
+  logic [ BITMAP_W-1:0] sched_word;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -362,7 +399,7 @@ module pk_egr_sched_bitmap
   end
 
   pk_ram_1r1w #(
-    .WIDTH       (DEVICES),
+    .WIDTH       (BITMAP_W),
     .DEPTH       (QUEUES),
     .FORCE_MACROS(1'b1)
   ) u_sched_ram (
@@ -377,7 +414,7 @@ module pk_egr_sched_bitmap
 
   // An update committing in the same cycle as the read data may be taken or
   // not; the order of the two is free.
-  assign o_rd_word = forward(
+  assign sched_word = forward(
       r2_qid_r,
       sched_rd_data,
       written_r[r2_qid_r],
@@ -388,6 +425,9 @@ module pk_egr_sched_bitmap
       hist2_qid_r,
       hist2_word_r
   );
+
+  assign o_rd_word   = sched_word[DEVICES-1:0];
+  assign o_rd_single = sched_word[BITMAP_W-1:DEVICES];
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -406,16 +446,16 @@ module pk_egr_sched_bitmap
 
   a_active_matches_word :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (b2_valid_r && !b2_write_r) |-> (active_r[b2_qid_r] == (|old_word)))
+    (b2_valid_r && !b2_write_r) |-> (active_r[b2_qid_r] == (|old_word[DEVICES-1:0])))
   else $error("pk_egr_sched_bitmap: active flag differs from its bitmap");
 
   a_walk_keeps_current :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (b2_valid_r && b2_walk_r && mark_stale_r[b2_src_r]) |-> !new_word[b2_src_r])
+    (b2_valid_r && b2_walk_r && mark_stale_r[b2_src_r]) |-> !new_word[(SRC_W+1)'(b2_src_r)])
   else $error("pk_egr_sched_bitmap: walk kept a bit of an old session");
 
   // Reference selects of B2 for the copies made in B1
-  logic [DEVICES-1:0] old_word_ref;
+  logic [ BITMAP_W-1:0] old_word_ref;
   logic               mark_kept_ref;
 
   assign old_word_ref = forward(
@@ -460,10 +500,22 @@ module pk_egr_sched_bitmap
 
   a_word_split_exact :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    b2_valid_r |-> ((old_bit == old_word[b2_src_r]) &&
-                    (old_others == (|(old_word & ~b2_src_sel_r))) &&
-                    (o_evt_on == new_word[b2_src_r])))
+    b2_valid_r |-> ((old_bit == old_word[(SRC_W+1)'(b2_src_r)]) &&
+                    (old_single == old_word[(SRC_W+1)'(DEVICES) + (SRC_W+1)'(b2_src_r)]) &&
+                    (old_others == (|(old_word[DEVICES-1:0] & ~b2_src_sel_r))) &&
+                    (o_evt_on == new_word[(SRC_W+1)'(b2_src_r)])))
   else $error("pk_egr_sched_bitmap: split of the bitmap word differs from the word");
+
+  // A single bit is set only beside its active bit
+  a_single_active :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    wr_en |-> ((new_word[BITMAP_W-1:DEVICES] & ~new_word[DEVICES-1:0]) == '0))
+  else $error("pk_egr_sched_bitmap: single bit without its active bit");
+
+  a_clear_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (b2_valid_r && b2_clear_r) |-> (b2_write_r && !b2_walk_r && !new_single && (new_bit == (old_bit && !old_single))))
+  else $error("pk_egr_sched_bitmap: conditional clear wrote other bits");
 
   a_word_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) r2_valid_r |-> !$isunknown(o_rd_word))

@@ -133,6 +133,8 @@ module pk_voq
   logic     issue;
   logic     map_wr;
   logic     attr_wr;
+  logic     attr_same;
+  logic     attr_move;
   logic     attr_rd;
   logic     group_wr;
   logic     group_rd;
@@ -164,6 +166,11 @@ module pk_voq
   assign map_wr = issue && (hold_r.table_id == TBL_MAP);
   assign attr_wr = issue && (hold_r.table_id == TBL_VOQ_ATTR) && hold_r.write;
   assign attr_rd = issue && (hold_r.table_id == TBL_VOQ_ATTR) && !hold_r.write;
+
+  // A write of the pair already held renews nothing and is answered at once,
+  // so the credits of the pair stay counted
+  assign attr_same = (attr_old == {hold_r.wdata[8+:PORT_W], hold_r.wdata[DEV_W-1:0]});
+  assign attr_move = attr_wr && !attr_same;
   assign group_wr = issue && (hold_r.table_id == TBL_MC_GROUP) && hold_r.write;
   assign group_rd = issue && (hold_r.table_id == TBL_MC_GROUP) && !hold_r.write;
   assign member_wr = issue && (hold_r.table_id == TBL_MC_MEMBER) && hold_r.write;
@@ -189,8 +196,9 @@ module pk_voq
       if (i_tbl_valid && mine) begin
         hold_valid_r <= 1'b1;
       end
-      wr_rsp_r <= issue && hold_r.write && !(hold_r.table_id inside {TBL_MAP, TBL_VOQ_ATTR});
-      if (move_done) begin
+      wr_rsp_r <= (issue && hold_r.write && !(hold_r.table_id inside {TBL_MAP, TBL_VOQ_ATTR}))
+               || (attr_wr && attr_same);
+      if (move_done || (attr_wr && attr_same)) begin
         burst_hold_r <= 1'b0;
       end
       if (attr_req) begin
@@ -282,6 +290,7 @@ module pk_voq
   logic        [FLUSH_W-1:0]             cred_wr_done;
   logic        [ GEN_W-1:0]             cred_wr_gen;
   logic        [MOVE_W-1:0]             cred_wr_moves;
+  logic                                 cred_wr_right;
   logic        [       3:0]             cfwd_valid;
   logic        [       3:0][VOQ_AW-1:0] cfwd_voq;
   logic        [       3:0][PKTS_W-1:0] cfwd_deq;
@@ -289,6 +298,7 @@ module pk_voq
   logic        [       3:0][FLUSH_W-1:0] cfwd_done;
   logic        [       3:0][ GEN_W-1:0] cfwd_gen;
   logic        [       3:0][MOVE_W-1:0] cfwd_moves;
+  logic        [       3:0]             cfwd_right;
   logic        [       4:0]             efwd_valid;
   logic        [       4:0][VOQ_AW-1:0] efwd_voq;
   logic        [       4:0][PKTS_W-1:0] efwd_pkts;
@@ -424,6 +434,7 @@ module pk_voq
   logic      [     TC_W-1:0] cr_msg_tc;
   logic                      cr_msg_status;
   logic                      cr_msg_on;
+  logic                      cr_msg_single;
   logic                      cr_msg_ret;
   logic      [    BAL_W-1:0] cr_msg_arg;
   logic                      cr_msg_settle;
@@ -463,7 +474,7 @@ module pk_voq
     .i_init_valid     (init_r),
     .i_init_addr      (init_addr_r),
     .i_map_wr         (map_wr),
-    .i_attr_wr        (attr_wr),
+    .i_attr_wr        (attr_move),
     .i_move_active    (burst_hold_r),
     .i_attr_old       (attr_old),
     .i_state_rd       (state_rd),
@@ -532,6 +543,7 @@ module pk_voq
     .o_cfwd_done      (cfwd_done),
     .o_cfwd_gen       (cfwd_gen),
     .o_cfwd_moves     (cfwd_moves),
+    .o_cfwd_right     (cfwd_right),
     .o_cred_wr_en     (cred_wr_en),
     .o_cred_wr_addr   (cred_wr_addr),
     .o_cred_wr_deq    (cred_wr_deq),
@@ -539,6 +551,7 @@ module pk_voq
     .o_cred_wr_done   (cred_wr_done),
     .o_cred_wr_gen    (cred_wr_gen),
     .o_cred_wr_moves  (cred_wr_moves),
+    .o_cred_wr_right  (cred_wr_right),
     .i_rsv_valid      (rsv_valid_r),
     .i_rsv_voq        (rsv_voq_r),
     .i_peer_synced    (synced_r),
@@ -560,6 +573,7 @@ module pk_voq
     .o_msg_tc         (cr_msg_tc),
     .o_msg_status     (cr_msg_status),
     .o_msg_on         (cr_msg_on),
+    .o_msg_single     (cr_msg_single),
     .o_msg_ret        (cr_msg_ret),
     .o_msg_arg        (cr_msg_arg),
     .o_msg_settle     (cr_msg_settle),
@@ -616,12 +630,14 @@ module pk_voq
     .i_cred_wr_done    (cred_wr_done),
     .i_cred_wr_gen     (cred_wr_gen),
     .i_cred_wr_moves   (cred_wr_moves),
+    .i_cred_wr_right   (cred_wr_right),
     .i_cfwd_valid      (cfwd_valid),
     .i_cfwd_voq        (cfwd_voq),
     .i_cfwd_bal        (cfwd_bal),
     .i_cfwd_done       (cfwd_done),
     .i_cfwd_gen        (cfwd_gen),
     .i_cfwd_moves      (cfwd_moves),
+    .i_cfwd_right      (cfwd_right),
     .o_burst_valid     (o_burst_valid),
     .i_burst_ready     (i_burst_ready),
     .o_burst           (o_burst),
@@ -710,6 +726,7 @@ module pk_voq
       PART_STATUS: begin
         cr_out.msg.msg_type = MSG_FLOW_STATUS;
         cr_out.msg.on       = cr_msg_on;
+        cr_out.msg.arg      = {31'd0, cr_msg_on && cr_msg_single};
       end
       PART_SETTLE: begin
         cr_out.msg.msg_type = MSG_CREDIT_SETTLE;

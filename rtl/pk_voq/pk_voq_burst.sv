@@ -57,6 +57,7 @@ module pk_voq_burst
   input logic        [FLUSH_W-1:0]              i_cred_wr_done,
   input logic        [  GEN_W-1:0]              i_cred_wr_gen,
   input logic        [ MOVE_W-1:0]              i_cred_wr_moves,
+  input logic                                   i_cred_wr_right,
   // C3 carries no values yet, and C6 is matched a cycle earlier as C5
   /* verilator lint_off UNUSEDSIGNAL */
   input logic        [        3:0]              i_cfwd_valid,
@@ -65,6 +66,7 @@ module pk_voq_burst
   input logic        [        3:0][FLUSH_W-1:0] i_cfwd_done,
   input logic        [        3:0][  GEN_W-1:0] i_cfwd_gen,
   input logic        [        3:0][ MOVE_W-1:0] i_cfwd_moves,
+  input logic        [        3:0]              i_cfwd_right,
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Bursts to pk_buf
@@ -89,7 +91,7 @@ module pk_voq_burst
   localparam int unsigned VP_AW = $clog2(VOQ_PORTS);
   localparam int unsigned DEV_AW = $clog2(DEVICES);
   localparam int unsigned ATTR_W = DEV_W + PORT_W;
-  localparam int unsigned COPY_W = BAL_W + FLUSH_W + GEN_W + MOVE_W;
+  localparam int unsigned COPY_W = BAL_W + FLUSH_W + GEN_W + MOVE_W + 1;
   localparam int unsigned OUT_DEPTH = 4;
   localparam int unsigned CNT_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned FQ_DEPTH = 4;
@@ -143,7 +145,7 @@ module pk_voq_burst
   always_comb begin
     copy_wr_en     = i_cred_wr_en;
     copy_wr_addr   = i_cred_wr_addr;
-    copy_wr_data   = {i_cred_wr_bal, i_cred_wr_done, i_cred_wr_gen, i_cred_wr_moves};
+    copy_wr_data   = {i_cred_wr_bal, i_cred_wr_done, i_cred_wr_gen, i_cred_wr_moves, i_cred_wr_right};
     issued_wr_en   = b3_issue;
     issued_wr_addr = b3_voq;
     issued_wr_data = b3_issued;
@@ -320,6 +322,7 @@ module pk_voq_burst
   logic        [FLUSH_W-1:0] b2_done;
   logic        [  GEN_W-1:0] b2_gen;
   logic        [ MOVE_W-1:0] b2_moves;
+  logic                      b2_right;
   logic                      b2_stale;
   logic        [FLUSH_W-1:0] b2_issued;
   logic                      b2_pending;
@@ -385,24 +388,27 @@ module pk_voq_burst
 
   // Credit-side writes the read missed: C4 now, then C5, C6
   always_comb begin
-    {b2_bal, b2_done, b2_gen, b2_moves} = copy_rd_data;
+    {b2_bal, b2_done, b2_gen, b2_moves, b2_right} = copy_rd_data;
     if (b2_cred_fwd[2]) begin
       b2_bal   = $signed(i_cfwd_bal[3]);
       b2_done  = i_cfwd_done[3];
       b2_gen   = i_cfwd_gen[3];
       b2_moves = i_cfwd_moves[3];
+      b2_right = i_cfwd_right[3];
     end
     if (b2_cred_fwd[1]) begin
       b2_bal   = $signed(i_cfwd_bal[2]);
       b2_done  = i_cfwd_done[2];
       b2_gen   = i_cfwd_gen[2];
       b2_moves = i_cfwd_moves[2];
+      b2_right = i_cfwd_right[2];
     end
     if (b2_cred_fwd[0]) begin
       b2_bal   = $signed(i_cfwd_bal[1]);
       b2_done  = i_cfwd_done[1];
       b2_gen   = i_cfwd_gen[1];
       b2_moves = i_cfwd_moves[1];
+      b2_right = i_cfwd_right[1];
     end
 
     // Own counts the read missed: B3 now, then B4 and B5
@@ -445,6 +451,7 @@ module pk_voq_burst
     b3_burst.gen      <= i_peer_gen[b2_dev[DEV_AW-1:0]][VOQ_GEN_W-1:0];
     b3_gen            <= i_peer_gen[b2_dev[DEV_AW-1:0]];
     b3_moves          <= b2_moves;
+    b3_burst.right    <= b2_right;
     if ((b2_kind != BOP_BURST) || b2_pending || b2_stale || (b2_bal <= 0)
         || !i_peer_synced[b2_dev[DEV_AW-1:0]]) begin
       b3_burst.balance <= '0;

@@ -146,6 +146,7 @@ module pk_voq_cin
     logic                 probe;
     logic [COUNT_W-1:0]   base;
     logic [VOQ_GEN_W-1:0] gen;
+    logic                 right;
   } credit_t;
 
   // The count that is further on, modulo 2^12 within half the range
@@ -181,6 +182,8 @@ module pk_voq_cin
     logic                 flush;
     logic [GEN_W-1:0]     gen;
     logic [MOVE_W-1:0]    moves;
+    logic                 unfit;
+    logic [PKT_COST_W-1:0] head;
   } rpt_t;
 
   function automatic logic [VOQ_W-1:0] full_voq(logic [VOQ_AW-1:0] voq);
@@ -217,6 +220,9 @@ module pk_voq_cin
   logic  [VOQ_GEN_W-1:0] m0_gen;
   logic  [VOQ_GEN_W-1:0] m1_gen;
   logic  [VOQ_GEN_W-1:0] m2_gen;
+  logic                  m0_right;
+  logic                  m1_right;
+  logic                  m2_right;
   logic                  m2_push;
   credit_t               cq_in;
   logic                  cq_valid;
@@ -286,15 +292,18 @@ module pk_voq_cin
     m0_tc    <= i_ctl_msg.msg.tc;
     m0_count <= {i_ctl_msg.msg.reserved_tc, i_ctl_msg.msg.tag};
     m0_probe <= (i_ctl_msg.msg.arg == '0);
+    m0_right <= i_ctl_msg.msg.on && (i_ctl_msg.msg.arg != '0);
     m0_gen   <= i_peer_gen[i_ctl_msg.peer[DEV_AW-1:0]][VOQ_GEN_W-1:0];
     m1_tc    <= m0_tc;
     m1_count <= m0_count;
     m1_probe <= m0_probe;
     m1_gen   <= m0_gen;
+    m1_right <= m0_right;
     m2_tc    <= m1_tc;
     m2_count <= m1_count;
     m2_probe <= m1_probe;
     m2_gen   <= m1_gen;
+    m2_right <= m1_right;
   end
 
   // A credit of an unmapped pair goes on too, for its flow status OFF and,
@@ -315,6 +324,7 @@ module pk_voq_cin
     cq_in.probe    = m2_probe;
     cq_in.base     = m2_probe ? m2_count : m2_count - 1'b1;
     cq_in.gen      = m2_gen;
+    cq_in.right    = m2_right;
   end
 
   // Credit queue. A credit for the VOQ at the tail merges into that entry,
@@ -358,6 +368,10 @@ module pk_voq_cin
     end else if (cq_merge) begin
       cq_r[cq_last].count <= newer(cq_r[cq_last].count, cq_in.count);
       cq_r[cq_last].probe <= cq_r[cq_last].probe || cq_in.probe;
+      // The right belongs to the message whose count is kept
+      if (newer(cq_r[cq_last].count, cq_in.count) != cq_r[cq_last].count) begin
+        cq_r[cq_last].right <= cq_in.right;
+      end
     end
     if (cq_add) begin
       cq_r[cq_tail_r] <= cq_in;
@@ -475,6 +489,8 @@ module pk_voq_cin
     rq_in.bytes   = i_rpt.bytes[BAL_W-1:0];
     rq_in.cost    = i_rpt.cost[BAL_W-1:0];
     rq_in.flush   = i_rpt.flush;
+    rq_in.unfit   = i_rpt.unfit;
+    rq_in.head    = i_rpt.head;
     rq_in.gen     = tag_head[GEN_W-1:0];
     rq_in.moves   = tag_head[GEN_W+:MOVE_W];
   end
@@ -732,6 +748,7 @@ module pk_voq_cin
       op_next.bytes    = BAL_W'({cq_head.base, cq_head.unmapped});
       op_next.amount   = BAL_W'({cq_head.count, CREDIT_SHIFT'(0)});
       op_next.snap     = {cq_head.gen, cq_head.probe, cq_head.count};
+      op_next.flag     = cq_head.right;
     end else if (take_move) begin
       op_next.kind    = VOQ_OP_PASS;
       op_next.voq     = full_voq({move_port_r, move_tc_r});
@@ -748,6 +765,8 @@ module pk_voq_cin
       op_next.bytes  = rq_head.bytes;
       op_next.amount = rq_head.cost;
       op_next.snap   = 16'({rq_head.moves, rq_head.gen});
+      op_next.flag   = rq_head.unfit;
+      op_next.head   = rq_head.head;
     end else if (read_ok) begin
       op_next.kind = VOQ_OP_READ;
       op_next.voq  = full_voq(i_tbl_addr[VOQ_AW-1:0]);

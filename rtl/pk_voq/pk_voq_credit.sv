@@ -57,6 +57,7 @@ module pk_voq_credit
   output logic        [        3:0][FLUSH_W-1:0] o_cfwd_done,
   output logic        [        3:0][  GEN_W-1:0] o_cfwd_gen,
   output logic        [        3:0][ MOVE_W-1:0] o_cfwd_moves,
+  output logic        [        3:0]              o_cfwd_right,
   output logic                                   o_cred_wr_en,
   output logic        [ VOQ_AW-1:0]              o_cred_wr_addr,
   output logic        [ PKTS_W-1:0]              o_cred_wr_deq,
@@ -64,6 +65,7 @@ module pk_voq_credit
   output logic        [FLUSH_W-1:0]              o_cred_wr_done,
   output logic        [  GEN_W-1:0]              o_cred_wr_gen,
   output logic        [ MOVE_W-1:0]              o_cred_wr_moves,
+  output logic                                   o_cred_wr_right,
 
   // Reserved VOQs and peers
   input logic [  SLOTS-1:0]            i_rsv_valid,
@@ -99,6 +101,7 @@ module pk_voq_credit
   output logic [  TC_W-1:0] o_msg_tc,
   output logic              o_msg_status,
   output logic              o_msg_on,
+  output logic              o_msg_single,
   output logic              o_msg_ret,
   output logic [ BAL_W-1:0] o_msg_arg,
   output logic              o_msg_settle,
@@ -142,6 +145,7 @@ module pk_voq_credit
   // A settle states the balance in 20 bits, two's complement
   localparam int unsigned SETTLE_BAL_W = 32 - COUNT_W;
   localparam logic signed [BAL_W-1:0] ON_LIMIT = BAL_W'(2 * CREDIT_BYTES);
+  localparam int unsigned LACK_W = TOT_W + 3;
 
   // Resend checks arrive as walker operations with a snapshot of the wait:
   // the dequeued count in snap, and in amount a check flag, the entry type,
@@ -167,6 +171,7 @@ module pk_voq_credit
     logic                    flushed;
     logic                    mark;
     logic                    took;
+    logic                    right;
     logic [FLUSH_W-1:0]      done;
   } word_t;
 
@@ -199,6 +204,7 @@ module pk_voq_credit
     logic [TC_W-1:0]   tc;
     logic              status;
     logic              on;
+    logic              single;
     logic              ret;
     logic [BAL_W-1:0]  arg;
     logic              settle;
@@ -224,23 +230,36 @@ module pk_voq_credit
                                        logic mark, logic pos_mid, logic over_one, logic low_mid,
                                        logic old_le0, logic low_old, logic snap_ok, logic synced,
                                        logic check, logic current, logic changed,
-                                       logic took_now);
+                                       logic took_now, logic unfit);
     decision_t d;
+    logic      stop;
+    logic      ask;
     d         = '0;
     d.wr      = (kind != VOQ_OP_READ);
     d.ret     = RET_NONE;
     d.flushed = e && flushed;
     d.mark    = e && mark;
+    stop      = 1'b0;
+    ask       = 1'b0;
 
     case (kind)
+      // A burst that stopped at a head which neither the balance nor a right
+      // lets go returns the whole balance and asks for credit again, so that
+      // a waiting VOQ holds no credit. A burst that leaves the VOQ waiting
+      // asks too, because the scheduler may have cleared its bit after a
+      // credit without the right, or taken an OFF sent while it was empty.
       VOQ_OP_REPORT: begin
+        stop = unfit && !e && pos_mid && synced;
+        ask  = !e && !pos_mid;
         if (e && over_one && synced) begin
           d.ret = RET_KEEP;
+        end else if (stop) begin
+          d.ret = RET_ALL;
         end
-        d.st_valid = synced && ((!e && low_mid) != (ne_before && low_old));
-        d.st_on    = !e && low_mid;
+        d.st_valid = synced && (((!e && low_mid) != (ne_before && low_old)) || stop || ask);
+        d.st_on    = !e && (low_mid || stop);
         d.ev_valid = 1'b1;
-        d.ev_elig  = !e && pos_mid;
+        d.ev_elig  = !e && pos_mid && !stop;
         d.ev_done  = 1'b1;
         d.flushed  = 1'b0;
         d.idle     = e && pos_mid;
@@ -636,6 +655,15 @@ module pk_voq_credit
   logic signed [  BAL_W-1:0] c3_move_ret;
   logic        [  BAL_W-1:0] c3_credited_learn;
   logic signed [  BAL_W-1:0] c3_bal_learn;
+  logic                      c3_flag;
+  logic                      c3_right_in;
+  logic                      c3_right;
+  logic                      c3_unfit;
+  logic signed [  BAL_W-1:0] c3_head_margin;
+  logic        [  TOT_W-1:0] c3_backlog_bytes;
+  logic        [ PKTS_W-1:0] c3_backlog_pkts;
+  logic signed [ LACK_W-1:0] c3_bound;
+  logic signed [ LACK_W-1:0] c3_lack;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -659,6 +687,7 @@ module pk_voq_credit
     c3_returned_in <= c2_word.returned;
     c3_bal_in <= c2_word.bal;
     c3_bal_sum <= c2_word.bal + c2_delta - $signed(c2_count_bytes);
+    c3_head_margin <= c2_word.bal + c2_delta - $signed(BAL_W'(c2_op.head));
     c3_count_in <= c2_word.count;
     c3_count_arg <= c2_op.snap[COUNT_W-1:0];
     c3_step <= c2_step;
@@ -691,6 +720,8 @@ module pk_voq_credit
     c3_flushed_in <= c2_word.flushed;
     c3_mark_in <= c2_word.mark;
     c3_took_in <= c2_word.took;
+    c3_right_in <= c2_word.right;
+    c3_flag <= c2_op.flag;
     c3_chk <= c2_op.amount;
     c3_done <= c2_word.done;
     c3_rsv <= c2_rsv;
@@ -782,6 +813,15 @@ module pk_voq_credit
   assign c3_empty     = (c3_enq == c3_deq);
   assign c3_ne_before = (c3_enq != c3_deq_old);
 
+  // Credit the VOQ lacks after the operation, before any return. The cost of
+  // the backlog is bounded by its bytes plus 256 per packet, because the
+  // overhead register is eight bits, so a lack is never understated. The
+  // sum is registered, so C4 decides its messages from flops.
+  assign c3_backlog_bytes = c3_enq_bytes - c3_deq_bytes;
+  assign c3_backlog_pkts  = c3_enq - c3_deq;
+  assign c3_bound = $signed({3'b000, c3_backlog_bytes}) + $signed({3'b000, c3_backlog_pkts, 8'd0});
+  assign c3_lack  = c3_bound - LACK_W'(c3_bal);
+
   // A resend check is current while nothing has changed since its wait
   // began: the session, the dequeued count, and the credit count or, for a
   // wait that an enqueue started, no credit taken since
@@ -792,6 +832,14 @@ module pk_voq_credit
                                           && (c3_chk[MOVES_LSB+:MOVE_W] == c3_moves_in)));
   assign c3_changed = (c3_deq != c3_deq_old) || c3_take || c3_renew || c3_learn;
   assign c3_took_now = (c3_took_in && !c3_stale) || c3_take || c3_learn_any || c3_move;
+
+  // The overdraft right is that of the latest credit taken. An unfit stop
+  // counts only for a report of the current session whose head still does
+  // not go, because a credit taken during the burst may carry the right or
+  // raise the balance above the head's cost.
+  assign c3_right = (c3_take || c3_learn_any) ? c3_flag : (c3_right_in && !c3_renew);
+  assign c3_unfit = (c3_kind == VOQ_OP_REPORT) && c3_flag && !c3_old_rpt && !c3_renew && !c3_right
+                 && (c3_head_margin <= 0);
 
   // An enqueue deciding in this same cycle counts as earlier, so C4 switches
   // to the busy variant when it hits the same VOQ
@@ -824,7 +872,8 @@ module pk_voq_credit
       c3_check,
       c3_current,
       c3_changed,
-      c3_took_now
+      c3_took_now,
+      c3_unfit
     );
     c3_busy = decide(
       c3_kind,
@@ -842,7 +891,8 @@ module pk_voq_credit
       c3_check,
       c3_current,
       c3_changed,
-      c3_took_now
+      c3_took_now,
+      c3_unfit
     );
 
     // The restarted peer knows nothing of the VOQ, so a renewal sends the
@@ -928,6 +978,14 @@ module pk_voq_credit
   logic                     c4_want;
   logic                     c4_push;
   logic                     c4_defer;
+  logic                     c4_reon_cand;
+  logic                     c4_reon;
+  logic                     c4_low;
+  logic                     c4_held;
+  logic                     c4_lacks;
+  logic                     c4_lack_one;
+  logic                     c4_bound_one;
+  logic                     c4_single;
   logic                     msg_in_ready;
 
   always_ff @(posedge i_clk) begin
@@ -956,6 +1014,14 @@ module pk_voq_credit
     c4_base.flushed   <= c3_flushed;
     c4_base.mark      <= c3_mark;
     c4_base.took      <= c3_took_in && !c3_stale;
+    c4_base.right     <= c3_right;
+    c4_reon_cand      <= (c3_kind == VOQ_OP_CREDIT) && c3_named && (c3_take || c3_learn_any) && !c3_flag
+                      && c3_synced && !c3_stale;
+    c4_low            <= (c3_bal < ON_LIMIT);
+    c4_held           <= !c3_empty;
+    c4_lacks          <= !c3_lack[LACK_W-1];
+    c4_lack_one       <= (c3_lack < $signed(LACK_W'(CREDIT_BYTES)));
+    c4_bound_one      <= (c3_bound < $signed(LACK_W'(CREDIT_BYTES)));
     c4_base.done      <= c3_done + FLUSH_W'(c3_kind == VOQ_OP_FLUSH);
     c4_keep           <= c3_bal - ONE_CREDIT;
     c4_synced         <= c3_synced;
@@ -1006,10 +1072,20 @@ module pk_voq_credit
     end
   end
 
+  // One credit covers the lack after the operation's own return. Only a
+  // return of the whole balance changes it, and an empty VOQ sends no ON.
+  assign c4_single = !c4_fixup && ((c4_dec.ret == RET_ALL) ? c4_bound_one : c4_lack_one);
+
+  // The scheduler stops issuing after a credit that it sent without the
+  // overdraft right, so a VOQ that still lacks credit after taking one asks
+  // again. A VOQ at two credits or more sends OFF as before.
+  assign c4_reon = c4_reon_cand && c4_low && (c4_held || c4_fixup) && c4_lacks;
+
   // A message goes out when the queue has room, and is otherwise owed: the
   // return bytes add up in the word and the VOQ's pending bit is set
+
   assign c4_owed_sum    = c4_base.owed + c4_ret;
-  assign c4_send_status = c4_dec.st_valid;
+  assign c4_send_status = c4_dec.st_valid || c4_reon;
   assign c4_send_ret    = (c4_dec.ret != RET_NONE) || (c4_named && c4_synced && (c4_base.owed != '0));
   assign c4_want        = (c4_wr && (c4_send_status || c4_send_ret))
                        || (c4_valid && !c4_named && c4_send_status) || (c4_valid && c4_settle)
@@ -1047,6 +1123,7 @@ module pk_voq_credit
   assign o_cred_wr_done = c4_word.done;
   assign o_cred_wr_gen = c4_word.gen;
   assign o_cred_wr_moves = c4_word.moves;
+  assign o_cred_wr_right = c4_word.right;
 
   assign o_cfwd_valid = {c6_wr, c5_wr, c4_wr, c3_wr};
   assign o_cfwd_voq = {c6_voq, c5_voq, c4_voq, c3_voq};
@@ -1055,6 +1132,7 @@ module pk_voq_credit
   assign o_cfwd_done = {c6_word.done, c5_word.done, c4_word.done, FLUSH_W'(0)};
   assign o_cfwd_gen = {c6_word.gen, c5_word.gen, c4_word.gen, GEN_W'(0)};
   assign o_cfwd_moves = {c6_word.moves, c5_word.moves, c4_word.moves, MOVE_W'(0)};
+  assign o_cfwd_right = {c6_word.right, c5_word.right, c4_word.right, 1'b0};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -1103,7 +1181,8 @@ module pk_voq_credit
     msg_in.port       = c4_port;
     msg_in.tc         = c4_voq[TC_W-1:0];
     msg_in.status     = c4_send_status;
-    msg_in.on         = c4_dec.st_on;
+    msg_in.on         = c4_dec.st_on || c4_reon;
+    msg_in.single     = c4_single;
     msg_in.ret        = c4_send_ret;
     msg_in.arg        = c4_owed_sum;
     msg_in.settle     = c4_settle;
@@ -1155,6 +1234,7 @@ module pk_voq_credit
   assign o_msg_tc         = msg_head.tc;
   assign o_msg_status     = msg_head.status;
   assign o_msg_on         = msg_head.on;
+  assign o_msg_single     = msg_head.single;
   assign o_msg_ret        = msg_head.ret;
   assign o_msg_arg        = msg_head.arg;
   assign o_msg_settle     = msg_head.settle;
@@ -1313,6 +1393,24 @@ module pk_voq_credit
   // The renewals of a VOQ_ATTR write never flush
   a_move_no_flush :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (c3_valid && c3_move) |-> !c3_flush_req);
+
+  // An unfit stop returns the whole balance and asks for credit
+  a_unfit_returns :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (c4_wr && (c4_kind == VOQ_OP_REPORT) && (c4_dec.ret == RET_ALL)) |->
+      ((c4_word.bal == 0) && c4_send_status && msg_in.on));
+
+  // A burst that leaves its VOQ waiting asks for credit
+  a_report_wait_asks :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (c4_wr && (c4_kind == VOQ_OP_REPORT) && c4_synced && (c4_held || c4_fixup) && (c4_word.bal <= 0)) |->
+      (c4_send_status && msg_in.on));
+
+  // The overdraft right changes only with a credit taken or a renewal
+  a_right_from_credit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (c3_wr && (c3_right != (c3_right_in && !c3_stale))) |->
+      ((c3_kind == VOQ_OP_CREDIT) || c3_renew));
 
   a_resend_on :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

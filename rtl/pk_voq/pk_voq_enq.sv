@@ -107,8 +107,9 @@ module pk_voq_enq
   localparam int unsigned CNT_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned MSG_DEPTH = 4;
 
-  // A VOQ is ON below two credits
-  localparam logic signed [BAL_W-1:0] ON_LIMIT = BAL_W'(2 * CREDIT_BYTES);
+  // A packet costs at most its length plus 255, the largest overhead
+  localparam int unsigned COST_MARGIN = 256;
+  localparam int unsigned LACK_W = BAL_W + 1;
 
   function automatic logic [VOQ_W-1:0] full_voq(logic [VOQ_AW-1:0] voq);
     full_voq             = '0;
@@ -452,6 +453,8 @@ module pk_voq_enq
   logic                     e3_was_empty;
   logic                     e3_eligible;
   logic                     e3_on;
+  logic                     e3_single;
+  logic signed [LACK_W-1:0] e2_lack;
   logic                     e3_wait;
   logic        [PKTS_W-1:0] e3_deq;
   logic                     e3_rsv;
@@ -554,13 +557,18 @@ module pk_voq_enq
   // writes it off before it acts on the VOQ
   assign e2_stale = (e2_gen != i_peer_gen[attr_rd_data[$clog2(DEVICES)-1:0]]);
 
+  // Credit the new packet lacks, never understated
+  assign e2_lack  = $signed(LACK_W'(e2_op.length) + LACK_W'(COST_MARGIN))
+                  - (e2_stale ? $signed(LACK_W'(0)) : $signed({e2_bal[BAL_W-1], e2_bal}));
+
   always_ff @(posedge i_clk) begin
     e3_pkts <= e2_pkts + 1'b1;
     e3_bytes <= e2_bytes + TOT_W'(e2_op.length);
     e3_was_empty <= (e2_pkts == e2_deq);
     e3_gen <= i_peer_gen[attr_rd_data[$clog2(DEVICES)-1:0]];
     e3_eligible <= !e2_stale && (e2_bal > 0);
-    e3_on <= e2_stale || (e2_bal < ON_LIMIT);
+    e3_on <= e2_stale || (e2_bal <= 0);
+    e3_single <= (e2_lack < $signed(LACK_W'(CREDIT_BYTES)));
     e3_wait <= !e2_stale && (e2_bal <= 0);
     e3_deq <= e2_deq;
     e3_rsv <= e2_rsv;
@@ -632,10 +640,13 @@ module pk_voq_enq
     msg_in.msg.port     = e3_port;
     msg_in.msg.tc       = e3_op.voq[TC_W-1:0];
     msg_in.msg.on       = 1'b1;
+    msg_in.msg.arg      = {31'd0, e3_single};
   end
 
-  // An enqueue to an empty VOQ makes it eligible if it holds credit, and
-  // turns it ON if it holds less than two credits
+  // An enqueue to an empty VOQ makes it eligible if it holds credit. It
+  // asks for credit only at a balance at or below zero, because a burst
+  // that finds the packet too large for a positive balance returns that
+  // balance and asks then.
   assign evt_push = e3_valid && e3_was_empty && e3_eligible;
   assign msg_push = e3_valid && e3_was_empty && e3_on && e3_synced;
 

@@ -108,6 +108,7 @@ package pk_pkg;
   localparam int unsigned PKT_INDEX_W  = 16;
   localparam int unsigned TAG_W        = 8;
   localparam int unsigned LEN_W        = 14;
+  localparam int unsigned PKT_COST_W   = LEN_W + 1;      // length plus overhead
   localparam int unsigned BYTES_W      = 32;
   localparam int unsigned BAL_W        = 24;
   localparam int unsigned OCC_W        = 21;
@@ -421,6 +422,7 @@ package pk_pkg;
     logic [PORT_W-1:0]      dst_port;
     logic                   flush;
     logic [VOQ_GEN_W-1:0]   gen;            // destination's generation at burst start
+    logic                   right;          // a packet may overdraw a positive balance
   } burst_t;
 
   // pk_buf to pk_voq, what a burst or flush took
@@ -431,6 +433,8 @@ package pk_pkg;
     logic [BYTES_W-1:0]     cost;           // lengths plus overhead
     logic                   empty;          // list empty after the burst
     logic                   flush;
+    logic                   unfit;          // stopped at a head that does not fit
+    logic [PKT_COST_W-1:0]  head;           // that head's cost
   } burst_rpt_t;
 
   // pk_voq to pk_ing_sched
@@ -604,7 +608,7 @@ package pk_pkg;
   localparam logic [15:0] REACH_AGE_RESET       = 16'd4096;
   localparam logic [15:0] SYNC_GUARD_RESET      = 16'd8192;
   localparam logic [15:0] SETUP_TIMEOUT_RESET   = 16'd16384;
-  localparam logic [15:0] RTT_INTERVAL_RESET    = 16'd2048;
+  localparam logic [15:0] RTT_INTERVAL_RESET    = 16'd0;
   localparam logic [15:0] REO_QUOTA_RESET       = 16'd2048;
   localparam logic [15:0] SETTLE_WAIT_RESET     = 16'd8192;
   localparam logic [8:0]  PAGE_FACTOR_RESET     = 9'h002;    // 2^2, second term off
@@ -704,6 +708,8 @@ package pk_pkg;
     logic [BAL_W-1:0]        amount;   // credit bytes or burst cost
     logic [15:0]             snap;     // enqueued count, state word, burst generation,
                                        // credit count and probe flag
+    logic                    flag;     // credit: overdraft right, report: unfit stop
+    logic [PKT_COST_W-1:0]   head;     // report: cost of the head that did not fit
   } voq_op_t;
 
   // Section pk_ing_sched

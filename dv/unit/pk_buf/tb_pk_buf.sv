@@ -68,6 +68,7 @@ module tb_pk_buf #(
   class burst_c;
     int voq;
     int balance;
+    bit right = 1'b1;
     bit flush;
     int gen;
     int accept_cycle;
@@ -215,6 +216,7 @@ module tb_pk_buf #(
   int      ret_stall_pct     [MAX_POOLS];
   int      ret_every         [MAX_POOLS];
   int      early_ends;
+  int      unfit_ends;
   int      delivered_reset;
   burst_rpt_t last_report;
   int      reports_seen;
@@ -561,6 +563,7 @@ module tb_pk_buf #(
     entry_c entry;
     int     ended;
     bit     cut;
+    bit     unfit;
     int     cells;
     if (bursts_sent.size() == 0) begin
       fail("report without a burst");
@@ -610,6 +613,11 @@ module tb_pk_buf #(
       if (!sent.flush && balance <= 0) begin
         fail($sformatf("VOQ %0d burst went on with balance %0d", voq, balance));
       end
+      // Without the right a packet must cost less than the balance
+      if (!sent.flush && !sent.right && (entry.pkt.length + OVERHEAD >= balance)) begin
+        fail($sformatf("VOQ %0d took packet %0d of cost %0d at balance %0d without the right", voq,
+                       entry.pkt.id, entry.pkt.length + OVERHEAD, balance));
+      end
       if (cut && entry.enq_cycle >= ended) begin
         fail($sformatf(
              "VOQ %0d burst of generation %0d took packet %0d enqueued at cycle %0d, after its device reset at %0d",
@@ -651,7 +659,24 @@ module tb_pk_buf #(
            cost
            ));
     end
-    if (!report.empty && !sent.flush && balance > 0 && !cut) begin
+    // A burst without the right stops at a head that costs the balance or
+    // more, and says so
+    unfit = !report.empty && !sent.flush && balance > 0 && !cut && !sent.right &&
+            (claim_index[voq] < lists[voq].size()) &&
+            (lists[voq][claim_index[voq]].pkt.length + OVERHEAD >= balance);
+    // A burst that its device's reset cut belongs to the ended session, and
+    // pk_voq takes no unfit flag from its report
+    if (!cut && (report.unfit != unfit)) begin
+      fail($sformatf("VOQ %0d report unfit %0d at balance %0d, model %0d", voq, report.unfit, balance, unfit));
+    end else if (unfit && (int'(report.head) != lists[voq][claim_index[voq]].pkt.length + OVERHEAD)) begin
+      fail($sformatf("VOQ %0d unfit report gives head cost %0d, model %0d", voq, report.head,
+                     lists[voq][claim_index[voq]].pkt.length + OVERHEAD));
+    end else if (!cut && !unfit && (report.head != '0)) begin
+      fail($sformatf("VOQ %0d report that is not unfit gives head cost %0d", voq, report.head));
+    end
+    if (unfit) begin
+      unfit_ends++;
+    end else if (!report.empty && !sent.flush && balance > 0 && !cut) begin
       // A burst may end early only because its pool was short
       if (refusals[voq_dev(voq)] > 0) begin
         refusals[voq_dev(voq)]--;
@@ -887,6 +912,7 @@ module tb_pk_buf #(
       burst.flush    = next.flush;
       next.gen       = gen_model[voq_dev(next.voq)];
       burst.gen      = VOQ_GEN_W'(next.gen);
+      burst.right    = next.right;
       burst_valid    = 1'b1;
     end else if (!burst_valid && gen_bursts && !chance(burst_gap_pct)) begin
       burst_c next;
@@ -902,6 +928,7 @@ module tb_pk_buf #(
       next.balance = race_balance ? int'($urandom_range(400, 1)) :
           chance(10) ? -int'($urandom_range(200)) : chance(20) ? int'($urandom_range(100, 1)) :
           chance(50) ? int'($urandom_range(4096, 1)) : int'($urandom_range(40000, 1));
+      next.right = chance(50);
       burst_queue.push_back(next);
       burst          = '0;
       burst.voq      = VOQ_W'(next.voq);
@@ -911,6 +938,7 @@ module tb_pk_buf #(
       burst.flush    = next.flush;
       next.gen       = gen_model[voq_dev(next.voq)];
       burst.gen      = VOQ_GEN_W'(next.gen);
+      burst.right    = next.right;
       burst_valid    = 1'b1;
     end
 
@@ -1168,13 +1196,14 @@ module tb_pk_buf #(
     run_cycles(cycles / 2);
     drain();
     final_checks();
-    if (packets_written < 100 || bursts_done < 100 || mc_chains < 10 || aborts_seen == 0) begin
+    if (packets_written < 100 || bursts_done < 100 || mc_chains < 10 || aborts_seen == 0 || unfit_ends == 0) begin
       fail($sformatf(
-           "weak stimulus: %0d packets, %0d bursts, %0d chains, %0d aborts",
+           "weak stimulus: %0d packets, %0d bursts, %0d chains, %0d aborts, %0d unfit stops",
            packets_written,
            bursts_done,
            mc_chains,
-           aborts_seen
+           aborts_seen,
+           unfit_ends
            ));
     end
   endtask
@@ -1957,6 +1986,7 @@ module tb_pk_buf #(
     refusals_total   = 0;
     reports_seen     = 0;
     early_ends       = 0;
+    unfit_ends       = 0;
     packets_delivered = 0;
     defaults();
     reset_dut(5);

@@ -92,6 +92,8 @@ module tb_pk_egr_sched;
     longint lost;
     int     count;
     int     window;
+    int     rights;
+    bit     overdraft;
   } voq_t;
 
   typedef struct {
@@ -190,13 +192,25 @@ module tb_pk_egr_sched;
            voq[port][tc][src].lost;
   endfunction
 
+  // The charge of a VOQ by the rule of the scheduler document, section 3.1:
+  // the last-packet term only while a credit with the right, or a negative
+  // return, may still land, and otherwise at least one credit
+  function automatic longint rule_charge(longint outstanding, bit overdraft);
+    longint charge;
+    if (outstanding <= 0 || overdraft) begin
+      return charge_of(outstanding);
+    end
+    charge = charge_of(outstanding) - MAX_PKT;
+    return (charge < CREDIT) ? CREDIT : charge;
+  endfunction
+
   function automatic longint exposure_of(int port);
     longint sum;
     sum = 0;
     for (int tc = 0; tc < CLASSES; tc++) begin
       for (int src = 0; src < DEVS; src++) begin
         if (voq[port][tc][src].used && !dead[src]) begin
-          sum += charge_of(true_outstanding(port, tc, src));
+          sum += rule_charge(true_outstanding(port, tc, src), voq[port][tc][src].overdraft);
         end
       end
     end
@@ -260,7 +274,13 @@ module tb_pk_egr_sched;
     end
     if (probe) begin
       tb_probes++;
+      if (credit.msg.on) begin
+        error($sformatf("probe of port %0d class %0d source %0d with the overdraft right", port, tc, src));
+      end
     end else begin
+      voq[port][tc][src].overdraft = credit.msg.on ||
+          (voq[port][tc][src].overdraft && (true_outstanding(port, tc, src) > 0));
+      voq[port][tc][src].rights += int'(credit.msg.on);
       voq[port][tc][src].issued += CREDIT;
       tb_issued += CREDIT;
       credits_total++;
@@ -397,6 +417,9 @@ module tb_pk_egr_sched;
         if (msg.msg.msg_type == MSG_CREDIT_RET) begin
           voq[int'(msg.msg.port)][int'(msg.msg.tc)][int'(msg.peer)].returned +=
               longint'(signed'(msg.msg.arg));
+          if (msg.msg.arg[31]) begin
+            voq[int'(msg.msg.port)][int'(msg.msg.tc)][int'(msg.peer)].overdraft = 1'b1;
+          end
           tb_returned += longint'(signed'(msg.msg.arg));
         end
         if (presented_from_q) begin
@@ -1244,6 +1267,7 @@ module tb_pk_egr_sched;
                           voq[port][tc][src].returned;
         tb_lost -= voq[port][tc][src].lost;
         voq[port][tc][src].issued   = 0;
+        voq[port][tc][src].overdraft = 1'b0;
         voq[port][tc][src].consumed = 0;
         voq[port][tc][src].returned = 0;
         voq[port][tc][src].bal      = 0;
@@ -1533,6 +1557,97 @@ module tb_pk_egr_sched;
     report("pk_egr_sched_probe_order", "probe count older than a credit sent before it");
   endtask
 
+  // Sources whose ON says that one credit covers the lack get one credit
+  // each, without the overdraft right, and their bits are cleared after it.
+  // Each holds K x 2,048 bytes of charge, at least a credit. A source whose
+  // ON says more gets credits with the right until its OFF, each charged
+  // with the last-packet term.
+  function automatic longint floor_charge(longint outstanding);
+    longint charge;
+    charge = charge_of(outstanding) - MAX_PKT;
+    return (charge < CREDIT) ? CREDIT : charge;
+  endfunction
+
+  task automatic test_single(longint window);
+    peer_msg_t m;
+    longint    expected;
+    reset_all();
+    cfg.port_rate[5] = 16'hFFFF;
+    for (int src = 0; src < 4; src++) begin
+      use_voq(5, 1, src, 0, 64, 1);
+      m         = status_msg(5, 1, src, 1'b1);
+      m.msg.arg = 32'd1;
+      send_later(m);
+    end
+    run(window);
+    for (int src = 0; src < 4; src++) begin
+      if (voq[5][1][src].issued != CREDIT || voq[5][1][src].rights != 0) begin
+        error($sformatf("source %0d got %0d bytes of credit, %0d with the right, for one ON that asked one",
+                        src, voq[5][1][src].issued, voq[5][1][src].rights));
+      end
+    end
+    expected = 4 * floor_charge(CREDIT);
+    if (longint'(dut.u_account.expo_r[5]) != expected) begin
+      error($sformatf("charge of port 5 %0d after single credits, model %0d", dut.u_account.expo_r[5],
+                      expected));
+    end
+    m = status_msg(5, 1, 0, 1'b1);
+    send_later(m);
+    run(window);
+    m = status_msg(5, 1, 0, 1'b0);
+    send_later(m);
+    run(window);
+    $display("single: %0d credits to the source that asked for more, %0d with the right",
+             voq[5][1][0].issued / CREDIT, voq[5][1][0].rights);
+    if (voq[5][1][0].rights < 2 || voq[5][1][0].rights != voq[5][1][0].issued / CREDIT - 1) begin
+      error($sformatf("source 0 got %0d credits with the right of %0d after an ON without the flag",
+                      voq[5][1][0].rights, voq[5][1][0].issued / CREDIT));
+    end
+    expected = 3 * floor_charge(CREDIT) + charge_of(voq[5][1][0].issued);
+    if (longint'(dut.u_account.expo_r[5]) != expected) begin
+      error($sformatf("charge of port 5 %0d with the right, model %0d", dut.u_account.expo_r[5],
+                      expected));
+    end
+
+    // Source 0 returns all it holds, which ends its overdraft flag, so the
+    // one credit of its next single ON is charged without the term
+    m           = '0;
+    m.peer      = DEV_W'(0);
+    m.msg.msg_type = MSG_CREDIT_RET;
+    m.msg.port  = PORT_W'(5);
+    m.msg.tc    = TC_W'(1);
+    m.msg.arg   = 32'(voq[5][1][0].issued);
+    voq[5][1][0].bal = 0;
+    send_later(m);
+    run(window);
+    m         = status_msg(5, 1, 0, 1'b1);
+    m.msg.arg = 32'd1;
+    send_later(m);
+    run(window);
+    expected = 4 * floor_charge(CREDIT);
+    if (longint'(dut.u_account.expo_r[5]) != expected) begin
+      error($sformatf("charge of port 5 %0d after a full return and a single credit, model %0d",
+                      dut.u_account.expo_r[5], expected));
+    end
+
+    // A negative return of source 1 raises its outstanding to 3,048 and
+    // sets the flag, so its charge takes the term
+    m           = '0;
+    m.peer      = DEV_W'(1);
+    m.msg.msg_type = MSG_CREDIT_RET;
+    m.msg.port  = PORT_W'(5);
+    m.msg.tc    = TC_W'(1);
+    m.msg.arg   = -32'sd1000;
+    send_later(m);
+    run(window);
+    expected = 3 * floor_charge(CREDIT) + charge_of(CREDIT + 1000);
+    if (longint'(dut.u_account.expo_r[5]) != expected) begin
+      error($sformatf("charge of port 5 %0d after a negative return, model %0d", dut.u_account.expo_r[5],
+                      expected));
+    end
+    report("pk_egr_sched_single", "single credit, clear or charge differ from the rule");
+  endtask
+
   // Responses of the two setups above
   int rsv_responses;
   always @(posedge clk) begin
@@ -1600,6 +1715,9 @@ module tb_pk_egr_sched;
     end
     if (only == "all" || only == "new_session") begin
       test_new_session(20000);
+    end
+    if (only == "all" || only == "single") begin
+      test_single(3000);
     end
     if (only == "all" || only == "debt_return") begin
       test_debt_return(150000, seed);

@@ -210,7 +210,7 @@ module tb_pk_regs;
     add_reg('h0030, ACC_RW, 32'h0000_FFFF, 200);
     add_reg('h0034, ACC_RW, 32'h0000_FFFF, 8192);
     add_reg('h0038, ACC_RW, 32'h0000_FFFF, 16384);
-    add_reg('h003C, ACC_RW, 32'h0000_FFFF, 2048);
+    add_reg('h003C, ACC_RW, 32'h0000_FFFF, 0);
     add_reg('h0040, ACC_RW, 32'h0000_FFFF, 2048);
     add_reg('h0044, ACC_RW, 32'h007F_7F7F, 0);
     add_reg('h0048, ACC_RW, 32'hFFFF_FFFF, 32'h2222_2222);

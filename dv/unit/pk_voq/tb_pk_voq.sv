@@ -152,6 +152,7 @@ module tb_pk_voq;
   bit          state_seen    [longint];
   longint      returned_seen [VOQS];
   int          errors;
+  bit          credit_right = 1'b1;
   int          settles;
   int          returns;
 
@@ -441,6 +442,7 @@ module tb_pk_voq;
     msg_in.msg.tc       = TC_W'(tc);
     {msg_in.msg.reserved_tc, msg_in.msg.tag} = 12'(count);
     msg_in.msg.arg      = probe ? 32'd0 : 32'd1;
+    msg_in.msg.on       = !probe && credit_right;
   endtask
 
   task automatic send_credit(int dev, int port, int tc, int unsigned count, bit probe);
@@ -484,8 +486,9 @@ module tb_pk_voq;
   endtask
 
   // Dequeue and report as pk_buf does: a burst pops whole packets while its
-  // balance is positive, a flush pops them all. Returns once the credit side
-  // has decided the report.
+  // balance is positive and each packet costs less than the balance or the
+  // burst has the overdraft right, a flush pops them all. Returns once the
+  // credit side has decided the report.
   task automatic report_burst(burst_t taken, output int packets, output int cost);
     int voq;
     int balance;
@@ -496,7 +499,8 @@ module tb_pk_voq;
     packets = 0;
     bytes   = 0;
     cost    = 0;
-    while ((buf_lengths[voq].size() != 0) && (taken.flush || (balance > 0))) begin
+    while ((buf_lengths[voq].size() != 0) && (taken.flush || ((balance > 0) && (taken.right ||
+           (buf_lengths[voq][0] + int'(PKT_OVERHEAD_RESET) < balance))))) begin
       int length;
       length = buf_lengths[voq].pop_front();
       packets++;
@@ -514,6 +518,8 @@ module tb_pk_voq;
     rpt.cost    = BYTES_W'(cost);
     rpt.empty   = (buf_lengths[voq].size() == 0);
     rpt.flush   = taken.flush;
+    rpt.unfit   = !taken.flush && (balance > 0) && (buf_lengths[voq].size() != 0);
+    rpt.head    = rpt.unfit ? PKT_COST_W'(buf_lengths[voq][0] + int'(PKT_OVERHEAD_RESET)) : '0;
     @(negedge clk);
     rpt_valid = 1'b0;
     if (taken.flush) begin
@@ -618,6 +624,35 @@ module tb_pk_voq;
       errors++;
       $display("ERROR: %s: %0d returns of %0d bytes in all to port %0d class %0d of device %0d, expected %0d bytes",
                when, count, sum, port, tc, dev, amount);
+    end
+  endtask
+
+  // Exactly one flow status ON with the given argument toward one VOQ of the
+  // devices of the moves since a cycle
+  task automatic expect_on(string when, int dev, int port, int tc, int arg, int since);
+    expect_ons(when, dev, port, tc, 1, arg, since);
+  endtask
+
+  // A number of flow status ON messages, each with the given argument
+  task automatic expect_ons(string when, int dev, int port, int tc, int expected, int arg, int since);
+    int count;
+    repeat (20) @(posedge clk);
+    count = 0;
+    foreach (move_msgs[i]) begin
+      if ((move_msgs[i].cycle >= since) && (move_msgs[i].msg.msg.msg_type == MSG_FLOW_STATUS)
+          && move_msgs[i].msg.msg.on && (int'(move_msgs[i].msg.peer) == dev)
+          && (int'(move_msgs[i].msg.msg.port) == port) && (int'(move_msgs[i].msg.msg.tc) == tc)) begin
+        count++;
+        if (move_msgs[i].msg.msg.arg != 32'(arg)) begin
+          errors++;
+          $display("ERROR: %s: ON with argument %0d, expected %0d", when, move_msgs[i].msg.msg.arg, arg);
+        end
+      end
+    end
+    if (count != expected) begin
+      errors++;
+      $display("ERROR: %s: %0d ON messages to port %0d class %0d of device %0d, expected %0d", when,
+               count, port, tc, dev, expected);
     end
   endtask
 
@@ -1121,8 +1156,8 @@ module tb_pk_voq;
       request_burst(voq, taken);
       report_burst(taken, packets, cost);
 
-      // A burst that leaves the VOQ waiting starts a new wait: no resend
-      // until RESEND_RTT after its report
+      // A burst that leaves the VOQ waiting sends ON and starts a new wait:
+      // no resend until RESEND_RTT after its report
       voq = voq_of(RESEND_DEV, 0, 2);
       repeat (3) enqueue_one(voq, 1500);
       repeat (RESEND_RTT / 2) @(posedge clk);
@@ -1131,7 +1166,7 @@ module tb_pk_voq;
       report_burst(taken, packets, cost);
       start = cycle;
       repeat ((RESENDS + 2) * RESEND_RTT) @(posedge clk);
-      if ((on_times[voq].size() != RESENDS + 1) || (ons_between(voq, 0, start + RESEND_RTT) != 1)) begin
+      if ((on_times[voq].size() != RESENDS + 2) || (ons_between(voq, 0, start + RESEND_RTT) != 2)) begin
         errors++;
         $display("ERROR: VOQ %0d sent %0d ON, %0d of them before %0d cycles after the report",
                  voq, on_times[voq].size(), ons_between(voq, 0, start + RESEND_RTT), RESEND_RTT);
@@ -1346,10 +1381,11 @@ module tb_pk_voq;
       credit_one(MOVE_NEW_DEV, 3, 1, 10);
       check_totals("credit after a first probe", voq_a + 1, CREDIT, CREDIT, 0, 0, 10);
 
-      // The entry written again with its own value while a burst is out: the
-      // balance is written off without a return, because the burst may still
-      // spend it, the report of the burst leaves the renewed balance alone,
-      // and the VOQ, which holds packets, sends ON
+      // The entry written again with its own value while a burst is out
+      // renews nothing: the burst's report spends the balance, the count
+      // stays known, and nothing is returned. The burst has the right, so it
+      // takes three packets of 1,020 bytes from 2,048 and leaves -1,012 with
+      // one packet queued, and that report alone sends ON.
       repeat (4) enqueue_one(voq_a + 2, MOVE_LENGTH);
       credit_one(MOVE_NEW_DEV, 3, 2, 1);
       request_burst(voq_a + 2, taken);
@@ -1359,16 +1395,17 @@ module tb_pk_voq;
       attr_write(vp_a, MOVE_NEW_DEV, 3);
       report_burst(taken, packets, cost);
       repeat (20) @(posedge clk);
-      if (move_ons(3, 2) == ons) begin
+      if ((move_ons(3, 2) != ons + 1) || (packets != 3)) begin
         errors++;
-        $display("ERROR: VOQ %0d with packets sent no ON after its VOQ_ATTR write", voq_a + 2);
+        $display("ERROR: VOQ %0d sent %0d ON after a VOQ_ATTR write of its own value and took %0d packets",
+                 voq_a + 2, move_ons(3, 2) - ons, packets);
       end
-      expect_return("positive balance at the rewrite", MOVE_NEW_DEV, 3, 2, 0, start);
-      check_totals("report after the rewrite", voq_a + 2, 0, CREDIT + cost, cost, CREDIT, 0);
+      expect_return("balance at a write of the same pair", MOVE_NEW_DEV, 3, 2, 0, start);
+      check_totals("report after the rewrite", voq_a + 2, CREDIT - cost, CREDIT, cost, 0, 1);
       enqueue_one(voq_a + 2, MOVE_LENGTH);
       credit_one(MOVE_NEW_DEV, 3, 2, 2);
       request_burst(voq_a + 2, taken);
-      check_burst("burst after the rewrite", taken, CREDIT);
+      check_burst("burst after the rewrite", taken, 2 * CREDIT - 3 * (MOVE_LENGTH + 20));
       report_burst(taken, packets, cost);
       if (packets != 2) begin
         errors++;
@@ -1439,6 +1476,243 @@ module tb_pk_voq;
       attr_write(vp_d, MOVE_NEW_DEV, 6);
       expect_return("debt of an ended session", MOVE_DEV, 2, 0, 0, start);
       check_totals("move after a reset", voq_d, 0, CREDIT, cost, longint'(CREDIT - cost), 0);
+    end
+
+    // Overdraft right. Credits without the right let a packet go only when
+    // it costs less than the balance. A burst that stops at a larger head
+    // returns the whole balance and asks again, and a credit without the
+    // right that leaves the VOQ short of credit asks again.
+    begin
+      int     vp_e;
+      int     voq_e;
+      int     start;
+      int     packets;
+      int     cost;
+      burst_t taken;
+
+      vp_e  = MOVE_DEV * TEST_PORTS + 4;
+      voq_e = vp_e * CLASSES;
+      table_write(TBL_MAP, MOVE_DEV * EGR_PORTS + 4, 32'h8000 | 32'(vp_e));
+      attr_write(vp_e, MOVE_DEV, 4);
+      credit_right = 1'b0;
+
+      start = cycle;
+      enqueue_one(voq_e, 1000);
+      expect_on("enqueue of 1,000 bytes at balance zero", MOVE_DEV, 4, 0, 1, start);
+      credit_one(MOVE_DEV, 4, 0, 1);
+      request_burst(voq_e, taken);
+      check_burst("credit without the right", taken, CREDIT);
+      report_burst(taken, packets, cost);
+      if (taken.right || (packets != 1)) begin
+        errors++;
+        $display("ERROR: burst with right %0d took %0d packets of 1,000 bytes at one credit", taken.right,
+                 packets);
+      end
+
+      start = cycle;
+      enqueue_one(voq_e, 3000);
+      request_burst(voq_e, taken);
+      check_burst("head larger than the balance", taken, CREDIT - cost);
+      report_burst(taken, packets, cost);
+      expect_return("unfit stop", MOVE_DEV, 4, 0, longint'(taken.balance), start);
+      expect_on("unfit stop", MOVE_DEV, 4, 0, 0, start);
+      check_totals("unfit stop", voq_e, 0, CREDIT, 1020, CREDIT - 1020, 1);
+
+      credit_right = 1'b1;
+      credit_one(MOVE_DEV, 4, 0, 2);
+      request_burst(voq_e, taken);
+      report_burst(taken, packets, cost);
+      if (!taken.right || (packets != 1)) begin
+        errors++;
+        $display("ERROR: burst with right %0d took %0d packets of 3,000 bytes at one credit", taken.right,
+                 packets);
+      end
+      check_totals("credit with the right", voq_e, CREDIT - 3020, 2 * CREDIT, 4040, CREDIT - 1020, 2);
+
+      credit_right = 1'b0;
+      enqueue_one(voq_e, 1500);
+      enqueue_one(voq_e, 1500);
+      start = cycle;
+      credit_one(MOVE_DEV, 4, 0, 3);
+      expect_on("credit without the right that leaves a lack", MOVE_DEV, 4, 0, 0, start);
+      credit_right = 1'b1;
+    end
+
+    // Stops at the balance and the head, and the credit queue's flag. VOQ
+    // port f starts empty at balance zero, and every packet costs its length
+    // plus 20 bytes. An ON says one credit does when the backlog's length
+    // plus 256 per packet, less the balance, is below 2,048.
+    begin
+      int     vp_f;
+      int     voq_f;
+      int     start;
+      int     packets;
+      int     cost;
+      burst_t taken;
+
+      vp_f  = MOVE_DEV * TEST_PORTS + 5;
+      voq_f = vp_f * CLASSES;
+      table_write(TBL_MAP, MOVE_DEV * EGR_PORTS + 5, 32'h8000 | 32'(vp_f));
+      attr_write(vp_f, MOVE_DEV, 5);
+
+      // 3,000 bytes at balance zero: ON saying one credit does not do, and
+      // a credit with the right lets it go from 2,048 into a debt of 972
+      credit_right = 1'b1;
+      start = cycle;
+      enqueue_one(voq_f, 3000);
+      expect_on("enqueue of 3,000 bytes", MOVE_DEV, 5, 0, 0, start);
+      credit_one(MOVE_DEV, 5, 0, 1);
+      request_burst(voq_f, taken);
+      report_burst(taken, packets, cost);
+      check_totals("overdraft with the right", voq_f, CREDIT - 3020, CREDIT, 3020, 0, 1);
+
+      // A burst that leaves the VOQ waiting asks again, whatever its right
+      start = cycle;
+      enqueue_one(voq_f, 1000);
+      enqueue_one(voq_f, 2000);
+      expect_on("enqueue of 1,000 bytes into a debt of 972", MOVE_DEV, 5, 0, 0, start);
+      start = cycle;
+      request_burst(voq_f, taken);
+      check_burst("burst in debt", taken, 0);
+      report_burst(taken, packets, cost);
+      expect_on("burst in debt with the right", MOVE_DEV, 5, 0, 0, start);
+
+      // A credit without the right: 1,076 bytes, lack 3,512 - 1,076, so ON
+      // saying one credit does not do. The burst takes 1,020 and stops at
+      // 2,020 with 56 left, which it returns with ON (lack 2,256).
+      credit_right = 1'b0;
+      start = cycle;
+      credit_one(MOVE_DEV, 5, 0, 2);
+      expect_on("credit without the right into a lack of 2,436", MOVE_DEV, 5, 0, 0, start);
+      start = cycle;
+      request_burst(voq_f, taken);
+      check_burst("burst without the right", taken, 2 * CREDIT - 3020);
+      report_burst(taken, packets, cost);
+      if ((packets != 1) || taken.right) begin
+        errors++;
+        $display("ERROR: burst of 1,076 without the right took %0d packets, right %0d", packets, taken.right);
+      end
+      expect_return("unfit stop at 2,020", MOVE_DEV, 5, 0, 56, start);
+      expect_on("unfit stop at 2,020", MOVE_DEV, 5, 0, 0, start);
+      check_totals("unfit stop at 2,020", voq_f, 0, 2 * CREDIT, 4040, 56, 2);
+
+      // A burst handed balance zero whose latest credit came without the
+      // right asks again, because the scheduler cleared its bit
+      start = cycle;
+      request_burst(voq_f, taken);
+      check_burst("burst at balance zero", taken, 0);
+      report_burst(taken, packets, cost);
+      expect_on("stop at balance zero without the right", MOVE_DEV, 5, 0, 0, start);
+
+      // One credit without the right: 2,048 against a bound of 2,256, ON
+      // saying one credit does, and the head of 2,020 goes
+      start = cycle;
+      credit_one(MOVE_DEV, 5, 0, 3);
+      expect_on("credit without the right into a lack of 208", MOVE_DEV, 5, 0, 1, start);
+      request_burst(voq_f, taken);
+      report_burst(taken, packets, cost);
+      check_totals("head of 2,020 at one credit", voq_f, 28, 3 * CREDIT, 6060, 56, 3);
+
+      // Head of 3,020 at 28. A credit with the right taken during the burst
+      // lets it go at the report, with no return.
+      enqueue_one(voq_f, 3000);
+      request_burst(voq_f, taken);
+      credit_right = 1'b1;
+      credit_one(MOVE_DEV, 5, 0, 4);
+      start = cycle;
+      report_burst(taken, packets, cost);
+      expect_return("unfit stop after a credit with the right", MOVE_DEV, 5, 0, 0, start);
+      expect_ons("unfit stop after a credit with the right", MOVE_DEV, 5, 0, 0, 0, start);
+      request_burst(voq_f, taken);
+      check_burst("burst after a credit with the right", taken, CREDIT + 28);
+      report_burst(taken, packets, cost);
+      if ((packets != 1) || !taken.right) begin
+        errors++;
+        $display("ERROR: burst after a credit with the right took %0d packets, right %0d", packets,
+                 taken.right);
+      end
+      check_totals("head of 3,020 after a credit with the right", voq_f, CREDIT + 28 - 3020, 4 * CREDIT,
+                   9080, 56, 4);
+
+      // Head of 3,020 at 2,048 - 944 = 1,104 without the right: the enqueue
+      // into the debt and the credit each send ON saying one credit does
+      // not do. A credit without the right during the burst raises the
+      // balance to 3,152, which covers the head, so the report neither
+      // returns nor asks, and the credit's own ON says one credit does
+      // (lack 3,256 - 3,152).
+      credit_right = 1'b0;
+      start = cycle;
+      enqueue_one(voq_f, 3000);
+      credit_one(MOVE_DEV, 5, 0, 5);
+      expect_ons("enqueue into a debt and a credit into a lack of 2,152", MOVE_DEV, 5, 0, 2, 0, start);
+      request_burst(voq_f, taken);
+      check_burst("burst at 1,104 without the right", taken, 2 * CREDIT + 28 - 3020);
+      start = cycle;
+      credit_one(MOVE_DEV, 5, 0, 6);
+      report_burst(taken, packets, cost);
+      if (packets != 0) begin
+        errors++;
+        $display("ERROR: burst of 1,104 without the right took %0d packets of 3,020", packets);
+      end
+      expect_return("unfit stop after a credit that covers the head", MOVE_DEV, 5, 0, 0, start);
+      expect_on("credit without the right into a lack of 104", MOVE_DEV, 5, 0, 1, start);
+      check_totals("unfit stop after a credit that covers the head", voq_f, 3 * CREDIT + 28 - 3020,
+                   6 * CREDIT, 9080, 56, 6);
+      request_burst(voq_f, taken);
+      report_burst(taken, packets, cost);
+      check_totals("head of 3,020 at 3,152", voq_f, 3 * CREDIT + 28 - 6040, 6 * CREDIT, 12100, 56, 6);
+
+      // Credit queue: of two messages of one VOQ, the flag of the further
+      // count holds, whether they merge or not. The VOQ is empty at each
+      // pair, so it keeps one credit and returns the rest, and each 100-byte
+      // packet costs 120 of it: returns 2,180, then 1,928 + 2,048 twice.
+      drive_credit(MOVE_DEV, 5, 0, 8, 1'b0);
+      credit_right = 1'b1;
+      drive_credit(MOVE_DEV, 5, 0, 7, 1'b0);
+      send_idle();
+      repeat (20) @(posedge clk);
+      enqueue_one(voq_f, 100);
+      request_burst(voq_f, taken);
+      if (taken.right) begin
+        errors++;
+        $display("ERROR: right %0d after credits 8 without and 7 with the right", taken.right);
+      end
+      report_burst(taken, packets, cost);
+      drive_credit(MOVE_DEV, 5, 0, 9, 1'b0);
+      credit_right = 1'b0;
+      drive_credit(MOVE_DEV, 5, 0, 10, 1'b0);
+      send_idle();
+      repeat (20) @(posedge clk);
+      enqueue_one(voq_f, 100);
+      request_burst(voq_f, taken);
+      if (taken.right) begin
+        errors++;
+        $display("ERROR: right %0d after credits 9 with and 10 without the right", taken.right);
+      end
+      report_burst(taken, packets, cost);
+      drive_credit(MOVE_DEV, 5, 0, 11, 1'b0);
+      credit_right = 1'b1;
+      drive_credit(MOVE_DEV, 5, 0, 12, 1'b0);
+      send_idle();
+      repeat (20) @(posedge clk);
+      enqueue_one(voq_f, 100);
+      request_burst(voq_f, taken);
+      if (!taken.right) begin
+        errors++;
+        $display("ERROR: right %0d after credits 11 without and 12 with the right", taken.right);
+      end
+      report_burst(taken, packets, cost);
+
+      // A VOQ_ATTR write of the pair already held keeps the balance and the
+      // count, and returns nothing
+      start = cycle;
+      attr_write(vp_f, MOVE_DEV, 5);
+      expect_return("VOQ_ATTR write of the same pair", MOVE_DEV, 5, 0, 0, start);
+      check_totals("VOQ_ATTR write of the same pair", voq_f, CREDIT - 120, 12 * CREDIT, 12460,
+                   56 + 2180 + 2 * (CREDIT - 120 + CREDIT), 12);
+      credit_one(MOVE_DEV, 5, 0, 13);
+      check_totals("credit after a write of the same pair", voq_f, CREDIT, 13 * CREDIT, 12460,
+                   56 + 2180 + 3 * (CREDIT - 120) + 2 * CREDIT, 13);
     end
 
     if (errors == 0) begin

@@ -61,8 +61,9 @@ the known issues say otherwise.
 - Credit scheduler with port shapers, pause, reserved token-bucket flows first, DWRR
   over classes, round-robin over a source bitmap, and credit accounting split by
   writer, with probes and settles that retire the charge of cells and credit messages
-  lost on the way, and a page factor that bounds the pages outstanding credit can
-  take.
+  lost on the way, a page factor that bounds the pages outstanding credit can take,
+  and an overdraft right carried by the credit message, so that a VOQ is charged a
+  whole last packet only while a packet may overdraw its balance.
 - Control plane with coalesced control cells, the credit epoch, Sync with epochs,
   peer-loss declaration and resynchronization, and the guaranteed-flow setup, refuse
   and release handshake, all model-checked with rumur.
@@ -102,19 +103,19 @@ not built. Each figure names the make target that measured it.
 | Egress xoff | at most 6 packets start after xoff, the last by the seventh cycle | `make -C dv/unit/pk_egr_tx` |
 | Credit scheduler, one port at reset values | 4,069 credits in 100,000 cycles against 4,068.9 at the port rate | `make -C dv/unit/pk_egr_sched` |
 | Credit scheduler, 16 sources at 1:2:4:8, seven windows of 30,000 cycles | class 0 sources get 20 or 21 credits against a share of 20.3, worst +3.2 % (target 3 %, missed, listed) | `make -C dv/unit/pk_egr_sched` |
-| Throughput, all-to-all through the loopback, reduced profile: each device offered 400 Gb/s counting length plus 20 bytes a packet, the 256 VOQs of its own ports and classes taken in turn (class outer, port inner), registers at reset, each size run alone from reset with empty queues and no credit held, two successive 90,000-cycle windows from 33,000 cycles | lowest to highest of both devices, both windows and seeds 47 to 49: 15.4 to 17.8 Gb/s at 64 B, 28.4 to 32.0 at 129, 32.5 to 37.3 at 146, 154.0 to 215.7 at 256, 140.1 to 179.2 at 1,500, 400.0 at 9,216 and 105.5 to 125.3 for the random mix of known issues, section 2 (target 400, missed, at 9,216 B by less than 0.1) | `make -C dv/tb build`, then `build/tb/rtl/Vtb_top +test=perf_tput +seed=47 +uniform +to_own +lens=64 +warmup=33000 +window=90000 +verilator+rand+reset+0` for seeds 47 to 49 and each size (`+lens=0` the mix), and again with `+warmup=123000` |
+| Throughput, all-to-all, reduced profile: each device offered 400 Gb/s counting length plus 20 bytes a packet, the 256 VOQs of its own ports and classes taken in turn (class outer, port inner), registers at reset, one 6,000-cycle window from 3,000 cycles | the lower device of the two, through the loopback: 239.3 Gb/s at 64 B, 238.6 at 65, 284.9 at 101, 306.0 at 128, 215.5 at 129, 242.3 at 146, 372.1 at 256, 291.5 at 257, 400.0 at 1,500, 400.0 at 9,216 and 400.1 for the random mix; to both devices: 73.4 at 64 B, 142.8 at 256, 166.7 at 1,500 and 353.9 at 9,216 (target 400, missed) | `make test-top` (`perf_tput` seeds 47 to 49) |
 | Throughput over 16 VOQs (four ports, four classes, raised thresholds), through the loopback, reduced profile | 237.9 Gb/s at 64 B, 299.2 at 128 B, 372.1 at 256 B, 397.7 at 1,500 B, 400.1 at 9,216 B, 401.0 for a random mix | `make test-top` (`perf_tput` seed 41) |
 | 129 and 146 bytes over 16 VOQs | 217.8 and 236.6 Gb/s, against host-bus limits of 357.6 and 398.4 | `make test-top` (`perf_tput` seed 42) |
 | One reorder context, through the loopback | 399.0 Gb/s at 1,500 B and 195.1 to 195.2 Gb/s at 64 B, from both initial states (target 400, missed) | `make test-top` (`perf_context` seed 43) |
-| Isolation, one of five egress ports blocked, 150 Gb/s per device in one class, each port's `PAUSE_THRESHOLD` a fifth of the egress buffer (52,428 bytes) | largest change of another port 0.80 % from zero state, 0.23 % from random state (target under 1 %, met with these thresholds). At the reset threshold, the whole reduced egress buffer, the reduced profile gives no isolation (known issues); no make target measures that case. With all eight classes sent to every port the other ports change by 1.9 to 6.6 %, and by 29 to 43 % when both devices are busy destinations (missed, known issues) | `make test-top` (`perf_isolation`) |
-| Peer reset beside a healthy pair, three devices, 40 Gb/s each way between the pair | the pair's rates change by -0.11 to +0.61 % through the third device's reset (target under 1 %, met); at 60 Gb/s each way -5.0 % (missed, listed) | `make test-top` (`peer_reset_rate`, `three.list`) |
+| Isolation, one of five egress ports blocked, 150 Gb/s per device in one class, each port's `PAUSE_THRESHOLD` a fifth of the egress buffer (52,428 bytes) | largest change of another port 0.21 % from zero state and 0.20 % from random state (seed 44). With all eight classes sent to every port the others change by -0.68 % at 60 Gb/s a port from zero state but by -1.33 % from random state (seed 451, missed, listed), by at most 0.14 % at 40 Gb/s a port (seed 453) and 0.13 % with both devices busy destinations (seed 452) (target under 1 %). At the reset threshold, the whole reduced egress buffer, no make target measures isolation | `make test-top` (`perf_isolation`) |
+| Peer reset beside a healthy pair, three devices, 40 and 60 Gb/s each way between the pair | the pair's rates change by -0.50 to +0.66 % at 40 Gb/s and by -0.05 to +0.66 % at 60 Gb/s during and after the third device's reset, from both states (target under 1 %, met) | `make test-top` (`peer_reset_rate` seeds 51 to 53, `three.list`) |
 | Fairness, eight sources at 1:2:4:8, one 30,000-cycle window | port carries about 363 Gb/s; classes 0 and 1 get 71 to 80 % of their share (target 3 %, missed) | `make test-top` (`perf_fairness`) |
 | Reserved flow of 80 Gb/s under 1.4:1 load | within 540 cycles against 328 + 1,200, but the port is not overloaded | `make test-top` (`perf_reserved`) |
-| Throughput, all-to-all, full profile, the same traffic with two successive 30,000-cycle windows from 33,000 cycles | lowest to highest of both devices and both windows, across the fabric (seed 62): 238.4 to 238.6 Gb/s at 64 B, 214.6 to 215.0 at 129, 235.5 to 236.3 at 146, 369.0 to 370.2 at 256, 383.2 to 420.0 at 1,500, 398.2 to 401.2 at 9,216 and 383.9 to 415.0 for the random mix of known issues, section 2; through the loopback (seed 67): 238.4 to 238.5 Gb/s at 64 B, 214.9 to 215.1 at 129, 237.2 to 237.8 at 146, 371.6 to 373.3 at 256, 397.7 to 416.4 at 1,500, 400.0 to 400.1 at 9,216 and 396.0 to 409.0 for the mix (target 400, missed in at least one window at every size) | `make -C dv/tb perf-build`, then `build/tb/full/Vtb_top +test=perf_tput +seed=62 +uniform +lens=64 +warmup=33000 +window=30000 +verilator+rand+reset+0` (`+seed=67 +to_own` through the loopback), and again with `+warmup=63000` |
+| Throughput, all-to-all, full profile, the same traffic with two successive 30,000-cycle windows from 33,000 cycles, measured before the overdraft right | lowest to highest of both devices and both windows, across the fabric (seed 62): 238.4 to 238.6 Gb/s at 64 B, 214.6 to 215.0 at 129, 235.5 to 236.3 at 146, 369.0 to 370.2 at 256, 383.2 to 420.0 at 1,500, 398.2 to 401.2 at 9,216 and 383.9 to 415.0 for the random mix of known issues, section 2; through the loopback (seed 67): 238.4 to 238.5 Gb/s at 64 B, 214.9 to 215.1 at 129, 237.2 to 237.8 at 146, 371.6 to 373.3 at 256, 397.7 to 416.4 at 1,500, 400.0 to 400.1 at 9,216 and 396.0 to 409.0 for the mix (target 400, missed in at least one window at every size) | `make -C dv/tb perf-build`, then `build/tb/full/Vtb_top +test=perf_tput +seed=62 +uniform +lens=64 +warmup=33000 +window=30000 +verilator+rand+reset+0` (`+seed=67 +to_own` through the loopback), and again with `+warmup=63000` |
 | Throughput over 16 VOQs across the fabric, full profile | 239 to 386 Gb/s from 64 to 9,216 B, measured before the admission fix | `make perf` (`perf_tput` seeds 51 to 53) |
-| Protocol models | pk_setup 34,844 states, pk_sync 670,001 states, no error | `make model` |
+| Protocol models | pk_setup 34,844 states, pk_sync 670,001, pk_index 442,598 and pk_credit 5,468,694, no error | `make model` |
 | Units at 600 MHz, reduced profile, present constraints (APB clock at 600 MHz, 167 ps clock uncertainty, input drive, output load) | 646,371 cells in all; every unit meets 600 MHz after repair; pk_reo (+18.3), pk_voq (+92.8), pk_egr_sched (+152.4), pk_egr_tx (+154.7) and pk_buf (+184.5) miss the 200 ps target; pk_reo (81,656) is over the unit target of about 60,000 cells | `make synth`, `doc/timing.rst` |
-| Units at 600 MHz, full profile | with the present constraints pk_buf (+219.1), pk_ftx (+250.3), pk_ing_sched (+380.6) and pk_seg (+431.4) meet the 200 ps target after repair, pk_egr_sched (+98.5) misses it; with the earlier constraints every other unit but pk_reo has at least 200 ps (smallest +218.5), and pk_reo misses the clock by 14.2 ps (201,219 cells) | `make synth`, `doc/timing.rst` |
+| Units at 600 MHz, full profile | with the present constraints pk_buf (+219.1), pk_ing_sched (+380.6) and pk_seg (+431.4) meet the 200 ps target after repair, pk_egr_sched (+98.5) and pk_ftx (+194.7) miss it; with the earlier constraints every other unit but pk_reo has at least 200 ps (smallest +218.5), and pk_reo misses the clock by 14.2 ps (201,219 cells) | `make synth`, `doc/timing.rst` |
 | Two devices on the ASAP7 macro models | `main_random` passes with every RAM wrapper on the macro models | `make test-top` (`macros.list`) |
 | Mutants in CI | 13 rows of the library, pk_buf, pk_ing_rx and pk_seg: 12 killed, 1 waived | `make mutants-ci` |
 | CI wall time | 2,685 s for `make ci` on 8 cores in a clean clone, 525 passed and 46 known failures (aim ten minutes, missed) | `.ci/run` |
@@ -127,10 +128,9 @@ review. The main ones are these:
 
 - The throughput target is missed under all-to-all traffic. With 400 Gb/s offered to
   the 256 VOQs of a device in turn, every register at reset, the egress sustains
-  238.4 Gb/s at 64 bytes across the fabric at the full profile and 15.4 Gb/s through
-  the loopback at the reduced one, where the egress device check lets only a few
-  VOQs hold a credit at once (known issues, section 2, gives the conditions and
-  every size). Over 16 VOQs pk_reo's parser limits 64 bytes to 237.9 Gb/s. In
+  239.3 Gb/s at 64 bytes through the loopback at the reduced profile and 73.4 Gb/s
+  at 64 bytes when each device sends to both (known issues, section 2, gives the
+  conditions and every size). pk_reo's parser limits 64 bytes to about 238 Gb/s. In
   30,000-cycle windows the scheduler unit test gives a class 0 source 21 credits
   against a share of 20.3 in some windows (+3.2 %), so the fairness target is
   missed. Fairness and reserved-flow latency are measured at the top level with two
@@ -140,12 +140,12 @@ review. The main ones are these:
   and is then blocked keeps it, and traffic to another device is refused
   (`reach_block_all` seed 103); two blocked destinations are not limited against
   each other (seed 104).
-- `link_loss_all` and the mesh test `mesh_link_fail` fail (own-port traffic changes
-  when links are lost), and one mutant row survives waiting for a test. Packets
-  lost at a peer loss or reset are counted at the next packet header of their
-  context, so a context that carries no later packet keeps its count pending.
-- Isolation in all eight classes (`perf_isolation` seeds 451 to 453) and
-  `reset_core_one` seed 35 miss.
+- One mutant row survives waiting for a test. Packets lost at a peer loss or reset
+  are counted at the next packet header of their context, so a context that carries
+  no later packet keeps its count pending, and a packet lost whole at the tail of an
+  idle context is never counted (`peer_loss_tail` seeds 519 to 522).
+- Isolation in all eight classes at 60 Gb/s a port from random state
+  (`perf_isolation` seed 451) and `reset_core_one` seed 35 miss.
 - Synthesis (`make synth`): with the present constraints five units keep less
   than the 200 ps target after repair at the reduced profile, pk_reo least
   (+18.3), and pk_reo is over 60,000 cells. pk_reo misses the clock by 14.2 ps at
