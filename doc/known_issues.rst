@@ -35,21 +35,26 @@ Test                       Reason
                            packet header. The receiver can learn of the loss only from something the
                            sender sends after the lost cells, so the fix needs a protocol change.
 ``reach_block_all`` seed   Device 2's 16 ports are held in xoff and device 1 sends it 1,500-byte
-103 (``+block_first``)     packets at 100 Gb/s alone for 40,000 cycles, in which device 1's
-                           ``FREE_PAGES`` fall from 850 to 46 and 241 (zero state) or 243 (random
-                           state) packets are refused. When the 64-byte load to device 3 starts
-                           again, device 3 receives 0.000 Gb/s against 100.7 alone (-100 %) from both
-                           states, and all 19,850 of its packets are refused at admission. Device 2
-                           took the pool while it was the only busy destination and keeps it while
-                           blocked, so the device share never frees room for device 3 (pk_ing_rx
-                           document, section 4.2).
+103 (``+block_first``)     packets at 100 Gb/s alone for 40,000 cycles, so device 2 takes the shared
+                           pool while it is the only busy destination. When the 64-byte load to
+                           device 3 starts again, device 3 receives 36.442 Gb/s against 100.052 alone
+                           (-63.6 %) from both states, and device 1 refuses 14,108 packets at
+                           admission, because the blocked device keeps its pages and the device share
+                           frees no room for device 3 (pk_ing_rx document, section 4.2). Two designs
+                           were tried in scratch copies and not built. A dynamic threshold per device
+                           failed at every exponent tried (best: -1.45 % at exponent 0, with -5.80 %
+                           at seed 104). A limit for a device whose egress has stalled passed this
+                           seed from both states (-0.05 %) but cut the all-to-all throughput by up to
+                           four times (27 Gb/s at 1,500 bytes, ``perf_tput`` seed 48). Both were
+                           measured before the egress device check took the overdraft right.
 ``reach_block_all`` seed   With the 16 ports of device 2 and the same 16 ports of device 1 held in
 104 (``+block_own``)       xoff and 1,500-byte packets at 100 Gb/s split over both, device 3 receives
-                           34.6 Gb/s (zero state) and 30.4 Gb/s (random state) against 100.5 alone
-                           (-65.6 and -69.8 %), and 7,226 and 7,915 of its packets are refused at
-                           admission. The two blocked destinations count each other's pages, so the
-                           device share does not limit them against each other (pk_ing_rx document,
-                           section 4.2).
+                           0.000 Gb/s against 99.865 alone (-100 %) from both states, and device 1
+                           refuses 11,841 packets at admission. The two blocked destinations count
+                           each other's pages, so the device share does not limit them against each
+                           other (pk_ing_rx document, section 4.2). The stalled-device limit of seed
+                           103 gave -0.32 % from zero state and refused 126 packets from random
+                           state, measured before the egress device check took the overdraft right.
 ``perf_tput`` seed 53      Egress reaches 389.3 Gb/s at 1,500 bytes from zero state and 398.5 Gb/s at
 (``make perf``)            9,216 bytes at device 2 from random state. An earlier run also saw a probe
                            leave with a credit count older than a credit sent before it, which has not

@@ -1057,7 +1057,7 @@ Test                    Stimulus and checks                                     
                         get 97 % of its offer.
 ``reach_block_all``     as ``reach_retry_cost``, but device 2 is announced on   requirements, isolation;     passes (seeds 101 and
                         every link and the 16 ports of device 2 in use are      pk_ing_rx document, section  102, both states,
-                        held in xoff from the start of the loaded phase to the  4.2                          -0.49 to -0.93 %);
+                        held in xoff from the start of the loaded phase to the  4.2                          -0.12 to +0.22 %);
                         end. Device 3 must stay within 1 % of its rate alone,                                seeds 103
                         its rate alone must reach 97 % of its offer, device                                  (``+block_first``) and
                         1's ingress must take every beat, every packet to                                    104 (``+block_own``)
