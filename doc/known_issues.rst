@@ -244,7 +244,7 @@ profiles                                    pk_reo (+18.3, 21 levels from the li
 Layout (``make pnr``)                       not run. ``make pnr UNIT=<unit>`` lays out one unit at the reduced
                                             profile through detailed route, an hour or more per unit, so
                                             routing, hold and the fast corner are not measured.
-CI wall time, about ten minutes             missed: ``make ci`` took 2,685 s on 8 cores in a clean clone
+CI wall time, about ten minutes             missed: ``make ci`` took 3,752 s on 8 cores in a clean clone
                                             (``.ci/run``). The run needs about 12,000 s of processor time, of
                                             which the four top-level mutant rows, each rebuilding the two-device
                                             testbench, take about 2,500 (verification document, section 2.2).

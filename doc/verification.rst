@@ -318,8 +318,8 @@ lint, four builds                      about 155 s
 A whole run needs an estimated 12,000 s of processor time, of which the four
 top-level mutant rows take about 2,500, so on 8 free cores it cannot end much
 before 1,500 s, and a machine with fewer cores takes longer in proportion. On a
-free machine with 8 cores, a clean clone with an empty compiler cache took 2,685 s
-(``.ci/run``).
+machine with 8 cores, a clean clone with an empty compiler cache took 3,752 s
+(``.ci/run``), with the machine lightly loaded by other work for part of the run.
 
 3 Checks
 ========
