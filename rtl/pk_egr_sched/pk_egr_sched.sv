@@ -389,7 +389,7 @@ module pk_egr_sched
     b_op_src   = head.message.peer[SRC_W-1:0];
     b_op_write = 1'b1;
     b_op_on     = msg.on;
-    b_op_single = msg.arg[0];
+    b_op_single = msg.arg[STATUS_ARG_SINGLE];
     b_op_walk   = 1'b0;
     b_op_clear  = 1'b0;
     if (clear_valid) begin

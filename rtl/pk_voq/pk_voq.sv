@@ -726,7 +726,7 @@ module pk_voq
       PART_STATUS: begin
         cr_out.msg.msg_type = MSG_FLOW_STATUS;
         cr_out.msg.on       = cr_msg_on;
-        cr_out.msg.arg      = {31'd0, cr_msg_on && cr_msg_single};
+        cr_out.msg.arg[STATUS_ARG_SINGLE] = cr_msg_on && cr_msg_single;
       end
       PART_SETTLE: begin
         cr_out.msg.msg_type = MSG_CREDIT_SETTLE;

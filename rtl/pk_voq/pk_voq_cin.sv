@@ -341,12 +341,14 @@ module pk_voq_cin
   logic    [   CQ_AW-1:0] cq_last;
   logic                   cq_merge;
   logic                   cq_add;
+  logic    [ COUNT_W-1:0] cq_kept;
 
   assign cq_last = cq_tail_r - 1'b1;
   assign cq_merge = m2_push && (cq_count_r != '0) && (cq_r[cq_last].voq == cq_in.voq)
                  && (cq_r[cq_last].unmapped == cq_in.unmapped)
                  && !((cq_count_r == CQ_CNT_W'(1'b1)) && cq_pop);
   assign cq_add = m2_push && !cq_merge;
+  assign cq_kept = newer(cq_r[cq_last].count, cq_in.count);
   assign cq_valid = (cq_count_r != '0);
   assign cq_head = cq_r[cq_head_r];
 
@@ -366,10 +368,10 @@ module pk_voq_cin
     if (cq_merge && ((cq_r[cq_last].gen != cq_in.gen) || (cq_r[cq_last].pair != cq_in.pair))) begin
       cq_r[cq_last] <= cq_in;
     end else if (cq_merge) begin
-      cq_r[cq_last].count <= newer(cq_r[cq_last].count, cq_in.count);
+      cq_r[cq_last].count <= cq_kept;
       cq_r[cq_last].probe <= cq_r[cq_last].probe || cq_in.probe;
       // The right belongs to the message whose count is kept
-      if (newer(cq_r[cq_last].count, cq_in.count) != cq_r[cq_last].count) begin
+      if (cq_kept != cq_r[cq_last].count) begin
         cq_r[cq_last].right <= cq_in.right;
       end
     end

@@ -640,7 +640,7 @@ module pk_voq_enq
     msg_in.msg.port     = e3_port;
     msg_in.msg.tc       = e3_op.voq[TC_W-1:0];
     msg_in.msg.on       = 1'b1;
-    msg_in.msg.arg      = {31'd0, e3_single};
+    msg_in.msg.arg[STATUS_ARG_SINGLE] = e3_single;
   end
 
   // An enqueue to an empty VOQ makes it eligible if it holds credit. It

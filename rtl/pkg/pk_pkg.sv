@@ -335,6 +335,9 @@ package pk_pkg;
   // two epochs of the ack
   localparam int unsigned SYNC_ARG_CLEAN = 2 * EPOCH_W;
 
+  // Flow status ON: argument bit set when one credit covers the VOQ's lack
+  localparam int unsigned STATUS_ARG_SINGLE = 0;
+
   // Eight bytes, byte 0 first, multi-byte fields little-endian
   typedef struct packed {
     logic [31:0]            arg;            // bytes 4..7
