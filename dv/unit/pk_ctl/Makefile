@@ -25,7 +25,7 @@ BIN := $(BUILD)/Vtb_pk_ctl
 # A run passes on its final PASS line and an exit status of zero
 RUN = run() { log=$$1; tag=$$2; shift 2; \
   timeout 600 $(BIN) "$$@" > "$$log" 2>&1; status=$$?; \
-  grep -E '^(PASS|FAIL|setup_at_ack|status_at_loss)' "$$log" | sed "s/$$/ ($$tag)/"; \
+  grep -E '^(PASS|FAIL|setup_at_ack|status_at_loss|setup_after_reset)' "$$log" | sed "s/$$/ ($$tag)/"; \
   if [ $$status -ne 0 ] || ! grep -q '^PASS pk_ctl' "$$log"; then \
     grep -q '^FAIL pk_ctl' "$$log" || echo "FAIL pk_ctl: exit status $$status, no PASS line ($$tag, log $$log)"; \
     grep -E 'ERROR|Assertion|%Error' "$$log" | head -20; return 1; \

@@ -46,6 +46,8 @@ module tb_pk_ctl;
   peer_msg_t                   credit_to_voq;
   logic                        buf_rsv_valid;
   rsv_req_t                    buf_rsv;
+  logic                        buf_rsp_valid;
+  rsv_rsp_t                    buf_rsp;
   logic                        rate_rsv_valid;
   rsv_req_t                    rate_rsv;
   logic                        rate_rsp_valid;
@@ -90,8 +92,8 @@ module tb_pk_ctl;
     .o_sched_msg         (to_sched),
     .o_buf_rsv_valid     (buf_rsv_valid),
     .o_buf_rsv           (buf_rsv),
-    .i_buf_rsv_rsp_valid (1'b0),
-    .i_buf_rsv_rsp       ('0),
+    .i_buf_rsv_rsp_valid (buf_rsp_valid),
+    .i_buf_rsv_rsp       (buf_rsp),
     .o_rate_rsv_valid    (rate_rsv_valid),
     .o_rate_rsv          (rate_rsv),
     .i_rate_rsv_rsp_valid(rate_rsp_valid),
@@ -186,10 +188,14 @@ module tb_pk_ctl;
   endtask
 
   // Messages the device sends, by type and destination
-  int sync_requests[DEVS];
-  int sync_request_tag[DEVS];
-  int accepts[DEVS];
-  int refuses[DEVS];
+  int        sync_requests[DEVS];
+  int        sync_request_tag[DEVS];
+  int        sync_acks;
+  int        accepts[DEVS];
+  int        refuses[DEVS];
+  ctrl_msg_t own_setups[$];
+  ctrl_msg_t own_releases[$];
+  int        late_setups;
 
   always @(posedge clk) begin
     if (rst_n && ctrl_out_valid) begin
@@ -200,17 +206,103 @@ module tb_pk_ctl;
         int        to;
         msg = ctrl_msg_t'(ctrl_out.data[WORD_W+m*CTRL_MSG_W+:CTRL_MSG_W]);
         to  = int'(hdr.dst_dev);
+
+        // Byte 1 bit 7 is reserved, and so are the epoch and the high count
+        // bits in the types that carry none
+        if (msg.reserved_port[2] || (!msg_has_epoch(msg.msg_type) && msg.reserved_port != '0)
+            || (msg.msg_type != MSG_CREDIT && msg.msg_type != MSG_CREDIT_SETTLE && msg.reserved_tc != '0)) begin
+          error($sformatf("message type %0d to device %0d with reserved bits set: %016h", msg.msg_type, to, msg));
+        end
+
         case (msg.msg_type)
           MSG_SYNC_REQ: begin
             sync_requests[to]++;
             sync_request_tag[to] = int'(msg.tag);
           end
+          MSG_SYNC_ACK: sync_acks++;
+
           MSG_ACCEPT: accepts[to]++;
           MSG_REFUSE: refuses[to]++;
+
+          // Every Setup of a tag leaves ahead of its first Release
+          MSG_SETUP: begin
+            if (to == OWN) begin
+              foreach (own_releases[r]) late_setups += (own_releases[r].tag == msg.tag);
+              own_setups.push_back(msg);
+            end
+          end
+          MSG_RELEASE: if (to == OWN) own_releases.push_back(msg);
           default: ;
         endcase
       end
     end
+  end
+
+  // Link of each cell: loopback for the own device, otherwise the first
+  // usable link at or after the destination modulo the link count. The
+  // usable set of the last two cycles is accepted, because the choice is
+  // made as the cell enters the output register.
+  logic [DEVS-1:0][LINKS-1:0] usable_last;
+  logic [DEVS-1:0][LINKS-1:0] usable_before;
+
+  function automatic int first_link(logic [DEVS-1:0][LINKS-1:0] links, int dst);
+    for (int step = 0; step < LINKS; step++) begin
+      int link;
+      link = (dst + step) % LINKS;
+      if (links[dst][link]) return link;
+    end
+    return -1;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && ctrl_out_valid) begin
+      int dst;
+      int link;
+      dst  = int'(ctrl_out.dst_dev);
+      link = int'(ctrl_out.link);
+      if (dst == OWN) begin
+        if (ctrl_out.link != LOOPBACK_LINK) error($sformatf("cell to the own device on link %0d", link));
+      end else if (link != first_link(usable, dst) && link != first_link(usable_last, dst)
+                   && link != first_link(usable_before, dst)) begin
+        error($sformatf("cell to device %0d on link %0d, the first usable link from %0d is %0d", dst, link,
+                        dst % LINKS, first_link(usable_last, dst)));
+      end
+    end
+    usable_before <= usable_last;
+    usable_last   <= usable;
+  end
+
+  // Buffer minimum answers of pk_ing_rx, two cycles after each request. A
+  // release always applies and every minimum here fits.
+  logic     buf_req_seen;
+  rsv_req_t buf_req_last;
+  int       buf_requests;
+  int       buf_releases;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      buf_req_seen  <= 1'b0;
+      buf_rsp_valid <= 1'b0;
+    end else begin
+      buf_req_seen  <= buf_rsv_valid;
+      buf_rsp_valid <= buf_req_seen;
+      if (buf_rsv_valid && buf_rsv.release_flow) buf_releases++;
+      else if (buf_rsv_valid) buf_requests++;
+    end
+    if (buf_rsv_valid) buf_req_last <= buf_rsv;
+    if (buf_req_seen) begin
+      buf_rsp.flow    <= buf_req_last.flow;
+      buf_rsp.granted <= 1'b1;
+    end
+  end
+
+  // Setup timeouts counted and flow results reported
+  int       setup_timeouts;
+  rsv_rsp_t setup_results[$];
+
+  always @(posedge clk) begin
+    if (rst_n && ctl_stats.setup_timeout) setup_timeouts++;
+    if (rst_n && setup_rsp_valid) setup_results.push_back(setup_rsp);
   end
 
   // Credits that pk_egr_sched issues to each source, probes left out
@@ -378,6 +470,86 @@ module tb_pk_ctl;
              held_at_loss, credits[PEER_A] - credits_after);
   endtask
 
+  // A core reset in mid-run, after which software at once asks for a flow
+  // to the own device, which is synced from the first cycle. A setup
+  // timeout of 8 cycles gives a setup tick every 3 cycles, so the tag
+  // closes five ticks after it opens and before any answer. The Setup must
+  // leave first, the timeout counts once, the minimum is released and the
+  // flow is reported not granted.
+  task automatic test_setup_after_reset();
+    localparam int RATE      = 'h0180;
+    localparam int MIN_PAGES = 6;
+    localparam int VOQ_PORT  = 5;
+    localparam int VOQ_TC    = 2;
+    bit granted;
+
+    // Nothing before this reset asked for a flow
+    if (setup_timeouts != 0) begin
+      error($sformatf("%0d setup timeouts counted without a software request", setup_timeouts));
+    end
+    if (buf_requests != 0) begin
+      error($sformatf("%0d buffer minimum requests without a software request", buf_requests));
+    end
+
+    // Core reset
+    rst_n <= 1'b0;
+    cfg.setup_timeout = 16'd8;
+    run(4);
+    cell_q.delete();
+    setup_timeouts = 0;
+    buf_requests   = 0;
+    buf_releases   = 0;
+    setup_results.delete();
+    own_setups.delete();
+    own_releases.delete();
+    late_setups = 0;
+    rst_n <= 1'b1;
+
+    // Request two cycles after the reset
+    run(2);
+    cmd.setup_valid        <= 1'b1;
+    cmd.setup.release_flow <= 1'b0;
+    cmd.setup.flow         <= '0;
+    cmd.setup.voq          <= VOQ_W'(VOQ_PORT * CLASSES + VOQ_TC);
+    cmd.setup.peer         <= DEV_W'(OWN);
+    cmd.setup.rate         <= 16'(RATE);
+    cmd.setup.min_pages    <= (PAGE_W + 1)'(MIN_PAGES);
+    cmd.setup_port         <= PORT_W'(VOQ_PORT);
+    run(1);
+    cmd.setup_valid <= 1'b0;
+    run(300);
+
+    // Setup first, with the fields of the request
+    if (own_setups.size() == 0) begin
+      error($sformatf("no Setup left before the setup timeout, %0d Releases sent", own_releases.size()));
+    end
+    foreach (own_setups[m]) begin
+      if (own_setups[m].port != PORT_W'(VOQ_PORT) || own_setups[m].tc != TC_W'(VOQ_TC)
+          || own_setups[m].arg != {1'b0, 15'(MIN_PAGES), 16'(RATE)}) begin
+        error($sformatf("Setup with port %0d class %0d argument %08h, expected %0d, %0d and %08h",
+                        own_setups[m].port, own_setups[m].tc, own_setups[m].arg, VOQ_PORT, VOQ_TC,
+                        {1'b0, 15'(MIN_PAGES), 16'(RATE)}));
+      end
+    end
+    if (late_setups != 0) error($sformatf("%0d Setups left after a Release of their tag", late_setups));
+    if (own_releases.size() == 0) error("no Release after the setup timeout");
+
+    // Timeout, release of the minimum and result
+    if (setup_timeouts != 1) error($sformatf("%0d setup timeouts counted, 1 expected", setup_timeouts));
+    if (buf_requests != 1 || buf_releases != 1) begin
+      error($sformatf("%0d buffer minimum requests and %0d releases, 1 of each expected", buf_requests,
+                      buf_releases));
+    end
+    granted = 1'b0;
+    foreach (setup_results[r]) granted |= setup_results[r].granted;
+    if (setup_results.size() == 0 || granted || setup_results[$].flow != '0) begin
+      error($sformatf("%0d results reported, granted %0d, expected flow 0 not granted", setup_results.size(),
+                      granted));
+    end
+    $display("setup_after_reset: %0d Setups and %0d Releases to the own device, %0d setup timeout, %0d results",
+             own_setups.size(), own_releases.size(), setup_timeouts, setup_results.size());
+  endtask
+
   // ---------------------------------------------------------------------------
   // Run
   // ---------------------------------------------------------------------------
@@ -417,6 +589,8 @@ module tb_pk_ctl;
 
     test_setup_at_ack();
     test_status_at_loss();
+    if (sync_acks == 0) error("the device sent no Sync ack, so none was checked");
+    test_setup_after_reset();
 
     if (errors == 0) $display("PASS pk_ctl seed=%0d", seed);
     else $display("FAIL pk_ctl: %0d errors, seed=%0d", errors, seed);

@@ -8,7 +8,7 @@ LIB     ?= $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl/lib.f))
 SEED    ?= 1
 JOBS    ?= 2
 TESTS   := seg_rate peer_reset traffic corrupt flap no_route side_queue reset rx_stall pool_burst pool_surplus \
-           pool_link_down pool_move pool_plane pool_spread pool_skew pool_fewest
+           pool_link_down pool_move pool_plane pool_spread pool_skew pool_fewest silent_link
 # The mesh build has no reachability, so its run leaves out those two tests
 MESH_TESTS := traffic corrupt flap reset rx_stall pool_surplus
 # Runs on the macro models of the RAM wrappers

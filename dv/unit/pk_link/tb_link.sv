@@ -1560,6 +1560,104 @@ module tb_link;
     $display("INFO %s: %0d cells discarded", test_name, discards[AT_A]);
   endtask
 
+  // Link 3 is up but announces nothing toward A, so it is not live. Devices
+  // 2 and 6 behind links 0 to 2 are reached by every live link and must be
+  // sprayed from the group pool over those three links.
+  task automatic test_silent_link();
+    longint unsigned sent_before[LINKS];
+    longint unsigned carried    [LINKS];
+    longint unsigned total;
+    longint unsigned room_sum;
+    int              off_group;
+    int              settle;
+    int              pair       [2] = '{int'(DEV_B), 6};
+    for (int l = 0; l < LINKS; l++) begin
+      reach_map[AT_B][l] = MAX_DEVICES'(1) << DEV_A;
+      reach_on[AT_B][l]  = 1'b1;
+      reach_due[AT_B][l] = 1'b1;
+      if (l < LINKS - 1) begin
+        reach_map[AT_A][l] = (MAX_DEVICES'(1) << DEV_B) | (MAX_DEVICES'(1) << 6);
+        reach_on[AT_A][l]  = 1'b1;
+        reach_due[AT_A][l] = 1'b1;
+      end
+    end
+    run_cycles(100);
+
+    // Devices may take a link pool while the links are first heard
+    settle = 0;
+    while ((dev_pool[AT_A][DEV_B] != POOL_W'(1) || dev_pool[AT_A][6] != POOL_W'(1)) && settle < 2000) begin
+      @(posedge clk);
+      settle++;
+    end
+    foreach (pair[k]) begin
+      int d;
+      d = pair[k];
+      if (usable_links[AT_A][d] != LINKS'((1 << (LINKS - 1)) - 1)) begin
+        fail($sformatf("device %0d usable over links %b", d, usable_links[AT_A][d]));
+      end
+      if (dev_pool[AT_A][d] != POOL_W'(1)) fail($sformatf("device %0d placed on pool %0d, not the group", d, dev_pool[AT_A][d]));
+    end
+
+    direct_mode         = 1'b1;
+    direct_honour_ready = 1'b1;
+    direct_dev          = {int'(DEV_B), 6};
+    direct_left         = 1000000;
+    run_cycles(1000);
+
+    // Spraying beside the silent link
+    for (int l = 0; l < LINKS; l++) sent_before[l] = sent_to(DEV_B, l) + sent_to(6, l);
+    room_sum  = 0;
+    off_group = 0;
+    for (int l = 0; l < LINKS - 1; l++) room_sum -= ready_cycles[AT_B][l];
+    repeat (6000) begin
+      @(posedge clk);
+      if (dev_pool[AT_A][DEV_B] != POOL_W'(1) || dev_pool[AT_A][6] != POOL_W'(1)) off_group++;
+    end
+    for (int l = 0; l < LINKS - 1; l++) room_sum += ready_cycles[AT_B][l];
+    total = 0;
+    for (int l = 0; l < LINKS; l++) begin
+      carried[l] = sent_to(DEV_B, l) + sent_to(6, l) - sent_before[l];
+      total += carried[l];
+    end
+    $display("INFO %s: on the group pool after %0d cycles, cells by link %0d %0d %0d %0d, %0d cells of room on links 0 to 2",
+             test_name, settle + 100, carried[0], carried[1], carried[2], carried[3], room_sum / (CELL_MAX_WORDS + 1));
+    if (off_group != 0) fail($sformatf("devices 2 and 6 left the group pool in %0d cycles", off_group));
+    if (carried[LINKS-1] != 0) fail("cells sent on the silent link");
+    for (int l = 0; l < LINKS - 1; l++) begin
+      if (real'(carried[l]) < 0.25 * real'(total)) fail($sformatf("link %0d carried %0d of %0d cells", l, carried[l], total));
+    end
+    if (real'(total) < 0.85 * real'(room_sum) / real'(CELL_MAX_WORDS + 1)) begin
+      fail("cells to devices 2 and 6 did not fill links 0 to 2");
+    end
+    if (discards[AT_A] != 0) fail($sformatf("%0d cells discarded with every device reachable", discards[AT_A]));
+
+    // Once link 3 announces both devices it carries them too
+    reach_map[AT_A][LINKS-1] = (MAX_DEVICES'(1) << DEV_B) | (MAX_DEVICES'(1) << 6);
+    reach_on[AT_A][LINKS-1]  = 1'b1;
+    reach_due[AT_A][LINKS-1] = 1'b1;
+    run_cycles(100);
+    off_group = 0;
+    while ((dev_pool[AT_A][DEV_B] != POOL_W'(1) || dev_pool[AT_A][6] != POOL_W'(1)) && off_group < 6000) begin
+      @(posedge clk);
+      off_group++;
+    end
+    if (off_group >= 6000) fail("devices 2 and 6 did not return to the group pool once every link reached them");
+    for (int l = 0; l < LINKS; l++) sent_before[l] = sent_to(DEV_B, l) + sent_to(6, l);
+    run_cycles(2000);
+    total = 0;
+    for (int l = 0; l < LINKS; l++) begin
+      carried[l] = sent_to(DEV_B, l) + sent_to(6, l) - sent_before[l];
+      total += carried[l];
+    end
+    $display("INFO %s: back on the group pool %0d cycles after link 3 announced, then cells by link %0d %0d %0d %0d",
+             test_name, off_group + 100, carried[0], carried[1], carried[2], carried[3]);
+    if (real'(carried[LINKS-1]) < 0.15 * real'(total)) fail("link 3 carried too few cells once it announced the devices");
+    direct_left = 0;
+    drain(400000);
+    reconcile();
+    check_credits_idle();
+  endtask
+
   // Device 5 behind link 3 only, device 2 behind every link
   task automatic test_side_queue();
     bit              [MAX_DEVICES-1:0] toward_a  [LINKS];
@@ -2365,6 +2463,7 @@ module tb_link;
       "pool_spread": test_pool_spread();
       "pool_skew": test_pool_skew();
       "pool_fewest": test_pool_fewest();
+      "silent_link": test_silent_link();
       default:      fail({"unknown test ", test_name});
     endcase
     finish_test();
