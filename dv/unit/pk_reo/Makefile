@@ -6,7 +6,7 @@ ROOT       := $(abspath ../../..)
 BUILD      ?= $(ROOT)/build/reo/sim
 BUILD_DIR  ?= $(BUILD)
 TESTS      ?= basic loss loss_first link_fail scatter wrap drops throughput reset reset_twice reset_keep \
-              reset_keep_restart tail
+              reset_keep_restart tail expire_order tick
 FULL_TESTS ?= basic link_fail reset
 MACRO_TESTS ?= basic loss reset
 SEEDS      ?= 1 2

@@ -174,6 +174,7 @@ module tb_pk_reo
   int         released_counted;
   int         reset_counted;
   longint     loss_first    [CLASSES];
+  longint     loss_last     [CLASSES];
   longint     taken_at      [int];
   int         window_expected;
   int         epoch_expected;
@@ -540,6 +541,9 @@ module tb_pk_reo
         loss_counted[tc] += int'(stats.loss_drop[tc]);
         if (stats.loss_drop[tc] && (loss_first[tc] < 0)) begin
           loss_first[tc] = cycle;
+        end
+        if (stats.loss_drop[tc]) begin
+          loss_last[tc] = cycle;
         end
       end
       window_counted   += int'(stats.drop_window);
@@ -1164,6 +1168,219 @@ module tb_pk_reo
   endtask
 
   // ---------------------------------------------------------------------------
+  // Open packets cut after their first cell
+  // ---------------------------------------------------------------------------
+
+  wire_cell_t withheld [int][$];
+
+  function automatic void queue_cell(wire_cell_t wc);
+    wc.arrive = (cycle > wire_last[wc.lane]) ? cycle : wire_last[wc.lane] + 1;
+    wire_last[wc.lane] = wc.arrive;
+    wires[wc.lane].push_back(wc);
+  endfunction
+
+  // One packet of which only the first cell is sent over the lane. The
+  // rest is marked lost and kept back for release_tail.
+  function automatic void send_tail(context_c c, int length, int lane);
+    bit first;
+    add_packet(c, length);
+    while (c.stream.size() > 0) begin
+      cut_cell(c, (c.stream.size() < CELL_MAX_PAYLOAD) ? c.stream.size() : CELL_MAX_PAYLOAD);
+    end
+    first = 1'b1;
+    while (c.ready_cells.size() > 0) begin
+      wire_cell_t wc;
+      longint     high;
+      wc   = c.ready_cells.pop_front();
+      high = cell_end(c, wc);
+      c.cells_sent++;
+      c.last_seq = int'(wc.data[53:40]);
+      wc.lane    = lane;
+      if (!first) begin
+        mark_lost(c, high - longint'(wc.data[95:88]), high);
+        withheld[c.ctx].push_back(wc);
+        continue;
+      end
+      first = 1'b0;
+      queue_cell(wc);
+    end
+  endfunction
+
+  // The held cells arrive after the count. The context hunts for a header
+  // by then and frees them without a second count.
+  function automatic void release_tail(context_c c);
+    while (withheld[c.ctx].size() > 0) begin
+      queue_cell(withheld[c.ctx].pop_front());
+    end
+  endfunction
+
+  // Every class of the list counts one more loss, or the wait gives up
+  task automatic wait_losses(int classes[$], int counted[CLASSES], longint limit);
+    longint start;
+    bit     waiting;
+    start = cycle;
+    do begin
+      @(posedge clk);
+      waiting = 1'b0;
+      foreach (classes[index]) begin
+        if (loss_counted[classes[index]] <= counted[classes[index]]) begin
+          waiting = 1'b1;
+        end
+      end
+    end while (waiting && (cycle - start < limit));
+    repeat (2) @(posedge clk);
+  endtask
+
+  task automatic wait_freed(longint limit);
+    longint start;
+    start = cycle;
+    while ((!model_idle() || (free_slots != (SLOT_W + 1)'(SLOTS))) && (cycle - start < limit)) begin
+      @(posedge clk);
+    end
+  endtask
+
+  // One packet per context delivered whole, so each has resumed
+  function automatic void send_whole(context_c c, int length, int lane);
+    add_packet(c, length);
+    while (c.stream.size() > 0) begin
+      cut_cell(c, (c.stream.size() < CELL_MAX_PAYLOAD) ? c.stream.size() : CELL_MAX_PAYLOAD);
+    end
+    while (c.ready_cells.size() > 0) begin
+      wire_cell_t wc;
+      wc = c.ready_cells.pop_front();
+      void'(cell_end(c, wc));
+      c.cells_sent++;
+      c.last_seq = int'(wc.data[53:40]);
+      wc.lane    = lane;
+      queue_cell(wc);
+    end
+  endfunction
+
+  // Three contexts, the last of them the highest of the build, leave a
+  // packet open in consecutive cycles, so their timers mostly expire on one
+  // tick. The lowest context must count first. Timers that fall on two
+  // ticks expire in the same order, because the lower contexts are stamped
+  // first.
+  task automatic test_expire_order();
+    localparam int ROUNDS = 3;
+    context_c   order[3];
+    int         classes[$];
+    int         counted[CLASSES];
+    longint     tick;
+    longint     limit;
+    max_skew      = 0;
+    rate_permille = 0;
+    ready_percent = 100;
+    tick = longint'(cfg.loss_tick);
+    if (tick < longint'(cfg.loss_timeout) / 8 + 1) begin
+      tick = longint'(cfg.loss_timeout) / 8 + 1;
+    end
+    limit = 4 * (longint'(cfg.loss_timeout) + tick);
+
+    order[0] = add_context(1, 0, 0, 1, 1, 1);
+    order[1] = add_context(DEVICES / 2, 3, 0, 1, 1, 1);
+    order[2] = add_context(DEVICES - 1, CLASSES - 1, 0, 1, 1, 1);
+    foreach (order[index]) begin
+      classes.push_back(order[index].tc);
+    end
+
+    for (int round = 0; round < ROUNDS; round++) begin
+      repeat (rand_range(1, int'(tick))) @(posedge clk);
+      counted = loss_counted;
+      foreach (order[index]) begin
+        send_tail(order[index], 1500, 0);
+      end
+      wait_losses(classes, counted, limit);
+      $display("  round %0d: contexts %0d, %0d and %0d counted at cycles %0d, %0d and %0d", round,
+               order[0].ctx, order[1].ctx, order[2].ctx, loss_last[order[0].tc], loss_last[order[1].tc],
+               loss_last[order[2].tc]);
+      foreach (order[index]) begin
+        if (loss_counted[order[index].tc] != counted[order[index].tc] + 1) begin
+          fail($sformatf("round %0d: ctx %0d counted %0d losses, expected 1", round, order[index].ctx,
+                         loss_counted[order[index].tc] - counted[order[index].tc]));
+        end
+      end
+      for (int index = 1; index < 3; index++) begin
+        if (loss_last[order[index].tc] <= loss_last[order[index-1].tc]) begin
+          fail($sformatf("round %0d: ctx %0d counted before ctx %0d", round, order[index].ctx,
+                         order[index-1].ctx));
+        end
+      end
+      foreach (order[index]) begin
+        release_tail(order[index]);
+      end
+      wait_freed(limit);
+    end
+
+    foreach (order[index]) begin
+      send_whole(order[index], 700, 1);
+    end
+    wait_done("expire_order", 100);
+    finish_test("expire_order");
+  endtask
+
+  // With loss_tick below the floor the tick period is loss_timeout / 8 + 1.
+  // Expiry happens only on ticks, so on an idle unit every loss count of a
+  // lone context falls a whole number of tick periods after the first, give
+  // or take the small spread of its turn.
+  task automatic test_tick();
+    localparam int ROUNDS = 6;
+    localparam int SPREAD = 3;
+    context_c   c;
+    int         classes[$];
+    int         counted[CLASSES];
+    longint     tick;
+    longint     limit;
+    longint     first_count;
+    longint     phase;
+    longint     delay;
+    max_skew      = 0;
+    rate_permille = 0;
+    ready_percent = 100;
+    cfg.loss_tick = cfg.loss_timeout / 16;
+    tick = longint'(cfg.loss_timeout) / 8 + 1;
+    if (longint'(cfg.loss_tick) >= tick) begin
+      fail("loss_tick is not below the floor");
+    end
+    limit = 4 * (longint'(cfg.loss_timeout) + tick);
+    repeat (100) @(posedge clk);
+
+    c = add_context(2, 1, 0, 1, 1, 1);
+    classes.push_back(c.tc);
+    first_count = -1;
+    for (int round = 0; round < ROUNDS; round++) begin
+      repeat (rand_range(1, int'(tick))) @(posedge clk);
+      counted = loss_counted;
+      send_tail(c, 1500, 2);
+      wait_losses(classes, counted, limit);
+      if (loss_counted[c.tc] != counted[c.tc] + 1) begin
+        fail($sformatf("round %0d: %0d losses counted, expected 1", round, loss_counted[c.tc] - counted[c.tc]));
+      end else begin
+        delay = loss_last[c.tc] - taken_at[c.ctx];
+        if (first_count < 0) begin
+          first_count = loss_last[c.tc];
+        end
+        phase = (loss_last[c.tc] - first_count) % tick;
+        $display("  round %0d: counted %0d cycles after the cell was taken, %0d cycles past a whole tick",
+                 round, delay, phase);
+        if ((delay < longint'(cfg.loss_timeout)) || (delay > longint'(cfg.loss_timeout) + tick + 100)) begin
+          fail($sformatf("round %0d: counted after %0d cycles, expected %0d to %0d", round, delay,
+                         cfg.loss_timeout, longint'(cfg.loss_timeout) + tick + 100));
+        end
+        if ((phase > SPREAD) && (phase < tick - SPREAD)) begin
+          fail($sformatf("round %0d: count %0d cycles off the tick period of %0d", round, phase, tick));
+        end
+      end
+      release_tail(c);
+      wait_freed(limit);
+    end
+
+    send_whole(c, 700, 2);
+    wait_done("tick", 100);
+    finish_test("tick");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
 
@@ -1198,6 +1415,7 @@ module tb_pk_reo
     for (int tc = 0; tc < CLASSES; tc++) begin
       loss_slack[tc] = 0;
       loss_first[tc] = -1;
+      loss_last[tc]  = -1;
     end
     generating    = 1'b0;
     cell_valid    = 1'b0;
@@ -1221,6 +1439,8 @@ module tb_pk_reo
       "reset_twice": test_reset_twice("reset_twice", 1'b0);
       "reset_keep_restart": test_reset_twice("reset_keep_restart", 1'b1);
       "tail":       test_tail();
+      "expire_order": test_expire_order();
+      "tick":       test_tick();
       default: begin
         $display("FAIL %s: unknown test", name);
         errors++;
