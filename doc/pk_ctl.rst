@@ -454,26 +454,48 @@ can reach this device again.
 ===============
 
 The unit testbench (``dv/unit/pk_ctl``) joins pk_ctl, as device 1, to pk_egr_sched
-and plays peers 2 (A) and 3 (B) through control cells. ``make -C dv/unit/pk_ctl``
-runs seed 1 from zero and seed 2 from random initial state, with assertions on. The
-following table gives the tests, run in this order, and what the reduced build
+and plays peers 2 (A) and 3 (B) through control cells. It stands in for pk_ing_rx
+and grants every buffer minimum request and release two cycles after it.
+``make -C dv/unit/pk_ctl`` runs seed 1 from zero and seed 2 from random initial
+state, with assertions on.
+
+Three checks run through every test. Each message that the device sends must have
+zero in every bit to which the interface specification, section 6, gives no field
+for its type. These are bit 7 of byte 1, the epoch bits in the types without an
+epoch, and the high count bits in every type other than credit and credit settle.
+Each cell must leave on the link of section 3.3, which is ``LOOPBACK_LINK`` for the
+own device. The usable set of either of the two cycles before is also accepted,
+because the link is chosen as the cell enters the output register. The
+``setup_timeout`` pulses are counted, and none may occur before the last test makes
+a software request.
+
+The following table gives the tests, run in this order, and what the reduced build
 measured with seed 1.
 
-==============  ===================================================  ==================================
-Test            Check                                                Measured
-==============  ===================================================  ==================================
-setup_at_ack    the device leaves core reset, and peer A puts a      1 Accept, the flow kept, 26
-                Setup and a flow status ON behind its Sync ack, so   credits to peer A; 15 of 15
-                that they are dispatched from the cycle of the       Setups of peer B accepted
-                pulse on while pk_egr_sched still clears its
-                tables: the Setup is accepted and its flow and the
-                ON outlive the walk, and then every flow number
-                takes a Setup of peer B
-status_at_loss  peer B's full sync starts a walk, and peer A sends   2 ON messages of peer A in pk_ctl
-                five ON messages and is declared lost while they     at its declaration, no credit to
-                wait for pk_egr_sched: no credit reaches peer A      peer A after its walk
-                after its walk
-==============  ===================================================  ==================================
+=================  ===================================================  ==================================
+Test               Check                                                Measured
+=================  ===================================================  ==================================
+setup_at_ack       the device leaves core reset, and peer A puts a      1 Accept, the flow kept, 26
+                   Setup and a flow status ON behind its Sync ack, so   credits to peer A; 15 of 15
+                   that they are dispatched from the cycle of the       Setups of peer B accepted
+                   pulse on while pk_egr_sched still clears its
+                   tables: the Setup is accepted and its flow and the
+                   ON outlive the walk, and then every flow number
+                   takes a Setup of peer B
+status_at_loss     peer B's full sync starts a walk, and peer A sends   2 ON messages of peer A in pk_ctl
+                   five ON messages and is declared lost while they     at its declaration, no credit to
+                   wait for pk_egr_sched: no credit reaches peer A      peer A after its walk
+                   after its walk
+setup_after_reset  a core reset in mid-run, ``cfg.setup_timeout`` at    5 Setups and 2 Releases to the
+                   8, and two cycles later a software request for a     own device, 1 setup timeout, 1
+                   flow to the own device, whose tag times out before   result, not granted
+                   any answer: the Setup leaves with the fields of the
+                   request before any Release of its tag, one setup
+                   timeout is counted, the minimum is requested and
+                   released once, and the flow is reported not granted
+=================  ===================================================  ==================================
+
+Both runs pass every test and check, and seed 2 measures the same figures.
 
 12 Synthesis
 ============

@@ -664,7 +664,25 @@ Test                Checks
                     times it waits for that link while link 2 is better, and no
                     cell of its contexts leaves more than 600 cycles after a later
                     one (the test fails when any safe better link is taken)
+``silent_link``     link 3 up but announcing nothing toward A, and devices 2 and 6
+                    reached over links 0 to 2 and offered cells in every cycle:
+                    both stay on the group pool, link 3 carries none of their
+                    cells, links 0 to 2 each carry at least 25 % of them and
+                    together at least 85 % of their room, and nothing is
+                    discarded. Once link 3 announces both devices and they are
+                    back on the group pool (within 6,000 cycles), link 3 carries
+                    at least 15 % of their cells
 ==================  ===============================================================
+
+``silent_link`` shows a weakness of the placement, which the test reports without
+failing. When a live link starts to announce a device that is on the group pool,
+pk_ftx_pool compares the present reachability table with a live-link set two cycles
+old. The device is then placed on a link pool and afterwards held not ready. It
+returns to the group pool about 1,100 to 1,300 cycles after link 3 announces it
+(seeds 1 to 6), although section 3.3 keeps a device that every live link reaches on
+the group pool throughout. The test checks only that the device returns.
 
 ``make -C dv/unit/pk_link macros`` runs five of the tests with every RAM wrapper on
 the macro models, and ``make -C dv/unit/pk_link mesh`` runs the reduced mesh build.
+All 23 runs of ``make -C dv/unit/pk_link`` (the 18 tests of the fabric build and
+the five macro runs) pass on seed 1, and ``silent_link`` passes on seeds 1 to 6.

@@ -509,11 +509,26 @@ Test                    Case                                                    
 ``tail``                packets whose cells stop, with nothing after them on the   each counted once, 1,292 to 1,306
                         context, at a beat boundary, inside and just after a       cycles after the last cell, pass
                         header, and one whose lost cell arrives after the count
+``expire_order``        contexts 8, 67 and the highest of the build each send a    each counted once, lowest context
+                        packet that stops after its first cell, in consecutive     first, 6 cycles apart, pass
+                        cycles, so that their timers expire on one tick, 3 rounds
+``tick``                ``loss_tick`` below its floor, one context whose packet    every count a whole number of
+                        stops after its first cell, 6 rounds                       151-cycle periods after the
+                                                                                   first, pass
 ======================  =========================================================  ==================================
 
 On the full build ``link_fail`` recovers in 1,712 cycles. With the immediate expiry
 of section 5 removed (``store_late`` tied low), the reduced build recovers only after
 91,090 cycles and the test fails.
+
+In the ``tick`` test the tick period is ``loss_timeout / 8 + 1``, which is 151
+cycles at the reset ``loss_timeout`` of 1,200. Every count must come within 3 cycles
+of a whole number of periods after the first, and between ``loss_timeout`` and
+``loss_timeout`` plus one period and 100 cycles after the cell is taken. The check
+assumes that an idle unit serves an expired context a fixed number of cycles after
+the tick, and section 5 does not state this latency. The highest context of the
+reduced build is 127. Both tests pass on seeds 1 to 7 of the reduced build and on
+seed 1 of the full build, and all 42 runs of ``make`` pass.
 
 11 Synthesis
 ============
