@@ -58,6 +58,15 @@ module tb_pk_voq;
   localparam int MOVE_NEW_DEV = MOVE_DEV + 1;
   localparam int MOVE_LENGTH = 1000;
 
+  // Reset values: VOQ port 0 keeps its reset pair, device 0 port 0, and
+  // every other VOQ port still at reset is parked on port 31 of device 0.
+  // A table read answers within six cycles of the held request, which is
+  // seven after the edge that takes it.
+  localparam int VOQ_PORTS = BUILD.voq_ports;
+  localparam int SPARE_DEV = 0;
+  localparam int SPARE_PORT = EGR_PORTS - 1;
+  localparam int READ_CYCLES = 6 + 1;
+
   // ---------------------------------------------------------------------------
   // Clock, reset and the unit
   // ---------------------------------------------------------------------------
@@ -154,6 +163,7 @@ module tb_pk_voq;
   int          errors;
   bit          credit_right = 1'b1;
   int          settles;
+  bit          attr_written  [VOQ_PORTS];
   int          returns;
 
   function automatic int voq_of(int dev, int port, int tc);
@@ -411,6 +421,29 @@ module tb_pk_voq;
   task automatic attr_write(int voq_port, int dev, int port);
     table_write(TBL_VOQ_ATTR, voq_port, {19'd0, 5'(port), 1'b0, 7'(dev)});
     for (int c = 0; c < CLASSES; c++) model_unknown[voq_port * CLASSES + c] = 1'b1;
+    attr_written[voq_port] = 1'b1;
+  endtask
+
+  // One read of a table entry. A read that the unit leaves unanswered ends
+  // after 64 cycles with answered clear, so the test goes on to report it.
+  task automatic table_read(tbl_id_e id, int addr, output logic [31:0] data, output bit answered,
+                            output int waited);
+    @(posedge clk);
+    tbl_valid        <= 1'b1;
+    tbl_req.write    <= 1'b0;
+    tbl_req.table_id <= id;
+    tbl_req.addr     <= 16'(addr);
+    tbl_req.wdata    <= '0;
+    @(posedge clk);
+    tbl_valid <= 1'b0;
+    waited   = 0;
+    answered = 1'b0;
+    while (!answered && (waited < 64)) begin
+      @(posedge clk);
+      waited++;
+      answered = tbl_rsp.valid;
+    end
+    data = tbl_rsp.rdata;
   endtask
 
   task automatic state_read(int voq, int word, output logic [31:0] data);
@@ -771,6 +804,7 @@ module tb_pk_voq;
       gen_model[d]   = 0;
       gen_changed[d] = 0;
     end
+    for (int p = 0; p < VOQ_PORTS; p++) attr_written[p] = 1'b0;
     for (int v = 0; v < VOQS; v++) begin
       model_count[v]    = 0;
       model_unknown[v]  = 1'b0;
@@ -1713,6 +1747,51 @@ module tb_pk_voq;
       credit_one(MOVE_DEV, 5, 0, 13);
       check_totals("credit after a write of the same pair", voq_f, CREDIT, 13 * CREDIT, 12460,
                    56 + 2180 + 3 * (CREDIT - 120) + 2 * CREDIT, 13);
+    end
+
+    // Reset values of VOQ_ATTR. Every entry reads device 0, port 0 until
+    // written, and VOQ port 0, never written, takes the credits of that pair
+    // through its MAP entry. The other VOQ ports still at reset are parked on
+    // a spare pair first, because no two VOQ ports may name one pair.
+    begin
+      logic [31:0] data;
+      bit          answered;
+      int          waited;
+      int          parked;
+      int          voq_zero;
+
+      table_read(TBL_VOQ_ATTR, 0, data, answered, waited);
+      if (!answered || (waited > READ_CYCLES) || (data != '0)) begin
+        errors++;
+        $display("ERROR: VOQ_ATTR read of VOQ port 0 at reset: answered %0d after %0d cycles with %08x, expected 0",
+                 answered, waited, data);
+      end
+
+      parked = -1;
+      for (int p = 1; p < VOQ_PORTS; p++) begin
+        if (!attr_written[p]) begin
+          attr_write(p, SPARE_DEV, SPARE_PORT);
+          parked = p;
+        end
+      end
+      if (parked < 0) begin
+        errors++;
+        $display("ERROR: no VOQ port left at its reset value to park");
+      end else begin
+        table_read(TBL_VOQ_ATTR, parked, data, answered, waited);
+        if (!answered || (waited > READ_CYCLES) || (data != {19'd0, 5'(SPARE_PORT), 1'b0, 7'(SPARE_DEV)})) begin
+          errors++;
+          $display("ERROR: VOQ_ATTR read of parked VOQ port %0d: answered %0d after %0d cycles with %08x",
+                   parked, answered, waited, data);
+        end
+      end
+
+      voq_zero = 0;
+      table_write(TBL_MAP, 0, 32'h8000);
+      credit_one(0, 0, 0, 1);
+      check_totals("credit of the reset pair", voq_zero, CREDIT, CREDIT, 0, 0, 1);
+      credit_one(0, 0, 0, 2);
+      check_totals("second credit of the reset pair", voq_zero, CREDIT, 2 * CREDIT, 0, CREDIT, 2);
     end
 
     if (errors == 0) begin
