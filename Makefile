@@ -45,7 +45,7 @@ ELAB_SCRIPT = read_slang -DSYNTHESIS -f syn/asap7/macro_models.f -f rtl/pk_fic_$
   hierarchy -top pk_fic; proc; flatten; opt_clean; check -assert; \
   select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr
 
-.PHONY: all ci lint elab test test-units test-top perf mutants mutants-ci model synth pnr clean
+.PHONY: all ci lint elab test test-units test-top perf mutants model synth pnr clean
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix unit-,$(UNIT_TBS))
 
 all: ci
@@ -54,7 +54,7 @@ all: ci
 # server of make -j, so the machine is never loaded past its slots. The
 # top-level builds and their lists form the longest chain and start first,
 # then the mutant rows and the elaboration, the longest single job.
-ci: test-top mutants-ci elab test-units lint
+ci: test-top mutants elab test-units lint
 
 lint: $(addprefix lint-,$(BUILDS))
 
@@ -95,15 +95,11 @@ model:
 	@$(MAKE) --no-print-directory -C dv/model model
 
 # Mutant rows: every row, or the rows of the units named in MUTANT_UNITS (rtl
-# folder or testbench name). CI runs the units whose share has joined it.
-MUTANT_UNITS    ?=
-MUTANT_CI_UNITS := lib pk_buf pk_ing_rx pk_seg
+# folder or testbench name). CI runs every row.
+MUTANT_UNITS ?=
 
 mutants:
 	+@$(RUN) mutants $(OUT)/test/mutants.log dv/mutants/run $(MUTANT_UNITS)
-
-mutants-ci:
-	+@$(RUN) mutants-ci $(OUT)/test/mutants-ci.log dv/mutants/run $(MUTANT_CI_UNITS)
 
 # Synthesis and timing of one unit or the whole block, not in CI
 UNIT    ?= pk_fic
