@@ -244,17 +244,12 @@ profiles                                    pk_reo (+18.3, 21 levels from the li
 Layout (``make pnr``)                       not run. ``make pnr UNIT=<unit>`` lays out one unit at the reduced
                                             profile through detailed route, an hour or more per unit, so
                                             routing, hold and the fast corner are not measured.
-CI wall time, about ten minutes             missed: ``make ci`` took 3,752 s on 8 cores in a clean clone
-                                            (``.ci/run``). The run needs about 12,000 s of processor time, of
-                                            which the four top-level mutant rows, each rebuilding the two-device
-                                            testbench, take about 2,500 (verification document, section 2.2).
+CI wall time, about ten minutes             missed: ``make ci`` took 3,368 s on 8 cores in a clean clone
+                                            (``.ci/run``), with the whole mutant table. The equivalence proof of
+                                            mutant row 36 alone takes about 1,160 s, and the four mutant rows on
+                                            the two-device testbench each rebuild it (verification document,
+                                            section 2.2).
 Coverage and formal in CI                   not in CI. ``make model`` runs the protocol models outside CI.
-Mutants in CI                               the rows of the library, pk_buf, pk_ing_rx and pk_seg run in CI (``make mutants-ci``); the
-                                            other units' rows run only under ``make mutants``, and six rows
-                                            whose lines are gone were replaced by a later draw. Row 36
-                                            (``msg_room_r`` of pk_voq_credit) names a line that the credit
-                                            path no longer has, so ``make mutants`` reports it as line gone
-                                            until it is drawn again.
 ==========================================  ==================================================================
 
 3 Features not yet shown at the top level
@@ -269,17 +264,10 @@ the reduced mesh build has one peer group only.
 4 Surviving mutants
 ===================
 
-The following table lists the mutant rows that no test catches yet. Each is a
-deliberate test bug applied only to a copy, and each waits for a test. Rows 12, 17 and
-20 left the table because the lines they changed are gone from the RTL.
-
-=====  =======================================================================================
-Row    Reason
-=====  =======================================================================================
-14     Every link that is up counts as announcing. No test keeps a link up without
-       announcements and checks that cells still spray over every link that reaches the
-       destination.
-=====  =======================================================================================
+No mutant row survives without a waiver. Rows 3 and 18 are waived, and rows 36 and
+39 are proved equivalent, each with its reason in the verification document,
+section 7.3. Row 25 of the first draw did not come back to the table, because the
+job of its line is gone from the RTL (verification document, section 7.2).
 
 5 Weaknesses found in design and review
 =======================================
@@ -317,6 +305,13 @@ their own benches and that no test yet shows.
   resets the pair, which drops reorder contexts and releases reservations. With every
   peer lost at once, charges are written off within 5,000 cycles (reduced, 15 peers) or
   34,680 cycles (full, 127 peers).
+- pk_ftx: when a live link starts announcing a device that is on the group pool,
+  pk_ftx_pool compares the new table with a set of live links two cycles old. The
+  device is then moved to that link's pool and held not ready until the link's side
+  queue drains, 1,082 to 1,319 cycles in ``silent_link`` (seeds 1 to 6, ``make -C
+  dv/unit/pk_link``), although the pk_ftx document, section 3.3, keeps it on the group
+  pool. The same should happen when a link comes back up, and at start-up. The test
+  checks only that the device returns.
 - pk_ftx: a control cell waiting for a busy link holds the shared control input.
   The queue heads' link masks trail the reachability table by one cycle, so a cell can
   go to a link one cycle after that link stopped reaching its device.

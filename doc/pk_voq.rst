@@ -596,6 +596,8 @@ answers after its eight move operations have passed C4 (section 5.6). Each of th
 waits until the credit-side message queue holds at most one entry, so the answer
 comes later while pk_ctl takes messages slowly. The answers of the
 three sides are merged into one output register, which adds the last cycle.
+Every latency here counts from the cycle after the one in which pk_voq samples
+the request.
 
 11 Reset and table clear
 ========================

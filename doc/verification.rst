@@ -229,10 +229,10 @@ same models as well.
 2.2 Continuous integration
 --------------------------
 
-``make ci`` runs ``test-top``, ``mutants-ci``, ``elab``, ``test-units`` and
+``make ci`` runs ``test-top``, ``mutants``, ``elab``, ``test-units`` and
 ``lint``. ``.ci/run`` installs the Debian packages it uses (``zlib1g-dev``,
-``make``, ``g++`` and ``ccache``), fails when Verilator, slang, Yosys or ccache
-is missing, and calls ``make ci`` with ``-k``, ``--output-sync=target`` and one
+``make``, ``g++`` and ``ccache``), fails when Verilator, slang, Yosys, eqy or
+ccache is missing, and calls ``make ci`` with ``-k``, ``--output-sync=target`` and one
 job slot per core (``CI_JOBS=<n>`` gives another number). It then counts the
 ``PASS``, ``FAIL`` and ``XFAIL`` lines and prints the wall time of ``make ci``.
 
@@ -273,12 +273,11 @@ Target                      CI    Content and reason
 ``make test``               yes   every run of the unit Makefiles, and every entry of
                                   ``tests.list``, ``mesh.list`` and ``macros.list`` from both
                                   initial states, each at its full length
-``make mutants-ci``         yes   the mutant rows of the library, pk_buf, pk_ing_rx and pk_seg
+``make mutants``            yes   every row of the mutant table (section 7)
 ``make lint``               yes   Verilator and slang on the four builds
 ``make elab``               yes   Yosys on the four builds
 ``make perf``               no    two full-profile devices, whose build alone takes about 17
                                   minutes and whose runs take up to an hour
-``make mutants``            no    the rows of the units whose share has not joined CI
 ``make -C dv/tb selftest``  no    the testbench against a behavioural device, which checks the
                                   testbench rather than the RTL
 ``make model``              no    the rumur models of the control protocol
@@ -315,11 +314,13 @@ pk_reo build (one of three)            about 340 s     most of it one grouped fi
 lint, four builds                      about 155 s
 =====================================  ==============  =========================================
 
-A whole run needs an estimated 12,000 s of processor time, of which the four
-top-level mutant rows take about 2,500, so on 8 free cores it cannot end much
-before 1,500 s, and a machine with fewer cores takes longer in proportion. On a
-machine with 8 cores, a clean clone with an empty compiler cache took 3,752 s
-(``.ci/run``), with the machine lightly loaded by other work for part of the run.
+Before the whole mutant table joined CI, a run needed an estimated 12,000 s of
+processor time, of which the four mutant rows on the two-device testbench took
+about 2,500. The whole table adds 22 rows and two equivalence proofs. On a machine with 8 cores and no other load, a clean clone with an empty
+compiler cache took 3,368 s (``.ci/run``). In that run the tests of the 35 rows
+took 4,966 s of wall time added over the rows, and the proof of row 36 took
+1,157 s and ended last, because its row started late. Rows with a proof now
+start first, beside the rows on the two-device testbench.
 
 3 Checks
 ========
@@ -1470,28 +1471,29 @@ No.   Assumption
 7 Mutants
 =========
 
+7.1 Table and runs
+------------------
+
 The mutant table, ``dv/mutants/mutants.tsv``, holds one-line RTL faults that are
 deliberate test bugs. ``dv/mutants/draw`` chose their lines with ``shuf`` from a
 fixed random source, half of them in control logic, and took each fault from a
 fixed list of operators. ``dv/mutants/run`` applies each row to a copy of the
 repository, never to the product, and runs the test the row names. A row whose line
-has moved is found by its text when that text occurs once in its file. A build
+has moved is found by its text when that text occurs once in its file, and runs of
+spaces count as one space, so a realigned column does not lose a row. A build
 error or a wall-clock time-out never counts as a kill, and the testbench's cycle
 watchdog does.
 
-The following table gives the make targets.
-
-======================  ==============================================================
-Target                  Rows
-======================  ==============================================================
-``make mutants``        every row, or those of the units in ``MUTANT_UNITS``
-``make mutants-ci``     the rows of the units whose share runs in CI, part of
-                        ``make ci``: the library, pk_buf, pk_ing_rx and pk_seg
-======================  ==============================================================
+``make mutants`` runs every row and is part of ``make ci``. ``MUTANT_UNITS`` limits
+it to the rows of the named units (rtl folder or testbench name), and
+``dv/mutants/run --ids`` to the named rows. The script ends with one line of counts:
+rows killed or proved equivalent, rows not killed, rows waived and survivors listed
+as known issues.
 
 The rows share the job slots of the calling make, or ``MUTANT_JOBS`` slots,
 every core by default, when it has none. The rows on the two-device testbench
-start first, because each of them builds the whole testbench. A row may take an hour
+and the rows with an equivalence proof start first, because each of them builds
+the whole testbench or runs a proof of many minutes. A row may take an hour
 of wall clock (``MUTANT_TIMEOUT``) before it is stopped as a time-out. A row
 whose test exits non-zero with no ``FAIL`` line in its simulation logs is
 reported as ``FAIL`` with its exit status, never as a kill.
@@ -1500,6 +1502,89 @@ A survivor needs a new test, or a proof of equivalence by eqy, or one of at most
 waivers, each with its reason in the table. A survivor that still waits for its
 test is listed with its reason in ``dv/mutants/known.tsv`` and in the known-issues
 list, and it reports XFAIL until a test kills it.
+
+7.2 History of the table
+------------------------
+
+The first draw gave rows 1 to 30. Rows 13, 19 and 22 to 25 then left the table
+because their lines were gone from the RTL, and a second draw added rows 31 to 36.
+Rows 17 and 20 left later for the same reason, and row 12 after them. Rows 17 and
+20 had survived their tests when they left. No fault of a row that stayed was ever
+rewritten. The test command of a row changes when a better test catches it.
+
+The rows that left came back as extra rows, each with its original fault on the
+line that now does the job of its old line. Row 25 did not come back, because the
+job of its line, the zero padding of the refill list on an output port of
+pk_reo_walk, is gone: the refill list no longer leaves the module. The following
+table lists the rows that came back.
+
+=====  ========  ============================================================================
+Row    Earlier   Fault on the present line
+=====  ========  ============================================================================
+37     12        pk_egr_tx's context table clear writes all ones. The open flags it clears
+                  were once the reset value of ``open_r``.
+38     13        pk_ftx_lb admits a control cell to the loopback only when the far side's
+                  control count is at or above its limit.
+39     17        pk_ing_rx_pool's extra count resets to all ones instead of the headroom.
+40     19        pk_reo_age sets the expired flag where a take or clear should clear it.
+41     20        pk_reo_age's expired-context search starts at the highest context. The
+                  earlier row set the reset value of the start register to all ones.
+42     22        pk_reo_parse adds instead of subtracts the bytes taken from the packet length.
+43     23        pk_reo_parse copies header bytes outside the window of the present beat.
+44     24        pk_reo_parse steps the run when no data byte is taken.
+=====  ========  ============================================================================
+
+Row 36 names ``msg_room_r`` of pk_voq_credit, whose reset line gained a space
+when the column was realigned. The text comparison of section 7.1 finds it again.
+
+7.3 Results
+-----------
+
+The table has 35 rows, 19 in control logic and 16 in data logic. Every row was
+run with its present test on the present tree. The following table gives the test
+or proof that disposes of each row.
+
+==========================================================  ========================
+Test or proof                                               Rows
+==========================================================  ========================
+``make -C dv/unit/pk_lib RUNS=cdc_1_2``                     1
+``make -C dv/unit/pk_page_mem RUNS=256_1_0``                2, 31
+``make -C dv/unit/pk_buf``, random run, reduced profile     4 to 7
+``make -C dv/unit/pk_ctl``                                  8, 9, 10, 32
+``make -C dv/unit/pk_egr_tx RUNS=flops_1_0``                11, 37
+``make -C dv/unit/pk_link``, test ``traffic``               27, 33, 38
+``make -C dv/unit/pk_link``, test ``silent_link``           14
+two-device testbench, ``dv/mutants/top.list``               15, 16, 34
+``make -C dv/unit/pk_reo``, test ``basic`` and the macro    21, 40, 42, 43, 44
+build's tests
+``make -C dv/unit/pk_reo``, test ``tick``                   35
+``make -C dv/unit/pk_reo``, test ``expire_order``           41
+``make -C dv/unit/pk_seg``                                  26
+``make -C dv/unit/pk_voq run-flops_1_0``                    28, 29, 30
+eqy, ``dv/mutants/eqy/mutant-36.eqy``                       36 (equivalent)
+eqy, ``dv/mutants/eqy/mutant-39.eqy``                       39 (equivalent)
+waived, with the reason in the table                        3, 18
+==========================================================  ========================
+
+Rows 8, 9, 14, 28, 30, 35 and 41 survived their earlier tests and are killed by
+tests added for them: the pk_ctl bench now answers buffer requests and runs a setup
+request just after a core reset, the pk_voq bench reads a VOQ's attributes at their
+reset value and checks the first credits of a mapped pair, ``silent_link`` keeps a
+link up that announces nothing, ``tick`` checks the loss-timer period and
+``expire_order`` the order of expired contexts. Rows 36 and 39 survived every test
+and are proved equivalent. Row 36's flag differs from the design only in the first
+cycle after a reset, when the table clear holds the one stage that reads it. Row
+39's count differs only in the first cycle after a reset, when the free-page
+pipeline still holds its reset zeros, so the shared count it lowers is below zero
+in both designs and every reader clamps it. Each proof was also run against a
+deliberately altered copy with a visible difference, and failed there. The eqy
+strategy ``sat`` was seen to pass a flop whose next state differs, so the
+partition that holds the changed flop is proved with PDR in both files.
+
+Row 3 and row 18 keep their waivers. Row 3's walk index starts at all ones and
+wraps to zero, so the table walk ends one cycle later and clears the same
+entries, and the specification bounds readiness by the walk, not to the cycle.
+Row 18 changes ``PRDATA`` outside a completed read, where APB4 does not define it.
 
 8 Not yet covered
 =================

@@ -74,16 +74,16 @@ the known issues say otherwise.
 ## Running
 
 The test command is `make ci`, which runs `make lint`, `make elab`, `make test` and
-`make mutants-ci`. `.ci/run` installs the Debian packages it needs and calls it. The
-tools are Verilator 5.052, slang, Yosys with `read_slang`, a C compiler with zlib, and
-ccache, through which the Verilator builds of `make ci` compile.
+`make mutants`. `.ci/run` installs the Debian packages it needs and calls it. The
+tools are Verilator 5.052, slang, Yosys with `read_slang`, eqy, a C compiler with zlib,
+and ccache, through which the Verilator builds of `make ci` compile.
 
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on all four builds, waivers in `rtl/lint/waivers.vlt` and the Makefile |
 | `make elab` | Yosys reads each build and fails on a latch, loop, undriven or multiply driven net |
 | `make test` | every unit testbench in `dv/unit/` and the top-level testbench in `dv/tb/`: two fabric devices, two mesh devices, two devices on the macro models and three fabric devices |
-| `make mutants-ci` | the mutant rows of the units whose share runs in CI (`make mutants` runs every row) |
+| `make mutants` | every row of the mutant table `dv/mutants/mutants.tsv`, each applied to a copy and run against its test or proved equivalent by eqy |
 | `make perf` | the target measurements at the full profile (not in CI, about half an hour to build) |
 | `make model` | the rumur models in `dv/model/` (not in CI, needs the Debian package rumur) |
 | `make synth UNIT=<unit>` | OpenROAD synthesis and timing of one unit at 600 MHz (not in CI), results in `doc/timing.rst` |
@@ -117,13 +117,13 @@ not built. Each figure names the make target that measured it.
 | Units at 600 MHz, reduced profile, present constraints (APB clock at 600 MHz, 167 ps clock uncertainty, input drive, output load) | 646,371 cells in all; every unit meets 600 MHz after repair; pk_reo (+18.3), pk_voq (+92.8), pk_egr_sched (+152.4), pk_egr_tx (+154.7) and pk_buf (+184.5) miss the 200 ps target; pk_reo (81,656) is over the unit target of about 60,000 cells | `make synth`, `doc/timing.rst` |
 | Units at 600 MHz, full profile | with the present constraints pk_buf (+219.1), pk_ing_sched (+380.6) and pk_seg (+431.4) meet the 200 ps target after repair, pk_egr_sched (+98.5) and pk_ftx (+194.7) miss it; with the earlier constraints every other unit but pk_reo has at least 200 ps (smallest +218.5), and pk_reo misses the clock by 14.2 ps (201,219 cells) | `make synth`, `doc/timing.rst` |
 | Two devices on the ASAP7 macro models | `main_random` passes with every RAM wrapper on the macro models | `make test-top` (`macros.list`) |
-| Mutants in CI | 13 rows of the library, pk_buf, pk_ing_rx and pk_seg: 12 killed, 1 waived | `make mutants-ci` |
-| CI wall time | 3,752 s for `make ci` on 8 cores in a clean clone, 597 passed and 38 known failures (aim ten minutes, missed) | `.ci/run` |
+| Mutants | 35 rows: 31 killed, 2 proved equivalent by eqy, 2 waived | `make mutants` |
+| CI wall time | 3,368 s for `make ci` on 8 cores in a clean clone, 623 passed and 39 known failures, the whole mutant table included (aim ten minutes, missed) | `.ci/run` |
 
 ## Known issues
 
 `doc/known_issues.rst` lists every failing test with its reason, the targets and
-features not yet shown, the surviving mutants, and the weaknesses found in design and
+features not yet shown, the mutant waivers, and the weaknesses found in design and
 review. The main ones are these:
 
 - The throughput target is missed under all-to-all traffic. With 400 Gb/s offered to
@@ -140,7 +140,7 @@ review. The main ones are these:
   and is then blocked keeps it, and traffic to another device is refused
   (`reach_block_all` seed 103); two blocked destinations are not limited against
   each other (seed 104).
-- One mutant row survives waiting for a test. Packets lost at a peer loss or reset
+- Packets lost at a peer loss or reset
   are counted at the next packet header of their context, so a context that carries
   no later packet keeps its count pending, and a packet lost whole at the tail of an
   idle context is never counted (`peer_loss_tail` seeds 519 to 522).
