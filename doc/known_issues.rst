@@ -244,10 +244,10 @@ profiles                                    pk_reo (+18.3, 21 levels from the li
 Layout (``make pnr``)                       not run. ``make pnr UNIT=<unit>`` lays out one unit at the reduced
                                             profile through detailed route, an hour or more per unit, so
                                             routing, hold and the fast corner are not measured.
-CI wall time, about ten minutes             missed: ``make ci`` took 3,368 s on 8 cores in a clean clone
-                                            (``.ci/run``), with the whole mutant table. The equivalence proof of
-                                            mutant row 36 alone takes about 1,160 s, and the four mutant rows on
-                                            the two-device testbench each rebuild it (verification document,
+CI wall time, about ten minutes             missed: ``make ci`` took 3,063 s on 8 cores in a clean clone
+                                            (``.ci/run``), with the whole mutant table, which alone took 2,457 s.
+                                            The four mutant rows on the two-device testbench each rebuild it,
+                                            and two rows run an equivalence proof (verification document,
                                             section 2.2).
 Coverage and formal in CI                   not in CI. ``make model`` runs the protocol models outside CI.
 ==========================================  ==================================================================
