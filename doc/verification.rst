@@ -316,11 +316,12 @@ lint, four builds                      about 155 s
 
 Before the whole mutant table joined CI, a run needed an estimated 12,000 s of
 processor time, of which the four mutant rows on the two-device testbench took
-about 2,500. The whole table adds 22 rows and two equivalence proofs. On a machine with 8 cores and no other load, a clean clone with an empty
-compiler cache took 3,063 s (``.ci/run``). The mutant table took 2,457 s of it,
-and the tests of its 35 rows took 3,083 s of wall time added over the rows. In
-an earlier run, where the row with the longer proof started last, the proof of
-row 36 alone took 1,157 s and ``make ci`` 3,368 s, so rows with a proof now start
+about 2,500. The whole table adds 22 rows and two equivalence proofs. On a
+machine with 8 cores and no other load, a clean clone with an empty compiler
+cache took 3,063 s (``.ci/run``). The mutant table took 2,457 s of it, and the
+tests of its 35 rows took 3,083 s of wall time added over the rows. In an
+earlier run, where the row with the longer proof started last, the proof of row
+36 alone took 1,157 s and ``make ci`` 3,368 s, so rows with a proof now start
 first, beside the rows on the two-device testbench.
 
 3 Checks
