@@ -1560,6 +1560,17 @@ module tb_link;
     $display("INFO %s: %0d cells discarded", test_name, discards[AT_A]);
   endtask
 
+  // Devices 2 and 6 of silent_link
+  localparam bit [MAX_DEVICES-1:0] PAIR_MASK = (MAX_DEVICES'(1) << DEV_B) | (MAX_DEVICES'(1) << 6);
+
+  function automatic bit pair_on_group();
+    return dev_pool[AT_A][DEV_B] == POOL_W'(1) && dev_pool[AT_A][6] == POOL_W'(1);
+  endfunction
+
+  function automatic longint unsigned pair_sent(int l);
+    return sent_to(DEV_B, l) + sent_to(6, l);
+  endfunction
+
   // Link 3 is up but announces nothing toward A, so it is not live. Devices
   // 2 and 6 behind links 0 to 2 are reached by every live link and must be
   // sprayed from the group pool over those three links.
@@ -1576,7 +1587,7 @@ module tb_link;
       reach_on[AT_B][l]  = 1'b1;
       reach_due[AT_B][l] = 1'b1;
       if (l < LINKS - 1) begin
-        reach_map[AT_A][l] = (MAX_DEVICES'(1) << DEV_B) | (MAX_DEVICES'(1) << 6);
+        reach_map[AT_A][l] = PAIR_MASK;
         reach_on[AT_A][l]  = 1'b1;
         reach_due[AT_A][l] = 1'b1;
       end
@@ -1585,7 +1596,7 @@ module tb_link;
 
     // Devices may take a link pool while the links are first heard
     settle = 0;
-    while ((dev_pool[AT_A][DEV_B] != POOL_W'(1) || dev_pool[AT_A][6] != POOL_W'(1)) && settle < 2000) begin
+    while (!pair_on_group() && settle < 2000) begin
       @(posedge clk);
       settle++;
     end
@@ -1605,18 +1616,18 @@ module tb_link;
     run_cycles(1000);
 
     // Spraying beside the silent link
-    for (int l = 0; l < LINKS; l++) sent_before[l] = sent_to(DEV_B, l) + sent_to(6, l);
+    for (int l = 0; l < LINKS; l++) sent_before[l] = pair_sent(l);
     room_sum  = 0;
     off_group = 0;
     for (int l = 0; l < LINKS - 1; l++) room_sum -= ready_cycles[AT_B][l];
     repeat (6000) begin
       @(posedge clk);
-      if (dev_pool[AT_A][DEV_B] != POOL_W'(1) || dev_pool[AT_A][6] != POOL_W'(1)) off_group++;
+      if (!pair_on_group()) off_group++;
     end
     for (int l = 0; l < LINKS - 1; l++) room_sum += ready_cycles[AT_B][l];
     total = 0;
     for (int l = 0; l < LINKS; l++) begin
-      carried[l] = sent_to(DEV_B, l) + sent_to(6, l) - sent_before[l];
+      carried[l] = pair_sent(l) - sent_before[l];
       total += carried[l];
     end
     $display("INFO %s: on the group pool after %0d cycles, cells by link %0d %0d %0d %0d, %0d cells of room on links 0 to 2",
@@ -1632,21 +1643,21 @@ module tb_link;
     if (discards[AT_A] != 0) fail($sformatf("%0d cells discarded with every device reachable", discards[AT_A]));
 
     // Once link 3 announces both devices it carries them too
-    reach_map[AT_A][LINKS-1] = (MAX_DEVICES'(1) << DEV_B) | (MAX_DEVICES'(1) << 6);
+    reach_map[AT_A][LINKS-1] = PAIR_MASK;
     reach_on[AT_A][LINKS-1]  = 1'b1;
     reach_due[AT_A][LINKS-1] = 1'b1;
     run_cycles(100);
     off_group = 0;
-    while ((dev_pool[AT_A][DEV_B] != POOL_W'(1) || dev_pool[AT_A][6] != POOL_W'(1)) && off_group < 6000) begin
+    while (!pair_on_group() && off_group < 6000) begin
       @(posedge clk);
       off_group++;
     end
     if (off_group >= 6000) fail("devices 2 and 6 did not return to the group pool once every link reached them");
-    for (int l = 0; l < LINKS; l++) sent_before[l] = sent_to(DEV_B, l) + sent_to(6, l);
+    for (int l = 0; l < LINKS; l++) sent_before[l] = pair_sent(l);
     run_cycles(2000);
     total = 0;
     for (int l = 0; l < LINKS; l++) begin
-      carried[l] = sent_to(DEV_B, l) + sent_to(6, l) - sent_before[l];
+      carried[l] = pair_sent(l) - sent_before[l];
       total += carried[l];
     end
     $display("INFO %s: back on the group pool %0d cycles after link 3 announced, then cells by link %0d %0d %0d %0d",

@@ -1045,6 +1045,13 @@ module tb_pk_reo
     finish_test(name);
   endtask
 
+  // Loss tick period: loss_tick, but never below loss_timeout / 8 + 1
+  function automatic longint tick_period();
+    longint lowest;
+    lowest = longint'(cfg.loss_timeout) / 8 + 1;
+    return (longint'(cfg.loss_tick) < lowest) ? lowest : longint'(cfg.loss_tick);
+  endfunction
+
   // Cells of a packet stop and nothing follows on its context. The loss
   // timeout must count the packet between loss_timeout and loss_timeout
   // plus one tick after its last turn, which ends a few tens of cycles after
@@ -1070,10 +1077,7 @@ module tb_pk_reo
     max_skew      = 0;
     rate_permille = 0;
     ready_percent = 100;
-    tick = longint'(cfg.loss_tick);
-    if (tick < longint'(cfg.loss_timeout) / 8 + 1) begin
-      tick = longint'(cfg.loss_timeout) / 8 + 1;
-    end
+    tick = tick_period();
     low_bound  = longint'(cfg.loss_timeout);
     high_bound = longint'(cfg.loss_timeout) + tick + TURN_MARGIN;
 
@@ -1271,10 +1275,7 @@ module tb_pk_reo
     max_skew      = 0;
     rate_permille = 0;
     ready_percent = 100;
-    tick = longint'(cfg.loss_tick);
-    if (tick < longint'(cfg.loss_timeout) / 8 + 1) begin
-      tick = longint'(cfg.loss_timeout) / 8 + 1;
-    end
+    tick = tick_period();
     limit = 4 * (longint'(cfg.loss_timeout) + tick);
 
     order[0] = add_context(1, 0, 0, 1, 1, 1);
