@@ -338,9 +338,9 @@ Bytes       Bits      Field             Meaning
 
 The following table gives the message types.
 
-=======  =============  ===============================  ====================================
+=======  =============  ===============================  ===============================================================
 Type     Name           Direction                        Argument
-=======  =============  ===============================  ====================================
+=======  =============  ===============================  ===============================================================
 1        flow status    source VOQ to egress scheduler   [0] one credit covers the lack (ON only)
 2        credit         egress scheduler to source VOQ   credits added, 1, or 0 for a probe
 3        setup          source to destination            rate [15:0], buffer minimum [30:16]
@@ -348,11 +348,11 @@ Type     Name           Direction                        Argument
 5        refuse         destination to source            none
 6        release        source to destination            none
 7        release ack    destination to source            none
-8        sync request   device to peer                   zero
-9        sync ack       peer to device                   epochs [3:0]
+8        sync request   device to peer                   [4] clean flag (control protocol, section 3.6), other bits zero
+9        sync ack       peer to device                   epochs [3:0], [4] clean flag
 10       credit return  source VOQ to egress scheduler   bytes returned, two's complement
 11       credit settle  source VOQ to egress scheduler   balance in bytes, two's complement
-=======  =============  ===============================  ====================================
+=======  =============  ===============================  ===============================================================
 
 The guaranteed-flow and Sync handshakes are specified in the control protocol
 document (``doc/control_protocol.rst``), and so is the epoch that credit, credit
