@@ -230,7 +230,7 @@ module pk_voq_credit
                                        logic mark, logic pos_mid, logic over_one, logic low_mid,
                                        logic old_le0, logic low_old, logic snap_ok, logic synced,
                                        logic check, logic current, logic changed,
-                                       logic took_now, logic unfit);
+                                       logic took_now, logic unfit, logic dequeued);
     decision_t d;
     logic      stop;
     logic      ask;
@@ -248,6 +248,8 @@ module pk_voq_credit
       // a waiting VOQ holds no credit. A burst that leaves the VOQ waiting
       // asks too, because the scheduler may have cleared its bit after a
       // credit without the right, or taken an OFF sent while it was empty.
+      // Only a report that dequeued packets clears the flushed mark, because
+      // a report of none leaves the VOQ as the flush left it.
       VOQ_OP_REPORT: begin
         stop = unfit && !e && pos_mid && synced;
         ask  = !e && !pos_mid;
@@ -261,7 +263,7 @@ module pk_voq_credit
         d.ev_valid = 1'b1;
         d.ev_elig  = !e && pos_mid && !stop;
         d.ev_done  = 1'b1;
-        d.flushed  = 1'b0;
+        d.flushed  = e && flushed && !dequeued;
         d.idle     = e && pos_mid;
       end
 
@@ -586,6 +588,7 @@ module pk_voq_credit
 
   logic        [ PKTS_W-1:0] c3_deq_old;
   logic        [ PKTS_W-1:0] c3_deq;
+  logic                      c3_dequeued;
   logic        [  TOT_W-1:0] c3_deq_bytes;
   logic        [  BAL_W-1:0] c3_credited_in;
   logic        [  BAL_W-1:0] c3_credited_add;
@@ -679,6 +682,7 @@ module pk_voq_credit
     c3_voq <= c2_op.voq[VOQ_AW-1:0];
     c3_deq_old <= c2_word.deq;
     c3_deq <= c2_word.deq + c2_op.pkts;
+    c3_dequeued <= (c2_op.pkts != '0);
     c3_deq_bytes <= c2_word.deq_bytes + c2_op.bytes;
     c3_credited_in <= c2_word.credited;
     c3_credited_add <= c2_word.credited + c2_op.amount - c2_count_bytes;
@@ -873,7 +877,8 @@ module pk_voq_credit
       c3_current,
       c3_changed,
       c3_took_now,
-      c3_unfit
+      c3_unfit,
+      c3_dequeued
     );
     c3_busy = decide(
       c3_kind,
@@ -892,7 +897,8 @@ module pk_voq_credit
       c3_current,
       c3_changed,
       c3_took_now,
-      c3_unfit
+      c3_unfit,
+      c3_dequeued
     );
 
     // The restarted peer knows nothing of the VOQ, so a renewal sends the

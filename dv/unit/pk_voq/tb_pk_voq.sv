@@ -40,6 +40,10 @@ module tb_pk_voq;
   localparam int STATUS_DEV = CREDIT_DEV + 1;
   localparam int OLD_COUNT = 40;
 
+  // Flushed mark of an empty VOQ: device 8
+  localparam int MARK_DEV = STATUS_DEV + 1;
+  localparam int MARK_LENGTH = 1000;
+
   // Eight resets of one device within one pass: device 9, or device 10
   // when the pass is about to visit device 9's VOQs
   localparam int GEN_DEV = STATUS_DEV + 2;
@@ -1747,6 +1751,82 @@ module tb_pk_voq;
       credit_one(MOVE_DEV, 5, 0, 13);
       check_totals("credit after a write of the same pair", voq_f, CREDIT, 13 * CREDIT, 12460,
                    56 + 2180 + 3 * (CREDIT - 120) + 2 * CREDIT, 13);
+    end
+
+    // Flushed mark. A credit reaches the VOQ while its flush is on the way,
+    // and a burst handed out behind the flush finds the VOQ empty. The
+    // burst's report of no packet leaves the VOQ as the flush left it, so
+    // VOQ_STATE word 1 still reads flushed and empty, and a credit of two
+    // is returned whole. A packet that joins and leaves again ends the mark,
+    // and the empty VOQ then keeps one credit of the next.
+    begin
+      int          voq_g;
+      int          packets;
+      int          cost;
+      longint      returned;
+      logic [31:0] data;
+      burst_t      flush;
+      burst_t      held;
+      burst_t      taken;
+
+      voq_g = voq_of(MARK_DEV, 0, 0);
+      table_write(TBL_MAP, MARK_DEV * EGR_PORTS, 32'h8000 | 32'(MARK_DEV * TEST_PORTS));
+      attr_write(MARK_DEV * TEST_PORTS, MARK_DEV, 0);
+      repeat (3) enqueue_one(voq_g, MARK_LENGTH);
+      request_flush(voq_g, flush);
+      credit_one(MARK_DEV, 0, 0, 1);
+      request_burst(voq_g, held);
+      check_burst("burst behind a flush", held, 0);
+      report_burst(flush, packets, cost);
+      report_burst(held, packets, cost);
+      if (packets != 0) begin
+        errors++;
+        $display("ERROR: burst behind a flush of VOQ %0d took %0d packets", voq_g, packets);
+      end
+
+      state_read(voq_g, 1, data);
+      if (!data[31] || (data[15:0] != '0)) begin
+        errors++;
+        $display("ERROR: VOQ %0d word 1 reads %08x after a report of no packet, expected flushed and empty",
+                 voq_g, data);
+      end
+      returned = returned_seen[voq_g];
+      credit_one(MARK_DEV, 0, 0, 3);
+      repeat (20) @(posedge clk);
+      if (returned_seen[voq_g] - returned != 2 * CREDIT) begin
+        errors++;
+        $display("ERROR: VOQ %0d flushed and empty returned %0d bytes of a credit of %0d",
+                 voq_g, returned_seen[voq_g] - returned, 2 * CREDIT);
+      end
+      check_totals("credit to a flushed empty VOQ", voq_g, 0, 3 * CREDIT, 0, 3 * CREDIT, 3);
+      state_read(voq_g, 1, data);
+      if (!data[31]) begin
+        errors++;
+        $display("ERROR: VOQ %0d word 1 reads %08x after a credit, expected flushed and empty", voq_g,
+                 data);
+      end
+
+      enqueue_one(voq_g, MARK_LENGTH);
+      credit_one(MARK_DEV, 0, 0, 4);
+      request_burst(voq_g, taken);
+      check_burst("burst after the flush", taken, CREDIT);
+      report_burst(taken, packets, cost);
+      state_read(voq_g, 1, data);
+      if (data[31] || (packets != 1)) begin
+        errors++;
+        $display("ERROR: VOQ %0d word 1 reads %08x after a report of %0d packets joined after the flush",
+                 voq_g, data, packets);
+      end
+      returned = returned_seen[voq_g];
+      credit_one(MARK_DEV, 0, 0, 5);
+      repeat (20) @(posedge clk);
+      if (returned_seen[voq_g] - returned != CREDIT - cost) begin
+        errors++;
+        $display("ERROR: VOQ %0d no longer flushed returned %0d bytes of a credit, expected %0d",
+                 voq_g, returned_seen[voq_g] - returned, CREDIT - cost);
+      end
+      check_totals("credit to an empty VOQ after the flushed mark", voq_g, CREDIT, 5 * CREDIT, cost,
+                   longint'(4 * CREDIT - cost), 5);
     end
 
     // Reset values of VOQ_ATTR. Every entry reads device 0, port 0 until
