@@ -3,7 +3,6 @@
 // =============================================================================
 
 class tb_reboot extends tb_credit;
-  localparam int R_STATUS_INTERVAL    = 'h0018;
   localparam int REBOOT_GUARD_REDUCED = 800;    // two hold-offs and a sync fit in the 4,096-cycle clear
   localparam int REBOOT_GUARD_FULL    = 2500;
   localparam int REBOOT_GUARD_WALK    = 2400;   // hold-off longer than the peer's configuration and clear
