@@ -265,6 +265,29 @@ A19   The egress device check fills with charges rather    serious   a source ov
                                                                      it, with a model of one VOQ and its scheduler under
                                                                      loss, reordering, settles, moves and resets; every
                                                                      fault found was fixed
+A20   A destination device whose ports are all blocked     serious   a device that releases less than half of the pages    top-level ``reach_block_all`` seeds 101 to 105,
+      takes the pool while it is the only busy one and               admitted for it, by an excess count per device in     ``reach_block_later`` seeds 121 to 126,
+      keeps it, so a later destination is refused by its             pk_ing_rx (admitted pages less twice the released     ``reach_retry_cost`` seeds 81 to 85 (both states);
+      class threshold and never turns the share of row               ones, 128 or more), also needs 2 x pages of the       ``mesh_block_share`` seeds 361 to 364 (mesh build,
+      A15 on (``reach_block_all`` seed 103: -63.6 %;                 device < free shared pages, beside the share of row   both states)
+      ``mesh_block_share``: the own ports carry nothing);            A15. A first version, which counted a device as       ``reach_served_block`` seed 105 fails, listed in
+      two blocked destinations count each other's pages              draining for 4,096 cycles after any release, was      the known issues
+      (seed 104: -100 %)                                             worked through by a reviewer who did not write it,
+                                                                     with cases of one, two and k blocked devices,
+                                                                     devices served and then blocked, partly blocked
+                                                                     devices, the all-to-all runs, reserved minimums,
+                                                                     multicast, moved VOQ ports, races in the pipeline,
+                                                                     ``DEV_SHARE`` writes and core reset. The excess
+                                                                     count answers the faults found there but those the
+                                                                     known issues list (a device served at more than half
+                                                                     its offer and then blocked, the open ports of a
+                                                                     partly blocked device, multicast to a blocked
+                                                                     device, six or more devices that never drain). A
+                                                                     second reviewer worked the final rule on paper: it
+                                                                     matches the RTL, and a device that frees some pages
+                                                                     but fewer than half keeps growing at its release
+                                                                     rate, because each release lets two pages in while
+                                                                     the excess stays near 128; open, known issues
 ====  ===================================================  ========  ====================================================  ===================================================
 
 The protocol models found further faults, which the control protocol document lists

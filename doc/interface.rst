@@ -764,11 +764,16 @@ section 7.1.
 Admission decides once per packet at its first beat. A packet is admitted when its
 VOQ's page count is below the VOQ's reserved minimum, or below the free shared pages
 shifted right by the class exponent (``ALPHA``). A headroom of one maximum packet is
-kept, so an admitted packet never runs out of pages. While ``DEV_SHARE`` is set and
-two or more destination devices have each held at least 36 pages within the last
-4,096 cycles, a unicast packet admitted through the shared pool also needs its
-destination device to hold fewer pages than the free shared pages plus the pages
-of all other devices.
+kept, so an admitted packet never runs out of pages. While ``DEV_SHARE`` is set, a
+unicast packet admitted through the shared pool also needs two conditions on the
+pages of its destination device. While two or more destination devices have each
+held at least 36 pages within the last 4,096 cycles, the device must hold fewer
+pages than the free shared pages plus the pages of all other devices. While the
+device is not draining, it must hold fewer pages than half the free shared pages.
+Each destination device has an excess count, which rises by one for each unicast page
+admitted for it, falls by two for each unicast page released and by 36 for a packet
+truncated at 9,216 bytes, and stays between 0 and 255. A device is not draining while
+its excess is 128 or more.
 
 8 Resets
 ========

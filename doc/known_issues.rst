@@ -34,27 +34,17 @@ Test                       Reason
                            interface specification, section 7.1, counts it only at the context's next
                            packet header. The receiver can learn of the loss only from something the
                            sender sends after the lost cells, so the fix needs a protocol change.
-``reach_block_all`` seed   Device 2's 16 ports are held in xoff and device 1 sends it 1,500-byte
-103 (``+block_first``)     packets at 100 Gb/s alone for 40,000 cycles, so device 2 takes the shared
-                           pool while it is the only busy destination. When the 64-byte load to
-                           device 3 starts again, device 3 receives 36.442 Gb/s against 100.052 alone
-                           (-63.6 %) from both states, and device 1 refuses 14,108 packets at
-                           admission, because the blocked device keeps its pages and the device share
-                           frees no room for device 3 (pk_ing_rx document, section 4.2). Two designs
-                           were tried in scratch copies and not built. A dynamic threshold per device
-                           failed at every exponent tried (best: -1.45 % at exponent 0, with -5.80 %
-                           at seed 104). A limit for a device whose egress has stalled passed this
-                           seed from both states (-0.05 %) but cut the all-to-all throughput by up to
-                           four times (27 Gb/s at 1,500 bytes, ``perf_tput`` seed 48). Both were
-                           measured before the egress device check took the overdraft right.
-``reach_block_all`` seed   With the 16 ports of device 2 and the same 16 ports of device 1 held in
-104 (``+block_own``)       xoff and 1,500-byte packets at 100 Gb/s split over both, device 3 receives
-                           0.000 Gb/s against 99.865 alone (-100 %) from both states, and device 1
-                           refuses 11,841 packets at admission. The two blocked destinations count
-                           each other's pages, so the device share does not limit them against each
-                           other (pk_ing_rx document, section 4.2). The stalled-device limit of seed
-                           103 gave -0.32 % from zero state and refused 126 packets from random
-                           state, measured before the egress device check took the overdraft right.
+``reach_served_block``     Device 1 sends device 2 1,500-byte packets at 400 Gb/s over 16 ports and 8
+seed 105                   classes for 20,000 cycles, of which device 2 is served 29.6 Gb/s, so it is
+                           the only busy destination and drains. It takes the pool down to 79 free
+                           pages, and when all its ports go into xoff it keeps them, so device 3 then
+                           gets 0.000 of 99.907 Gb/s (-100 %) and device 1 refuses 25,145 packets at
+                           admission. A device that releases at least half of what it takes is not
+                           limited by the device share (pk_ing_rx document, section 4.2). A cap of
+                           the free shared pages on every device passes this run (+0.21 %) but
+                           changes another port by -29.5 % in ``perf_isolation`` seed 451 and by
+                           -4.9 % in seed 453, and a cap of four times them by -1.91 % in seed 451,
+                           because the eight VOQs of one blocked port fill the cap of their device.
 ``perf_tput`` seed 53      Egress reaches 389.3 Gb/s at 1,500 bytes from zero state and 398.5 Gb/s at
 (``make perf``)            9,216 bytes at device 2 from random state. An earlier run also saw a probe
                            leave with a credit count older than a credit sent before it, which has not
@@ -82,7 +72,7 @@ Test                       Reason
                            0 and 1 sources get 16.0 and 32.1 Gb/s against shares of 22.5 and 40 to
                            45 Gb/s, while the classes 2 and 3 come within 3.6 %.
 ``perf_tput`` seeds 47     All-to-all traffic through the loopback misses 400 Gb/s below 1,500 bytes
-and 48                     (239.3 Gb/s at 64 bytes, 372.1 at 256), at the rates that the reorder
+and 48                     (238.4 Gb/s at 64 bytes, 372.1 at 256), at the rates that the reorder
                            parser sets for 16 VOQs in seed 41. Each entry runs its sizes one after
                            another and measures each over one 6,000-cycle window from 3,000 cycles
                            after the size starts. Between two sizes the sources stop for one window
@@ -91,7 +81,7 @@ and 48                     (239.3 Gb/s at 64 bytes, 372.1 at 256), at the rates 
                            measure short windows near the start of each size and not sustained rates,
                            which section 2 gives.
 ``perf_tput`` seed 49      All-to-all traffic to both devices (``+to_all``) misses 400 Gb/s at every
-                           size (73.4 Gb/s at 64 bytes, 353.9 at 9,216), with half of it crossing
+                           size (79.0 Gb/s at 64 bytes, 359.6 at 9,216), with half of it crossing
                            four links of 199.7 Gb/s and the egress device check shared by both
                            devices' VOQs; the part of each has not been analysed. The entry measures its sizes as seeds 47 and 48 do,
                            so its figures are not sustained rates, and no sustained rate has been
@@ -146,7 +136,7 @@ uniform all-to-all                          Gb/s at its ingress, counting every 
                                             loopback, which carries as much or more at every size. The
                                             reduced-profile figures predate the overdraft right and single
                                             credits (interface specification, section 6.2), with which the
-                                            list entries reach 239.3 Gb/s at 64 bytes and 372.1 at 256
+                                            list entries reach 238.4 Gb/s at 64 bytes and 372.1 at 256
                                             through the loopback (seeds 47 and 48, ``make test``); the
                                             sustained reduced rates have not been measured again. At 9,216
                                             bytes the windows that show 400.0 Gb/s (every window of the
@@ -400,6 +390,10 @@ their own benches and that no test yet shows.
   rows, so banks that drift apart stop it early (frees lift the stop).
 - pk_voq: a VOQ set again while it is the owed candidate, or set in both owed banks,
   sends its flow status twice, the second carrying nothing owed.
+- pk_voq: ``VOQ_STATE`` word 1 reads bit 31 (flushed and empty) from the stored
+  mark, which only a write of the credit side clears, so a packet that joins a
+  flushed empty VOQ reads 0x80000001 until the VOQ's next credit-side operation.
+  Found in a unit-bench probe; no test in the lists checks it.
 - pk_egr_tx takes no input for 256 cycles (reduced profile) or 1,024 cycles (full
   profile) after a core reset while its queue totals and context table are cleared.
 - ``pk_cdc_req`` loses a word when a source reset starts while the crossing is coming
@@ -464,17 +458,27 @@ their own benches and that no test yet shows.
   credit taken meanwhile, and the write then wrote the 2,048 bytes off. It was seen
   on an earlier state of the move fix and in no other of 16 moves; the cause has not
   been found.
-- Admission (pk_ing_rx document, section 4.2): the device share applies only while
-  two destination devices are busy, so a destination that took the pool while it was
-  the only busy one keeps its pages, and if it is blocked, a destination that starts
-  later still finds a class threshold of 0 to 8 pages (reduced profile, 128
-  backlogged VOQs of 1,500-byte packets). Two blocked destinations count each
-  other's pages and are not limited against each other. Pages held below a reserved
-  minimum count toward their device, and multicast pages toward none. A VOQ port
-  moved while it holds pages leaves the device counts wrong until the buffer holds
-  no unicast page. Found in review with worked cases; no test shows them yet.
-  Telling a blocked destination from a served one needs credit state that pk_ing_rx
-  does not have.
+- Admission (pk_ing_rx document, section 4.2): a destination device keeps the
+  pages it took while it drained. Destinations that were served at more than half
+  of the rate they were offered and are then blocked keep up to what the class
+  thresholds gave them, about 954 pages in the reduced profile for one, or for two
+  together, so a destination that starts later can again find a class threshold of
+  a few pages. Bounding this needs a cap on a device that drains, and such a cap
+  lets the eight VOQs of one blocked port take the room of the device's other
+  ports. In a device with some ports blocked that releases less than half of what
+  it takes, an open port's packets are refused while the device holds half the
+  free shared pages, and a port with sparse traffic waits until the device's pages
+  fall. A device that frees some pages, but fewer than half of what it takes,
+  keeps growing at its release rate once it holds half the free shared pages,
+  because each release lowers the excess by two and lets two pages in while the
+  excess stays near 128 (worked in the design review, not run). Six or more
+  destinations that never drain each take a lead of 128 pages, crossed in whole
+  packets (144 pages at 9,216 bytes), before the device share limits them, so
+  seven to eight take the whole pool. Pages held
+  below a reserved minimum count toward their device, and multicast pages toward
+  none. A VOQ port moved while it holds pages leaves the device counts wrong until
+  the buffer holds no unicast page. Apart from ``reach_served_block``, the cases
+  were worked in the design review; no test in the lists shows them.
 - Testbench: ``plan_mapping`` picks the egress ports in use with the simulator's own
   shuffle, which ``+seed`` does not seed, so every run from zero state uses the same
   ports for a given port count (0x13, 0x18, 0x1A and 0x1D in every seed of

@@ -10,8 +10,8 @@ first beat, decides admission once per packet, and hands the beats of admitted
 packets to pk_buf. When pk_buf reports the page chain of a finished packet, the unit
 sends the enqueue request to pk_voq. Refused packets are consumed at full rate and
 never reach the buffer. The unit owns the mapping table, the per-VOQ admitted page
-counts, the unicast page counts of each destination device, the reserved minimums
-and a copy of the multicast group table.
+counts, the unicast page and excess counts of each destination device, the reserved
+minimums and a copy of the multicast group table.
 
 The unit accepts one beat per cycle and one packet start per cycle. ``o_tready`` is
 low from the first clock edge of reset, during the table clear that follows reset
@@ -75,7 +75,7 @@ C2     mapping data gives the VOQ, admitted-count and released-copy reads issued
 C3     reserved-slot match, packet length, forwarding matches for the count,
        device pages read, free shared pages + all unicast pages
 C4     forwarded admitted count, pages held = admitted - released, limits, class
-       as one-hot, owed-descriptor step, device share compare
+       as one-hot, owed-descriptor step, device share compares
 C5     decision, count update, page counting, record of a finished packet
 =====  ==========================================================================
 
@@ -144,66 +144,98 @@ read.
 
 The VOQs of one destination device can each end a packet over the class threshold,
 and many of them together can take nearly the whole pool: 128 backlogged VOQs of
-1,500-byte packets leave about 30 of the 980 shared pages of the reduced profile.
-While two or more destination devices are busy, admission through the shared pool
-therefore also requires::
+1,500-byte packets leave about 30 of the 980 shared pages of the reduced profile. A
+device whose egress ports are blocked drains nothing, so the pages it holds are lost
+to every other destination until its ports restart, and admission cannot take them
+back. While ``DEV_SHARE`` is set, a unicast packet admitted through the shared pool
+therefore also needs its destination device to meet two limits. The following table
+gives them.
 
-    2 x pages(device) < shared + pages(all devices)
+============================  ====================================================
+Condition                     Limit
+============================  ====================================================
+two or more devices busy      2 x pages(device) < shared + pages(all devices)
+device not draining           2 x pages(device) < shared
+============================  ====================================================
 
-where pages(device) counts the pages held by the unicast VOQs of the packet's
-destination device, pages(all devices) those of every unicast VOQ, and shared is
-the free shared pages of section 4.1. A device may thus hold no more than the free
-pages plus what all other destinations hold. A device with the smaller load is never
-limited by it, and one blocked device beside others holding *O* pages stops where
-the shared free pages are 490 - *O* in the reduced profile. Reserved minimums and
-multicast are not affected.
+pages(device) counts the pages held by the unicast VOQs of the packet's destination
+device, pages(all devices) those of every unicast VOQ, and shared is the free shared
+pages of section 4.1. A device is busy when it has held at least 36 pages within the
+last 4,096 cycles. Each device has an excess count, which rises by one for each
+admitted page, falls by 36 for an abort and by two for each released page, stops at
+zero and at 255, and is cleared with the device's page count. A device is draining
+while its excess is below 128, that is, while pk_buf releases at least half of the
+pages admitted for it, after a lead of 128 pages. The lead lets a served device take
+a burst before its releases catch up. The excess never exceeds the page count, so a
+device holding fewer than 128 pages is always draining.
 
-The rule is on while ``DEV_SHARE`` is set and two or more devices are busy, that is,
-have each held at least 36 pages within the last 4,096 cycles. With one busy destination it is off,
-so that destination can use the whole pool, and a trickle of packets to another
-device does not turn it on. The rule has these limits:
+By the first limit a device may hold no more than the free pages plus what all other
+destinations hold. A device with the smaller load is never limited by it, and one
+device beside others holding *O* pages stops where the shared free pages are 490 -
+*O* in the reduced profile. With one busy destination it is off, so that a served
+destination can use the whole pool.
 
-- A destination that took the pool while it was the only busy one keeps its pages
-  until they drain. The rule stops it from taking more once a second destination
-  holds 36 pages, but a blocked destination drains nothing, so a destination that
-  starts later finds a class threshold of 0 to 8 pages (reduced profile, 128
-  backlogged VOQs of 1,500-byte packets) and can be refused every packet
-  (``reach_block_all`` seed 103).
-- Two blocked destinations count each other's pages and are not limited against
-  each other.
-- Pages held below a reserved minimum count in the device and total counts,
+The second limit is for a device that takes far more pages than it releases, as a
+blocked one does, also while a few of its packets still leave on credit issued
+before the block. The pages of other devices are no room for it. It stops at half
+the free shared pages, 326 of 980 pages in the reduced profile, and *k* such devices
+stop at 980 / (*k* + 2) pages each and leave 1,960 / (*k* + 2) shared pages free,
+653 for one device and 490 for two, when they release nothing. From six such
+devices on, each may take its lead of 128 pages, crossed in whole packets (144 pages
+at 9,216 bytes), before the limit acts, and seven or eight take the whole pool. A
+new destination that takes 128 pages before its first pages are released meets the
+second limit until its releases catch up. Each limit is checked at the packet's
+first beat, and the packet that passes it then adds all its pages.
+
+Neither limit applies below a reserved minimum or to multicast. The limits leave
+these cases open:
+
+- A device keeps the pages it took while it drained. A destination that was served
+  at more than half of the rate it was offered and is then blocked keeps up to what
+  the class thresholds and the first limit gave it, about 954 pages when it was the
+  only busy one.
+- A device that releases some pages, but fewer than half of what it takes, keeps
+  growing at its release rate once it holds half the free shared pages, because
+  each release lowers the excess by two and lets two more pages in while the
+  excess stays near 128, until the class thresholds stop it.
+- In a device with some ports blocked and some open that releases less than half of
+  what it takes, an open port's packet is refused while the second limit holds, and
+  a port with sparse traffic waits until the device's pages fall.
+- Pages held below a reserved minimum count in the device counts and the excess,
   although they are outside the shared pool.
 - Multicast pages are not counted. A group with a member on a blocked device is
   limited only by ``mc_page_limit`` and the class threshold (section 4.4).
 
-The device counts are flops, one per device, and one more for all devices. Each
-takes an admitted page (+1) or an abort (-36) one cycle after C5 and a release a few
-cycles after ``i_page_rel``, with the step of both formed ahead as for the slot
-counts. The device of a release comes from a table of the device of each VOQ port,
-written at every admitted unicast packet start. A VOQ port changes device only once
-it is empty (interface specification, section 7.1), so every release finds the
-device its pages were counted to. A multicast release touches neither the table nor
-the counts. A VOQ port moved while it holds pages, or whose pages are released
-after its move, leaves its old device's count high and the new one's low, and a
-count that would fall below zero stops at zero. Every device count is cleared in
-each cycle in which the total is zero and no page is added or released, so such a
-count is put right whenever the buffer holds no unicast page.
+The device counts and excess counts are flops, one of each per device, and one more
+count for all devices. Each takes an admitted page or an abort one cycle after C5 and
+a release a few cycles after ``i_page_rel``, with the steps of both formed ahead as
+for the slot counts. The device of a release comes from a table of the device of each
+VOQ port, written at every admitted unicast packet start. A VOQ port changes device
+only once it is empty (interface specification, section 7.1), so every release finds
+the device its pages were counted to. A multicast release touches neither the table
+nor the counts. A VOQ port moved while it holds pages, or whose pages are released
+after its move, leaves its old device's counts high and the new one's low, and a
+count that would fall below zero stops at zero and clears the excess. Every device
+count and excess is cleared in each cycle in which the total is zero and no page is
+added or released, so such counts are put right whenever the buffer holds no unicast
+page.
 
 The busy test compares every device count with 36, registers the result, finds two
 busy devices among each group of eight and then across the groups, a register after
-each step, and loads the 4,096-cycle hold.
+each step, and loads the 4,096-cycle hold. Whether a device drains is registered from
+its excess.
 
-C3 reads the count of the packet's device and adds the free shared pages to the
-total. The counts lack the pages written by C5 in the last two cycles and in the
-current one. C4 adds them, taking a unicast packet start in C5 as one page whether
-or not it is admitted, so back-to-back packets see each other's pages and a
-refused start overstates the counts by one page for one decision. A release or an
-abort not yet counted also only overstates them. The shared free pages take an
-admitted page about three cycles after the counts, so for those cycles the right
-side counts the page twice and the rule may admit up to three pages more than
-stated. The class threshold and the headroom of section 4.1 still hold. The compare
-is registered, so C5 gains one AND. Both sides fit in ``PAGE_W`` + 3 bits (twice a
-count of up to 2^15 pages plus three forwarded pages).
+C3 reads the count of the packet's device and whether it drains, and adds the free
+shared pages to the total. The counts lack the pages written by C5 in the last two
+cycles and in the current one. C4 adds them, taking a unicast packet start in C5 as
+one page whether or not it is admitted, so back-to-back packets see each other's
+pages and a refused start overstates the counts by one page for one decision. A
+release or an abort not yet counted also only overstates them. The shared free pages
+take an admitted page about three cycles after the counts, so either limit may admit
+up to three pages more than stated. The class threshold and the headroom of section
+4.1 still hold. The same doubled sum is compared with both limits, both compares are
+registered together, and C5 gains one AND. Both sides fit in ``PAGE_W`` + 3 bits
+(twice a count of up to 2^15 pages plus three forwarded pages).
 
 4.3 Reserved minimums
 ---------------------
@@ -340,8 +372,8 @@ admission stages match it against their VOQs from flops.
   (section 4.1).
 - An admission and a release on one VOQ in the same cycle: the admission may miss
   the release and sees more pages held than there are.
-- An admission and a release for one device in the same cycle: the count takes
-  both in one step, and the decision sees the release some cycles later.
+- An admission and a release for one device in the same cycle: the count and the
+  excess take both in one step, and the decision sees the release some cycles later.
 - Two packets to one device in consecutive cycles: the second counts the first's
   page (section 4.2). The current VOQ of C5 sees
   a release two cycles after it is written.
@@ -413,6 +445,7 @@ Reserved slots         16 / 64 x 78          reserved flows, read all at once   
 Multicast counts       8 x 31                classes, updated in every cycle     flops
 Device counts          16 / 128 x 15, and    devices, updated in every cycle     flops
                        one total of 15
+Excess counts          16 / 128 x 8          devices, updated in every cycle     flops
 VOQ port devices       128 / 1,024 x 4 / 7   VOQ ports                           flops / macros
 Reservation queue      4 x 36                requests from pk_ctl, one at a      flops
                                              time
@@ -440,7 +473,8 @@ full       87,852    13,421  283     -2,746.0            +397.6              15
 =========  ========  ======  ======  ==================  ==================  ======
 
 Levels is the deepest of the ten worst register groups after repair. The full
-profile row predates the device counts of section 4.2 and has not been run since.
+profile row predates the device counts of section 4.2 and has not been run since,
+and neither row includes the excess counts of section 4.2.
 In the full profile no register group had a path of more than 16 levels after
 repair. In the reduced profile the worst paths after repair run from the
 admission and release event registers into the slot page counts (21 buffers) and

@@ -68,7 +68,9 @@ Offset   Name                       Bits      Reset        Function
                                                            the declaration off
 0x0068   ``DEV_SHARE``              [0]       1            limits each destination device's pages to
                                                            the free shared pages plus those of all
-                                                           others (interface, section 7.2)
+                                                           others, and those of a device that does
+                                                           not drain to half the free shared pages
+                                                           (interface, section 7.2)
 0x0080   ``MC_PAGE_LIMIT0..7``      [14:0]    0            multicast page limit per class, stride 4
 0x00A0   ``MC_DESC_LIMIT0..7``      [14:0]    0            multicast descriptor limit per class, stride 4
 0x00C0   ``QUANTUM0..7``            [15:0]    2048         DWRR quantum per class in bytes, stride 4

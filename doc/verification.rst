@@ -603,6 +603,19 @@ Test                    Stimulus and checks                                     
                         of the VOQ lie between ``BUF_PKT_FLUSHED`` and that
                         count plus the admission refusals, and the credit
                         identity holds. The test runs in the mesh list too.
+``flush_mark``          40 seeded rounds on the two-device build. A VOQ builds  corner case: a VOQ flush     passes (seeds 73 and
+                        a backlog while its port's PORT_RATE is 0, then the     while credits are            74, both states)
+                        rate is written back (device 1's own port or device 2)  outstanding; pk_voq
+                        or a credit for it is seen on the fabric, and FLUSH     document, section 5.2
+                        follows 0 to 160 cycles later, so that a credit
+                        reaches the VOQ around the flush's report and a burst
+                        starts behind it. Nothing joins after the FLUSH write.
+                        VOQ_STATE word 1 must read bit 31 with no packet
+                        within 4,000 cycles and keep it for 3,000 more, the
+                        balance must not turn positive while flushed, every
+                        queued packet is delivered, flushed or refused, and
+                        toward device 2 the returned total matches the credit
+                        returns seen on the fabric.
 ``setup_port``          a reserved flow whose VOQ port differs in its low five  interface specification,     passes from both
                         bits from its egress port, with the egress port         section 6; control protocol  states
                         written to ``SETUP_PEER`` [12:8]. The Setup must name   section 2
@@ -917,6 +930,18 @@ Test                    Stimulus and checks                                     
                         Gb/s a port, every packet not queued at the flush must
                         arrive exactly once, the flushed ones must equal
                         ``BUF_PKT_FLUSHED``, and nothing may stay queued.
+``mesh_block_share``    two mesh devices: four own ports and 16 ports of the    requirements, isolation;     passes (seeds 361 to
+                        peer, one VOQ port each, ALPHA 0, SYNC_GUARD 2,500,     interface specification,     364, both states)
+                        other registers at reset. From the Sync, 64-byte        section 7.2; design review
+                        packets at 100 Gb/s to the own ports in random classes  row A20
+                        for 26,000 cycles; then the peer's 16 ports are held
+                        in xoff and 1,500-byte packets at 100 Gb/s go to them;
+                        from cycle 66,000 the 64-byte load runs again beside
+                        them. The own ports must carry at least 99 % as many
+                        packets in cycles 72,000 to 92,000 as in 6,000 to
+                        26,000, the first window 97 % of its offer, and every
+                        packet not delivered must be one of device 1's
+                        refusals.
 ======================  ======================================================  ===========================  ======================
 
 4.2 Three-device build
@@ -1077,6 +1102,25 @@ Test                    Stimulus and checks                                     
                         where needed to hold 400 packets to device 3, so one
                         packet moves the rate by a quarter of the tolerance at
                         most.
+``reach_block_later``   as ``reach_block_all +block_first``, with the blocked   requirements, isolation;     passes (seeds 121 to
+                        destinations filling the buffer in other ways: device   pk_ing_rx document, section  126, both states,
+                        1's own ports blocked after device 2 has filled         4.2; design review row A20   device 3 -0.14 to
+                        (``+stagger``), four of device 2's ports left open                                   +0.23 %)
+                        (``+open=4``), reserved minimums of 8 pages on 16 of
+                        device 2's VOQs (``+min=8``), multicast to groups on
+                        blocked ports (``+mc=32``), device 2 draining slowly
+                        for 40,000 cycles before its block
+                        (``+served=40000``), and one blocked port flushed and
+                        loaded again (``+flush``). The checks are those of
+                        ``reach_block_all``.
+``reach_served_block``  device 3 alone as in ``reach_block_all``; then          requirements, isolation;     fails (seed 105, -100
+                        1,500-byte packets at 400 Gb/s to all eight classes of  design review row A20        %), known issues
+                        device 2's 16 ports, which drain, for 20,000 cycles
+                        (``+serve``), so that device 2 is the only busy
+                        destination and overloaded; then every port of device
+                        2 is held in xoff, the load goes on for 10,000 cycles
+                        (``+fill``), and device 3's load runs beside it. The
+                        checks are those of ``reach_block_all``.
 ``reach_remap``         device 1 sends 1,500-byte packets at 160 Gb/s to four   interface specification,     passes (seeds 111 to
                         ports each of devices 2 and 3. One port of device 2 is  sections 6.3 and 7.1;        118, both states)
                         held in xoff until its VOQ port holds packets. The VOQ  registers, tables; design
@@ -1367,7 +1411,7 @@ them (known issues, section 2), and the other runs were stopped after their
 window. These reduced-profile windows were measured before the overdraft right
 and single credits (interface specification, section 6.2), when the egress
 device check let about twelve VOQs hold a credit at once; the list entries now
-reach 239.3 Gb/s at 64 bytes and 372.1 at 256 through the loopback. Destinations at random and traffic to both devices (``+to_all``) have not
+reach 238.4 Gb/s at 64 bytes and 372.1 at 256 through the loopback. Destinations at random and traffic to both devices (``+to_all``) have not
 been measured over such windows. The list entries (``tests.list`` seeds 47 to
 49, ``perf.list`` seeds 62, 63, 66 and 67) measure their sizes one after
 another, over one window of 6,000 or 10,000 cycles each (section 5.1), so their

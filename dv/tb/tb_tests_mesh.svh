@@ -19,6 +19,7 @@ class tb_mesh_tests extends tb_reboot;
       "mesh_link_fail": test_mesh_link_fail();
       "mesh_reset_one": test_mesh_reset_one();
       "mesh_remap":     test_mesh_remap();
+      "mesh_block_share": test_mesh_block_share();
       default:          super.run_feature(name, found);
     endcase
   endtask
@@ -557,6 +558,201 @@ class tb_mesh_tests extends tb_reboot;
     if (missing < cnt(0, C_BUF_PKT_FLUSHED) || missing > cnt(0, C_BUF_PKT_FLUSHED) + refused)
       miss($sformatf("%0d packets of the flushed VOQ ports are missing, BUF_PKT_FLUSHED is %0d with %0d refused at admission",
                      missing, cnt(0, C_BUF_PKT_FLUSHED), refused));
+    finish_misses();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Ingress buffer kept by a blocked peer
+  // ---------------------------------------------------------------------------
+
+  localparam int SHARE_SMALL_LEN  = 64;
+  localparam int SHARE_LARGE_LEN  = 1500;
+  localparam int SHARE_RATE       = 100;
+  localparam int SHARE_OWN_PORTS  = 4;
+  localparam int SHARE_PEER_PORTS = 16;
+  localparam int R_DEV_SHARE      = 'h0068;
+
+  task wait_until(longint at);
+    if (cycle < at) wait_cycles(int'(at - cycle));
+  endtask
+
+  // Turn of both loads with equal line bytes, each spread evenly over it,
+  // so that each port of a load takes the same share
+  function void share_mix(int small_dests[$], int large_dests[$], output int dests[$], output int lens[$]);
+    int small_count;
+    int large_count;
+    int small_sent;
+    int large_sent;
+    int a;
+    int b;
+    int turns;
+    a = SHARE_LARGE_LEN + LINE_OVERHEAD;
+    b = SHARE_SMALL_LEN + LINE_OVERHEAD;
+    while (b != 0) begin
+      int rest;
+      rest = a % b;
+      a = b;
+      b = rest;
+    end
+    small_count = (SHARE_LARGE_LEN + LINE_OVERHEAD) / a;
+    large_count = (SHARE_SMALL_LEN + LINE_OVERHEAD) / a;
+    turns = 1;
+    while ((turns * small_count) % small_dests.size() != 0 || (turns * large_count) % large_dests.size() != 0) turns++;
+    small_count *= turns;
+    large_count *= turns;
+    dests.delete();
+    lens.delete();
+    small_sent = 0;
+    large_sent = 0;
+    while (small_sent < small_count || large_sent < large_count) begin
+      if (large_sent < large_count &&
+          longint'(large_sent) * longint'(small_count) <= longint'(small_sent) * longint'(large_count)) begin
+        dests.push_back(large_dests[large_sent % large_dests.size()]);
+        lens.push_back(SHARE_LARGE_LEN);
+        large_sent++;
+      end else begin
+        dests.push_back(small_dests[small_sent % small_dests.size()]);
+        lens.push_back(SHARE_SMALL_LEN);
+        small_sent++;
+      end
+    end
+  endfunction
+
+  // Device 1 maps four of its own ports and 16 ports of device 2, one VOQ
+  // port each, with ALPHA 0, SYNC_GUARD 2,500 and every other register at
+  // reset, DEV_SHARE set. Cycles count from the end of the Sync. 64-byte
+  // packets at 100 Gb/s go to the own ports in random classes up to 26,000.
+  // Then every port of device 2 is held in xoff to the end, and 1,500-byte
+  // packets at 100 Gb/s go to them in random classes. Device 2 keeps its
+  // reset pause threshold, so it issues credit until its egress buffer
+  // stops it. FREE_PAGES is read at 66,000, and from then the 64-byte load
+  // runs again beside the 1,500-byte one. Only device 2 is blocked, so the
+  // own ports must carry at least 99 % as many packets between 72,000 and
+  // 92,000 as between 6,000 and 26,000, and the first window must carry
+  // 97 % of its offer. Every packet that does not arrive must be one that
+  // device 1 refused.
+  task test_mesh_block_share();
+    int picks[$];
+    int own_ports[$];
+    int own_dests[$];
+    int peer_dests[$];
+    int mix_dests[$];
+    int mix_lens[$];
+    int free_pages;
+    int dev_share;
+    int admission[2];
+    longint start;
+    longint offered;
+    longint carried[2];
+    longint blocked;
+    longint refused_end;
+    real kept;
+    rate_tally_t from;
+    int trace_every;
+
+    // FREE_PAGES logged every +trace_every cycles while device 2 fills
+    trace_every = arg_int("trace_every", 0);
+
+    // Sixteen ports of device 2, four of them own ports as well
+    sync_guard = 2500;
+    fe.set_skew(skew);
+    plan_mapping(SHARE_PEER_PORTS);
+    picks = ports;
+    for (int i = 0; i < SHARE_OWN_PORTS; i++) begin
+      int k;
+      k = rng.range(i, picks.size() - 1);
+      own_ports.push_back(picks[k]);
+      picks[k] = picks[i];
+    end
+    own_ports.sort();
+    foreach (ports[i]) begin
+      bit own;
+      own = 0;
+      foreach (own_ports[k]) if (own_ports[k] == ports[i]) own = 1;
+      if (!own) voq_port_of[0].delete(sysport(0, ports[i]));
+      else own_dests.push_back(sysport(0, ports[i]));
+      peer_dests.push_back(sysport(1, ports[i]));
+    end
+    power_up();
+    configure_all();
+    for (int d = 0; d < TB_DEVS; d++) reg_write(d, R_ALPHA, 0);
+    wait_synced();
+    backpressure(1000, 0, 0);
+    reg_read(0, R_DEV_SHARE, dev_share);
+    start = cycle;
+    last_progress = cycle;
+    tb_log::info($sformatf("device %0d: own ports %p, ports %p of device %0d, ALPHA %08h, DEV_SHARE %0d, SYNC_GUARD %0d, PORT_RATE %04h",
+                           dev_id[0], own_ports, ports, dev_id[1], pkm_dpi_reg(0, R_ALPHA),
+                           dev_share, pkm_dpi_reg(0, R_SYNC_GUARD),
+                           pkm_dpi_reg(0, R_PORT_RATE + 4 * own_ports[0])));
+
+    // Own ports alone
+    paced(0, SHARE_RATE, own_dests, 0, SHARE_SMALL_LEN);
+    ing[0].cfg.tc_max = 7;
+    wait_until(start + 6000);
+    from = egress_tally(0, -1);
+    offered = ing[0].st_packets;
+    wait_until(start + 26000);
+    carried[0] = egress_tally(0, -1).packets - from.packets;
+    offered = ing[0].st_packets - offered;
+
+    // Device 2 blocked
+    foreach (ports[i]) egr[1].hold_xoff(ports[i], 1 << 30, cycle);
+    paced(0, SHARE_RATE, peer_dests, 0, SHARE_LARGE_LEN);
+    ing[0].cfg.tc_max = 7;
+    if (trace_every > 0)
+      for (longint at = start + 26000 + trace_every; at < start + 66000; at += trace_every) begin
+        int free_now;
+        wait_until(at);
+        reg_read(0, R_FREE_PAGES, free_now);
+        tb_log::info($sformatf("block share: FREE_PAGES %0d at %0d, %0d packets seen on the links", free_now,
+                               at - start, sb.wire_matched));
+      end
+    wait_until(start + 66000);
+
+    // Own ports beside it
+    share_mix(own_dests, peer_dests, mix_dests, mix_lens);
+    paced(0, 2 * SHARE_RATE, mix_dests, 0, SHARE_SMALL_LEN);
+    ing[0].cfg.tc_max = 7;
+    ing[0].cfg.len_mode = LEN_CYCLE;
+    ing[0].cfg.len_cycle = mix_lens;
+    ing[0].cfg.len_next = 0;
+    reg_read(0, R_FREE_PAGES, free_pages);
+    reg_read(0, C_ING_DROP_ADMISSION, admission[0]);
+    wait_until(start + 72000);
+    from = egress_tally(0, -1);
+    wait_until(start + 92000);
+    carried[1] = egress_tally(0, -1).packets - from.packets;
+    reg_read(0, C_ING_DROP_ADMISSION, admission[1]);
+
+    kept = carried[0] > 0 ? real'(carried[1]) * 100.0 / real'(carried[0]) : 0.0;
+    tb_log::info($sformatf("block share: own ports carried %0d of %0d packets offered between 6,000 and 26,000 alone",
+                           carried[0], offered));
+    tb_log::info($sformatf("block share: FREE_PAGES %0d at 66,000 after 40,000 cycles of %0d-byte packets to the blocked ports of device %0d",
+                           free_pages, SHARE_LARGE_LEN, dev_id[1]));
+    tb_log::info($sformatf("block share: own ports carried %0d packets between 72,000 and 92,000 (%0.2f %%), ING_DROP_ADMISSION rose by %0d from 66,000",
+                           carried[1], kept, admission[1] - admission[0]));
+    if (real'(carried[0]) < 0.97 * real'(offered))
+      miss($sformatf("the own ports of device %0d carried %0d of the %0d packets offered alone, so the build does not carry the load",
+                     dev_id[0], carried[0], offered));
+    if (real'(carried[1]) < 0.99 * real'(carried[0]))
+      miss($sformatf("with every port of device %0d blocked the own ports of device %0d carried %0d packets between cycles 72,000 and 92,000 against %0d between 6,000 and 26,000 alone (%0.2f %%), FREE_PAGES %0d at 66,000, ING_DROP_ADMISSION up by %0d",
+                     dev_id[1], dev_id[0], carried[1], carried[0], kept, free_pages, admission[1] - admission[0]));
+
+    stop_traffic();
+    drain();
+    end_of_test();
+
+    // Admission is the only drop cause open to this test
+    blocked = sb.missed_pair[0][0] + sb.missed_pair[0][1];
+    refused_end = cnt(0, C_ING_DROP_ADMISSION) + cnt(0, C_ING_DROP_NO_DESC);
+    tb_log::info($sformatf("packets from device %0d not delivered: %0d to its own ports and %0d to device %0d; %0d refused at admission and %0d for descriptors",
+                           dev_id[0], sb.missed_pair[0][0], sb.missed_pair[0][1], dev_id[1],
+                           cnt(0, C_ING_DROP_ADMISSION), cnt(0, C_ING_DROP_NO_DESC)));
+    if (blocked != refused_end)
+      miss($sformatf("%0d packets from device %0d were not delivered against %0d refused at its ingress", blocked,
+                     dev_id[0], refused_end));
+    check_protocol_errors();
     finish_misses();
   endtask
 endclass

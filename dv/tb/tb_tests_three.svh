@@ -22,6 +22,8 @@ class tb_three extends tb_gaps;
       "reach_retry_cost":  test_reach_retry_cost();
       "reach_block_all":   test_reach_block_all();
       "reach_remap":       test_reach_remap();
+      "reach_block_later": test_reach_block_later();
+      "reach_served_block": test_reach_served_block();
       default:           super.run_feature(name, found);
     endcase
   endtask
@@ -1921,4 +1923,382 @@ class tb_three extends tb_gaps;
     check_protocol_errors();
     finish_misses();
   endtask
+
+  // ---------------------------------------------------------------------------
+  // Blocked destinations that fill the buffer before a later one
+  // ---------------------------------------------------------------------------
+
+  localparam int LATER_GROUP     = 40;   // first multicast group
+  localparam int LATER_MEMBERS   = 4;    // ports of device 2 per group
+  localparam int LATER_MC_DESCS  = 256;
+
+  // Load to the blocked destinations alone for a while, which must end in
+  // refusals
+  task fill_blocked(int dests[$], int dest_classes[$], int rate2, int len2, int fill, int groups[$],
+                    int mc_permille, string held_text);
+    int free_pages[2];
+    int refused[2];
+    reg_read(0, R_FREE_PAGES, free_pages[0]);
+    refusals(0, refused[0]);
+    paced(0, rate2, dests, 0, len2);
+    ing[0].cfg.dest_tc = dest_classes;
+    // Multicast packets take a random class, unicast ones their VOQ's
+    ing[0].cfg.mc_groups = groups;
+    ing[0].cfg.mc_permille = groups.size() != 0 ? mc_permille : 0;
+    ing[0].cfg.tc_max = 7;
+    wait_cycles(fill);
+    reg_read(0, R_FREE_PAGES, free_pages[1]);
+    refusals(0, refused[1]);
+    ing[0].cfg.mc_groups.delete();
+    ing[0].cfg.mc_permille = 0;
+    tb_log::info($sformatf("%0d-byte packets at %0d Gb/s to %0d VOQs for %0d cycles with %s: device 1 FREE_PAGES %0d before and %0d after, %0d packets refused at admission",
+                           len2, rate2, dests.size(), fill, held_text, free_pages[0], free_pages[1],
+                           refused[1] - refused[0]));
+    if (refused[1] == refused[0])
+      miss($sformatf("device 1 refused no packet in %0d cycles of load with %s, so the blocked destinations did not fill the buffer",
+                     fill, held_text));
+  endtask
+
+  // As reach_block_all with +block_first: device 1's rate to device 3 is
+  // measured alone, then +len2-byte packets go at +rate2 Gb/s to device 2,
+  // whose ports are held in xoff from then to the end, for +fill cycles,
+  // and then the turn of both runs. Device 3's rate must stay within 1 % of
+  // its rate alone, and the other checks are those of reach_block_all. The
+  // options change how the blocked destinations come to hold the buffer.
+  //
+  //   +stagger   device 1's own ports are held in xoff after the first fill,
+  //              and a second fill of +fill cycles loads them beside device 2
+  //   +open=n    n of device 2's ports stay open, so device 2 drains slowly
+  //   +min=p     +reserved of device 2's VOQs (16) reserve p pages each
+  //              before any load
+  //   +mc=p      a fifth of the packets of each fill are multicast, in
+  //              random classes, to groups of four blocked ports of device 2,
+  //              with MC_PAGE_LIMIT p pages per class
+  //   +served=c  device 2 is first loaded for c cycles with its ports open
+  //              and its egress ready in +served_ready permille of cycles
+  //              (50), so it drains slowly while it fills the buffer, and
+  //              only then are its ports held in xoff
+  //   +flush     after the fills the eight VOQs of one blocked port of
+  //              device 2 are flushed, and the load runs +fill cycles more
+  //
+  // Multicast packets that admission refused miss at every member, so with
+  // +mc only the end checks account for the packets that did not arrive.
+  task test_reach_block_later();
+    int rate;
+    int rate2;
+    int len;
+    int len2;
+    int nports;
+    int classes;
+    int classes2;
+    int span;
+    int settle;
+    int spread;
+    int fill;
+    int open;
+    int min_pages;
+    int reserved;
+    int mc_pages;
+    int served;
+    int served_ready;
+    bit stagger;
+    bit flush;
+    int flush_port;
+    int y_dests[$];
+    int y_classes[$];
+    int x_dests[$];
+    int x_classes[$];
+    int blocked_ports[$];
+    int groups[$];
+    int refused[3];
+    longint offered[2];
+    longint stall[2];
+    longint blocked;
+    longint refused_end;
+    real y_rate[2];
+    real x_rate;
+    real x_offer;
+    real change;
+    int least;
+    string held_text;
+
+    rate = arg_int("rate", 100);
+    rate2 = arg_int("rate2", 100);
+    len = arg_int("len", 64);
+    len2 = arg_int("len2", 1500);
+    fill = arg_int("fill", 40000);
+    nports = arg_int("ports", 16);
+    classes = arg_int("classes", 2);
+    classes2 = arg_int("classes2", 8);
+    span = arg_int("window", 40000);
+    settle = arg_int("settle", 40000);
+    open = arg_int("open", 0);
+    min_pages = arg_int("min", 0);
+    reserved = arg_int("reserved", 16);
+    mc_pages = arg_int("mc", 0);
+    served = arg_int("served", 0);
+    served_ready = arg_int("served_ready", 50);
+    stagger = $test$plusargs("stagger");
+    flush = $test$plusargs("flush");
+    skew = arg_int("skew", 64);
+    flushes = flush;
+    perf_bring_up(nports);
+
+    for (int d = 0; d < TB_DEVS; d++) share_egress_buffer(d, 4);
+    beside_lists(classes, classes2, y_dests, y_classes, x_dests, x_classes);
+    for (int i = open; i < ports.size(); i++) blocked_ports.push_back(ports[i]);
+    held_text = open != 0 ? $sformatf("%0d of the %0d ports of device 2 in xoff", blocked_ports.size(), ports.size())
+                          : "every port of device 2 in xoff";
+
+    // Reserved minimums
+    if (min_pages != 0) begin
+      for (int i = 0; i < reserved && i < x_dests.size(); i++)
+        voq_min_write(0, (voq_port_of[0][x_dests[i]] << 3) | x_classes[i], min_pages, 0, 1);
+      held_text = {held_text, $sformatf(" and %0d pages reserved on %0d of its VOQs", min_pages, reserved)};
+    end
+
+    // Multicast groups on the blocked ports
+    if (mc_pages != 0) begin
+      mc_limits(0, mc_pages, LATER_MC_DESCS);
+      for (int first = 0; first < blocked_ports.size(); first += LATER_MEMBERS) begin
+        int chosen[$];
+        int members[$];
+        int entry;
+        for (int i = first; i < first + LATER_MEMBERS && i < blocked_ports.size(); i++)
+          chosen.push_back(blocked_ports[i]);
+        member_ports(0, 1, chosen, members);
+        mc_group(0, LATER_GROUP + groups.size(), members, entry);
+        groups.push_back(LATER_GROUP + groups.size());
+      end
+      held_text = {held_text, $sformatf(" and multicast to them with MC_PAGE_LIMIT %0d", mc_pages)};
+    end
+
+    // Window of 400 packets at least
+    least = int'($ceil(4000.0 / real'(RATE_TOLERANCE) * real'(len + LINE_OVERHEAD) * 4.8 / real'(rate)));
+    if (span < least) span = least;
+
+    // Device 3 alone
+    window_alone(rate, len, settle, span, y_dests, y_classes, refused[0], refused[1], y_rate[0], offered[0],
+                 stall[0]);
+
+    // Device 2 served slowly
+    if (served != 0) begin
+      egr[1].cfg.ready_permille = served_ready;
+      fill_blocked(x_dests, x_classes, rate2, len2, served, groups, 200,
+                   $sformatf("the egress of device 2 ready in %0d permille of cycles", served_ready));
+      egr[1].cfg.ready_permille = 1000;
+      held_text = {held_text, $sformatf(" after it drained slowly for %0d cycles", served)};
+    end
+
+    // Blocked destinations alone
+    foreach (blocked_ports[i]) egr[1].hold_xoff(blocked_ports[i], 1 << 30, cycle);
+    fill_blocked(x_dests, x_classes, rate2, len2, fill, groups, 200, held_text);
+    if (stagger) begin
+      foreach (ports[i]) egr[0].hold_xoff(ports[i], 1 << 30, cycle);
+      for (int tc = 0; tc < classes2; tc++)
+        foreach (ports[i]) begin
+          x_dests.push_back(sysport(0, ports[i]));
+          x_classes.push_back(tc);
+        end
+      held_text = {held_text, ", then every port of device 1 in xoff"};
+      fill_blocked(x_dests, x_classes, rate2, len2, fill, groups, 200, held_text);
+    end
+
+    // One blocked port flushed, and the load goes on
+    if (flush) begin
+      int voq_port;
+      flush_port = blocked_ports[rng.range(0, blocked_ports.size() - 1)];
+      voq_port = voq_port_of[0][sysport(1, flush_port)];
+      for (int tc = 0; tc < 8; tc++) reg_write(0, R_FLUSH, (voq_port << 3) | tc);
+      held_text = {held_text, $sformatf(", with port %0d of device 2 flushed", flush_port)};
+      fill_blocked(x_dests, x_classes, rate2, len2, fill, groups, 200, held_text);
+    end
+
+    // Device 3 beside them
+    offer_beside(y_dests, y_classes, x_dests, x_classes, len, len2, rate, rate2, x_offer, spread);
+    tb_log::info($sformatf("%s; %0d-byte packets to %0d VOQs of device 3 at %0d Gb/s and %0d-byte ones to %0d VOQs at %0.3f Gb/s; window %0d cycles",
+                           held_text, len, y_dests.size(), rate, len2, x_dests.size(), x_offer, span));
+    window_beside(settle, span, refused[2], y_rate[1], x_rate, offered[1], stall[1]);
+
+    change = y_rate[0] > 0.0 ? (y_rate[1] - y_rate[0]) * 100.0 / y_rate[0] : -100.0;
+    tb_log::info($sformatf("RATE block later 1->3 alone: %0.3f Gb/s, %0d packets offered in %0d cycles, longest ingress refusal %0d cycles",
+                           y_rate[0], offered[0], span, stall[0]));
+    tb_log::info($sformatf("RATE block later 1->3 beside the blocked destinations: %0.3f Gb/s (%0.2f %%), %0d packets offered, longest ingress refusal %0d cycles",
+                           y_rate[1], change, offered[1], stall[1]));
+    tb_log::info($sformatf("RATE block later 1->2: %0.3f Gb/s of %0.3f offered", x_rate, x_offer));
+    tb_log::info($sformatf("device 1 refused %0d packets at admission in the window alone and %0d from then to the end of the second window",
+                           refused[1] - refused[0], refused[2] - refused[1]));
+
+    if (y_rate[0] < real'(rate) * 0.97)
+      miss($sformatf("device 3 received %0.3f Gb/s alone of the %0d offered, so the build does not carry the load",
+                     y_rate[0], rate));
+    if (change >= real'(RATE_TOLERANCE) / 10.0 || change <= -real'(RATE_TOLERANCE) / 10.0)
+      miss($sformatf("device 3 received %0.3f Gb/s of %0d-byte packets from device 1 beside blocked destinations that filled the buffer first (%s), against %0.3f Gb/s alone (%0.2f %%), device 1 refused %0d packets at admission",
+                     y_rate[1], len, held_text, y_rate[0], change, refused[2] - refused[1]));
+    if (stall[0] != 0 || stall[1] != 0)
+      miss($sformatf("device 1's ingress refused beats for up to %0d and %0d cycles in the two windows, so the offered load was not constant",
+                     stall[0], stall[1]));
+    if (offered[1] < offered[0] - spread || offered[1] > offered[0] + spread)
+      miss($sformatf("device 3 was offered %0d packets alone and %0d beside the blocked destinations, %0d apart at most",
+                     offered[0], offered[1], spread));
+
+    sb.strict_from[0][2] = 64'h7FFF_FFFF_FFFF_FFFF;
+    stop_traffic();
+    drain();
+    end_of_test();
+
+    // Without multicast, admission and the flush are the only drop causes
+    // open to this test
+    blocked = sb.missed_pair[0][0] + sb.missed_pair[0][1] + sb.missed_pair[0][2];
+    refused_end = cnt(0, C_ING_DROP_ADMISSION) + cnt(0, C_ING_DROP_NO_DESC) + cnt(0, C_BUF_PKT_FLUSHED);
+    tb_log::info($sformatf("packets from device 1 not delivered: %0d to device 1, %0d to device 2 and %0d to device 3; device 1 refused %0d at admission and %0d for descriptors, and flushed %0d",
+                           sb.missed_pair[0][0], sb.missed_pair[0][1], sb.missed_pair[0][2],
+                           cnt(0, C_ING_DROP_ADMISSION), cnt(0, C_ING_DROP_NO_DESC), cnt(0, C_BUF_PKT_FLUSHED)));
+    if (flush && cnt(0, C_BUF_PKT_FLUSHED) == 0)
+      miss($sformatf("the flush of port %0d of device 2 discarded no packet", flush_port));
+    if (groups.size() == 0 && blocked != refused_end)
+      miss($sformatf("%0d packets from device 1 were not delivered (%0d to device 2) against %0d refused at its ingress or flushed",
+                     blocked, sb.missed_pair[0][1], refused_end));
+    if (sb.strict_missed != 0)
+      miss($sformatf("%0d packets from device 1 to device 3 were not delivered with device 2 blocked", sb.strict_missed));
+    check_protocol_errors();
+    finish_misses();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Destination served, then blocked
+  // ---------------------------------------------------------------------------
+
+  // Device 1's rate to device 3 is measured alone. Device 1 then sends
+  // +len2-byte packets at +rate2 Gb/s to +classes2 classes of every port of
+  // device 2, which drains, for +serve cycles, so that device 2 is the only
+  // busy destination and more than its links carry. Every port of device 2
+  // then goes into xoff to the end, the load goes on for +fill cycles, and
+  // the turn of both starts. Device 3's rate must stay within 1 % of its
+  // rate alone, and the other checks are those of reach_block_all.
+  task test_reach_served_block();
+    int rate;
+    int rate2;
+    int len;
+    int len2;
+    int nports;
+    int classes;
+    int classes2;
+    int span;
+    int settle;
+    int spread;
+    int serve;
+    int fill;
+    int y_dests[$];
+    int y_classes[$];
+    int x_dests[$];
+    int x_classes[$];
+    int refused[3];
+    int free_pages[3];
+    int refused_phase[3];
+    longint offered[2];
+    longint stall[2];
+    longint blocked;
+    longint refused_end;
+    real y_rate[2];
+    real x_rate;
+    real x_offer;
+    real change;
+    int least;
+    rate_tally_t x_from;
+    real x_served;
+    string held_text;
+
+    rate = arg_int("rate", 100);
+    rate2 = arg_int("rate2", 400);
+    len = arg_int("len", 64);
+    len2 = arg_int("len2", 1500);
+    serve = arg_int("serve", 20000);
+    fill = arg_int("fill", 10000);
+    nports = arg_int("ports", 16);
+    classes = arg_int("classes", 2);
+    classes2 = arg_int("classes2", 8);
+    span = arg_int("window", 40000);
+    settle = arg_int("settle", 40000);
+    skew = arg_int("skew", 64);
+    perf_bring_up(nports);
+
+    for (int d = 0; d < TB_DEVS; d++) share_egress_buffer(d, 4);
+    beside_lists(classes, classes2, y_dests, y_classes, x_dests, x_classes);
+    held_text = "every port of device 2 in xoff after it was served";
+
+    least = int'($ceil(4000.0 / real'(RATE_TOLERANCE) * real'(len + LINE_OVERHEAD) * 4.8 / real'(rate)));
+    if (span < least) span = least;
+
+    // Device 3 alone
+    window_alone(rate, len, settle, span, y_dests, y_classes, refused[0], refused[1], y_rate[0], offered[0],
+                 stall[0]);
+
+    // Device 2 served and overloaded
+    reg_read(0, R_FREE_PAGES, free_pages[0]);
+    refusals(0, refused_phase[0]);
+    x_from = pair_tally(0, 1);
+    paced(0, rate2, x_dests, 0, len2);
+    ing[0].cfg.dest_tc = x_classes;
+    wait_cycles(serve);
+    x_served = tally_rate(x_from, pair_tally(0, 1));
+    reg_read(0, R_FREE_PAGES, free_pages[1]);
+    refusals(0, refused_phase[1]);
+
+    // Device 2 blocked, load goes on
+    foreach (ports[i]) egr[1].hold_xoff(ports[i], 1 << 30, cycle);
+    wait_cycles(fill);
+    reg_read(0, R_FREE_PAGES, free_pages[2]);
+    refusals(0, refused_phase[2]);
+    tb_log::info($sformatf("SERVED %0d-byte packets at %0d Gb/s to %0d VOQs of device 2: %0.3f Gb/s served in %0d cycles, FREE_PAGES %0d before, %0d after serving, %0d after %0d cycles blocked; refused %0d serving and %0d blocked",
+                           len2, rate2, x_dests.size(), x_served, serve, free_pages[0], free_pages[1], free_pages[2],
+                           fill, refused_phase[1] - refused_phase[0], refused_phase[2] - refused_phase[1]));
+
+    // Device 3 beside it
+    offer_beside(y_dests, y_classes, x_dests, x_classes, len, len2, rate, rate2, x_offer, spread);
+    tb_log::info($sformatf("%s; %0d-byte packets to %0d VOQs of device 3 at %0d Gb/s and %0d-byte ones to %0d VOQs at %0.3f Gb/s; window %0d cycles",
+                           held_text, len, y_dests.size(), rate, len2, x_dests.size(), x_offer, span));
+    window_beside(settle, span, refused[2], y_rate[1], x_rate, offered[1], stall[1]);
+
+    change = y_rate[0] > 0.0 ? (y_rate[1] - y_rate[0]) * 100.0 / y_rate[0] : -100.0;
+    tb_log::info($sformatf("RATE served block 1->3 alone: %0.3f Gb/s, %0d packets offered in %0d cycles, longest ingress refusal %0d cycles",
+                           y_rate[0], offered[0], span, stall[0]));
+    tb_log::info($sformatf("RATE served block 1->3 beside device 2 blocked: %0.3f Gb/s (%0.2f %%), %0d packets offered, longest ingress refusal %0d cycles",
+                           y_rate[1], change, offered[1], stall[1]));
+    tb_log::info($sformatf("RATE served block 1->2: %0.3f Gb/s of %0.3f offered", x_rate, x_offer));
+    tb_log::info($sformatf("device 1 refused %0d packets at admission in the window alone and %0d from then to the end of the second window",
+                           refused[1] - refused[0], refused[2] - refused[1]));
+
+    if (y_rate[0] < real'(rate) * 0.97)
+      miss($sformatf("device 3 received %0.3f Gb/s alone of the %0d offered, so the build does not carry the load",
+                     y_rate[0], rate));
+    if (change >= real'(RATE_TOLERANCE) / 10.0 || change <= -real'(RATE_TOLERANCE) / 10.0)
+      miss($sformatf("device 3 received %0.3f Gb/s of %0d-byte packets from device 1 with %s against %0.3f Gb/s alone (%0.2f %%), device 1 refused %0d packets at admission",
+                     y_rate[1], len, held_text, y_rate[0], change, refused[2] - refused[1]));
+    if (stall[0] != 0 || stall[1] != 0)
+      miss($sformatf("device 1's ingress refused beats for up to %0d and %0d cycles in the two windows, so the offered load was not constant",
+                     stall[0], stall[1]));
+    if (offered[1] < offered[0] - spread || offered[1] > offered[0] + spread)
+      miss($sformatf("device 3 was offered %0d packets alone and %0d with device 2 blocked, %0d apart at most",
+                     offered[0], offered[1], spread));
+
+    sb.strict_from[0][2] = 64'h7FFF_FFFF_FFFF_FFFF;
+    stop_traffic();
+    drain();
+    end_of_test();
+
+    blocked = sb.missed_pair[0][0] + sb.missed_pair[0][1] + sb.missed_pair[0][2];
+    refused_end = cnt(0, C_ING_DROP_ADMISSION) + cnt(0, C_ING_DROP_NO_DESC);
+    tb_log::info($sformatf("packets from device 1 not delivered: %0d to device 1, %0d to device 2 and %0d to device 3; device 1 refused %0d at admission and %0d for descriptors",
+                           sb.missed_pair[0][0], sb.missed_pair[0][1], sb.missed_pair[0][2],
+                           cnt(0, C_ING_DROP_ADMISSION), cnt(0, C_ING_DROP_NO_DESC)));
+    if (blocked != refused_end)
+      miss($sformatf("%0d packets from device 1 were not delivered (%0d to device 2) against %0d refused at its ingress",
+                     blocked, sb.missed_pair[0][1], refused_end));
+    if (sb.strict_missed != 0)
+      miss($sformatf("%0d packets from device 1 to device 3 were not delivered with device 2 blocked", sb.strict_missed));
+    check_protocol_errors();
+    finish_misses();
+  endtask
+
 endclass

@@ -243,6 +243,7 @@ module pk_ing_rx
   logic          [      DEVICES-1:0][ PAGE_W:0] dev_pages;
   logic          [       PAGE_W:0]            total_pages;
   logic                                       two_busy;
+  logic          [      DEVICES-1:0]          draining;
   logic                                       dev_adm_valid;
   logic          [      DEVICES-1:0]          dev_adm_oh;
   logic                                       dev_adm_abort;
@@ -306,6 +307,7 @@ module pk_ing_rx
     .i_dev_pages   (dev_pages),
     .i_total_pages (total_pages),
     .i_two_busy    (two_busy),
+    .i_draining    (draining),
     .i_copy_wr_en    (copy_wr_en),
     .i_copy_wr_addr  (copy_wr_addr),
     .i_copy_wr_data  (copy_wr_data),
@@ -383,7 +385,8 @@ module pk_ing_rx
     .i_page_rel      (i_page_rel),
     .o_dev_pages     (dev_pages),
     .o_total_pages   (total_pages),
-    .o_two_busy      (two_busy)
+    .o_two_busy      (two_busy),
+    .o_draining      (draining)
   );
 
   pk_ing_rx_pool #(

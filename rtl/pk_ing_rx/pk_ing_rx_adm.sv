@@ -54,6 +54,7 @@ module pk_ing_rx_adm
   input logic [DEVICES-1:0][PAGE_W:0] i_dev_pages,
   input logic [   PAGE_W:0]           i_total_pages,
   input logic                         i_two_busy,
+  input logic [DEVICES-1:0]           i_draining,
 
   // Release side
   input logic                 i_copy_wr_en,
@@ -512,6 +513,8 @@ module pk_ing_rx_adm
   logic        [   DEV_AW-1:0] c4_dev;
   logic        [    CNT_W-1:0] c4_dev_pages;
   logic        [  SHARE_W-1:0] c4_room;
+  logic        [    CNT_W-1:0] c4_shared;
+  logic                        c4_hold;
   logic        [    VOQ_W-1:0] c4_voq;
   logic        [MC_REFS_W-1:0] c4_count;
   logic      [MC_MEMBER_W-1:0] c4_base;
@@ -544,10 +547,13 @@ module pk_ing_rx_adm
     c4_mapped   <= c3_mapped;
     c4_dev      <= c3_dev;
 
-    // Pages of the packet's device, and the free shared pages plus all
-    // pages held, as read in C3
+    // Pages of the packet's device, the free shared pages plus all pages
+    // held, and whether the device is held to half the free pages, as read
+    // in C3
     c4_dev_pages <= i_dev_pages[c3_dev];
     c4_room      <= SHARE_W'(i_free_shared) + SHARE_W'(i_total_pages);
+    c4_shared    <= i_free_shared;
+    c4_hold      <= i_cfg.dev_share && !i_draining[c3_dev];
     c4_voq      <= c3_voq;
     c4_count    <= c3_count;
     c4_base     <= c3_base;
@@ -801,11 +807,12 @@ module pk_ing_rx_adm
   // Device share
   // ---------------------------------------------------------------------------
 
-  // 2 x device pages < free shared pages + all pages. The counts read in C3
-  // lack the pages written by C5 in the last two cycles and in this one, so
-  // those are added here. A unicast start in C5 counts as a page whether or
-  // not it is admitted, which only overstates the counts, as do releases
-  // and aborts not yet counted.
+  // 2 x device pages < free shared pages + all pages while two devices are
+  // busy, and 2 x device pages < free shared pages while the device is not
+  // draining. The counts read in C3 lack the pages written by C5 in the
+  // last two cycles and in this one, so those are added here. A unicast
+  // start in C5 counts as a page whether or not it is admitted, which only
+  // overstates the counts, as do releases and aborts not yet counted.
   logic                dev_ev2_valid_r;
   logic [ DEVICES-1:0] dev_ev2_oh_r;
   logic                dev_ev2_abort_r;
@@ -832,7 +839,7 @@ module pk_ing_rx_adm
   assign share_rhs = c4_room + SHARE_W'(fwd_all_sum);
 
   always_ff @(posedge i_clk) begin
-    c5_dev_ok <= !share_on_r || (share_lhs < share_rhs);
+    c5_dev_ok <= (!share_on_r || (share_lhs < share_rhs)) && (!c4_hold || (share_lhs < SHARE_W'(c4_shared)));
   end
 
   always_ff @(posedge i_clk) begin

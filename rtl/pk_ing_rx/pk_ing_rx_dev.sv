@@ -33,11 +33,12 @@ module pk_ing_rx_dev
   input logic      i_page_rel_valid,
   input page_rel_t i_page_rel,
 
-  // Pages held per device and in all, and two or more devices holding at
-  // least one largest packet each
+  // Pages held per device and in all, two or more devices holding at least
+  // one largest packet each, and the devices whose pages are being released
   output logic [  DEVICES-1:0][DEV_CNT_W-1:0] o_dev_pages,
   output logic [DEV_CNT_W-1:0]                o_total_pages,
-  output logic                                o_two_busy
+  output logic                                o_two_busy,
+  output logic [  DEVICES-1:0]                o_draining
 );
 
   localparam int unsigned VOQ_PORTS = BUILD.voq_ports;
@@ -48,6 +49,18 @@ module pk_ing_rx_dev
   localparam int unsigned BUSY_PAGES = MAX_PKT_PAGES;
   localparam int unsigned GROUP = 8;
   localparam int unsigned GROUPS = (DEVICES + GROUP - 1) / GROUP;
+
+  // A device drains while pk_buf releases at least half the pages admitted
+  // for it. Its excess of admitted pages over twice the released ones stops
+  // at zero and at the top of its range, and marks the device as draining
+  // while it is below 128. A smaller lead lets the bursts of a served device
+  // that are taken before its releases catch up count as a block.
+  localparam int unsigned EXCESS_W = 8;
+  localparam int unsigned EXCESS_LIMIT = 128;
+  localparam int unsigned XSTEP_W = 10;
+
+  localparam logic signed [XSTEP_W-1:0] XPAGE_UP = XSTEP_W'(1);
+  localparam logic signed [XSTEP_W-1:0] XPAGES_DOWN = -XSTEP_W'(MAX_PKT_PAGES);
 
   localparam logic signed [STEP_W-1:0] PAGE_UP = STEP_W'(1);
   localparam logic signed [STEP_W-1:0] PAGES_DOWN = -STEP_W'(MAX_PKT_PAGES);
@@ -106,6 +119,9 @@ module pk_ing_rx_dev
   logic signed [     STEP_W-1:0] rel_step_r;
   logic signed [     STEP_W-1:0] rel_step_up_r;
   logic signed [     STEP_W-1:0] rel_step_down_r;
+  logic signed [    XSTEP_W-1:0] rel_excess_r;
+  logic signed [    XSTEP_W-1:0] rel_excess_up_r;
+  logic signed [    XSTEP_W-1:0] rel_excess_down_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -126,6 +142,11 @@ module pk_ing_rx_dev
     rel_step_r      <= -$signed(STEP_W'(q1_pages));
     rel_step_up_r   <= PAGE_UP - $signed(STEP_W'(q1_pages));
     rel_step_down_r <= PAGES_DOWN - $signed(STEP_W'(q1_pages));
+
+    // A released page weighs twice an admitted one in the excess
+    rel_excess_r      <= -$signed(XSTEP_W'({q1_pages, 1'b0}));
+    rel_excess_up_r   <= XPAGE_UP - $signed(XSTEP_W'({q1_pages, 1'b0}));
+    rel_excess_down_r <= XPAGES_DOWN - $signed(XSTEP_W'({q1_pages, 1'b0}));
   end
 
   // ---------------------------------------------------------------------------
@@ -147,6 +168,17 @@ module pk_ing_rx_dev
     return step;
   endfunction
 
+  function automatic logic signed [XSTEP_W-1:0] pick_excess(logic adm_hit, logic rel_hit);
+    logic signed [XSTEP_W-1:0] step;
+    case ({adm_hit, rel_hit})
+      2'b11:   step = i_adm_abort ? rel_excess_down_r : rel_excess_up_r;
+      2'b10:   step = i_adm_abort ? XPAGES_DOWN : XPAGE_UP;
+      2'b01:   step = rel_excess_r;
+      default: step = '0;
+    endcase
+    return step;
+  endfunction
+
   // With no unicast page held anywhere every device count must be zero, so
   // a count left high by a VOQ port moved against the procedure of the
   // interface specification, section 7.1, is cleared there
@@ -154,20 +186,42 @@ module pk_ing_rx_dev
 
   assign resync = (o_total_pages == '0) && !i_adm_valid && !rel_valid_r;
 
+  logic [DEVICES-1:0][EXCESS_W-1:0] excess_r;
+
   for (genvar d = 0; d < DEVICES; d++) begin : g_dev
-    logic signed [STEP_W-1:0] next;
+    logic                      adm_hit;
+    logic                      rel_hit;
+    logic signed [ STEP_W-1:0] next;
+    logic signed [XSTEP_W-1:0] excess_next;
 
-    assign next = $signed({1'b0, o_dev_pages[d]})
-                + pick_step(i_adm_valid && i_adm_dev_oh[d], rel_valid_r && rel_dev_oh_r[d]);
+    assign adm_hit = i_adm_valid && i_adm_dev_oh[d];
+    assign rel_hit = rel_valid_r && rel_dev_oh_r[d];
+    assign next = $signed({1'b0, o_dev_pages[d]}) + pick_step(adm_hit, rel_hit);
+    assign excess_next = $signed(XSTEP_W'(excess_r[d])) + pick_excess(adm_hit, rel_hit);
 
-    // A count stops at zero. It can only go below after such a move.
+    // A count stops at zero. It can only go below after such a move, and
+    // the excess is cleared with it.
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         o_dev_pages[d] <= '0;
-      end else if (resync || next[STEP_W-1]) begin
-        o_dev_pages[d] <= '0;
+        excess_r[d]    <= '0;
+        o_draining[d]  <= 1'b1;
       end else begin
-        o_dev_pages[d] <= next[DEV_CNT_W-1:0];
+        if (resync || next[STEP_W-1]) begin
+          o_dev_pages[d] <= '0;
+        end else begin
+          o_dev_pages[d] <= next[DEV_CNT_W-1:0];
+        end
+
+        if (resync || next[STEP_W-1] || excess_next[XSTEP_W-1]) begin
+          excess_r[d] <= '0;
+        end else if (excess_next[EXCESS_W]) begin
+          excess_r[d] <= '1;
+        end else begin
+          excess_r[d] <= excess_next[EXCESS_W-1:0];
+        end
+
+        o_draining[d] <= (excess_r[d] < EXCESS_W'(EXCESS_LIMIT));
       end
     end
   end
@@ -247,6 +301,11 @@ module pk_ing_rx_dev
 
   a_total_positive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !total_next[STEP_W-1]);
+
+  for (genvar d = 0; d < DEVICES; d++) begin : g_check
+    a_excess_within_count :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) DEV_CNT_W'(excess_r[d]) <= o_dev_pages[d]);
+  end
 `endif
 
 endmodule

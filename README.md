@@ -103,7 +103,7 @@ not built. Each figure names the make target that measured it.
 | Egress xoff | at most 6 packets start after xoff, the last by the seventh cycle | `make -C dv/unit/pk_egr_tx` |
 | Credit scheduler, one port at reset values | 4,069 credits in 100,000 cycles against 4,068.9 at the port rate | `make -C dv/unit/pk_egr_sched` |
 | Credit scheduler, 16 sources at 1:2:4:8, seven windows of 30,000 cycles | class 0 sources get 20 or 21 credits against a share of 20.3, worst +3.2 % (target 3 %, missed, listed) | `make -C dv/unit/pk_egr_sched` |
-| Throughput, all-to-all, reduced profile: each device offered 400 Gb/s counting length plus 20 bytes a packet, the 256 VOQs of its own ports and classes taken in turn (class outer, port inner), registers at reset, one 6,000-cycle window from 3,000 cycles | the lower device of the two, through the loopback: 239.3 Gb/s at 64 B, 238.6 at 65, 284.9 at 101, 306.0 at 128, 215.5 at 129, 242.3 at 146, 372.1 at 256, 291.5 at 257, 400.0 at 1,500, 400.0 at 9,216 and 400.1 for the random mix; to both devices: 73.4 at 64 B, 142.8 at 256, 166.7 at 1,500 and 353.9 at 9,216 (target 400, missed) | `make test-top` (`perf_tput` seeds 47 to 49) |
+| Throughput, all-to-all, reduced profile: each device offered 400 Gb/s counting length plus 20 bytes a packet, the 256 VOQs of its own ports and classes taken in turn (class outer, port inner), registers at reset, one 6,000-cycle window from 3,000 cycles | the lower device of the two, through the loopback: 238.4 Gb/s at 64 B, 240.3 at 65, 285.3 at 101, 305.0 at 128, 216.1 at 129, 241.3 at 146, 372.1 at 256, 291.5 at 257, 400.0 at 1,500, 400.0 at 9,216 and 400.1 for the random mix; to both devices: 79.0 at 64 B, 142.7 at 256, 250.2 at 1,500 and 359.6 at 9,216 (target 400, missed) | `make test-top` (`perf_tput` seeds 47 to 49) |
 | Throughput over 16 VOQs (four ports, four classes, raised thresholds), through the loopback, reduced profile | 237.9 Gb/s at 64 B, 299.2 at 128 B, 372.1 at 256 B, 397.7 at 1,500 B, 400.1 at 9,216 B, 401.0 for a random mix | `make test-top` (`perf_tput` seed 41) |
 | 129 and 146 bytes over 16 VOQs | 217.8 and 236.6 Gb/s, against host-bus limits of 357.6 and 398.4 | `make test-top` (`perf_tput` seed 42) |
 | One reorder context, through the loopback | 399.0 Gb/s at 1,500 B and 195.1 to 195.2 Gb/s at 64 B, from both initial states (target 400, missed) | `make test-top` (`perf_context` seed 43) |
@@ -128,7 +128,7 @@ review. The main ones are these:
 
 - The throughput target is missed under all-to-all traffic. With 400 Gb/s offered to
   the 256 VOQs of a device in turn, every register at reset, the egress sustains
-  239.3 Gb/s at 64 bytes through the loopback at the reduced profile and 73.4 Gb/s
+  238.4 Gb/s at 64 bytes through the loopback at the reduced profile and 79.0 Gb/s
   at 64 bytes when each device sends to both (known issues, section 2, gives the
   conditions and every size). pk_reo's parser limits 64 bytes to about 238 Gb/s. In
   30,000-cycle windows the scheduler unit test gives a class 0 source 21 credits
@@ -136,10 +136,10 @@ review. The main ones are these:
   missed. Fairness and reserved-flow latency are measured at the top level with two
   devices only, which cannot load a port 4:1, and the reference-model peer devices
   are not built.
-- A destination device that takes the ingress buffer while it is the only busy one
-  and is then blocked keeps it, and traffic to another device is refused
-  (`reach_block_all` seed 103); two blocked destinations are not limited against
-  each other (seed 104).
+- A destination device that is served while it takes the ingress buffer, at half
+  or more of what it is offered, and is then blocked keeps the buffer, and traffic
+  to another device is refused (`reach_served_block` seed 105). A cap that would
+  bound it costs the isolation of the blocked device's other ports.
 - Packets lost at a peer loss or reset
   are counted at the next packet header of their context, so a context that carries
   no later packet keeps its count pending, and a packet lost whole at the tail of an
