@@ -861,6 +861,45 @@ class tb_three extends tb_gaps;
     watch_dev = -1;
   endtask
 
+  // Window of 400 packets to device 3 at least, so that one packet moves its
+  // rate by a quarter of the tolerance at most
+  function int beside_span(int span, int len, int rate);
+    int least;
+    least = int'($ceil(4000.0 / real'(RATE_TOLERANCE) * real'(len + LINE_OVERHEAD) * 4.8 / real'(rate)));
+    return span < least ? least : span;
+  endfunction
+
+  // Device 3's rate beside the blocked destinations must stay within the
+  // tolerance of its rate alone, at the same offer and with no refused beat.
+  // The phrase where names the blocked destinations in the rate miss, and
+  // beside in the logs and the offer miss.
+  task check_beside(string label, string beside, string where, int rate, int len, int span, real y_rate[2],
+                    real x_rate, real x_offer, longint offered[2], longint stall[2], int refused[3], int spread);
+    real change;
+
+    change = y_rate[0] > 0.0 ? (y_rate[1] - y_rate[0]) * 100.0 / y_rate[0] : -100.0;
+    tb_log::info($sformatf("RATE %s 1->3 alone: %0.3f Gb/s, %0d packets offered in %0d cycles, longest ingress refusal %0d cycles",
+                           label, y_rate[0], offered[0], span, stall[0]));
+    tb_log::info($sformatf("RATE %s 1->3 %s: %0.3f Gb/s (%0.2f %%), %0d packets offered, longest ingress refusal %0d cycles",
+                           label, beside, y_rate[1], change, offered[1], stall[1]));
+    tb_log::info($sformatf("RATE %s 1->2: %0.3f Gb/s of %0.3f offered", label, x_rate, x_offer));
+    tb_log::info($sformatf("device 1 refused %0d packets at admission in the window alone and %0d from then to the end of the second window",
+                           refused[1] - refused[0], refused[2] - refused[1]));
+
+    if (y_rate[0] < real'(rate) * 0.97)
+      miss($sformatf("device 3 received %0.3f Gb/s alone of the %0d offered, so the build does not carry the load",
+                     y_rate[0], rate));
+    if (change >= real'(RATE_TOLERANCE) / 10.0 || change <= -real'(RATE_TOLERANCE) / 10.0)
+      miss($sformatf("device 3 received %0.3f Gb/s of %0d-byte packets from device 1 %s against %0.3f Gb/s alone (%0.2f %%), device 1 refused %0d packets at admission",
+                     y_rate[1], len, where, y_rate[0], change, refused[2] - refused[1]));
+    if (stall[0] != 0 || stall[1] != 0)
+      miss($sformatf("device 1's ingress refused beats for up to %0d and %0d cycles in the two windows, so the offered load was not constant",
+                     stall[0], stall[1]));
+    if (offered[1] < offered[0] - spread || offered[1] > offered[0] + spread)
+      miss($sformatf("device 3 was offered %0d packets alone and %0d %s, %0d apart at most",
+                     offered[0], offered[1], beside, spread));
+  endtask
+
   function void offer_beside(int y_dests[$], int y_classes[$], int x_dests[$], int x_classes[$], int len, int len2,
                              int rate, int rate2, output real x_offer, output int spread);
     int repeats;
@@ -1285,11 +1324,9 @@ class tb_three extends tb_gaps;
     real y_rate[2];
     real x_rate;
     real x_offer;
-    real change;
     bit first;
     bit own;
     int fill;
-    int least;
     int free_pages[2];
     int refused_fill[2];
     string held_text;
@@ -1321,9 +1358,7 @@ class tb_three extends tb_gaps;
     held_text = own ? "every port of devices 1 and 2 in xoff" : "every port of device 2 in xoff";
     if (first) held_text = {held_text, " from before device 3's load"};
 
-    // Window of 400 packets at least
-    least = int'($ceil(4000.0 / real'(RATE_TOLERANCE) * real'(len + LINE_OVERHEAD) * 4.8 / real'(rate)));
-    if (span < least) span = least;
+    span = beside_span(span, len, rate);
 
     // Device 3 alone
     window_alone(rate, len, settle, span, y_dests, y_classes, refused[0], refused[1], y_rate[0], offered[0],
@@ -1358,27 +1393,8 @@ class tb_three extends tb_gaps;
                            held_text, len, y_dests.size(), rate, len2, x_dests.size(), x_offer, span));
     window_beside(settle, span, refused[2], y_rate[1], x_rate, offered[1], stall[1]);
 
-    change = y_rate[0] > 0.0 ? (y_rate[1] - y_rate[0]) * 100.0 / y_rate[0] : -100.0;
-    tb_log::info($sformatf("RATE block all 1->3 alone: %0.3f Gb/s, %0d packets offered in %0d cycles, longest ingress refusal %0d cycles",
-                           y_rate[0], offered[0], span, stall[0]));
-    tb_log::info($sformatf("RATE block all 1->3 with device 2 blocked: %0.3f Gb/s (%0.2f %%), %0d packets offered, longest ingress refusal %0d cycles",
-                           y_rate[1], change, offered[1], stall[1]));
-    tb_log::info($sformatf("RATE block all 1->2: %0.3f Gb/s of %0.3f offered, every port in xoff", x_rate, x_offer));
-    tb_log::info($sformatf("device 1 refused %0d packets at admission in the window alone and %0d from then to the end of the second window",
-                           refused[1] - refused[0], refused[2] - refused[1]));
-
-    if (y_rate[0] < real'(rate) * 0.97)
-      miss($sformatf("device 3 received %0.3f Gb/s alone of the %0d offered, so the build does not carry the load",
-                     y_rate[0], rate));
-    if (change >= real'(RATE_TOLERANCE) / 10.0 || change <= -real'(RATE_TOLERANCE) / 10.0)
-      miss($sformatf("device 3 received %0.3f Gb/s of %0d-byte packets from device 1 with %s against %0.3f Gb/s alone (%0.2f %%), device 1 refused %0d packets at admission",
-                     y_rate[1], len, held_text, y_rate[0], change, refused[2] - refused[1]));
-    if (stall[0] != 0 || stall[1] != 0)
-      miss($sformatf("device 1's ingress refused beats for up to %0d and %0d cycles in the two windows, so the offered load was not constant",
-                     stall[0], stall[1]));
-    if (offered[1] < offered[0] - spread || offered[1] > offered[0] + spread)
-      miss($sformatf("device 3 was offered %0d packets alone and %0d with device 2 blocked, %0d apart at most",
-                     offered[0], offered[1], spread));
+    check_beside("block all", "with device 2 blocked", {"with ", held_text}, rate, len, span, y_rate, x_rate,
+                 x_offer, offered, stall, refused, spread);
 
     sb.strict_from[0][2] = 64'h7FFF_FFFF_FFFF_FFFF;
     stop_traffic();
@@ -2018,8 +2034,6 @@ class tb_three extends tb_gaps;
     real y_rate[2];
     real x_rate;
     real x_offer;
-    real change;
-    int least;
     string held_text;
 
     rate = arg_int("rate", 100);
@@ -2073,9 +2087,7 @@ class tb_three extends tb_gaps;
       held_text = {held_text, $sformatf(" and multicast to them with MC_PAGE_LIMIT %0d", mc_pages)};
     end
 
-    // Window of 400 packets at least
-    least = int'($ceil(4000.0 / real'(RATE_TOLERANCE) * real'(len + LINE_OVERHEAD) * 4.8 / real'(rate)));
-    if (span < least) span = least;
+    span = beside_span(span, len, rate);
 
     // Device 3 alone
     window_alone(rate, len, settle, span, y_dests, y_classes, refused[0], refused[1], y_rate[0], offered[0],
@@ -2120,27 +2132,9 @@ class tb_three extends tb_gaps;
                            held_text, len, y_dests.size(), rate, len2, x_dests.size(), x_offer, span));
     window_beside(settle, span, refused[2], y_rate[1], x_rate, offered[1], stall[1]);
 
-    change = y_rate[0] > 0.0 ? (y_rate[1] - y_rate[0]) * 100.0 / y_rate[0] : -100.0;
-    tb_log::info($sformatf("RATE block later 1->3 alone: %0.3f Gb/s, %0d packets offered in %0d cycles, longest ingress refusal %0d cycles",
-                           y_rate[0], offered[0], span, stall[0]));
-    tb_log::info($sformatf("RATE block later 1->3 beside the blocked destinations: %0.3f Gb/s (%0.2f %%), %0d packets offered, longest ingress refusal %0d cycles",
-                           y_rate[1], change, offered[1], stall[1]));
-    tb_log::info($sformatf("RATE block later 1->2: %0.3f Gb/s of %0.3f offered", x_rate, x_offer));
-    tb_log::info($sformatf("device 1 refused %0d packets at admission in the window alone and %0d from then to the end of the second window",
-                           refused[1] - refused[0], refused[2] - refused[1]));
-
-    if (y_rate[0] < real'(rate) * 0.97)
-      miss($sformatf("device 3 received %0.3f Gb/s alone of the %0d offered, so the build does not carry the load",
-                     y_rate[0], rate));
-    if (change >= real'(RATE_TOLERANCE) / 10.0 || change <= -real'(RATE_TOLERANCE) / 10.0)
-      miss($sformatf("device 3 received %0.3f Gb/s of %0d-byte packets from device 1 beside blocked destinations that filled the buffer first (%s), against %0.3f Gb/s alone (%0.2f %%), device 1 refused %0d packets at admission",
-                     y_rate[1], len, held_text, y_rate[0], change, refused[2] - refused[1]));
-    if (stall[0] != 0 || stall[1] != 0)
-      miss($sformatf("device 1's ingress refused beats for up to %0d and %0d cycles in the two windows, so the offered load was not constant",
-                     stall[0], stall[1]));
-    if (offered[1] < offered[0] - spread || offered[1] > offered[0] + spread)
-      miss($sformatf("device 3 was offered %0d packets alone and %0d beside the blocked destinations, %0d apart at most",
-                     offered[0], offered[1], spread));
+    check_beside("block later", "beside the blocked destinations",
+                 $sformatf("beside blocked destinations that filled the buffer first (%s),", held_text), rate, len,
+                 span, y_rate, x_rate, x_offer, offered, stall, refused, spread);
 
     sb.strict_from[0][2] = 64'h7FFF_FFFF_FFFF_FFFF;
     stop_traffic();
@@ -2203,8 +2197,6 @@ class tb_three extends tb_gaps;
     real y_rate[2];
     real x_rate;
     real x_offer;
-    real change;
-    int least;
     rate_tally_t x_from;
     real x_served;
     string held_text;
@@ -2227,8 +2219,7 @@ class tb_three extends tb_gaps;
     beside_lists(classes, classes2, y_dests, y_classes, x_dests, x_classes);
     held_text = "every port of device 2 in xoff after it was served";
 
-    least = int'($ceil(4000.0 / real'(RATE_TOLERANCE) * real'(len + LINE_OVERHEAD) * 4.8 / real'(rate)));
-    if (span < least) span = least;
+    span = beside_span(span, len, rate);
 
     // Device 3 alone
     window_alone(rate, len, settle, span, y_dests, y_classes, refused[0], refused[1], y_rate[0], offered[0],
@@ -2260,27 +2251,8 @@ class tb_three extends tb_gaps;
                            held_text, len, y_dests.size(), rate, len2, x_dests.size(), x_offer, span));
     window_beside(settle, span, refused[2], y_rate[1], x_rate, offered[1], stall[1]);
 
-    change = y_rate[0] > 0.0 ? (y_rate[1] - y_rate[0]) * 100.0 / y_rate[0] : -100.0;
-    tb_log::info($sformatf("RATE served block 1->3 alone: %0.3f Gb/s, %0d packets offered in %0d cycles, longest ingress refusal %0d cycles",
-                           y_rate[0], offered[0], span, stall[0]));
-    tb_log::info($sformatf("RATE served block 1->3 beside device 2 blocked: %0.3f Gb/s (%0.2f %%), %0d packets offered, longest ingress refusal %0d cycles",
-                           y_rate[1], change, offered[1], stall[1]));
-    tb_log::info($sformatf("RATE served block 1->2: %0.3f Gb/s of %0.3f offered", x_rate, x_offer));
-    tb_log::info($sformatf("device 1 refused %0d packets at admission in the window alone and %0d from then to the end of the second window",
-                           refused[1] - refused[0], refused[2] - refused[1]));
-
-    if (y_rate[0] < real'(rate) * 0.97)
-      miss($sformatf("device 3 received %0.3f Gb/s alone of the %0d offered, so the build does not carry the load",
-                     y_rate[0], rate));
-    if (change >= real'(RATE_TOLERANCE) / 10.0 || change <= -real'(RATE_TOLERANCE) / 10.0)
-      miss($sformatf("device 3 received %0.3f Gb/s of %0d-byte packets from device 1 with %s against %0.3f Gb/s alone (%0.2f %%), device 1 refused %0d packets at admission",
-                     y_rate[1], len, held_text, y_rate[0], change, refused[2] - refused[1]));
-    if (stall[0] != 0 || stall[1] != 0)
-      miss($sformatf("device 1's ingress refused beats for up to %0d and %0d cycles in the two windows, so the offered load was not constant",
-                     stall[0], stall[1]));
-    if (offered[1] < offered[0] - spread || offered[1] > offered[0] + spread)
-      miss($sformatf("device 3 was offered %0d packets alone and %0d with device 2 blocked, %0d apart at most",
-                     offered[0], offered[1], spread));
+    check_beside("served block", "with device 2 blocked", {"with ", held_text}, rate, len, span, y_rate, x_rate,
+                 x_offer, offered, stall, refused, spread);
 
     sb.strict_from[0][2] = 64'h7FFF_FFFF_FFFF_FFFF;
     stop_traffic();
