@@ -49,28 +49,33 @@ seed 105                   classes for 20,000 cycles, of which device 2 is serve
 (``make perf``)            9,216 bytes at device 2 from random state. An earlier run also saw a probe
                            leave with a credit count older than a credit sent before it, which has not
                            been checked again.
-``perf_tput`` seed 41      Egress through the loopback reaches 237.9 Gb/s of 400 at 64 bytes (65:
-                           241.0, 101: 288.8, 128: 299.2, 256: 372.1, 257: 289.4, 1,500: 397.7,
-                           9,216: 400.1, mix: 401.0) with the ingress at 400 (section 2).
-``perf_tput`` seed 42      129 and 146 bytes reach 217.8 and 236.6 Gb/s, below the host-bus limits
+``perf_tput`` seed 41      Egress through the loopback reaches 238.0 to 238.2 Gb/s of 400 at 64 bytes
+                           (65: 239.2 to 241.3, 101: 290.6 to 294.5, 128: 300.8 to 300.9, 256: 377.8
+                           to 378.3, 257: 291.0 to 291.3, 1,500: 399.5 to 399.7, 9,216: 398.9 to
+                           399.5, mix: 397.9 to 398.1, the lower device of the two from zero and
+                           random state) with the ingress at 400 (section 2).
+``perf_tput`` seed 42      129 and 146 bytes reach 217.0 to 217.3 and 238.2 to 240.8 Gb/s (the lower
+                           device of the two from zero and random state), below the host-bus limits
                            of 357.6 and 398.4 Gb/s.
-``perf_context``           Seed 43 carries one context through the loopback at 399.0 Gb/s with
-                           1,500-byte packets and at 195.1 to 195.2 Gb/s with 64-byte packets, from
-                           both initial states (``make test``), so the run fails on the 1,500-byte
-                           line. The 64-byte rate is limited by the reorder parser, and pk_buf holds
-                           no burst of the run for pool room.
+``perf_context``           Seed 43 carries one context through the loopback at 397.9 to 398.4 Gb/s
+                           with 1,500-byte packets and at 194.9 to 195.4 Gb/s with 64-byte packets,
+                           from both initial states (``make test``), so the run fails on the
+                           1,500-byte line. The 64-byte rate is limited by the reorder parser, and
+                           pk_buf holds no burst of the run for pool room.
 ``perf_isolation`` seed    Both devices send 150 Gb/s to five ports of device 2 in all eight classes,
 451 (``+classes=8``)       80 VOQs. Device 2 delivers 59.6 to 60.7 Gb/s of the 60 offered to each
                            port before the block. With one port held in xoff the others change by
                            -0.68 to +0.24 % from zero state, but port 24 falls by 1.33 % (60.50 to
                            59.70 Gb/s) from random state, while each source refuses about 390
                            packets at admission. The random-state fall has not been analysed.
-``perf_reserved``          Two devices load the port to about 300 Gb/s through the loopback, so it
-                           is not overloaded. The reserved flow of 80 Gb/s stays within 540 cycles
-                           against 328 + 1,200.
-``perf_fairness``          The port carries about 363 Gb/s, not 400, under 1.4:1 load, so the class
-                           0 and 1 sources get 16.0 and 32.1 Gb/s against shares of 22.5 and 40 to
-                           45 Gb/s, while the classes 2 and 3 come within 3.6 %.
+``perf_reserved``          Two devices load the port to 327.8 to 336.2 Gb/s through the loopback, so
+                           it is not overloaded. The reserved flow of 80 Gb/s stays within 1,008
+                           cycles against 820 + 1,200.
+``perf_fairness``          The sources get about 350 Gb/s together, not 400, under 1.4:1 load, so the
+                           class 0 and 1 sources get 15.5 to 15.7 and 30.8 to 31.0 Gb/s against
+                           shares of 22.5 and 40 to 45 Gb/s, and device 2's class 2 source gets 75.0
+                           to 75.8 Gb/s against 90, while the other class 2 and 3 sources come within
+                           1.1 %.
 ``perf_tput`` seeds 47     All-to-all traffic through the loopback misses 400 Gb/s below 1,500 bytes
 and 48                     (238.4 Gb/s at 64 bytes, 372.1 at 256), at the rates that the reorder
                            parser sets for 16 VOQs in seed 41. Each entry runs its sizes one after
@@ -166,19 +171,19 @@ uniform all-to-all                          Gb/s at its ingress, counting every 
                                             link the same). The cause has not been analysed. The other runs
                                             were stopped after their window. Admission drops the excess, and
                                             every drop is counted.
-Throughput over 16 VOQs                     missed below 9,216 bytes with four ports and four classes and
-                                            the pause thresholds raised: 237.9 Gb/s at 64 bytes up to 397.7
-                                            at 1,500 bytes (``perf_tput`` seed 41, ``make test-top``).
-                                            pk_reo's parser takes about 1.6 steps per 64-byte packet (one
-                                            per header and one per slot a packet continues into), so it
-                                            releases about 0.6 packets per cycle, and the credit loop
-                                            follows that rate.
+Throughput over 16 VOQs                     missed at every size with four ports and four classes and the
+                                            pause thresholds raised: 238.0 to 238.2 Gb/s at 64 bytes up to
+                                            399.5 to 399.7 at 1,500 bytes and 398.9 to 399.5 at 9,216 bytes
+                                            (``perf_tput`` seed 41, ``make test-top``). pk_reo's parser takes
+                                            about 1.6 steps per 64-byte packet (one per header and one per
+                                            slot a packet continues into), so it releases about 0.6 packets
+                                            per cycle, and the credit loop follows that rate.
 129- to 146-byte packets at 400 Gb/s        cannot be met on a 1,024-bit bus, which takes each packet in two
-                                            beats (357.6 and 398.4 Gb/s at most). Measured over 16 VOQs: 217.8
-                                            and 236.6 Gb/s. All-to-all at the full profile under the
-                                            conditions of the throughput row: 214.6 to 215.0 and 235.5 to
-                                            236.3 Gb/s across the fabric, and 214.9 to 215.1 and 237.2 to
-                                            237.8 Gb/s through the loopback.
+                                            beats (357.6 and 398.4 Gb/s at most). Measured over 16 VOQs: 217.0
+                                            to 217.3 and 238.2 to 240.8 Gb/s. All-to-all at the full profile
+                                            under the conditions of the throughput row: 214.6 to 215.0 and
+                                            235.5 to 236.3 Gb/s across the fabric, and 214.9 to 215.1 and
+                                            237.2 to 237.8 Gb/s through the loopback.
 Fairness (1:2:4:8 within 3 % over 30,000-   missed in the scheduler unit test. Sixteen sources overload one
 cycle windows)                              port, and in each of seven consecutive 30,000-cycle windows the
                                             class 0 sources get 20 or 21 credits against a share of 20.3,
@@ -194,20 +199,20 @@ Reserved-flow latency                       two devices load a port 2:1 (full) o
                                             against 439 + 1,200 (``make perf``).
 Isolation (under 1 %)                       missed. It is met at 150 Gb/s per device in one class with one of
                                             five egress ports blocked and each port's ``PAUSE_THRESHOLD`` a
-                                            fifth of the egress buffer (largest change 0.80 %,
-                                            ``perf_isolation``). At the reset threshold, the whole reduced
-                                            egress buffer, one port in xoff slows every other port by far more
-                                            than 1 % in the reduced profile; no make target measures that
-                                            case. At 200 Gb/s per device the other ports rise by 15 % at the
-                                            full profile, because the device delivers about 377 Gb/s of the
-                                            400 offered. With all eight classes sent to every port, a held
+                                            fifth of the egress buffer (largest change 0.69 %,
+                                            ``perf_isolation`` seed 44). At the reset threshold, the whole
+                                            reduced egress buffer, one port in xoff slows every other port by
+                                            far more than 1 % in the reduced profile; no make target measures
+                                            that case. At 200 Gb/s per device the other ports rise by 15 % at
+                                            the full profile, because the device delivers about 377 Gb/s of
+                                            the 400 offered. With all eight classes sent to every port, a held
                                             port changes the others by at most 0.19 % at 40 Gb/s a port (seed
                                             453) and 0.31 % when both devices are busy destinations (seed
                                             452), but by up to 1.33 % from random state at 60 Gb/s a port
                                             (seed 451, ``perf_isolation``, ``make test``).
 Single reorder context at 400 Gb/s          560 Gb/s (0.91 beats per cycle) in the pk_reo unit test
                                             (``make -C dv/unit/pk_reo``); at the top level
-                                            399.0 Gb/s at 1,500 bytes and 195.1 to 195.2 Gb/s at 64
+                                            397.9 to 398.4 Gb/s at 1,500 bytes and 194.9 to 195.4 Gb/s at 64
                                             bytes (``perf_context`` seed 43, ``make test``)
 Three-card mesh bandwidth (design review    not measured. Four links per peer carry 199.7 Gb/s against the
 B7)                                         216.7 Gb/s needed at 9,216 bytes.
@@ -408,8 +413,9 @@ their own benches and that no test yet shows.
   data cells can then wait longer than the loss timeout, and the fabric-element
   model applies no backpressure at its output queues. ``peer_reset_rate`` seed 53
   (60 Gb/s each way between devices 1 and 2, ``make -C dv/tb run-three``) carries
-  59.9 Gb/s and changes by at most 0.33 % through device 3's reset, but device 2
-  still counts one packet lost to the loss timeout with no fault injected.
+  59.9 Gb/s and changes by at most 0.66 % through device 3's reset, but one device
+  of the pair still counts one packet lost to the loss timeout with no fault
+  injected (device 1 from zero state, device 2 from random state).
 - Packets that a device accepts toward a peer before that peer's Sync after its core
   reset are dropped there as cells of an unsynchronized peer and counted per cell,
   not per packet.
