@@ -270,8 +270,8 @@ A20   A destination device whose ports are all blocked     serious   a device th
       keeps it, so a later destination is refused by its             pk_ing_rx (admitted pages less twice the released     ``reach_retry_cost`` seeds 81 to 85 (both states);
       class threshold and never turns the share of row               ones, 128 or more), also needs 2 x pages of the       ``mesh_block_share`` seeds 361 to 364 (mesh build,
       A15 on (``reach_block_all`` seed 103: -63.6 %;                 device < free shared pages, beside the share of row   both states)
-      ``mesh_block_share``: the own ports carry nothing);            A15. A first version, which counted a device as       ``reach_served_block`` seed 105 fails, listed in
-      two blocked destinations count each other's pages              draining for 4,096 cycles after any release, was      the known issues
+      ``mesh_block_share``: the own ports carry nothing);            A15. A first version, which counted a device as
+      two blocked destinations count each other's pages              draining for 4,096 cycles after any release, was
       (seed 104: -100 %)                                             worked through by a reviewer who did not write it,
                                                                      with cases of one, two and k blocked devices,
                                                                      devices served and then blocked, partly blocked
@@ -288,6 +288,17 @@ A20   A destination device whose ports are all blocked     serious   a device th
                                                                      but fewer than half keeps growing at its release
                                                                      rate, because each release lets two pages in while
                                                                      the excess stays near 128; open, known issues
+                                                                     Two bounds for a device served and then blocked were  ``reach_served_block`` seeds 105 to 110,
+                                                                     built and measured and are not in the design: a cap   ``reach_slow_drain`` seeds 119, 120 and 130 and
+                                                                     of eight times the free shared pages on every device  ``mesh_served_block`` seeds 365 to 371 fail, listed
+                                                                     (perf_tput seed 49 at 1,500 bytes -24.9 %,            in the known issues; ``reach_slow_drain`` seed 127
+                                                                     perf_isolation at ALPHA 0 -20.5 %) and a limit of     and ``perf_isolation`` seeds 454 to 456 pass
+                                                                     half the free shared pages on the eight VOQs of each
+                                                                     VOQ port (perf_fairness class 3 source 100.7 to 42.8
+                                                                     Gb/s, perf_tput seed 49 -34.5 %). A reviewer who
+                                                                     wrote neither worked cases through both, with a
+                                                                     model of one source's admission and runs; open,
+                                                                     known issues
 ====  ===================================================  ========  ====================================================  ===================================================
 
 The protocol models found further faults, which the control protocol document lists

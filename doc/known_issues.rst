@@ -35,16 +35,37 @@ Test                       Reason
                            packet header. The receiver can learn of the loss only from something the
                            sender sends after the lost cells, so the fix needs a protocol change.
 ``reach_served_block``     Device 1 sends device 2 1,500-byte packets at 400 Gb/s over 16 ports and 8
-seed 105                   classes for 20,000 cycles, of which device 2 is served 29.6 Gb/s, so it is
+seeds 105 to 110           classes for 20,000 cycles, of which device 2 is served 29.6 Gb/s, so it is
                            the only busy destination and drains. It takes the pool down to 79 free
                            pages, and when all its ports go into xoff it keeps them, so device 3 then
                            gets 0.000 of 99.907 Gb/s (-100 %) and device 1 refuses 25,145 packets at
-                           admission. A device that releases at least half of what it takes is not
-                           limited by the device share (pk_ing_rx document, section 4.2). A cap of
-                           the free shared pages on every device passes this run (+0.21 %) but
-                           changes another port by -29.5 % in ``perf_isolation`` seed 451 and by
-                           -4.9 % in seed 453, and a cap of four times them by -1.91 % in seed 451,
-                           because the eight VOQs of one blocked port fill the cap of their device.
+                           admission (seed 105). The same happens at ALPHA 0 (seed 106, -100 %),
+                           with 64-byte packets offered at 200 Gb/s (seed 107, -88.08 %), with
+                           9,216-byte packets (seed 109, -100 %) and with device 1's own ports served
+                           and blocked beside device 2 (seed 110, -100 %). A device that releases
+                           at least half of what it takes is not limited by the device share
+                           (pk_ing_rx document, section 4.2). The bounds tried for it are given in
+                           section 5.
+``reach_slow_drain``       Device 2 is served 15.5 Gb/s of 100 (egress ready in 55 permille of
+seeds 119, 120, 130        cycles) and leaves 52 free pages, so device 1 refuses 209 of device 3's
+                           packets at admission until pages come back, although device 3 keeps its
+                           rate (seed 119, +0.07 %; seed 130 at ALPHA 0: 356 packets, -0.12 %). With
+                           8 of device 2's 16 ports in xoff and the others ready in 33 permille of
+                           cycles, device 3 gets 76.890 of 99.874 Gb/s (seed 120, -23.01 %). Seed
+                           119 run with ``+ready=1000``, device 2 served at its whole offer, also
+                           fails (device 3 -19.95 %, 3,313 packets refused), so the refusals of
+                           seeds 119 and 130 are not specific to a slow drain. That run is not in
+                           the lists and has not been analysed.
+``mesh_served_block``      The mesh sequence of ``mesh_block_share`` with the peer served 54.8 to
+seeds 365 to 371           95.0 Gb/s before its block: the peer keeps the pool (``FREE_PAGES`` 40 to
+                           46), and the own ports carry 0 of about 4,960 packets in the window after
+                           the block, at ALPHA 0 and at the reset ALPHA.
+``perf_isolation`` seed    With four of eight ports of device 2 held in xoff at ALPHA 0, the four
+457                        open ports fall by 2.88 to 9.56 % from both states, while each source
+                           refuses about 2,800 packets at admission with 56 to 64 pages free. At the
+                           reset ALPHA (seed 456), with two held ports (seed 455) and with one held
+                           port at ALPHA 0 (seed 454) every other port stays within 1 %. The cause
+                           has not been analysed.
 ``perf_tput`` seed 53      Egress reaches 389.3 Gb/s at 1,500 bytes from zero state and 398.5 Gb/s at
 (``make perf``)            9,216 bytes at device 2 from random state. An earlier run also saw a probe
                            leave with a credit count older than a credit sent before it, which has not
@@ -465,26 +486,44 @@ their own benches and that no test yet shows.
   on an earlier state of the move fix and in no other of 16 moves; the cause has not
   been found.
 - Admission (pk_ing_rx document, section 4.2): a destination device keeps the
-  pages it took while it drained. Destinations that were served at more than half
-  of the rate they were offered and are then blocked keep up to what the class
-  thresholds gave them, about 954 pages in the reduced profile for one, or for two
-  together, so a destination that starts later can again find a class threshold of
-  a few pages. Bounding this needs a cap on a device that drains, and such a cap
-  lets the eight VOQs of one blocked port take the room of the device's other
-  ports. In a device with some ports blocked that releases less than half of what
-  it takes, an open port's packets are refused while the device holds half the
-  free shared pages, and a port with sparse traffic waits until the device's pages
-  fall. A device that frees some pages, but fewer than half of what it takes,
-  keeps growing at its release rate once it holds half the free shared pages,
-  because each release lowers the excess by two and lets two pages in while the
-  excess stays near 128 (worked in the design review, not run). Six or more
-  destinations that never drain each take a lead of 128 pages, crossed in whole
-  packets (144 pages at 9,216 bytes), before the device share limits them, so
-  seven to eight take the whole pool. Pages held
-  below a reserved minimum count toward their device, and multicast pages toward
-  none. A VOQ port moved while it holds pages leaves the device counts wrong until
-  the buffer holds no unicast page. Apart from ``reach_served_block``, the cases
-  were worked in the design review; no test in the lists shows them.
+  pages it took while it drained. A destination that releases at least half of the
+  pages admitted for it, as a served one does once the pool is full, and is then
+  blocked keeps up to what the class thresholds gave it, about 954 pages in the
+  reduced profile for one, or for two together, so a destination that starts later
+  can again find a class threshold of a few pages (``reach_served_block`` seeds 105
+  to 110, ``mesh_served_block``). Two bounds were built and measured on the
+  reduced profile, and neither is in the design. A cap of eight times the free
+  shared pages on every device passes seed 105 (+0.12 %) but misses seeds 109
+  (-1.87 %) and 110 (-22.4 %), changes another port by -20.5 % in
+  ``perf_isolation`` seed 451 at ALPHA 0, because the eight VOQs of one blocked port
+  then fill the cap, and lowers ``perf_tput`` seed 49 at 1,500 bytes from 250.2 to
+  187.8 Gb/s. A limit of half the free shared pages on the eight VOQs of one VOQ
+  port, counted in tables per VOQ port, passes seeds 105 and 106 but misses seeds
+  107, 109 (-87.9 %, each port passes its limit by a whole packet) and 110
+  (-30.5 %). Because the eight classes share that limit, it admits classes in
+  proportion to their offered load rather than their weights, so device 2's class 2
+  and 3 sources in ``perf_fairness`` fall from 75.0 and 100.7 to 42.7 and 42.8 Gb/s,
+  and ``perf_tput`` seed 49 at 1,500 bytes falls to 163.9 Gb/s. Earlier, caps of one
+  and four times the free shared pages cost ``perf_isolation`` seed 451 -29.5 % and
+  -1.91 %. Each bound that scales with the free shared pages binds in the all-to-all
+  runs, where 512 backlogged VOQs keep those pages few. A bound on each VOQ and
+  device by the pages it released over a recent window, not by the free pages, was
+  worked in a model of one source's admission and not built.
+  In a device with some ports blocked that releases less than half of what it
+  takes, an open port's packets are refused while the device holds half the free
+  shared pages, and a port with sparse traffic waits until the device's pages fall.
+  A device that frees some pages, but fewer than half of what it takes, keeps
+  growing at its release rate once it holds half the free shared pages, because
+  each release lowers the excess by two and lets two pages in while the excess
+  stays near 128. In ``reach_slow_drain`` a device served 15.5 Gb/s of the 100
+  offered leaves 52 free pages. Six or more destinations that never drain
+  each take a lead of 128 pages, crossed in whole packets (144 pages at 9,216
+  bytes), before the device share limits them, so seven to eight take the whole
+  pool. Pages held below a reserved minimum count toward their device, and
+  multicast pages toward none. A VOQ port moved while it holds pages leaves the
+  device counts wrong until the buffer holds no unicast page. Apart from the tests
+  named, these cases were worked in the design review; no test in the lists shows
+  them.
 - Testbench: ``plan_mapping`` picks the egress ports in use with the simulator's own
   shuffle, which ``+seed`` does not seed, so every run from zero state uses the same
   ports for a given port count (0x13, 0x18, 0x1A and 0x1D in every seed of

@@ -942,6 +942,16 @@ Test                    Stimulus and checks                                     
                         26,000, the first window 97 % of its offer, and every
                         packet not delivered must be one of device 1's
                         refusals.
+``mesh_served_block``   the sequence of ``mesh_block_share``, with the peer     requirements, isolation;     fails (seeds 365 to
+                        served before its block: its egress is ready in         design review row A20        371, both states),
+                        ``+ready`` permille of cycles or its ports are rate                                  known issues
+                        limited while 1,500-byte packets at ``+rate2`` Gb/s go
+                        to it for ``+serve`` cycles; then every peer port is
+                        held in xoff, and the own 64-byte load runs again
+                        beside the 1,500-byte load. The own ports must carry
+                        at least 99 % as many packets in the window after the
+                        block as alone. ``+alpha`` sets ``ALPHA`` (0 by
+                        default).
 ======================  ======================================================  ===========================  ======================
 
 4.2 Three-device build
@@ -1113,14 +1123,29 @@ Test                    Stimulus and checks                                     
                         (``+served=40000``), and one blocked port flushed and
                         loaded again (``+flush``). The checks are those of
                         ``reach_block_all``.
-``reach_served_block``  device 3 alone as in ``reach_block_all``; then          requirements, isolation;     fails (seed 105, -100
-                        1,500-byte packets at 400 Gb/s to all eight classes of  design review row A20        %), known issues
-                        device 2's 16 ports, which drain, for 20,000 cycles
+``reach_served_block``  device 3 alone as in ``reach_block_all``; then          requirements, isolation;     fails (seeds 105 to
+                        1,500-byte packets at 400 Gb/s to all eight classes of  design review row A20        110, -88 to -100 %),
+                        device 2's 16 ports, which drain, for 20,000 cycles                                  known issues
                         (``+serve``), so that device 2 is the only busy
                         destination and overloaded; then every port of device
                         2 is held in xoff, the load goes on for 10,000 cycles
-                        (``+fill``), and device 3's load runs beside it. The
-                        checks are those of ``reach_block_all``.
+                        (``+fill``), and device 3's load runs beside it.
+                        ``+alpha`` sets ``ALPHA``, ``+len2`` and ``+rate2``
+                        the load to device 2, ``+serve_ready`` the permille
+                        of cycles in which the served egress is ready, and
+                        ``+block_own`` serves and blocks device 1's own
+                        ports through the loopback beside device 2. Device 2
+                        must be served some of its load before the block.
+                        The checks are those of ``reach_block_all``.
+``reach_slow_drain``    device 3 alone as in ``reach_block_all``; then          requirements, isolation;     fails (seeds 119,
+                        1,500-byte packets at 100 Gb/s to all eight classes of  pk_ing_rx document, section  120 and 130), passes
+                        device 2's 16 ports for 80,000 cycles, with device 2's  4.2; design review row A20   (seed 127), both
+                        egress ready in ``+ready`` permille of cycles (55) and                               states, known issues
+                        all but its first ``+open`` ports held in xoff with a
+                        pause threshold of zero; then device 3's load runs
+                        beside it. Device 2 must be served some of its load
+                        but less than half. The checks are those of
+                        ``reach_block_all``.
 ``reach_remap``         device 1 sends 1,500-byte packets at 160 Gb/s to four   interface specification,     passes (seeds 111 to
                         ports each of devices 2 and 3. One port of device 2 is  sections 6.3 and 7.1;        118, both states)
                         held in xoff until its VOQ port holds packets. The VOQ  registers, tables; design
@@ -1261,15 +1286,17 @@ Test                 Stimulus and measurement                                   
                      and one reorder context, then four single packets on the     at 400 Gb/s
                      idle VOQ, which admission must take
 ``perf_isolation``   both devices send at ``+rate`` each, in a fixed turn of      isolation, under 1 %
-                     five ports of device 2 and of the lengths 64, 1,500, 300
-                     and 700. One port is then held in xoff for good, and the
-                     rate of every other port is compared with its rate before
-                     it, each within 1 %. With ``+classes=N`` each device sends
-                     every port in classes 0 to N-1, and with ``+to_all`` to
-                     five ports of each device. The held port's packets are
-                     still offered, or with ``+offer_held=0`` go to an unmapped
-                     port. The admission refusals and ``FREE_PAGES`` of each
-                     source are printed for both windows.
+                     five ports of device 2 (``+ports=N``) and of the lengths
+                     64, 1,500, 300 and 700. The first port of the turn (the
+                     first N with ``+held=N``) is then held in xoff for good,
+                     and the rate of every other port is compared with its
+                     rate before it, each within 1 %. With ``+classes=N`` each
+                     device sends every port in classes 0 to N-1, and with
+                     ``+to_all`` to the ports of each device. ``+alpha`` sets
+                     ``ALPHA`` on both devices. The held ports' packets are
+                     still offered, or with ``+offer_held=0`` go to an
+                     unmapped port. The admission refusals and ``FREE_PAGES``
+                     of each source are printed for both windows.
 ``perf_reserved``    a reserved flow of ``+rsv`` Gb/s from device 1 (VOQ          reserved-flow latency
                      minimum 64 pages). Its zero-load latency is the mean over    within 1,200 cycles
                      16 packets of 512 bytes sent one at a time. Device 1 then

@@ -20,6 +20,7 @@ class tb_mesh_tests extends tb_reboot;
       "mesh_reset_one": test_mesh_reset_one();
       "mesh_remap":     test_mesh_remap();
       "mesh_block_share": test_mesh_block_share();
+      "mesh_served_block": test_mesh_served_block();
       default:          super.run_feature(name, found);
     endcase
   endtask
@@ -568,34 +569,53 @@ class tb_mesh_tests extends tb_reboot;
   localparam int SHARE_SMALL_LEN  = 64;
   localparam int SHARE_LARGE_LEN  = 1500;
   localparam int SHARE_RATE       = 100;
+  localparam int SHARE_LINE_RATE  = 400;
   localparam int SHARE_OWN_PORTS  = 4;
   localparam int SHARE_PEER_PORTS = 16;
+  localparam int SHARE_SETTLE     = 6000;
+  localparam int SHARE_WINDOW     = 20000;
+  localparam int SHARE_PORT_RATE  = 'h5355;
   localparam int R_DEV_SHARE      = 'h0068;
+
+  // Own ports of device 1 and the system ports of both loads
+  int share_own_ports[$];
+  int share_own_dests[$];
+  int share_peer_dests[$];
 
   task wait_until(longint at);
     if (cycle < at) wait_cycles(int'(at - cycle));
   endtask
 
-  // Turn of both loads with equal line bytes, each spread evenly over it,
-  // so that each port of a load takes the same share
-  function void share_mix(int small_dests[$], int large_dests[$], output int dests[$], output int lens[$]);
-    int small_count;
-    int large_count;
-    int small_sent;
-    int large_sent;
-    int a;
-    int b;
-    int turns;
-    a = SHARE_LARGE_LEN + LINE_OVERHEAD;
-    b = SHARE_SMALL_LEN + LINE_OVERHEAD;
+  function string grouped(longint n);
+    if (n < 1000) return $sformatf("%0d", n);
+    return $sformatf("%s,%03d", grouped(n / 1000), n % 1000);
+  endfunction
+
+  function int gcd(int a, int b);
     while (b != 0) begin
       int rest;
       rest = a % b;
       a = b;
       b = rest;
     end
-    small_count = (SHARE_LARGE_LEN + LINE_OVERHEAD) / a;
-    large_count = (SHARE_SMALL_LEN + LINE_OVERHEAD) / a;
+    return a;
+  endfunction
+
+  // Turn of both loads at the given rates, each spread evenly over its
+  // ports, so that each port of a load takes the same share
+  function void share_mix(int small_dests[$], int large_dests[$], int small_rate, int large_rate, output int dests[$],
+                          output int lens[$]);
+    int small_count;
+    int large_count;
+    int small_sent;
+    int large_sent;
+    int line;
+    int rates;
+    int turns;
+    line = gcd(SHARE_LARGE_LEN + LINE_OVERHEAD, SHARE_SMALL_LEN + LINE_OVERHEAD);
+    rates = gcd(small_rate, large_rate);
+    small_count = (SHARE_LARGE_LEN + LINE_OVERHEAD) / line * (small_rate / rates);
+    large_count = (SHARE_SMALL_LEN + LINE_OVERHEAD) / line * (large_rate / rates);
     turns = 1;
     while ((turns * small_count) % small_dests.size() != 0 || (turns * large_count) % large_dests.size() != 0) turns++;
     small_count *= turns;
@@ -619,131 +639,142 @@ class tb_mesh_tests extends tb_reboot;
   endfunction
 
   // Device 1 maps four of its own ports and 16 ports of device 2, one VOQ
-  // port each, with ALPHA 0, SYNC_GUARD 2,500 and every other register at
-  // reset, DEV_SHARE set. Cycles count from the end of the Sync. 64-byte
-  // packets at 100 Gb/s go to the own ports in random classes up to 26,000.
-  // Then every port of device 2 is held in xoff to the end, and 1,500-byte
-  // packets at 100 Gb/s go to them in random classes. Device 2 keeps its
-  // reset pause threshold, so it issues credit until its egress buffer
-  // stops it. FREE_PAGES is read at 66,000, and from then the 64-byte load
-  // runs again beside the 1,500-byte one. Only device 2 is blocked, so the
-  // own ports must carry at least 99 % as many packets between 72,000 and
-  // 92,000 as between 6,000 and 26,000, and the first window must carry
-  // 97 % of its offer. Every packet that does not arrive must be one that
-  // device 1 refused.
-  task test_mesh_block_share();
+  // port each, with the given ALPHA, SYNC_GUARD 2,500 and every other
+  // register at reset, DEV_SHARE set. The sequence counts from the end of
+  // the Sync.
+  task share_bring_up(int alpha, output longint start);
     int picks[$];
-    int own_ports[$];
-    int own_dests[$];
-    int peer_dests[$];
-    int mix_dests[$];
-    int mix_lens[$];
-    int free_pages;
     int dev_share;
-    int admission[2];
-    longint start;
-    longint offered;
-    longint carried[2];
-    longint blocked;
-    longint refused_end;
-    real kept;
-    rate_tally_t from;
-    int trace_every;
-
-    // FREE_PAGES logged every +trace_every cycles while device 2 fills
-    trace_every = arg_int("trace_every", 0);
 
     // Sixteen ports of device 2, four of them own ports as well
     sync_guard = 2500;
     fe.set_skew(skew);
     plan_mapping(SHARE_PEER_PORTS);
     picks = ports;
+    share_own_ports.delete();
+    share_own_dests.delete();
+    share_peer_dests.delete();
     for (int i = 0; i < SHARE_OWN_PORTS; i++) begin
       int k;
       k = rng.range(i, picks.size() - 1);
-      own_ports.push_back(picks[k]);
+      share_own_ports.push_back(picks[k]);
       picks[k] = picks[i];
     end
-    own_ports.sort();
+    share_own_ports.sort();
     foreach (ports[i]) begin
       bit own;
       own = 0;
-      foreach (own_ports[k]) if (own_ports[k] == ports[i]) own = 1;
+      foreach (share_own_ports[k]) if (share_own_ports[k] == ports[i]) own = 1;
       if (!own) voq_port_of[0].delete(sysport(0, ports[i]));
-      else own_dests.push_back(sysport(0, ports[i]));
-      peer_dests.push_back(sysport(1, ports[i]));
+      else share_own_dests.push_back(sysport(0, ports[i]));
+      share_peer_dests.push_back(sysport(1, ports[i]));
     end
     power_up();
     configure_all();
-    for (int d = 0; d < TB_DEVS; d++) reg_write(d, R_ALPHA, 0);
+    for (int d = 0; d < TB_DEVS; d++) reg_write(d, R_ALPHA, alpha);
     wait_synced();
     backpressure(1000, 0, 0);
     reg_read(0, R_DEV_SHARE, dev_share);
     start = cycle;
     last_progress = cycle;
     tb_log::info($sformatf("device %0d: own ports %p, ports %p of device %0d, ALPHA %08h, DEV_SHARE %0d, SYNC_GUARD %0d, PORT_RATE %04h",
-                           dev_id[0], own_ports, ports, dev_id[1], pkm_dpi_reg(0, R_ALPHA),
+                           dev_id[0], share_own_ports, ports, dev_id[1], pkm_dpi_reg(0, R_ALPHA),
                            dev_share, pkm_dpi_reg(0, R_SYNC_GUARD),
-                           pkm_dpi_reg(0, R_PORT_RATE + 4 * own_ports[0])));
+                           pkm_dpi_reg(0, R_PORT_RATE + 4 * share_own_ports[0])));
+  endtask
 
-    // Own ports alone
-    paced(0, SHARE_RATE, own_dests, 0, SHARE_SMALL_LEN);
+  // 64-byte packets at 100 Gb/s to the own ports in random classes up to
+  // 26,000, counted at the host egress from 6,000
+  task share_alone(longint start, output longint carried, output longint offered);
+    rate_tally_t from;
+    paced(0, SHARE_RATE, share_own_dests, 0, SHARE_SMALL_LEN);
     ing[0].cfg.tc_max = 7;
-    wait_until(start + 6000);
+    wait_until(start + SHARE_SETTLE);
     from = egress_tally(0, -1);
     offered = ing[0].st_packets;
-    wait_until(start + 26000);
-    carried[0] = egress_tally(0, -1).packets - from.packets;
+    wait_until(start + SHARE_SETTLE + SHARE_WINDOW);
+    carried = egress_tally(0, -1).packets - from.packets;
     offered = ing[0].st_packets - offered;
+  endtask
 
-    // Device 2 blocked
-    foreach (ports[i]) egr[1].hold_xoff(ports[i], 1 << 30, cycle);
-    paced(0, SHARE_RATE, peer_dests, 0, SHARE_LARGE_LEN);
+  // 1,500-byte packets to the ports of device 2 in random classes
+  function void share_large(int rate);
+    paced(0, rate, share_peer_dests, 0, SHARE_LARGE_LEN);
     ing[0].cfg.tc_max = 7;
-    if (trace_every > 0)
-      for (longint at = start + 26000 + trace_every; at < start + 66000; at += trace_every) begin
+  endfunction
+
+  // Waits until the given cycle, with FREE_PAGES logged every so many
+  // cycles when that is not zero
+  task share_trace(string label, longint start, int every, longint stop_at);
+    if (every > 0)
+      for (longint at = start + ((cycle - start) / every + 1) * every; at < stop_at; at += every) begin
         int free_now;
+        int admission;
         wait_until(at);
         reg_read(0, R_FREE_PAGES, free_now);
-        tb_log::info($sformatf("block share: FREE_PAGES %0d at %0d, %0d packets seen on the links", free_now,
-                               at - start, sb.wire_matched));
+        reg_read(0, C_ING_DROP_ADMISSION, admission);
+        tb_log::info($sformatf("%s: FREE_PAGES %0d at %0d, %0d packets seen on the links, ING_DROP_ADMISSION %0d",
+                               label, free_now, at - start, sb.wire_matched, admission));
       end
-    wait_until(start + 66000);
+    wait_until(stop_at);
+  endtask
 
-    // Own ports beside it
-    share_mix(own_dests, peer_dests, mix_dests, mix_lens);
-    paced(0, 2 * SHARE_RATE, mix_dests, 0, SHARE_SMALL_LEN);
+  // From the given cycle the own load runs again beside the large load at
+  // the given rate, and the own ports' packets are counted from 6,000 to
+  // 26,000 cycles later
+  task share_beside(longint at, int large_rate, output int free_pages, output longint carried,
+                    output int admission_rise);
+    int mix_dests[$];
+    int mix_lens[$];
+    int admission[2];
+    rate_tally_t from;
+    wait_until(at);
+    share_mix(share_own_dests, share_peer_dests, SHARE_RATE, large_rate, mix_dests, mix_lens);
+    paced(0, SHARE_RATE + large_rate, mix_dests, 0, SHARE_SMALL_LEN);
     ing[0].cfg.tc_max = 7;
     ing[0].cfg.len_mode = LEN_CYCLE;
     ing[0].cfg.len_cycle = mix_lens;
     ing[0].cfg.len_next = 0;
     reg_read(0, R_FREE_PAGES, free_pages);
     reg_read(0, C_ING_DROP_ADMISSION, admission[0]);
-    wait_until(start + 72000);
+    wait_until(at + SHARE_SETTLE);
     from = egress_tally(0, -1);
-    wait_until(start + 92000);
-    carried[1] = egress_tally(0, -1).packets - from.packets;
+    wait_until(at + SHARE_SETTLE + SHARE_WINDOW);
+    carried = egress_tally(0, -1).packets - from.packets;
     reg_read(0, C_ING_DROP_ADMISSION, admission[1]);
+    admission_rise = admission[1] - admission[0];
+  endtask
 
+  // The own ports must carry at least 99 % as many packets beside the
+  // blocked device as alone, and 97 % of their offer alone. The own load
+  // restarted at the given cycle of the sequence.
+  function void share_checks(string label, string blocked_text, longint restart, longint carried[2], longint offered,
+                             int free_pages, int admission_rise);
+    real kept;
+    string window;
     kept = carried[0] > 0 ? real'(carried[1]) * 100.0 / real'(carried[0]) : 0.0;
-    tb_log::info($sformatf("block share: own ports carried %0d of %0d packets offered between 6,000 and 26,000 alone",
+    window = $sformatf("%s and %s", grouped(restart + SHARE_SETTLE), grouped(restart + SHARE_SETTLE + SHARE_WINDOW));
+    tb_log::info($sformatf("%s: own ports carried %0d of %0d packets offered between 6,000 and 26,000 alone", label,
                            carried[0], offered));
-    tb_log::info($sformatf("block share: FREE_PAGES %0d at 66,000 after 40,000 cycles of %0d-byte packets to the blocked ports of device %0d",
-                           free_pages, SHARE_LARGE_LEN, dev_id[1]));
-    tb_log::info($sformatf("block share: own ports carried %0d packets between 72,000 and 92,000 (%0.2f %%), ING_DROP_ADMISSION rose by %0d from 66,000",
-                           carried[1], kept, admission[1] - admission[0]));
+    tb_log::info($sformatf("%s: own ports carried %0d packets between %s (%0.2f %%), ING_DROP_ADMISSION rose by %0d from %s",
+                           label, carried[1], window, kept, admission_rise, grouped(restart)));
     if (real'(carried[0]) < 0.97 * real'(offered))
       miss($sformatf("the own ports of device %0d carried %0d of the %0d packets offered alone, so the build does not carry the load",
                      dev_id[0], carried[0], offered));
     if (real'(carried[1]) < 0.99 * real'(carried[0]))
-      miss($sformatf("with every port of device %0d blocked the own ports of device %0d carried %0d packets between cycles 72,000 and 92,000 against %0d between 6,000 and 26,000 alone (%0.2f %%), FREE_PAGES %0d at 66,000, ING_DROP_ADMISSION up by %0d",
-                     dev_id[1], dev_id[0], carried[1], carried[0], kept, free_pages, admission[1] - admission[0]));
+      miss($sformatf("%s the own ports of device %0d carried %0d packets between cycles %s against %0d between 6,000 and 26,000 alone (%0.2f %%), FREE_PAGES %0d at %s, ING_DROP_ADMISSION up by %0d",
+                     blocked_text, dev_id[0], carried[1], window, carried[0], kept, free_pages, grouped(restart),
+                     admission_rise));
+  endfunction
 
+  // Admission is the only drop cause open to these tests, so every packet
+  // that does not arrive must be one that device 1 refused
+  task share_end();
+    longint blocked;
+    longint refused_end;
     stop_traffic();
     drain();
     end_of_test();
-
-    // Admission is the only drop cause open to this test
     blocked = sb.missed_pair[0][0] + sb.missed_pair[0][1];
     refused_end = cnt(0, C_ING_DROP_ADMISSION) + cnt(0, C_ING_DROP_NO_DESC);
     tb_log::info($sformatf("packets from device %0d not delivered: %0d to its own ports and %0d to device %0d; %0d refused at admission and %0d for descriptors",
@@ -754,5 +785,140 @@ class tb_mesh_tests extends tb_reboot;
                      dev_id[0], refused_end));
     check_protocol_errors();
     finish_misses();
+  endtask
+
+  // Device 1 sends 64-byte packets at 100 Gb/s to its own ports in random
+  // classes up to 26,000 (share_bring_up, ALPHA 0). Then every port of
+  // device 2 is held in xoff to the end, and 1,500-byte packets at 100 Gb/s
+  // go to them in random classes. Device 2 keeps its reset pause threshold,
+  // so it issues credit until its egress buffer stops it. FREE_PAGES is
+  // read at 66,000, and from then the 64-byte load runs again beside the
+  // 1,500-byte one. Only device 2 is blocked, so the own ports must carry
+  // at least 99 % as many packets between 72,000 and 92,000 as between
+  // 6,000 and 26,000.
+  task test_mesh_block_share();
+    int free_pages;
+    int admission_rise;
+    int trace_every;
+    longint start;
+    longint offered;
+    longint carried[2];
+
+    // FREE_PAGES logged every +trace_every cycles while device 2 fills
+    trace_every = arg_int("trace_every", 0);
+    share_bring_up(0, start);
+
+    // Own ports alone
+    share_alone(start, carried[0], offered);
+
+    // Device 2 blocked
+    foreach (ports[i]) egr[1].hold_xoff(ports[i], 1 << 30, cycle);
+    share_large(SHARE_RATE);
+    share_trace("block share", start, trace_every, start + 66000);
+
+    // Own ports beside it
+    share_beside(start + 66000, SHARE_RATE, free_pages, carried[1], admission_rise);
+    tb_log::info($sformatf("block share: FREE_PAGES %0d at 66,000 after 40,000 cycles of %0d-byte packets to the blocked ports of device %0d",
+                           free_pages, SHARE_LARGE_LEN, dev_id[1]));
+    share_checks("block share", $sformatf("with every port of device %0d blocked", dev_id[1]), 66000, carried,
+                 offered, free_pages, admission_rise);
+    share_end();
+  endtask
+
+  function int served_port_rate(int rate, int served);
+    return int'(longint'(served) * longint'(rate) * 5 * 256 / (longint'(PACE_DEN) * SHARE_PEER_PORTS * 1000));
+  endfunction
+
+  task set_port_rates(int d, int rate);
+    foreach (ports[i]) reg_write(d, R_PORT_RATE + 4 * ports[i], rate);
+  endtask
+
+  // As mesh_block_share, with +alpha (hex, 0), but device 2 is served
+  // before it is blocked. From 26,000 the 1,500-byte packets go to its
+  // ports at +rate2 Gb/s (100) for +serve cycles (40,000), while device 2
+  // issues credit for +served permille (600) of that rate through the port
+  // rates of its 16 ports, or with +ready=p at full port rate while its
+  // host egress is ready in p permille of cycles. With +ready the egress
+  // buffer of device 2 first takes credit at the full rate up to its pause
+  // threshold, so the pool fills only with a longer +serve. FREE_PAGES is
+  // logged every +trace_every cycles (4,000). Device 2 then stops
+  // issuing credit to every port: its ports go into xoff and their port
+  // rates to zero. The load goes on for +fill cycles (4,000), and then the
+  // own load runs again beside it, the large load at no more than 300 Gb/s
+  // so that the host port is offered at most 400. The own ports must carry
+  // at least 99 % as many packets from 6,000 to 26,000 cycles after that
+  // as they did alone.
+  task test_mesh_served_block();
+    int alpha;
+    int rate2;
+    int served;
+    int ready;
+    int serve;
+    int fill;
+    int trace_every;
+    int port_rate;
+    int beside_rate;
+    int free_pages[3];
+    int refused[3];
+    int admission_rise;
+    longint start;
+    longint restart;
+    longint offered;
+    longint carried[2];
+    real served_gbps;
+    longint served_from;
+    rate_tally_t from;
+    string how;
+
+    if (!$value$plusargs("alpha=%h", alpha)) alpha = 0;
+    rate2 = arg_int("rate2", SHARE_RATE);
+    served = arg_int("served", 600);
+    ready = arg_int("ready", 0);
+    serve = arg_int("serve", 40000);
+    fill = arg_int("fill", 4000);
+    trace_every = arg_int("trace_every", 4000);
+    port_rate = ready != 0 ? SHARE_PORT_RATE : served_port_rate(rate2, served);
+    beside_rate = rate2 < SHARE_LINE_RATE - SHARE_RATE ? rate2 : SHARE_LINE_RATE - SHARE_RATE;
+    how = ready != 0 ? $sformatf("its host egress ready in %0d permille of cycles", ready)
+                     : $sformatf("PORT_RATE %04h on its ports", port_rate);
+    share_bring_up(alpha, start);
+
+    // Own ports alone
+    fork
+      share_alone(start, carried[0], offered);
+      set_port_rates(1, port_rate);
+    join
+
+    // Device 2 served slowly
+    reg_read(0, R_FREE_PAGES, free_pages[0]);
+    refusals(0, refused[0]);
+    from = egress_tally(1, -1);
+    served_from = cycle;
+    if (ready != 0) egr[1].cfg.ready_permille = ready;
+    share_large(rate2);
+    share_trace("served block", start, trace_every, start + 26000 + serve);
+    served_gbps = gbps(egress_tally(1, -1).bytes - from.bytes, egress_tally(1, -1).packets - from.packets,
+                       cycle - served_from);
+    reg_read(0, R_FREE_PAGES, free_pages[1]);
+    refusals(0, refused[1]);
+
+    // Device 2 blocked, the load goes on
+    foreach (ports[i]) egr[1].hold_xoff(ports[i], 1 << 30, cycle);
+    set_port_rates(1, 0);
+    share_trace("served block", start, trace_every, start + 26000 + serve + fill);
+    reg_read(0, R_FREE_PAGES, free_pages[2]);
+    refusals(0, refused[2]);
+    tb_log::info($sformatf("served block: %0d-byte packets at %0d Gb/s to device %0d with %s: %0.3f Gb/s served in %0d cycles, FREE_PAGES %0d before, %0d after serving, %0d after %0d cycles blocked; refused %0d serving and %0d blocked",
+                           SHARE_LARGE_LEN, rate2, dev_id[1], how, served_gbps, serve, free_pages[0], free_pages[1],
+                           free_pages[2], fill, refused[1] - refused[0], refused[2] - refused[1]));
+
+    // Own ports beside it
+    restart = 26000 + serve + fill;
+    share_beside(start + restart, beside_rate, free_pages[2], carried[1], admission_rise);
+    share_checks("served block",
+                 $sformatf("with every port of device %0d blocked after it was served at %0.3f Gb/s of %0d,", dev_id[1],
+                           served_gbps, rate2), restart, carried, offered, free_pages[2], admission_rise);
+    set_port_rates(1, SHARE_PORT_RATE);
+    share_end();
   endtask
 endclass

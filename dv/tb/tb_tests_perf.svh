@@ -414,20 +414,22 @@ class tb_perf extends tb_features;
   endtask
 
   // Both devices send paced traffic in a fixed turn of ports and lengths to
-  // five ports of device 2 in class 2. With +classes=N the turn covers every
-  // port in classes 0 to N-1, class outer and port inner, and with +to_all
-  // the ports of both devices. One port of device 2 is then held in xoff for
-  // good, and the rate of every other port must stay within 1 % of its rate
-  // before. The held port's packets go on being offered, or with
-  // +offer_held=0 they go to an unmapped port instead, so the other ports
-  // see the same stimulus either way.
+  // five ports of device 2 (+ports=N) in class 2. With +classes=N the turn
+  // covers every port in classes 0 to N-1, class outer and port inner, and
+  // with +to_all the ports of both devices. The first port of device 2 in the
+  // turn (the first N with +held=N) is then held in xoff for good, and the
+  // rate of every other port must stay within 1 % of its rate before. The
+  // held ports' packets go on being offered, or with +offer_held=0 they go to
+  // an unmapped port instead, so the other ports see the same stimulus either
+  // way. +alpha sets ALPHA on every device.
   task test_perf_isolation();
     int rate;
     int classes;
     bit all;
     bit offer_held;
-    int held;
-    int held_sysport;
+    int held[$];
+    int held_count;
+    string held_text;
     int dests[$];
     int dest_classes[$];
     int measured[$];
@@ -439,10 +441,10 @@ class tb_perf extends tb_features;
     classes = arg_int("classes", 0);
     all = $test$plusargs("to_all");
     offer_held = arg_int("offer_held", 1) != 0;
-    perf_bring_up(5);
+    perf_bring_up(arg_int("ports", 5));
     for (int d = 0; d < TB_DEVS; d++) share_egress_buffer(d, arg_int("shares", ports.size()));
 
-    // Turn of destinations, the held port's device first
+    // Turn of destinations, the held ports' device first
     measured.push_back(1);
     if (all) for (int d = 0; d < TB_DEVS; d++) if (d != 1) measured.push_back(d);
     for (int tc = 0; tc < (classes > 0 ? classes : 1); tc++)
@@ -469,11 +471,19 @@ class tb_perf extends tb_features;
       ing[d].cfg.len_cycle = lens;
       ing[d].cfg.len_next = 0;
     end
-    held = ports[0];
-    held_sysport = sysport(1, held);
-    tb_log::info($sformatf("isolation: %0d Gb/s from each device in a turn of %0d destinations (%0d classes), %0.2f Gb/s offered to each port, held port %0d of device %0d %s",
+
+    // Held ports, at least one port left open
+    held_count = arg_int("held", 1);
+    if (held_count < 1 || held_count >= ports.size()) begin
+      tb_log::error($sformatf("+held=%0d needs 1 to %0d of the %0d ports", held_count, ports.size() - 1, ports.size()));
+      return;
+    end
+    for (int k = 0; k < held_count; k++) held.push_back(ports[k]);
+    held_text = held.size() == 1 ? "port " : "ports ";
+    foreach (held[k]) held_text = {held_text, k == 0 ? "" : ",", $sformatf("%0d", held[k])};
+    tb_log::info($sformatf("isolation: %0d Gb/s from each device in a turn of %0d destinations (%0d classes), %0.2f Gb/s offered to each port, held %s of device %0d %s",
                            rate, dests.size(), classes > 0 ? classes : 1,
-                           real'(rate * TB_DEVS) / real'(measured.size() * ports.size()), held, dev_id[1],
+                           real'(rate * TB_DEVS) / real'(measured.size() * ports.size()), held_text, dev_id[1],
                            offer_held ? "offered throughout" : "withdrawn at the block"));
     wait_cycles(warmup);
     ingress_refusals("before the block", 1);
@@ -485,11 +495,12 @@ class tb_perf extends tb_features;
     ingress_refusals("before the block", 0);
 
     // Block
-    egr[1].hold_xoff(held, 1 << 30, cycle);
+    foreach (held[k]) egr[1].hold_xoff(held[k], 1 << 30, cycle);
     if (!offer_held)
       for (int d = 0; d < TB_DEVS; d++)
         for (int i = 0; i < ing[d].cfg.dests.size(); i++)
-          if (ing[d].cfg.dests[i] == held_sysport) ing[d].cfg.dests[i] = sysport(1, unused_port());
+          foreach (held[k])
+            if (ing[d].cfg.dests[i] == sysport(1, held[k])) ing[d].cfg.dests[i] = sysport(1, unused_port());
     wait_cycles(warmup);
     ingress_refusals("with the port blocked", 1);
     foreach (measured[i]) foreach (ports[k]) from[measured[i]][ports[k]] = egress_tally(measured[i], ports[k]);
@@ -502,16 +513,19 @@ class tb_perf extends tb_features;
         real change;
         int m;
         int p;
+        bit blocked;
         m = measured[i];
         p = ports[k];
+        blocked = 0;
+        if (m == 1) foreach (held[h]) if (held[h] == p) blocked = 1;
         blocked_rate = tally_rate(from[m][p], to[m][p]);
         change = base_rate[m][p] > 0.0 ? (blocked_rate - base_rate[m][p]) * 100.0 / base_rate[m][p] : 100.0;
-        tb_log::info($sformatf("RATE isolation device %0d port %0d%s: %0.2f Gb/s before, %0.2f Gb/s with port %0d blocked, change %0.2f %%",
-                               dev_id[m], p, m == 1 && p == held ? " (blocked)" : "", base_rate[m][p], blocked_rate, held,
+        tb_log::info($sformatf("RATE isolation device %0d port %0d%s: %0.2f Gb/s before, %0.2f Gb/s with %s blocked, change %0.2f %%",
+                               dev_id[m], p, blocked ? " (blocked)" : "", base_rate[m][p], blocked_rate, held_text,
                                change));
-        if (!(m == 1 && p == held) && (change >= real'(ISO_PERMILLE) / 10.0 || change <= -real'(ISO_PERMILLE) / 10.0))
-          miss($sformatf("port %0d of device %0d changed from %0.2f to %0.2f Gb/s (%0.2f %%) with port %0d blocked", p,
-                         dev_id[m], base_rate[m][p], blocked_rate, change, held));
+        if (!blocked && (change >= real'(ISO_PERMILLE) / 10.0 || change <= -real'(ISO_PERMILLE) / 10.0))
+          miss($sformatf("port %0d of device %0d changed from %0.2f to %0.2f Gb/s (%0.2f %%) with %s blocked", p,
+                         dev_id[m], base_rate[m][p], blocked_rate, change, held_text));
       end
     egr[1].release_xoff();
     stop_traffic();

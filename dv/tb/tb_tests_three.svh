@@ -24,6 +24,7 @@ class tb_three extends tb_gaps;
       "reach_remap":       test_reach_remap();
       "reach_block_later": test_reach_block_later();
       "reach_served_block": test_reach_served_block();
+      "reach_slow_drain":  test_reach_slow_drain();
       default:           super.run_feature(name, found);
     endcase
   endtask
@@ -1319,8 +1320,6 @@ class tb_three extends tb_gaps;
     int refused[3];
     longint offered[2];
     longint stall[2];
-    longint blocked;
-    longint refused_end;
     real y_rate[2];
     real x_rate;
     real x_offer;
@@ -1396,13 +1395,22 @@ class tb_three extends tb_gaps;
     check_beside("block all", "with device 2 blocked", {"with ", held_text}, rate, len, span, y_rate, x_rate,
                  x_offer, offered, stall, refused, spread);
 
+    end_refused();
+  endtask
+
+  // Traffic stops and every hold is lifted. No drop cause other than
+  // admission is open to these tests, so every packet that did not arrive
+  // must be one of device 1's refusals. The phrase beside names device 2's
+  // state in the miss of device 3's packets.
+  task end_refused(string beside = "with device 2 blocked");
+    longint blocked;
+    longint refused_end;
+
     sb.strict_from[0][2] = 64'h7FFF_FFFF_FFFF_FFFF;
     stop_traffic();
     drain();
     end_of_test();
 
-    // No drop cause other than admission is open to this test, so every
-    // packet that did not arrive is one of device 1's refusals
     blocked = sb.missed_pair[0][0] + sb.missed_pair[0][1] + sb.missed_pair[0][2];
     refused_end = cnt(0, C_ING_DROP_ADMISSION) + cnt(0, C_ING_DROP_NO_DESC);
     tb_log::info($sformatf("packets from device 1 not delivered: %0d to device 1, %0d to device 2 and %0d to device 3; device 1 refused %0d at admission and %0d for descriptors",
@@ -1412,7 +1420,7 @@ class tb_three extends tb_gaps;
       miss($sformatf("%0d packets from device 1 were not delivered (%0d to device 2) against %0d refused at its ingress",
                      blocked, sb.missed_pair[0][1], refused_end));
     if (sb.strict_missed != 0)
-      miss($sformatf("%0d packets from device 1 to device 3 were not delivered with device 2 blocked", sb.strict_missed));
+      miss($sformatf("%0d packets from device 1 to device 3 were not delivered %s", sb.strict_missed, beside));
     check_protocol_errors();
     finish_misses();
   endtask
@@ -2169,7 +2177,15 @@ class tb_three extends tb_gaps;
   // busy destination and more than its links carry. Every port of device 2
   // then goes into xoff to the end, the load goes on for +fill cycles, and
   // the turn of both starts. Device 3's rate must stay within 1 % of its
-  // rate alone, and the other checks are those of reach_block_all.
+  // rate alone, and the other checks are those of reach_block_all. Device 2
+  // must be served some of its load before the block.
+  //
+  // With +block_own, device 1's own ports take the same load through the
+  // loopback beside device 2's, are served and blocked with them, and take
+  // half of the blocked destinations' share of the turn. With
+  // +serve_ready=p the egress of the served destinations is ready in p
+  // permille of cycles while they are served. +alpha sets the admission
+  // exponents (share_egress_buffer).
   task test_reach_served_block();
     int rate;
     int rate2;
@@ -2192,13 +2208,15 @@ class tb_three extends tb_gaps;
     int refused_phase[3];
     longint offered[2];
     longint stall[2];
-    longint blocked;
-    longint refused_end;
     real y_rate[2];
     real x_rate;
     real x_offer;
     rate_tally_t x_from;
     real x_served;
+    rate_tally_t own_from;
+    real own_served;
+    bit own;
+    int serve_ready;
     string held_text;
 
     rate = arg_int("rate", 100);
@@ -2212,12 +2230,21 @@ class tb_three extends tb_gaps;
     classes2 = arg_int("classes2", 8);
     span = arg_int("window", 40000);
     settle = arg_int("settle", 40000);
+    own = $test$plusargs("block_own");
+    serve_ready = arg_int("serve_ready", 1000);
     skew = arg_int("skew", 64);
     perf_bring_up(nports);
 
     for (int d = 0; d < TB_DEVS; d++) share_egress_buffer(d, 4);
     beside_lists(classes, classes2, y_dests, y_classes, x_dests, x_classes);
-    held_text = "every port of device 2 in xoff after it was served";
+    if (own)
+      for (int tc = 0; tc < classes2; tc++)
+        foreach (ports[i]) begin
+          x_dests.push_back(sysport(0, ports[i]));
+          x_classes.push_back(tc);
+        end
+    held_text = own ? "every port of devices 1 and 2 in xoff after they were served"
+                    : "every port of device 2 in xoff after it was served";
 
     span = beside_span(span, len, rate);
 
@@ -2229,48 +2256,154 @@ class tb_three extends tb_gaps;
     reg_read(0, R_FREE_PAGES, free_pages[0]);
     refusals(0, refused_phase[0]);
     x_from = pair_tally(0, 1);
+    own_from = pair_tally(0, 0);
+    egr[1].cfg.ready_permille = serve_ready;
+    if (own) egr[0].cfg.ready_permille = serve_ready;
     paced(0, rate2, x_dests, 0, len2);
     ing[0].cfg.dest_tc = x_classes;
     wait_cycles(serve);
     x_served = tally_rate(x_from, pair_tally(0, 1));
+    own_served = tally_rate(own_from, pair_tally(0, 0));
+    egr[0].cfg.ready_permille = 1000;
+    egr[1].cfg.ready_permille = 1000;
     reg_read(0, R_FREE_PAGES, free_pages[1]);
     refusals(0, refused_phase[1]);
 
     // Device 2 blocked, load goes on
-    foreach (ports[i]) egr[1].hold_xoff(ports[i], 1 << 30, cycle);
+    foreach (ports[i]) begin
+      egr[1].hold_xoff(ports[i], 1 << 30, cycle);
+      if (own) egr[0].hold_xoff(ports[i], 1 << 30, cycle);
+    end
     wait_cycles(fill);
     reg_read(0, R_FREE_PAGES, free_pages[2]);
     refusals(0, refused_phase[2]);
-    tb_log::info($sformatf("SERVED %0d-byte packets at %0d Gb/s to %0d VOQs of device 2: %0.3f Gb/s served in %0d cycles, FREE_PAGES %0d before, %0d after serving, %0d after %0d cycles blocked; refused %0d serving and %0d blocked",
+    tb_log::info($sformatf("SERVED %0d-byte packets at %0d Gb/s to %0d VOQs: device 2 served %0.3f Gb/s in %0d cycles, FREE_PAGES %0d before, %0d after serving, %0d after %0d cycles blocked; refused %0d serving and %0d blocked",
                            len2, rate2, x_dests.size(), x_served, serve, free_pages[0], free_pages[1], free_pages[2],
                            fill, refused_phase[1] - refused_phase[0], refused_phase[2] - refused_phase[1]));
+    if (own) tb_log::info($sformatf("SERVED device 1's own ports: %0.3f Gb/s", own_served));
+    if (x_served == 0.0)
+      miss("device 2 was served nothing before its block, so it did not drain");
+    if (own && own_served == 0.0)
+      miss("device 1's own ports were served nothing before their block, so they did not drain");
 
     // Device 3 beside it
     offer_beside(y_dests, y_classes, x_dests, x_classes, len, len2, rate, rate2, x_offer, spread);
     tb_log::info($sformatf("%s; %0d-byte packets to %0d VOQs of device 3 at %0d Gb/s and %0d-byte ones to %0d VOQs at %0.3f Gb/s; window %0d cycles",
                            held_text, len, y_dests.size(), rate, len2, x_dests.size(), x_offer, span));
     window_beside(settle, span, refused[2], y_rate[1], x_rate, offered[1], stall[1]);
+    reg_read(0, R_FREE_PAGES, free_pages[0]);
+    tb_log::info($sformatf("device 1 FREE_PAGES %0d at the end of the window", free_pages[0]));
 
     check_beside("served block", "with device 2 blocked", {"with ", held_text}, rate, len, span, y_rate, x_rate,
                  x_offer, offered, stall, refused, spread);
 
-    sb.strict_from[0][2] = 64'h7FFF_FFFF_FFFF_FFFF;
-    stop_traffic();
-    drain();
-    end_of_test();
+    end_refused();
+  endtask
 
-    blocked = sb.missed_pair[0][0] + sb.missed_pair[0][1] + sb.missed_pair[0][2];
-    refused_end = cnt(0, C_ING_DROP_ADMISSION) + cnt(0, C_ING_DROP_NO_DESC);
-    tb_log::info($sformatf("packets from device 1 not delivered: %0d to device 1, %0d to device 2 and %0d to device 3; device 1 refused %0d at admission and %0d for descriptors",
-                           sb.missed_pair[0][0], sb.missed_pair[0][1], sb.missed_pair[0][2],
-                           cnt(0, C_ING_DROP_ADMISSION), cnt(0, C_ING_DROP_NO_DESC)));
-    if (blocked != refused_end)
-      miss($sformatf("%0d packets from device 1 were not delivered (%0d to device 2) against %0d refused at its ingress",
-                     blocked, sb.missed_pair[0][1], refused_end));
-    if (sb.strict_missed != 0)
-      miss($sformatf("%0d packets from device 1 to device 3 were not delivered with device 2 blocked", sb.strict_missed));
-    check_protocol_errors();
-    finish_misses();
+  // ---------------------------------------------------------------------------
+  // Destination that drains slowly
+  // ---------------------------------------------------------------------------
+
+  // Device 1's rate to device 3 is measured alone. Device 1 then sends
+  // +len2-byte packets at +rate2 Gb/s to +classes2 classes of every port of
+  // device 2 for +fill cycles, and the turn of both follows. From the start
+  // of that load to the end of the window, every port of device 2 but the
+  // first +open is held in xoff with a pause threshold of zero, and its
+  // egress is ready in +ready permille of cycles. Device 2 must be served
+  // some of its load in the fill but less than half of it, so it releases
+  // fewer pages than half of what it is offered. Device 3's rate must stay
+  // within 1 % of its rate alone, and the other checks are those of
+  // reach_block_all.
+  task test_reach_slow_drain();
+    int rate;
+    int rate2;
+    int len;
+    int len2;
+    int nports;
+    int classes;
+    int classes2;
+    int span;
+    int settle;
+    int spread;
+    int fill;
+    int open;
+    int ready;
+    int threshold;
+    int y_dests[$];
+    int y_classes[$];
+    int x_dests[$];
+    int x_classes[$];
+    int no_groups[$];
+    int free_end;
+    int refused[3];
+    longint offered[2];
+    longint stall[2];
+    real y_rate[2];
+    real x_rate;
+    real x_offer;
+    rate_tally_t x_from;
+    real x_served;
+    string held_text;
+
+    rate = arg_int("rate", 100);
+    rate2 = arg_int("rate2", 100);
+    len = arg_int("len", 64);
+    len2 = arg_int("len2", 1500);
+    fill = arg_int("fill", 80000);
+    nports = arg_int("ports", 16);
+    classes = arg_int("classes", 2);
+    classes2 = arg_int("classes2", 8);
+    span = arg_int("window", 40000);
+    settle = arg_int("settle", 40000);
+    open = arg_int("open", nports);
+    ready = arg_int("ready", 55);
+    skew = arg_int("skew", 64);
+    perf_bring_up(nports);
+
+    for (int d = 0; d < TB_DEVS; d++) share_egress_buffer(d, 4);
+    beside_lists(classes, classes2, y_dests, y_classes, x_dests, x_classes);
+    if (open > ports.size()) open = ports.size();
+    held_text = open < ports.size()
+                ? $sformatf("device 2 with %0d of its %0d ports in xoff and its egress ready in %0d permille of cycles",
+                            ports.size() - open, ports.size(), ready)
+                : $sformatf("device 2 with its egress ready in %0d permille of cycles", ready);
+
+    span = beside_span(span, len, rate);
+
+    // Device 3 alone
+    window_alone(rate, len, settle, span, y_dests, y_classes, refused[0], refused[1], y_rate[0], offered[0],
+                 stall[0]);
+
+    // Device 2 served slowly, alone. The held ports also get a pause
+    // threshold of zero, so that they take no credit and leave the egress
+    // buffer to the open ones.
+    reg_read(1, R_PAUSE_THRESHOLD + 4 * ports[0], threshold);
+    for (int i = open; i < ports.size(); i++) begin
+      egr[1].hold_xoff(ports[i], 1 << 30, cycle);
+      reg_write(1, R_PAUSE_THRESHOLD + 4 * ports[i], 0);
+    end
+    egr[1].cfg.ready_permille = ready;
+    x_from = pair_tally(0, 1);
+    fill_blocked(x_dests, x_classes, rate2, len2, fill, no_groups, 0, held_text);
+    x_served = tally_rate(x_from, pair_tally(0, 1));
+    tb_log::info($sformatf("SLOW device 2 served %0.3f Gb/s of %0d offered in %0d cycles", x_served, rate2, fill));
+    if (x_served == 0.0 || x_served >= real'(rate2) / 2.0)
+      miss($sformatf("device 2 was served %0.3f Gb/s of the %0d offered, so it did not release some but fewer than half of its pages",
+                     x_served, rate2));
+
+    // Device 3 beside it
+    offer_beside(y_dests, y_classes, x_dests, x_classes, len, len2, rate, rate2, x_offer, spread);
+    tb_log::info($sformatf("%s; %0d-byte packets to %0d VOQs of device 3 at %0d Gb/s and %0d-byte ones to %0d VOQs at %0.3f Gb/s; window %0d cycles",
+                           held_text, len, y_dests.size(), rate, len2, x_dests.size(), x_offer, span));
+    window_beside(settle, span, refused[2], y_rate[1], x_rate, offered[1], stall[1]);
+    reg_read(0, R_FREE_PAGES, free_end);
+    tb_log::info($sformatf("device 1 FREE_PAGES %0d at the end of the window", free_end));
+
+    check_beside("slow drain", "beside device 2", {"beside ", held_text}, rate, len, span, y_rate, x_rate, x_offer,
+                 offered, stall, refused, spread);
+
+    for (int i = open; i < ports.size(); i++) reg_write(1, R_PAUSE_THRESHOLD + 4 * ports[i], threshold);
+    end_refused({"beside ", held_text});
   endtask
 
 endclass

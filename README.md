@@ -136,10 +136,14 @@ review. The main ones are these:
   missed. Fairness and reserved-flow latency are measured at the top level with two
   devices only, which cannot load a port 4:1, and the reference-model peer devices
   are not built.
-- A destination device that is served while it takes the ingress buffer, at half
-  or more of what it is offered, and is then blocked keeps the buffer, and traffic
-  to another device is refused (`reach_served_block` seed 105). A cap that would
-  bound it costs the isolation of the blocked device's other ports.
+- A destination device that is served while it takes the ingress buffer and is
+  then blocked keeps the buffer, and traffic to another device is refused
+  (`reach_served_block` seeds 105 to 110, `mesh_served_block`), as is some of it
+  beside a device that drains slowly (`reach_slow_drain`). The device caps and the
+  per-port limit tried for it cost the all-to-all throughput, the class fairness
+  or the isolation at ALPHA 0 (known issues, section 5). With four of eight ports
+  of a device held at ALPHA 0 the open ports lose up to 9.56 % (`perf_isolation`
+  seed 457).
 - Packets lost at a peer loss or reset
   are counted at the next packet header of their context, so a context that carries
   no later packet keeps its count pending, and a packet lost whole at the tail of an
