@@ -260,8 +260,8 @@ profiles                                    pk_reo (+18.3, 21 levels from the li
 Layout (``make pnr``)                       not run. ``make pnr UNIT=<unit>`` lays out one unit at the reduced
                                             profile through detailed route, an hour or more per unit, so
                                             routing, hold and the fast corner are not measured.
-CI wall time, about ten minutes             missed: ``make ci`` took 3,684 s on 8 cores in a clean clone
-                                            (``.ci/run``), with the whole mutant table, which alone took 2,706 s.
+CI wall time, about ten minutes             missed: ``make ci`` took 4,202 s on 8 cores in a clean clone
+                                            (``.ci/run``), with the whole mutant table, which alone took 2,763 s.
                                             The four mutant rows on the two-device testbench each rebuild it,
                                             and two rows run an equivalence proof (verification document,
                                             section 2.2).

@@ -118,7 +118,7 @@ not built. Each figure names the make target that measured it.
 | Units at 600 MHz, full profile | with the present constraints pk_buf (+219.1), pk_ing_sched (+380.6) and pk_seg (+431.4) meet the 200 ps target after repair, pk_egr_sched (+98.5) and pk_ftx (+194.7) miss it; with the earlier constraints every other unit but pk_reo has at least 200 ps (smallest +218.5), and pk_reo misses the clock by 14.2 ps (201,219 cells) | `make synth`, `doc/timing.rst` |
 | Two devices on the ASAP7 macro models | `main_random` passes with every RAM wrapper on the macro models | `make test-top` (`macros.list`) |
 | Mutants | 35 rows: 31 killed, 2 proved equivalent by eqy, 2 waived | `make mutants` |
-| CI wall time | 3,684 s for `make ci` on 8 cores in a clean clone, 653 passed and 37 known failures, the whole mutant table included (aim ten minutes, missed) | `.ci/run` |
+| CI wall time | 4,202 s for `make ci` on 8 cores in a clean clone, 661 passed and 67 known failures, the whole mutant table included (aim ten minutes, missed) | `.ci/run` |
 
 ## Known issues
 
