@@ -591,16 +591,6 @@ class tb_mesh_tests extends tb_reboot;
     return $sformatf("%s,%03d", grouped(n / 1000), n % 1000);
   endfunction
 
-  function int gcd(int a, int b);
-    while (b != 0) begin
-      int rest;
-      rest = a % b;
-      a = b;
-      b = rest;
-    end
-    return a;
-  endfunction
-
   // Turn of both loads at the given rates, each spread evenly over its
   // ports, so that each port of a load takes the same share
   function void share_mix(int small_dests[$], int large_dests[$], int small_rate, int large_rate, output int dests[$],
@@ -612,8 +602,8 @@ class tb_mesh_tests extends tb_reboot;
     int line;
     int rates;
     int turns;
-    line = gcd(SHARE_LARGE_LEN + LINE_OVERHEAD, SHARE_SMALL_LEN + LINE_OVERHEAD);
-    rates = gcd(small_rate, large_rate);
+    line = int'(gcd(SHARE_LARGE_LEN + LINE_OVERHEAD, SHARE_SMALL_LEN + LINE_OVERHEAD));
+    rates = int'(gcd(small_rate, large_rate));
     small_count = (SHARE_LARGE_LEN + LINE_OVERHEAD) / line * (small_rate / rates);
     large_count = (SHARE_SMALL_LEN + LINE_OVERHEAD) / line * (large_rate / rates);
     turns = 1;

@@ -100,6 +100,16 @@ class tb_perf extends tb_features;
     return real'(bytes + LINE_OVERHEAD * packets) * 4.8 / real'(cycles);
   endfunction
 
+  function longint gcd(longint a, longint b);
+    while (b != 0) begin
+      longint rest;
+      rest = a % b;
+      a = b;
+      b = rest;
+    end
+    return a;
+  endfunction
+
   function rate_tally_t egress_tally(int d, int port);
     rate_tally_t t;
     t.bytes = 0;

@@ -762,16 +762,6 @@ class tb_three extends tb_gaps;
   // Turns over several devices
   // ---------------------------------------------------------------------------
 
-  function longint gcd(longint a, longint b);
-    while (b != 0) begin
-      longint rest;
-      rest = a % b;
-      a = b;
-      b = rest;
-    end
-    return a;
-  endfunction
-
   // Slots of one turn for groups of the given sizes, each slot to the group
   // furthest behind its own size
   function void mix_order(int counts[$], output int order[$]);
