@@ -827,21 +827,24 @@ class tb_mesh_tests extends tb_reboot;
   // before it is blocked. From 26,000 the 1,500-byte packets go to its
   // ports at +rate2 Gb/s (100) for +serve cycles (40,000), while device 2
   // issues credit for +served permille (600) of that rate through the port
-  // rates of its 16 ports, or with +ready=p at full port rate while its
+  // rates of its 16 ports, with +credit_every=n one credit every n cycles
+  // over the 16 port rates, or with +ready=p at full port rate while its
   // host egress is ready in p permille of cycles. With +ready the egress
   // buffer of device 2 first takes credit at the full rate up to its pause
   // threshold, so the pool fills only with a longer +serve. FREE_PAGES is
   // logged every +trace_every cycles (4,000). Device 2 then stops
   // issuing credit to every port: its ports go into xoff and their port
-  // rates to zero. The load goes on for +fill cycles (4,000), and then the
-  // own load runs again beside it, the large load at no more than 300 Gb/s
-  // so that the host port is offered at most 400. The own ports must carry
-  // at least 99 % as many packets from 6,000 to 26,000 cycles after that
-  // as they did alone.
+  // rates to zero. The large load goes on at +rate_blocked Gb/s (+rate2) for
+  // +fill cycles (4,000), and then the own load runs again beside it, the
+  // large load at no more than 300 Gb/s so that the host port is offered at
+  // most 400. The own ports must carry at least 99 % as many packets from
+  // 6,000 to 26,000 cycles after that as they did alone.
   task test_mesh_served_block();
     int alpha;
     int rate2;
     int served;
+    int credit_every;
+    int rate_blocked;
     int ready;
     int serve;
     int fill;
@@ -859,18 +862,29 @@ class tb_mesh_tests extends tb_reboot;
     longint served_from;
     rate_tally_t from;
     string how;
+    string blocked_text;
 
     if (!$value$plusargs("alpha=%h", alpha)) alpha = 0;
     rate2 = arg_int("rate2", SHARE_RATE);
     served = arg_int("served", 600);
+    credit_every = arg_int("credit_every", 0);
+    rate_blocked = arg_int("rate_blocked", rate2);
     ready = arg_int("ready", 0);
     serve = arg_int("serve", 40000);
     fill = arg_int("fill", 4000);
     trace_every = arg_int("trace_every", 4000);
     port_rate = ready != 0 ? SHARE_PORT_RATE : served_port_rate(rate2, served);
-    beside_rate = rate2 < SHARE_LINE_RATE - SHARE_RATE ? rate2 : SHARE_LINE_RATE - SHARE_RATE;
+    beside_rate = rate_blocked < SHARE_LINE_RATE - SHARE_RATE ? rate_blocked : SHARE_LINE_RATE - SHARE_RATE;
     how = ready != 0 ? $sformatf("its host egress ready in %0d permille of cycles", ready)
                      : $sformatf("PORT_RATE %04h on its ports", port_rate);
+
+    // One 2,048-byte credit every n cycles over the 16 shapers, each rate
+    // rounded to the nearest step of 1/256 byte a cycle
+    if (ready == 0 && credit_every > 0) begin
+      port_rate = (2048 * 256 / SHARE_PEER_PORTS + credit_every / 2) / credit_every;
+      how = $sformatf("PORT_RATE %04h on its ports, one credit every %0.2f cycles", port_rate,
+                      2048.0 * 256.0 / real'(SHARE_PEER_PORTS * port_rate));
+    end
     share_bring_up(alpha, start);
 
     // Own ports alone
@@ -895,19 +909,21 @@ class tb_mesh_tests extends tb_reboot;
     // Device 2 blocked, the load goes on
     foreach (ports[i]) egr[1].hold_xoff(ports[i], 1 << 30, cycle);
     set_port_rates(1, 0);
+    if (rate_blocked != rate2) share_large(rate_blocked);
     share_trace("served block", start, trace_every, start + 26000 + serve + fill);
     reg_read(0, R_FREE_PAGES, free_pages[2]);
     refusals(0, refused[2]);
-    tb_log::info($sformatf("served block: %0d-byte packets at %0d Gb/s to device %0d with %s: %0.3f Gb/s served in %0d cycles, FREE_PAGES %0d before, %0d after serving, %0d after %0d cycles blocked; refused %0d serving and %0d blocked",
+    tb_log::info($sformatf("served block: %0d-byte packets at %0d Gb/s to device %0d with %s: %0.3f Gb/s served in %0d cycles, FREE_PAGES %0d before, %0d after serving, %0d after %0d cycles blocked at %0d Gb/s; refused %0d serving and %0d blocked",
                            SHARE_LARGE_LEN, rate2, dev_id[1], how, served_gbps, serve, free_pages[0], free_pages[1],
-                           free_pages[2], fill, refused[1] - refused[0], refused[2] - refused[1]));
+                           free_pages[2], fill, rate_blocked, refused[1] - refused[0], refused[2] - refused[1]));
 
     // Own ports beside it
     restart = 26000 + serve + fill;
     share_beside(start + restart, beside_rate, free_pages[2], carried[1], admission_rise);
-    share_checks("served block",
-                 $sformatf("with every port of device %0d blocked after it was served at %0.3f Gb/s of %0d,", dev_id[1],
-                           served_gbps, rate2), restart, carried, offered, free_pages[2], admission_rise);
+    blocked_text = rate_blocked != rate2 ? $sformatf(" and then offered %0d Gb/s", rate_blocked) : "";
+    blocked_text = $sformatf("with every port of device %0d blocked after it was served at %0.3f Gb/s of %0d%s,",
+                             dev_id[1], served_gbps, rate2, blocked_text);
+    share_checks("served block", blocked_text, restart, carried, offered, free_pages[2], admission_rise);
     set_port_rates(1, SHARE_PORT_RATE);
     share_end();
   endtask
