@@ -209,19 +209,18 @@ A14   A device that some links do not reach is held after  serious   a burst on 
                                                                      own, nor had the later rule that a held device moves
                                                                      only to the better link with the fewest cells and
                                                                      waits until that move is safe
-A15   A destination device with many backlogged VOQs (one  serious   while two destination devices are busy, a unicast     top-level ``reach_retry_cost`` seeds 81 to 85 and
-      link, or every port in xoff) takes 830 to 930 of               packet through the shared pool also needs 2 x pages   ``reach_block_all`` 101 and 102 (both states)
-      the 1,024 pages of the reduced profile, because                of its device < free shared pages + pages of all
-      each VOQ can end a packet over the class threshold,            devices (``DEV_SHARE``); device counts per device in
-      and traffic to other devices loses 27 to 88 % to               pk_ing_rx, the device of a release from a table
-      admission refusals (``reach_retry_cost``,                      written at admission. Fixed caps of the free pages
-      ``reach_block_all``)                                           times a factor cost the loopback all-to-all up to
-                                                                     half its rate and were dropped. Reviewed with worked
-                                                                     cases by an engineer who did not write it: a
-                                                                     destination that filled the pool alone while
-                                                                     blocked, two blocked destinations, pages under
-                                                                     reserved minimums and a VOQ port moved while holding
-                                                                     pages are not covered, known issues
+A15   A destination device with many backlogged VOQs (one  serious   a unicast packet through the shared pool also needs   top-level ``reach_retry_cost`` seeds 81 to 85 and
+      link, or every port in xoff) takes 830 to 930 of               its VOQ below the device and port rooms of row A21    ``reach_block_all`` 101 and 102 (both states)
+      the 1,024 pages of the reduced profile, because                (``DEV_SHARE``); device counts per device in
+      each VOQ can end a packet over the class threshold,            pk_ing_rx, the device of a release from a table
+      and traffic to other devices loses 27 to 88 % to               written at admission. A first limit of 2 x pages of
+      admission refusals (``reach_retry_cost``,                      the device < free shared pages + pages of all
+      ``reach_block_all``)                                           devices while two devices were busy was replaced by
+                                                                     the rooms of row A21. Fixed caps of the free pages
+                                                                     times a factor cost the loopback all-to-all up to
+                                                                     half its rate and were dropped. The first limit was
+                                                                     reviewed with worked cases by an engineer who did
+                                                                     not write it
 A16   A VOQ port moved to another pair by the procedure    serious   every ``VOQ_ATTR`` write renews the VOQ port's eight  top-level ``reach_remap`` seeds 111 to 118 (another
       of the interface specification, section 7.1, keeps             VOQs: a negative balance and owed bytes go to the     device, another port of the same device, a pair
       the credit count of its VOQs, so the new                       old pair in one signed credit return, a positive      served before, a write under traffic); pk_voq unit
@@ -268,37 +267,73 @@ A19   The egress device check fills with charges rather    serious   a source ov
 A20   A destination device whose ports are all blocked     serious   a device that releases less than half of the pages    top-level ``reach_block_all`` seeds 101 to 105,
       takes the pool while it is the only busy one and               admitted for it, by an excess count per device in     ``reach_block_later`` seeds 121 to 126,
       keeps it, so a later destination is refused by its             pk_ing_rx (admitted pages less twice the released     ``reach_retry_cost`` seeds 81 to 85 (both states);
-      class threshold and never turns the share of row               ones, 128 or more), also needs 2 x pages of the       ``mesh_block_share`` seeds 361 to 364 (mesh build,
-      A15 on (``reach_block_all`` seed 103: -63.6 %;                 device < free shared pages, beside the share of row   both states)
-      ``mesh_block_share``: the own ports carry nothing);            A15. A first version, which counted a device as
-      two blocked destinations count each other's pages              draining for 4,096 cycles after any release, was
-      (seed 104: -100 %)                                             worked through by a reviewer who did not write it,
-                                                                     with cases of one, two and k blocked devices,
-                                                                     devices served and then blocked, partly blocked
-                                                                     devices, the all-to-all runs, reserved minimums,
-                                                                     multicast, moved VOQ ports, races in the pipeline,
-                                                                     ``DEV_SHARE`` writes and core reset. The excess
-                                                                     count answers the faults found there but those the
-                                                                     known issues list (a device served at more than half
-                                                                     its offer and then blocked, the open ports of a
-                                                                     partly blocked device, multicast to a blocked
-                                                                     device, six or more devices that never drain). A
-                                                                     second reviewer worked the final rule on paper: it
-                                                                     matches the RTL, and a device that frees some pages
-                                                                     but fewer than half keeps growing at its release
-                                                                     rate, because each release lets two pages in while
-                                                                     the excess stays near 128; open, known issues
-                                                                     Two bounds for a device served and then blocked were  ``reach_served_block`` seeds 105 to 110,
-                                                                     built and measured and are not in the design: a cap   ``reach_slow_drain`` seeds 119, 120 and 130 and
-                                                                     of eight times the free shared pages on every device  ``mesh_served_block`` seeds 365 to 371 fail, listed
-                                                                     (perf_tput seed 49 at 1,500 bytes -24.9 %,            in the known issues; ``reach_slow_drain`` seed 127
-                                                                     perf_isolation at ALPHA 0 -20.5 %) and a limit of     and ``perf_isolation`` seeds 454 to 456 pass
+      class threshold and never turns the share of row               ones, 128 or more), is refused while 2 x pages of     ``mesh_block_share`` seeds 361 to 364 (mesh build,
+      A15 on (``reach_block_all`` seed 103: -63.6 %;                 the device >= free shared pages and 32 x pages of     both states)
+      ``mesh_block_share``: the own ports carry nothing);            the packet's VOQ port >= free shared pages, beside
+      two blocked destinations count each other's pages              the rooms of row A21. A first version, which counted
+      (seed 104: -100 %)                                             a device as draining for 4,096 cycles after any
+                                                                     release, was worked through by a reviewer who did
+                                                                     not write it, with cases of one, two and k blocked
+                                                                     devices, devices served and then blocked, partly
+                                                                     blocked devices, the all-to-all runs, reserved
+                                                                     minimums, multicast, moved VOQ ports, races in the
+                                                                     pipeline, ``DEV_SHARE`` writes and core reset. The
+                                                                     excess count answers the faults found there but
+                                                                     multicast to a blocked device, which the known
+                                                                     issues list. A device served at more than half its
+                                                                     offer and then blocked and the open ports of a
+                                                                     partly blocked device are row A21. Two bounds for a
+                                                                     device served and then blocked were built and
+                                                                     measured and are not in the design: a cap of eight
+                                                                     times the free shared pages on every device
+                                                                     (perf_tput seed 49 at 1,500 bytes -24.9 %,
+                                                                     perf_isolation at ALPHA 0 -20.5 %) and a limit of
                                                                      half the free shared pages on the eight VOQs of each
                                                                      VOQ port (perf_fairness class 3 source 100.7 to 42.8
                                                                      Gb/s, perf_tput seed 49 -34.5 %). A reviewer who
                                                                      wrote neither worked cases through both, with a
-                                                                     model of one source's admission and runs; open,
-                                                                     known issues
+                                                                     model of one source's admission and runs
+A21   The limit of row A20 judges a device as a whole, so  serious   the share of row A15, with its busy test and          top-level ``port_block_open`` seeds 611 to 615
+      with one egress port of a device blocked the device            4,096-cycle hold, is removed. While ``DEV_SHARE`` is  (fabric) and 601 to 605 (mesh build),
+      stops draining and every packet of the device is               set, a unicast packet through the shared pool needs   ``mesh_served_block`` seeds 365, 371 and 372 (mesh
+      refused, those of its open ports included (one of              its VOQ's pages below the class threshold, below the  build), ``reach_served_block`` seed 110 and
+      four own ports blocked under a 64-byte load at 200             room pages less the pages of its VOQ port, and below  ``perf_isolation`` seeds 456 and 457 (both states);
+      Gb/s: the open ports carry 0 bytes, in the full                half the device room less the pages of its VOQ port,  the tests of row A20. ``port_block_open`` seeds 621
+      profile 97.5 to 100 % less). A destination served              each shifted right by ``alpha``. The room pages are   to 625 (full profile), ``mesh_served_block`` seeds
+      at more than half its offer counts as draining,                the free pages less the headroom, without the         366 to 370, ``reach_served_block`` seeds 105 to 109
+      takes the pool while it is the only busy one and               set-aside of the reservations, and the device room    and ``reach_slow_drain`` are not yet run on it,
+      keeps it once blocked (``mesh_served_block``: the              is 2 x room pages less the pages of the destination   known issues
+      own ports carry 0 packets at FREE_PAGES 40 to 46;              device. A device that is not draining is refused
+      ``reach_served_block``: device 3 -88 to -100 %)                only while it holds half the free shared pages and
+                                                                     the packet's VOQ port 1/32 of them (row A20), so the
+                                                                     open ports of a partly blocked device keep their
+                                                                     traffic. pk_ing_rx counts the pages of every VOQ
+                                                                     port in three tables, with the last decisions
+                                                                     forwarded (pk_ing_rx document, section 4.2). Worked
+                                                                     through by an engineer who wrote none of it, with a
+                                                                     per-packet model of one ingress over one and two
+                                                                     blocked devices, devices served and then blocked,
+                                                                     partly blocked devices with the load split among
+                                                                     their ports in several ways, the isolation runs,
+                                                                     reserved minimums and one busy destination, first
+                                                                     before the RTL and then beside its results, and the
+                                                                     RTL read against it. The later change that takes the
+                                                                     rooms from the room pages rather than the free
+                                                                     shared pages, for reserved minimums on a blocked
+                                                                     device, had no review of its own. Four other rules
+                                                                     were built and measured and are not in the design:
+                                                                     the device room alone (``reach_block_all`` seed 105:
+                                                                     138 packets to device 3 lost), the device and port
+                                                                     rooms without the limit of row A20
+                                                                     (``perf_isolation`` seed 456: open ports -2.19 %),
+                                                                     the rooms with that limit and a device room of 4 x
+                                                                     free shared pages (``reach_served_block`` seed 110:
+                                                                     79 packets lost) and the rooms with the port room
+                                                                     halved but without that limit (``reach_block_all``
+                                                                     seed 105: 27 packets lost). Open, known issues: one
+                                                                     open port beside many blocked ports of a device,
+                                                                     pages below a reserved minimum in the rooms,
+                                                                     multicast pages in no count
 ====  ===================================================  ========  ====================================================  ===================================================
 
 The protocol models found further faults, which the control protocol document lists

@@ -765,15 +765,19 @@ Admission decides once per packet at its first beat. A packet is admitted when i
 VOQ's page count is below the VOQ's reserved minimum, or below the free shared pages
 shifted right by the class exponent (``ALPHA``). A headroom of one maximum packet is
 kept, so an admitted packet never runs out of pages. While ``DEV_SHARE`` is set, a
-unicast packet admitted through the shared pool also needs two conditions on the
-pages of its destination device. While two or more destination devices have each
-held at least 36 pages within the last 4,096 cycles, the device must hold fewer
-pages than the free shared pages plus the pages of all other devices. While the
-device is not draining, it must hold fewer pages than half the free shared pages.
-Each destination device has an excess count, which rises by one for each unicast page
-admitted for it, falls by two for each unicast page released and by 36 for a packet
-truncated at 9,216 bytes, and stays between 0 and 255. A device is not draining while
-its excess is 128 or more.
+unicast packet admitted through the shared pool also needs its VOQ's page count to be
+below a port room shifted right by the class exponent. The room pages are the free
+pages less the headroom, without the unused part of the reservations. The device room
+is twice the room pages less the pages held by the unicast VOQs of the packet's
+destination device. The port room is the smaller of the room pages and half the
+device room, less the pages held by the unicast VOQs of the packet's VOQ port. Both rooms are
+signed, and a port room of zero or less admits nothing through the shared pool.
+Each destination device also has an excess count, which rises by one for each unicast
+page admitted for it, falls by two for each unicast page released and by 36 for a
+packet truncated at 9,216 bytes, and stays between 0 and 255. While the excess is 128
+or more the device is not draining, and its packet is refused when the device holds
+at least half the free shared pages and the packet's VOQ port holds at least 1/32 of
+them.
 
 8 Resets
 ========

@@ -34,38 +34,15 @@ Test                       Reason
                            interface specification, section 7.1, counts it only at the context's next
                            packet header. The receiver can learn of the loss only from something the
                            sender sends after the lost cells, so the fix needs a protocol change.
-``reach_served_block``     Device 1 sends device 2 1,500-byte packets at 400 Gb/s over 16 ports and 8
-seeds 105 to 110           classes for 20,000 cycles, of which device 2 is served 29.6 Gb/s, so it is
-                           the only busy destination and drains. It takes the pool down to 79 free
-                           pages, and when all its ports go into xoff it keeps them, so device 3 then
-                           gets 0.000 of 99.907 Gb/s (-100 %) and device 1 refuses 25,145 packets at
-                           admission (seed 105). The same happens at ALPHA 0 (seed 106, -100 %),
-                           with 64-byte packets offered at 200 Gb/s (seed 107, -88.08 %), with
-                           9,216-byte packets (seed 109, -100 %) and with device 1's own ports served
-                           and blocked beside device 2 (seed 110, -100 %). A device that releases
-                           at least half of what it takes is not limited by the device share
-                           (pk_ing_rx document, section 4.2). The bounds tried for it are given in
-                           section 5.
-``reach_slow_drain``       Device 2 is served 15.5 Gb/s of 100 (egress ready in 55 permille of
-seeds 119, 120, 130        cycles) and leaves 52 free pages, so device 1 refuses 209 of device 3's
-                           packets at admission until pages come back, although device 3 keeps its
-                           rate (seed 119, +0.07 %; seed 130 at ALPHA 0: 356 packets, -0.12 %). With
-                           8 of device 2's 16 ports in xoff and the others ready in 33 permille of
-                           cycles, device 3 gets 76.890 of 99.874 Gb/s (seed 120, -23.01 %). Seed
-                           119 run with ``+ready=1000``, device 2 served at its whole offer, also
-                           fails (device 3 -19.95 %, 3,313 packets refused), so the refusals of
-                           seeds 119 and 130 are not specific to a slow drain. That run is not in
-                           the lists and has not been analysed.
-``mesh_served_block``      The mesh sequence of ``mesh_block_share`` with the peer served 54.8 to
-seeds 365 to 371           95.0 Gb/s before its block: the peer keeps the pool (``FREE_PAGES`` 40 to
-                           46), and the own ports carry 0 of about 4,960 packets in the window after
-                           the block, at ALPHA 0 and at the reset ALPHA.
-``perf_isolation`` seed    With four of eight ports of device 2 held in xoff at ALPHA 0, the four
-457                        open ports fall by 2.88 to 9.56 % from both states, while each source
-                           refuses about 2,800 packets at admission with 56 to 64 pages free. At the
-                           reset ALPHA (seed 456), with two held ports (seed 455) and with one held
-                           port at ALPHA 0 (seed 454) every other port stays within 1 %. The cause
-                           has not been analysed.
+``reach_served_block``     Not yet run on the admission limits of design review row A21. Seed 110,
+seeds 105 to 109           with device 1's own ports and device 2 served and then blocked, passes on
+                           them from both states (device 3 -0.21 %, 244 free pages after the block).
+``reach_slow_drain``       Not yet run on the admission limits of design review row A21.
+seeds 119, 120, 130
+``mesh_served_block``      Not yet run on the admission limits of design review row A21. Seeds 365,
+seeds 366 to 370           371 and 372 pass on them from both states, the own ports carrying 99.88 to
+                           100.02 % of their packets alone with ``FREE_PAGES`` at 388 after the
+                           block.
 ``perf_tput`` seed 53      Egress reaches 389.3 Gb/s at 1,500 bytes from zero state and 398.5 Gb/s at
 (``make perf``)            9,216 bytes at device 2 from random state. An earlier run also saw a probe
                            leave with a credit count older than a credit sent before it, which has not
@@ -89,8 +66,8 @@ seeds 365 to 371           95.0 Gb/s before its block: the peer keeps the pool (
                            -0.68 to +0.24 % from zero state, but port 24 falls by 1.33 % (60.50 to
                            59.70 Gb/s) from random state, while each source refuses about 390
                            packets at admission. The random-state fall has not been analysed.
-``perf_reserved``          Two devices load the port to 327.8 to 336.2 Gb/s through the loopback, so
-                           it is not overloaded. The reserved flow of 80 Gb/s stays within 1,008
+``perf_reserved``          Two devices load the port to 346.6 to 346.8 Gb/s through the loopback, so
+                           it is not overloaded. The reserved flow of 80 Gb/s stays within 1,015
                            cycles against 820 + 1,200.
 ``perf_fairness``          The sources get about 350 Gb/s together, not 400, under 1.4:1 load, so the
                            class 0 and 1 sources get 15.5 to 15.7 and 30.8 to 31.0 Gb/s against
@@ -98,7 +75,7 @@ seeds 365 to 371           95.0 Gb/s before its block: the peer keeps the pool (
                            to 75.8 Gb/s against 90, while the other class 2 and 3 sources come within
                            1.1 %.
 ``perf_tput`` seeds 47     All-to-all traffic through the loopback misses 400 Gb/s below 1,500 bytes
-and 48                     (238.4 Gb/s at 64 bytes, 372.1 at 256), at the rates that the reorder
+and 48                     (239.5 Gb/s at 64 bytes, 372.1 at 256), at the rates that the reorder
                            parser sets for 16 VOQs in seed 41. Each entry runs its sizes one after
                            another and measures each over one 6,000-cycle window from 3,000 cycles
                            after the size starts. Between two sizes the sources stop for one window
@@ -107,11 +84,13 @@ and 48                     (238.4 Gb/s at 64 bytes, 372.1 at 256), at the rates 
                            measure short windows near the start of each size and not sustained rates,
                            which section 2 gives.
 ``perf_tput`` seed 49      All-to-all traffic to both devices (``+to_all``) misses 400 Gb/s at every
-                           size (79.0 Gb/s at 64 bytes, 359.6 at 9,216), with half of it crossing
-                           four links of 199.7 Gb/s and the egress device check shared by both
-                           devices' VOQs; the part of each has not been analysed. The entry measures its sizes as seeds 47 and 48 do,
-                           so its figures are not sustained rates, and no sustained rate has been
-                           measured for this traffic.
+                           size (68.0 Gb/s at 64 bytes, 193.6 at 256, 260.6 at 1,500 and 359.5 at
+                           9,216), with half of it crossing four links of 199.7 Gb/s, the egress
+                           device check shared by both devices' VOQs and the device rooms of
+                           admission (pk_ing_rx document, section 4.2); the part of each has not been
+                           analysed. The entry measures its sizes as seeds 47 and 48 do, so its
+                           figures are not sustained rates, and no sustained rate has been measured
+                           for this traffic.
 pk_egr_sched ``fairness``  In each of seven consecutive windows of 30,000 cycles the class 0 sources
                            get 20 or 21 credits against a share of 20.3, up to 3.2 % over. The
                            unit's Makefile lists the check as a known failure (section 2).
@@ -162,7 +141,7 @@ uniform all-to-all                          Gb/s at its ingress, counting every 
                                             loopback, which carries as much or more at every size. The
                                             reduced-profile figures predate the overdraft right and single
                                             credits (interface specification, section 6.2), with which the
-                                            list entries reach 238.4 Gb/s at 64 bytes and 372.1 at 256
+                                            list entries reach 239.5 Gb/s at 64 bytes and 372.1 at 256
                                             through the loopback (seeds 47 and 48, ``make test``); the
                                             sustained reduced rates have not been measured again. At 9,216
                                             bytes the windows that show 400.0 Gb/s (every window of the
@@ -485,45 +464,41 @@ their own benches and that no test yet shows.
   credit taken meanwhile, and the write then wrote the 2,048 bytes off. It was seen
   on an earlier state of the move fix and in no other of 16 moves; the cause has not
   been found.
-- Admission (pk_ing_rx document, section 4.2): a destination device keeps the
-  pages it took while it drained. A destination that releases at least half of the
-  pages admitted for it, as a served one does once the pool is full, and is then
-  blocked keeps up to what the class thresholds gave it, about 954 pages in the
-  reduced profile for one, or for two together, so a destination that starts later
-  can again find a class threshold of a few pages (``reach_served_block`` seeds 105
-  to 110, ``mesh_served_block``). Two bounds were built and measured on the
-  reduced profile, and neither is in the design. A cap of eight times the free
-  shared pages on every device passes seed 105 (+0.12 %) but misses seeds 109
-  (-1.87 %) and 110 (-22.4 %), changes another port by -20.5 % in
-  ``perf_isolation`` seed 451 at ALPHA 0, because the eight VOQs of one blocked port
-  then fill the cap, and lowers ``perf_tput`` seed 49 at 1,500 bytes from 250.2 to
-  187.8 Gb/s. A limit of half the free shared pages on the eight VOQs of one VOQ
-  port, counted in tables per VOQ port, passes seeds 105 and 106 but misses seeds
-  107, 109 (-87.9 %, each port passes its limit by a whole packet) and 110
-  (-30.5 %). Because the eight classes share that limit, it admits classes in
-  proportion to their offered load rather than their weights, so device 2's class 2
-  and 3 sources in ``perf_fairness`` fall from 75.0 and 100.7 to 42.7 and 42.8 Gb/s,
-  and ``perf_tput`` seed 49 at 1,500 bytes falls to 163.9 Gb/s. Earlier, caps of one
-  and four times the free shared pages cost ``perf_isolation`` seed 451 -29.5 % and
-  -1.91 %. Each bound that scales with the free shared pages binds in the all-to-all
-  runs, where 512 backlogged VOQs keep those pages few. A bound on each VOQ and
-  device by the pages it released over a recent window, not by the free pages, was
-  worked in a model of one source's admission and not built.
-  In a device with some ports blocked that releases less than half of what it
-  takes, an open port's packets are refused while the device holds half the free
-  shared pages, and a port with sparse traffic waits until the device's pages fall.
-  A device that frees some pages, but fewer than half of what it takes, keeps
-  growing at its release rate once it holds half the free shared pages, because
-  each release lowers the excess by two and lets two pages in while the excess
-  stays near 128. In ``reach_slow_drain`` a device served 15.5 Gb/s of the 100
-  offered leaves 52 free pages. Six or more destinations that never drain
-  each take a lead of 128 pages, crossed in whole packets (144 pages at 9,216
-  bytes), before the device share limits them, so seven to eight take the whole
-  pool. Pages held below a reserved minimum count toward their device, and
-  multicast pages toward none. A VOQ port moved while it holds pages leaves the
-  device counts wrong until the buffer holds no unicast page. Apart from the tests
-  named, these cases were worked in the design review; no test in the lists shows
-  them.
+- Admission (pk_ing_rx document, section 4.2): a destination device keeps the pages
+  it took while it was draining. Its device room stops it at twice the room pages,
+  about two thirds of the pool, so one device that is blocked after it was served
+  leaves about 327 of the 980 shared pages of the reduced profile free and two leave
+  about 196, and a destination that starts later meets class thresholds over those
+  pages only. In ``mesh_served_block`` seed 372 the own ports keep 99.88 and 100.00
+  % of their packets beside such a peer from zero and random state, with
+  ``FREE_PAGES`` at 388. In ``reach_served_block`` seed 110, with device 1's own
+  ports and device 2 served and then blocked, 244 pages stay free and device 3
+  changes by -0.21 %. The design review's model gives the newcomer of
+  ``reach_served_block`` seed 110 and of ``reach_block_later`` seed 123 a class
+  threshold of 24 and 27 pages, near the 25 pages below which the rules that were
+  measured and not taken failed, so both runs pass by a thin margin that depends on
+  how long a packet stays in the buffer. The device room also limits a destination
+  that is served and busy. In ``mesh_served_block`` seed 372 the peer, given credit
+  for 111.4 Gb/s of the 160 offered, is served 93.3 and 95.4 Gb/s before its block,
+  5 to 8 % less than the class thresholds alone allow. An empty VOQ is admitted a
+  whole packet while its port room is positive, so the blocked VOQs of a partly
+  blocked device can together take its whole device room. Every port of the device,
+  the open ones included, is then refused until the blocked pages are released. In
+  the design review's model of one open port of a device with 32 ports and
+  1,500-byte packets, 73 % of the open port's packets are admitted with 12 ports
+  blocked, 10 % with 14 and none with 16, and at ALPHA 0 60 % with 8 blocked. Every
+  page that another destination takes lowers the room pages and so each device room
+  by two pages, which brings this case nearer. Pages held below a reserved minimum
+  count in the port and device pages and in the excess, so a reserved flow lowers
+  the rooms of the other classes of its VOQ port and of its device by what it holds,
+  as a best-effort VOQ does. Multicast pages are in no port or device count, but
+  each lowers the room pages and so every device room by two pages. Multicast to a
+  blocked port is limited only by its class threshold and ``MC_PAGE_LIMIT``. A
+  device that is not draining and maps more than 16 VOQ ports can hold more than
+  half the free shared pages, 1/32 of them for each port, up to its device room. A
+  VOQ port moved while it holds pages leaves the device counts wrong until the
+  buffer holds no unicast page. Apart from the tests named, these cases were worked
+  in the design review; no test in the lists shows them.
 - Testbench: ``plan_mapping`` picks the egress ports in use with the simulator's own
   shuffle, which ``+seed`` does not seed, so every run from zero state uses the same
   ports for a given port count (0x13, 0x18, 0x1A and 0x1D in every seed of

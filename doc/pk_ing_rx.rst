@@ -9,8 +9,8 @@ pk_ing_rx takes packets from the host AXI4-Stream, looks up each packet's VOQ at
 first beat, decides admission once per packet, and hands the beats of admitted
 packets to pk_buf. When pk_buf reports the page chain of a finished packet, the unit
 sends the enqueue request to pk_voq. Refused packets are consumed at full rate and
-never reach the buffer. The unit owns the mapping table, the per-VOQ admitted page
-counts, the unicast page and excess counts of each destination device, the reserved
+never reach the buffer. The unit owns the mapping table, the page totals of each VOQ
+and each VOQ port, the unicast page and excess counts of each destination device, the reserved
 minimums and a copy of the multicast group table.
 
 The unit accepts one beat per cycle and one packet start per cycle. ``o_tready`` is
@@ -71,11 +71,12 @@ Stage  Work
 =====  ==========================================================================
 C0     beat registered, beat index counted, mapping and group reads issued
 C1     byte count of ``tkeep``, first half
-C2     mapping data gives the VOQ, admitted-count and released-copy reads issued
+C2     mapping data gives the VOQ, VOQ and port total reads issued
 C3     reserved-slot match, packet length, forwarding matches for the count,
-       device pages read, free shared pages + all unicast pages
+       pages held by the port, device pages with those not yet counted, device
+       draining
 C4     forwarded admitted count, pages held = admitted - released, limits, class
-       as one-hot, owed-descriptor step, device share compares
+       as one-hot, owed-descriptor step, port rooms shifted, device limit compares
 C5     decision, count update, page counting, record of a finished packet
 =====  ==========================================================================
 
@@ -110,8 +111,8 @@ descriptor is available (section 4.5), and either condition below holds.
 
 - Its VOQ holds a reserved minimum and the VOQ's pages held are below it.
 - The VOQ's pages held are below the dynamic threshold, the shared free pages
-  shifted right by ``alpha`` of the packet's class, and the destination device
-  is within its share (section 4.2).
+  shifted right by ``alpha`` of the packet's class, and below the threshold of
+  its port room, and its destination device is within its limit (section 4.2).
 
 The shared free pages are computed every cycle as::
 
@@ -139,103 +140,125 @@ release two cycles after it is written, which can only overstate them. The relea
 total read for a new packet is forwarded from the releases written while it is
 read.
 
-4.2 Device share
-----------------
+4.2 Device and port limits
+--------------------------
 
-The VOQs of one destination device can each end a packet over the class threshold,
-and many of them together can take nearly the whole pool: 128 backlogged VOQs of
-1,500-byte packets leave about 30 of the 980 shared pages of the reduced profile. A
-device whose egress ports are blocked drains nothing, so the pages it holds are lost
-to every other destination until its ports restart, and admission cannot take them
-back. While ``DEV_SHARE`` is set, a unicast packet admitted through the shared pool
-therefore also needs its destination device to meet two limits. The following table
-gives them.
+While ``DEV_SHARE`` is set, a unicast packet admitted through the shared pool also
+needs its VOQ's pages held to be below a threshold taken from two nested rooms, one
+for its destination device and one for its VOQ port::
+
+    device room = 2 x room - pages(device)
+    port room   = min(room, device room / 2) - pages(port)
+
+The threshold is the port room shifted right by ``alpha`` of the packet's class. The
+rooms are signed, the halving rounds down, and a port room of zero or less admits
+nothing. pages(device) counts the pages held by the unicast VOQs of the packet's
+destination device, pages(port) those of the eight unicast VOQs of its VOQ port (the
+VOQ number shifted right by three), and room is the free pages less the headroom,
+``free - pending - 36 - 8`` of section 4.1, without the set-aside. The unused part
+of a reservation is kept by the class threshold, while the pages that a reserved
+VOQ holds are in its device and port pages like any others. The factor of two is ``DEV_SHIFT`` = 1 and the halving ``PORT_SHIFT`` = 1 in
+pk_ing_rx_adm. With ``DEV_SHARE`` clear only the class threshold applies.
+
+The VOQs of a port share the port room, and the ports of a device share half of the
+device room each. Pages taken by a blocked port lower the threshold of the other
+ports of its device rather than refusing them, and a port or device that holds
+nothing meets the class threshold alone. A device stops taking pages once it holds
+twice the room pages, so a single busy destination can take up to two thirds
+of the pool, and *k* devices that release nothing after they were served leave about
+980 / (2 *k* + 1) of the 980 shared pages of the reduced profile free, 327 for one
+device and 196 for two.
+
+A device that takes far more pages than it releases, as a blocked one does, meets a
+further limit. Each device has an excess count, which rises by one for each admitted
+page, falls by 36 for an abort and by two for each released page, stops at zero and
+at 255, and is cleared with the device's page count. A device is draining while its
+excess is below 128, that is, while pk_buf releases at least half of the pages
+admitted for it, after a lead of 128 pages. The lead lets a served device take a
+burst before its releases catch up. The excess never exceeds the page count, so a
+device holding fewer than 128 pages is always draining. A packet to a device that is
+not draining is refused when both of these hold:
 
 ============================  ====================================================
-Condition                     Limit
+Level                         Condition for refusal
 ============================  ====================================================
-two or more devices busy      2 x pages(device) < shared + pages(all devices)
-device not draining           2 x pages(device) < shared
+device                        2 x pages(device) >= shared
+VOQ port                      32 x pages(port) >= shared
 ============================  ====================================================
 
-pages(device) counts the pages held by the unicast VOQs of the packet's destination
-device, pages(all devices) those of every unicast VOQ, and shared is the free shared
-pages of section 4.1. A device is busy when it has held at least 36 pages within the
-last 4,096 cycles. Each device has an excess count, which rises by one for each
-admitted page, falls by 36 for an abort and by two for each released page, stops at
-zero and at 255, and is cleared with the device's page count. A device is draining
-while its excess is below 128, that is, while pk_buf releases at least half of the
-pages admitted for it, after a lead of 128 pages. The lead lets a served device take
-a burst before its releases catch up. The excess never exceeds the page count, so a
-device holding fewer than 128 pages is always draining.
-
-By the first limit a device may hold no more than the free pages plus what all other
-destinations hold. A device with the smaller load is never limited by it, and one
-device beside others holding *O* pages stops where the shared free pages are 490 -
-*O* in the reduced profile. With one busy destination it is off, so that a served
-destination can use the whole pool.
-
-The second limit is for a device that takes far more pages than it releases, as a
-blocked one does, also while a few of its packets still leave on credit issued
-before the block. The pages of other devices are no room for it. It stops at half
-the free shared pages, 326 of 980 pages in the reduced profile, and *k* such devices
-stop at 980 / (*k* + 2) pages each and leave 1,960 / (*k* + 2) shared pages free,
-653 for one device and 490 for two, when they release nothing. From six such
-devices on, each may take its lead of 128 pages, crossed in whole packets (144 pages
-at 9,216 bytes), before the limit acts, and seven or eight take the whole pool. A
-new destination that takes 128 pages before its first pages are released meets the
-second limit until its releases catch up. Each limit is checked at the packet's
-first beat, and the packet that passes it then adds all its pages.
+The factor of 32 is ``PORT_ESC`` = 5 in pk_ing_rx_adm. A port of such a device that
+holds less than 1/32 of the free shared pages is still admitted, so the open ports of
+a partly blocked device keep their traffic while the blocked ports take pages. A
+device whose ports are all blocked before it is served stops near half the free
+shared pages (16 VOQ ports of 1/32 each), plus up to one packet for each VOQ admitted
+while its port was below its share. In the reduced profile such a device with 16 VOQ
+ports of 1,500-byte packets at ``alpha`` 0 leaves 508 of 1,024 pages free.
 
 Neither limit applies below a reserved minimum or to multicast. The limits leave
 these cases open:
 
-- A device keeps the pages it took while it drained. A destination that was served
-  at more than half of the rate it was offered and is then blocked keeps up to what
-  the class thresholds and the first limit gave it, about 954 pages when it was the
-  only busy one.
-- A device that releases some pages, but fewer than half of what it takes, keeps
-  growing at its release rate once it holds half the free shared pages, because
-  each release lowers the excess by two and lets two more pages in while the
-  excess stays near 128, until the class thresholds stop it.
-- In a device with some ports blocked and some open that releases less than half of
-  what it takes, an open port's packet is refused while the second limit holds, and
-  a port with sparse traffic waits until the device's pages fall.
-- Pages held below a reserved minimum count in the device counts and the excess,
-  although they are outside the shared pool.
+- A device keeps the pages it took while it was draining. Other destinations then
+  meet class thresholds over the free pages that its room left, not over the whole
+  pool.
+- An empty VOQ is admitted a whole packet while its port room is positive, so the
+  blocked VOQs of a draining device can together take more than the device room.
+  Once the pages of such a device exceed twice the room pages, every port of
+  the device, the open ones included, is refused until the blocked pages are
+  released.
+- Every page taken by another destination or by multicast lowers the room pages and
+  so each device room by two pages.
+- A device that is not draining and maps more than 16 VOQ ports can hold more than
+  half the free shared pages, 1/32 of them for each port, up to its device room.
+- Pages held below a reserved minimum count in the device and port pages and in the
+  excess, so a reserved flow lowers the rooms of the other classes of its port and
+  device by what it holds, as a best-effort VOQ does.
 - Multicast pages are not counted. A group with a member on a blocked device is
   limited only by ``mc_page_limit`` and the class threshold (section 4.4).
 
-The device counts and excess counts are flops, one of each per device, and one more
-count for all devices. Each takes an admitted page or an abort one cycle after C5 and
-a release a few cycles after ``i_page_rel``, with the steps of both formed ahead as
-for the slot counts. The device of a release comes from a table of the device of each
-VOQ port, written at every admitted unicast packet start. A VOQ port changes device
-only once it is empty (interface specification, section 7.1), so every release finds
-the device its pages were counted to. A multicast release touches neither the table
-nor the counts. A VOQ port moved while it holds pages, or whose pages are released
-after its move, leaves its old device's counts high and the new one's low, and a
-count that would fall below zero stops at zero and clears the excess. Every device
-count and excess is cleared in each cycle in which the total is zero and no page is
-added or released, so such counts are put right whenever the buffer holds no unicast
-page.
+The device counts and excess counts are flops, one of each per device, with one more
+count for all devices. Each takes an admitted page or an abort one cycle after C5
+and a release a few cycles after ``i_page_rel``, with the steps of both formed ahead
+as for the slot counts. The device of a release comes from a table of the device of
+each VOQ port, written at every admitted unicast packet start. A VOQ port changes
+device only once it is empty (interface specification, section 7.1), so every
+release finds the device its pages were counted to. A multicast release touches
+neither the table nor the counts. A VOQ port moved while it holds pages, or whose
+pages are released after its move, leaves its old device's counts high and the new
+one's low, and a count that would fall below zero stops at zero and clears the
+excess. Every device count and excess is cleared in each cycle in which the total is
+zero and no page is added or released, so such counts are put right whenever the
+buffer holds no unicast page. Whether a device drains is registered from its excess.
 
-The busy test compares every device count with 36, registers the result, finds two
-busy devices among each group of eight and then across the groups, a register after
-each step, and loads the 4,096-cycle hold. Whether a device drains is registered from
-its excess.
+The pages held by a VOQ port are the difference of two wrapping totals, as for a
+VOQ. C5 writes the port's admitted total at every page of an admitted unicast packet
+and keeps the total of the current packet's port, so a packet to the same port in
+the next cycle continues from it. The released totals have a read-modify-write of
+their own (section 6) and a copy that admission reads. Both port tables answer in
+C3, which takes the two admitted writes that the read missed from the write history
+and a release written during the read from C2. Releases written later are missed,
+which only overstates the pages held.
 
-C3 reads the count of the packet's device and whether it drains, and adds the free
-shared pages to the total. The counts lack the pages written by C5 in the last two
-cycles and in the current one. C4 adds them, taking a unicast packet start in C5 as
-one page whether or not it is admitted, so back-to-back packets see each other's
-pages and a refused start overstates the counts by one page for one decision. A
-release or an abort not yet counted also only overstates them. The shared free pages
-take an admitted page about three cycles after the counts, so either limit may admit
-up to three pages more than stated. The class threshold and the headroom of section
-4.1 still hold. The same doubled sum is compared with both limits, both compares are
-registered together, and C5 gains one AND. Both sides fit in ``PAGE_W`` + 3 bits
-(twice a count of up to 2^15 pages plus three forwarded pages).
+C3 also counts the pages that the reads lack and adds them to the device count. The
+device count lacks the pages of C5 in the last cycle, in the current one and in the
+next, and the port totals the last two of these, which are added to the device
+count twice, at the weight of the port pages in the device room. A unicast start
+counts as a page whether or not it is admitted, and so does every even beat of the
+current unicast packet, so back-to-back packets of one device or port see each
+other's pages. Aborts and releases not yet counted are ignored. Each of these only
+overstates the pages held. C3 also reads whether the device drains.
+
+C4 forms the port room within the pool and within the device room from the room
+pages of the same cycle as the class threshold, which pk_ing_rx_pool registers
+beside the free shared pages, each with one three-input
+subtract, and shifts them by ``alpha`` and by ``alpha`` + 1. C4 also compares twice
+the device count and 32 times the port's pages held, with the missed pages, against
+the free shared pages, and registers the refusal of a device that is not draining.
+C5 compares the VOQ's pages held with the class threshold and both shifted rooms in
+parallel, so the decision gains two compares and two AND inputs. The free shared
+pages take an admitted page about three cycles after the counts, so the device room
+may admit up to six pages more than stated, the port room up to three, and either
+refusal condition up to three pages late. The class threshold and the headroom of
+section 4.1 still hold. Each room fits in ``PAGE_W`` + 5 signed bits.
 
 4.3 Reserved minimums
 ---------------------
@@ -350,7 +373,8 @@ the same entry gives the lookup either the old or the new entry. Replica counts 
 1,024 are taken as 1,024, because a group names each VOQ port at most once.
 
 The per-VOQ counts use three tables of ``BUILD.voqs`` words of 15 bits: the admitted
-totals, the released totals and the copy of the released totals.
+totals, the released totals and the copy of the released totals. The per-port counts
+use three such tables of ``BUILD.voq_ports`` words.
 
 6 Releases
 ==========
@@ -363,7 +387,9 @@ its multicast pages by the pages freed. The release register also forms the page
 step of the release alone and combined with an admitted page (+1) or an abort
 (-36), so that every slot count and multicast page count takes one adder. The
 released-total write of the next cycle is published one cycle ahead, so that the
-admission stages match it against their VOQs from flops.
+admission stages match it against their VOQs from flops. pk_ing_rx_port keeps the
+released totals of each VOQ port with a read-modify-write of the same form and
+writes the copy that admission reads.
 
 7 Requests that meet
 ====================
@@ -372,11 +398,13 @@ admission stages match it against their VOQs from flops.
   (section 4.1).
 - An admission and a release on one VOQ in the same cycle: the admission may miss
   the release and sees more pages held than there are.
-- An admission and a release for one device in the same cycle: the count and the
-  excess take both in one step, and the decision sees the release some cycles later.
-- Two packets to one device in consecutive cycles: the second counts the first's
-  page (section 4.2). The current VOQ of C5 sees
-  a release two cycles after it is written.
+- An admission and a release for one device in the same cycle: the count takes both
+  in one step, and the decision sees the release some cycles later.
+- An admission and a release for one VOQ port in the same cycle: the admission
+  misses the release and sees more pages held than there are.
+- Two packets to one device or one VOQ port in consecutive cycles: the second
+  counts the first's pages (section 4.2). The current VOQ of C5 sees a release two
+  cycles after it is written.
 - A reservation change and an admission decided in the same cycles: the admission
   uses the old minimum, and any change of a slot removes it from packets still in
   the pipeline.
@@ -446,14 +474,17 @@ Multicast counts       8 x 31                classes, updated in every cycle    
 Device counts          16 / 128 x 15, and    devices, updated in every cycle     flops
                        one total of 15
 Excess counts          16 / 128 x 8          devices, updated in every cycle     flops
+Port admitted totals   128 / 1,024 x 15      VOQ ports                           macros
+Port released totals   128 / 1,024 x 15      VOQ ports                           macros
+Port released copy     128 / 1,024 x 15      VOQ ports                           macros
 VOQ port devices       128 / 1,024 x 4 / 7   VOQ ports                           flops / macros
 Reservation queue      4 x 36                requests from pk_ctl, one at a      flops
                                              time
 =====================  ====================  ==================================  ===================
 
 The record and enqueue FIFOs are ``pk_fifo_ram`` with ``FORCE_MACROS`` set, and the
-group counts use ``FORCE_MACROS`` in the reduced profile, where they are under the
-flop limit. The multicast counts stay in flops because an admission and a release
+group counts and the three port tables use ``FORCE_MACROS`` in the reduced profile,
+where they are under the flop limit. The multicast counts stay in flops because an admission and a release
 can change two classes in one cycle. The decision FIFO (40 bits) and the
 reservation queue (144 bits) are small flop FIFOs.
 
@@ -468,17 +499,17 @@ synthesized and after ``repair_design``.
 =========  ========  ======  ======  ==================  ==================  ======
 Profile    Cells     Flops   Macros  Slack (netlist)     Slack (repaired)    Levels
 =========  ========  ======  ======  ==================  ==================  ======
-reduced    52,658    9,243   57      +365.5              +253.7              16
+reduced    55,726    9,595   60      +391.2              +283.5              15
 full       87,852    13,421  283     -2,746.0            +397.6              15
 =========  ========  ======  ======  ==================  ==================  ======
 
 Levels is the deepest of the ten worst register groups after repair. The full
-profile row predates the device counts of section 4.2 and has not been run since,
-and neither row includes the excess counts of section 4.2.
+profile row predates the device counts, the port totals and the rooms of section
+4.2 and has not been run since. The reduced row is the unit as it stands.
 In the full profile no register group had a path of more than 16 levels after
 repair. In the reduced profile the worst paths after repair run from the
-admission and release event registers into the slot page counts (21 buffers) and
-into the device counts (14 buffers), whose step selects reach every counter. The
+admission and release event registers into the excess counts and the device counts
+(16 and 17 buffers), whose step selects reach every counter. The
 negative netlist slack of the full profile is the unbuffered fanout of the table
 clear flag into the write ports of the count tables, and no endpoint fails after
 repair. The reduced profile meets the cell

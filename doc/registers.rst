@@ -66,10 +66,10 @@ Offset   Name                       Bits      Reset        Function
                                                            [8] enables the b term
 0x0064   ``PEER_LOSS_TICK``         [15:0]    128          tick of the peer-loss timers in cycles, 0 turns
                                                            the declaration off
-0x0068   ``DEV_SHARE``              [0]       1            limits each destination device's pages to
-                                                           the free shared pages plus those of all
-                                                           others, and those of a device that does
-                                                           not drain to half the free shared pages
+0x0068   ``DEV_SHARE``              [0]       1            limits the unicast VOQs of each destination
+                                                           device and VOQ port to nested rooms taken
+                                                           from the free pages, and a device
+                                                           that does not drain to half of them
                                                            (interface, section 7.2)
 0x0080   ``MC_PAGE_LIMIT0..7``      [14:0]    0            multicast page limit per class, stride 4
 0x00A0   ``MC_DESC_LIMIT0..7``      [14:0]    0            multicast descriptor limit per class, stride 4

@@ -862,6 +862,31 @@ Test                    Stimulus and checks                                     
                         or counted within the reset allowance, and the own
                         ports of the device that was not reset must deliver
                         within 1 % as in ``link_loss_all``.
+``port_block_open``     device 1 sends 64-byte packets at 200 Gb/s through its  requirements, isolation;     passes (seeds 611 to
+                        loopback to four own ports, one VOQ port each, in a     interface specification,     615, both states, open
+                        turn of ``+split`` packets per port (7, 1, 1, 1), with  section 7.2; pk_ing_rx       ports -0.20 to +0.27
+                        the classes 0 to 7 in turn. The pause thresholds are a  document, section 4.2;       %)
+                        quarter of the egress buffer, ``+alpha`` sets           design review row A21
+                        ``ALPHA``, and every other register is at reset. From
+                        3,000 cycles after a first delivery each port's bytes
+                        (with 20 bytes of preamble and gap per packet) are
+                        counted over ``+window`` cycles (30,000). The first
+                        ``+held`` ports of the turn (1) are then held in xoff
+                        for good under the same load, ``FREE_PAGES`` is read
+                        every 2,000 cycles until four reads lie within 2 % of
+                        the buffer while ``ING_DROP_ADMISSION`` rises, and the
+                        bytes are counted over a second window. Every open
+                        port must carry within 1 % of its bytes before the
+                        block and 97 % of its offer before it, nothing may be
+                        refused before the block, and no packet sent to an
+                        open port in the second window may be refused. The
+                        refusals are counted per port from the scoreboard,
+                        because the blocked port's refusals also raise
+                        ``ING_DROP_ADMISSION``, and every packet not delivered
+                        must be counted in ``ING_DROP_ADMISSION`` or
+                        ``ING_DROP_NO_DESC``. Seed 613 takes the turn 1, 3, 3,
+                        3, seed 614 blocks two of four ports (4, 4, 1, 1) and
+                        seed 615 runs at ``ALPHA`` 0.
 ======================  ======================================================  ===========================  ======================
 
 
@@ -942,16 +967,28 @@ Test                    Stimulus and checks                                     
                         26,000, the first window 97 % of its offer, and every
                         packet not delivered must be one of device 1's
                         refusals.
-``mesh_served_block``   the sequence of ``mesh_block_share``, with the peer     requirements, isolation;     fails (seeds 365 to
-                        served before its block: its egress is ready in         design review row A20        371, both states),
-                        ``+ready`` permille of cycles or its ports are rate                                  known issues
-                        limited while 1,500-byte packets at ``+rate2`` Gb/s go
-                        to it for ``+serve`` cycles; then every peer port is
-                        held in xoff, and the own 64-byte load runs again
-                        beside the 1,500-byte load. The own ports must carry
-                        at least 99 % as many packets in the window after the
+``mesh_served_block``   the sequence of ``mesh_block_share``, with the peer     requirements, isolation;     passes (seeds 365, 371
+                        served before its block: its egress is ready in         interface specification,     and 372, both states);
+                        ``+ready`` permille of cycles, or its 16 ports are      section 7.2; design review   seeds 366 to 370 not
+                        rate limited to ``+served`` permille of the offer or    rows A20 and A21             yet run, known issues
+                        to one 2 KiB credit every ``+credit_every`` cycles in
+                        all, while 1,500-byte packets at ``+rate2`` Gb/s go to
+                        it for ``+serve`` cycles. Every peer port is then held
+                        in xoff, the offer to it changes to ``+rate_blocked``
+                        Gb/s for ``+fill`` cycles, and the own 64-byte load
+                        runs again beside it. The own ports must carry at
+                        least 99 % as many packets in the window after the
                         block as alone. ``+alpha`` sets ``ALPHA`` (0 by
-                        default).
+                        default). Seed 372 is the sequence at the reset
+                        ``ALPHA``: 160 Gb/s with one credit every 77 cycles
+                        from cycle 26,000, the block at 51,000 with the offer
+                        down to 100 Gb/s, the own load again from 61,000 and
+                        the window from 67,000 to 87,000.
+``port_block_open``     as in the fabric list (section 4), on the mesh build:   requirements, isolation;     passes (seeds 601 to
+                        the 7, 1, 1, 1 turn with one port blocked (seeds 601    interface specification,     605, both states, open
+                        and 602), the 1, 3, 3, 3 turn (603), two of four ports  section 7.2; pk_ing_rx       ports -0.34 to +0.13
+                        blocked (604) and ``ALPHA`` 0 (605), over windows of    document, section 4.2;       %)
+                        30,000 cycles                                           design review row A21
 ======================  ======================================================  ===========================  ======================
 
 4.2 Three-device build
@@ -1123,10 +1160,10 @@ Test                    Stimulus and checks                                     
                         (``+served=40000``), and one blocked port flushed and
                         loaded again (``+flush``). The checks are those of
                         ``reach_block_all``.
-``reach_served_block``  device 3 alone as in ``reach_block_all``; then          requirements, isolation;     fails (seeds 105 to
-                        1,500-byte packets at 400 Gb/s to all eight classes of  design review row A20        110, -88 to -100 %),
-                        device 2's 16 ports, which drain, for 20,000 cycles                                  known issues
-                        (``+serve``), so that device 2 is the only busy
+``reach_served_block``  device 3 alone as in ``reach_block_all``; then          requirements, isolation;     passes (seed 110, both
+                        1,500-byte packets at 400 Gb/s to all eight classes of  design review rows A20 and   states, -0.21 %);
+                        device 2's 16 ports, which drain, for 20,000 cycles     A21                          seeds 105 to 109 not
+                        (``+serve``), so that device 2 is the only busy                                      yet run, known issues
                         destination and overloaded; then every port of device
                         2 is held in xoff, the load goes on for 10,000 cycles
                         (``+fill``), and device 3's load runs beside it.
@@ -1137,10 +1174,10 @@ Test                    Stimulus and checks                                     
                         ports through the loopback beside device 2. Device 2
                         must be served some of its load before the block.
                         The checks are those of ``reach_block_all``.
-``reach_slow_drain``    device 3 alone as in ``reach_block_all``; then          requirements, isolation;     fails (seeds 119,
-                        1,500-byte packets at 100 Gb/s to all eight classes of  pk_ing_rx document, section  120 and 130), passes
-                        device 2's 16 ports for 80,000 cycles, with device 2's  4.2; design review row A20   (seed 127), both
-                        egress ready in ``+ready`` permille of cycles (55) and                               states, known issues
+``reach_slow_drain``    device 3 alone as in ``reach_block_all``; then          requirements, isolation;     not yet run (seeds
+                        1,500-byte packets at 100 Gb/s to all eight classes of  pk_ing_rx document, section  119, 120, 127 and
+                        device 2's 16 ports for 80,000 cycles, with device 2's  4.2; design review rows A20  130), known issues
+                        egress ready in ``+ready`` permille of cycles (55) and  and A21
                         all but its first ``+open`` ports held in xoff with a
                         pause threshold of zero; then device 3's load runs
                         beside it. Device 2 must be served some of its load
@@ -1311,6 +1348,13 @@ Test                 Stimulus and measurement                                   
                      sources. Device 2 offers 400 Gb/s and device 1 ``+rate``.    max-min share
                      Each source's rate in every window of ``+window`` cycles
                      against its share from ``pkm_maxmin`` in the C model
+``port_block_open``  as in the fabric list (section 4) at the full profile, over  isolation, under 1 %
+                     windows of 12,000 cycles: device 1 sends 64-byte packets at
+                     200 Gb/s to four own ports in a turn of ``+split`` packets
+                     per port, the first ``+held`` ports are then held in xoff,
+                     and once ``FREE_PAGES`` settles every open port must carry
+                     within 1 % of its bytes before, with none of its packets
+                     refused in the second window
 ===================  ===========================================================  ======================
 
 Two devices can offer at most 800 Gb/s to one port, so ``perf_reserved``
@@ -1438,7 +1482,7 @@ them (known issues, section 2), and the other runs were stopped after their
 window. These reduced-profile windows were measured before the overdraft right
 and single credits (interface specification, section 6.2), when the egress
 device check let about twelve VOQs hold a credit at once; the list entries now
-reach 238.4 Gb/s at 64 bytes and 372.1 at 256 through the loopback. Destinations at random and traffic to both devices (``+to_all``) have not
+reach 239.5 Gb/s at 64 bytes and 372.1 at 256 through the loopback. Destinations at random and traffic to both devices (``+to_all``) have not
 been measured over such windows. The list entries (``tests.list`` seeds 47 to
 49, ``perf.list`` seeds 62, 63, 66 and 67) measure their sizes one after
 another, over one window of 6,000 or 10,000 cycles each (section 5.1), so their

@@ -47,6 +47,7 @@ class tb_perf extends tb_features;
       "perf_isolation": test_perf_isolation();
       "perf_reserved":  test_perf_reserved();
       "perf_fairness":  test_perf_fairness();
+      "port_block_open": test_port_block_open();
       default:          super.run_named(name);
     endcase
   endtask
@@ -61,19 +62,24 @@ class tb_perf extends tb_features;
     return fallback;
   endfunction
 
-  // Comma-separated packet lengths, 0 for the random mix
-  function void arg_lens(output int lens[$]);
+  // Comma-separated numbers
+  function void arg_list(string key, string fallback, output int values[$]);
     string text;
     int start;
-    lens.delete();
-    if (!$value$plusargs("lens=%s", text)) text = "64,65,101,128,256,257,1500,9216,0";
+    values.delete();
+    if (!$value$plusargs({key, "=%s"}, text)) text = fallback;
     start = 0;
     for (int i = 0; i <= text.len(); i++) begin
       if (i == text.len() || text[i] == ",") begin
-        if (i > start) lens.push_back(text.substr(start, i - 1).atoi());
+        if (i > start) values.push_back(text.substr(start, i - 1).atoi());
         start = i + 1;
       end
     end
+  endfunction
+
+  // Packet lengths, 0 for the random mix
+  function void arg_lens(output int lens[$]);
+    arg_list("lens", "64,65,101,128,256,257,1500,9216,0", lens);
   endfunction
 
   function string len_name(int len);
@@ -541,6 +547,275 @@ class tb_perf extends tb_features;
     stop_traffic();
     drain();
     end_of_test();
+    finish_misses();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Open ports beside a blocked port of the same device
+  // ---------------------------------------------------------------------------
+
+  // The packets of each phase carry the phase as their source port, so the
+  // refusals of each phase can be counted per port at the end
+  localparam int OPEN_WARMUP         = 0;
+  localparam int OPEN_BEFORE         = 1;
+  localparam int OPEN_SETTLE         = 2;
+  localparam int OPEN_AFTER          = 3;
+  localparam int OPEN_TAIL           = 4;
+  localparam int OPEN_FIRST_SRC      = 31;
+  localparam int OPEN_SETTLE_READS   = 4;
+  localparam int OPEN_SETTLE_PERCENT = 2;
+  localparam int OPEN_CARRY_PERCENT  = 97;
+
+  int open_dests[$];
+  int open_turn_at[$];
+
+  function void open_phase(int phase);
+    open_turn_at.push_back(ing[0].cfg.dest_next);
+    ing[0].cfg.src_port_min = phase;
+    ing[0].cfg.src_port_max = phase;
+  endfunction
+
+  function longint open_sent(int phase, int port);
+    longint n;
+    n = 0;
+    for (int i = open_turn_at[phase]; i < open_turn_at[phase + 1]; i++)
+      if (open_dests[i % open_dests.size()] == sysport(0, port)) n++;
+    return n;
+  endfunction
+
+  function longint open_delivered(int phase, int port);
+    longint n;
+    n = 0;
+    for (int tc = 0; tc < 8; tc++) begin
+      int key;
+      key = scoreboard::flow_key(sysport(0, phase), dev_id[0], port, tc);
+      if (sb.flow_delivered.exists(key)) n += sb.flow_delivered[key];
+    end
+    return n;
+  endfunction
+
+  function string open_role(int k, int held);
+    if (k < held) return "blocked";
+    return "open";
+  endfunction
+
+  // Bytes between two tallies, with the preamble and gap of every packet
+  function longint line_bytes(rate_tally_t from, rate_tally_t to);
+    return to.bytes - from.bytes + longint'(LINE_OVERHEAD) * (to.packets - from.packets);
+  endfunction
+
+  // Device 1 sends +len-byte packets (64) at +rate Gb/s (200) to four of its
+  // own ports in a fixed turn of +split packets per port (7,1,1,1), one port
+  // after the other, with the classes 0 to 7 in turn over every packet. The
+  // pause thresholds are a quarter of the egress buffer per port, ALPHA is
+  // set by +alpha, and every other register stays at reset. The load starts
+  // once a first packet has been delivered. After +warmup cycles each port's
+  // bytes are counted over +window cycles, and then the first +held ports
+  // of the turn (1) go into xoff for good under the same load. FREE_PAGES
+  // is read every +settle_step cycles (2,000). Once four reads in a row lie
+  // within 2 % of the buffer while admission refuses packets, or after
+  // +settle_max cycles (100,000) as a miss, the bytes are counted over a
+  // second window. Every open port must carry within 1 % of its bytes before
+  // the block, and none of the packets sent to an open port in the second
+  // window may be refused. Bytes count 20 of preamble and gap per packet.
+  task test_port_block_open();
+    int rate;
+    int len;
+    int held;
+    int settle_step;
+    int settle_max;
+    int split[$];
+    int turn[$];
+    int classes[$];
+    int total;
+    int entries;
+    int free_reads[$];
+    int free_pages[2];
+    int admission[4];
+    int refusing;
+    bit settled;
+    longint load_at;
+    longint block_at;
+    longint settle_cycles;
+    longint mark;
+    string held_text;
+    rate_tally_t from[TB_PORTS];
+    longint bytes_before[TB_PORTS];
+    longint bytes_after[TB_PORTS];
+
+    rate = arg_int("rate", 200);
+    len = arg_int("len", 64);
+    held = arg_int("held", 1);
+    settle_step = arg_int("settle_step", 2000);
+    settle_max = arg_int("settle_max", 100000);
+    arg_list("split", "7,1,1,1", split);
+    if (held < 1 || held >= split.size()) begin
+      tb_log::error($sformatf("+held=%0d needs 1 to %0d of the %0d ports of +split", held, split.size() - 1,
+                              split.size()));
+      return;
+    end
+
+    perf_bring_up(split.size());
+    share_egress_buffer(0, split.size());
+
+    // Turn of ports, repeated until the classes line up again
+    total = 0;
+    foreach (split[k]) begin
+      for (int n = 0; n < split[k]; n++) turn.push_back(sysport(0, ports[k]));
+      total += split[k];
+    end
+    entries = int'(longint'(total) * 8 / gcd(total, 8));
+    open_dests.delete();
+    for (int i = 0; i < entries; i++) begin
+      open_dests.push_back(turn[i % total]);
+      classes.push_back(i % 8);
+    end
+    held_text = held == 1 ? "port " : "ports ";
+    for (int k = 0; k < held; k++) held_text = {held_text, k == 0 ? "" : ",", $sformatf("%0d", ports[k])};
+    if (held == 1) held_text = {held_text, " was"};
+    else held_text = {held_text, " were"};
+
+    // First packet
+    ing[0].push(sysport(0, ports[held]), 0, OPEN_FIRST_SRC, len);
+    wait_drivers_idle();
+    wait_delivered(20000);
+
+    // Load
+    open_turn_at.delete();
+    paced(0, rate, open_dests, 0, len);
+    ing[0].cfg.dest_tc = classes;
+    open_phase(OPEN_WARMUP);
+    load_at = cycle;
+    foreach (split[k])
+      tb_log::info($sformatf("port block: port %0d of device %0d (%s) offered %0.2f Gb/s in %0d of every %0d packets",
+                             ports[k], dev_id[0], open_role(k, held), real'(rate * split[k]) / real'(total), split[k],
+                             total));
+    wait_cycles(warmup);
+
+    // Window before the block
+    open_phase(OPEN_BEFORE);
+    mark = cycle;
+    foreach (ports[k]) from[ports[k]] = egress_tally(0, ports[k]);
+    reg_read(0, C_ING_DROP_ADMISSION, admission[0]);
+    wait_cycles(window - int'(cycle - mark));
+    foreach (ports[k]) bytes_before[ports[k]] = line_bytes(from[ports[k]], egress_tally(0, ports[k]));
+
+    // Block
+    open_phase(OPEN_SETTLE);
+    block_at = cycle;
+    for (int k = 0; k < held; k++) egr[0].hold_xoff(ports[k], 1 << 30, cycle);
+    reg_read(0, C_ING_DROP_ADMISSION, admission[1]);
+    reg_read(0, R_FREE_PAGES, free_pages[0]);
+    tb_log::info($sformatf("port block: %s held in xoff from cycle %0d of the load, FREE_PAGES %0d of %0d, ING_DROP_ADMISSION up by %0d in the first window",
+                           held_text, block_at - load_at, free_pages[0], reset_free_pages[0],
+                           admission[1] - admission[0]));
+
+    // FREE_PAGES settles. The egress buffer takes the blocked ports' packets
+    // first, so FREE_PAGES can stay level for a long time before their VOQs
+    // fill, and it counts as settled only while admission refuses packets.
+    settled = 0;
+    refusing = admission[1];
+    while (!settled && cycle - block_at < longint'(settle_max)) begin
+      int free_now;
+      int refused_now;
+      int low;
+      int high;
+      wait_cycles(settle_step);
+      reg_read(0, R_FREE_PAGES, free_now);
+      reg_read(0, C_ING_DROP_ADMISSION, refused_now);
+      free_reads.push_back(free_now);
+      tb_log::info($sformatf("port block: FREE_PAGES %0d at %0d cycles after the block, ING_DROP_ADMISSION up by %0d",
+                             free_now, cycle - block_at, refused_now - refusing));
+      if (free_reads.size() < OPEN_SETTLE_READS || refused_now == refusing) begin
+        refusing = refused_now;
+        continue;
+      end
+      refusing = refused_now;
+      low = free_now;
+      high = free_now;
+      for (int i = free_reads.size() - OPEN_SETTLE_READS; i < free_reads.size(); i++) begin
+        if (free_reads[i] < low) low = free_reads[i];
+        if (free_reads[i] > high) high = free_reads[i];
+      end
+      settled = (high - low) * 100 <= OPEN_SETTLE_PERCENT * reset_free_pages[0];
+    end
+    settle_cycles = cycle - block_at;
+    free_pages[1] = free_reads.size() != 0 ? free_reads[free_reads.size() - 1] : free_pages[0];
+    if (!settled)
+      miss($sformatf("FREE_PAGES of device %0d did not settle with packets refused within %0d cycles after %s blocked (reads %p)",
+                     dev_id[0], settle_max, held_text, free_reads));
+
+    // Window after the block
+    open_phase(OPEN_AFTER);
+    mark = cycle;
+    foreach (ports[k]) from[ports[k]] = egress_tally(0, ports[k]);
+    reg_read(0, C_ING_DROP_ADMISSION, admission[2]);
+    wait_cycles(window - int'(cycle - mark));
+    foreach (ports[k]) bytes_after[ports[k]] = line_bytes(from[ports[k]], egress_tally(0, ports[k]));
+    open_phase(OPEN_TAIL);
+    reg_read(0, C_ING_DROP_ADMISSION, admission[3]);
+    begin
+      int free_end;
+      reg_read(0, R_FREE_PAGES, free_end);
+      tb_log::info($sformatf("port block: second window from %0d cycles after the block, FREE_PAGES %0d there and %0d at its end, ING_DROP_ADMISSION up by %0d in it",
+                             settle_cycles, free_pages[1], free_end, admission[3] - admission[2]));
+    end
+
+    // Bytes of the open ports
+    foreach (ports[k]) begin
+      real change;
+      int p;
+      p = ports[k];
+      change = bytes_before[p] > 0 ? real'(bytes_after[p] - bytes_before[p]) * 100.0 / real'(bytes_before[p]) : -100.0;
+      tb_log::info($sformatf("RATE port block port %0d (%s): %0d bytes in %0d cycles before, %0d after, change %0.2f %%",
+                             p, open_role(k, held), bytes_before[p], window, bytes_after[p], change));
+      if (k >= held && (change >= 1.0 || change <= -1.0))
+        miss($sformatf("open port %0d of device %0d carried %0d bytes in %0d cycles after %s blocked against %0d before (%0.2f %%), FREE_PAGES %0d of %0d, ING_DROP_ADMISSION up by %0d in the window",
+                       p, dev_id[0], bytes_after[p], window, held_text, bytes_before[p], change, free_pages[1],
+                       reset_free_pages[0], admission[3] - admission[2]));
+    end
+
+    // Every packet has arrived or been refused once the holds are lifted
+    stop_traffic();
+    open_turn_at.push_back(ing[0].cfg.dest_next);
+    egr[0].release_xoff();
+    drain();
+    end_of_test();
+
+    foreach (ports[k]) begin
+      longint sent[2];
+      longint refused[2];
+      longint offered;
+      sent[0] = open_sent(OPEN_BEFORE, ports[k]);
+      sent[1] = open_sent(OPEN_AFTER, ports[k]);
+      refused[0] = sent[0] - open_delivered(OPEN_BEFORE, ports[k]);
+      refused[1] = sent[1] - open_delivered(OPEN_AFTER, ports[k]);
+      tb_log::info($sformatf("port block port %0d (%s): %0d of %0d packets refused in the window before the block, %0d of %0d in the window after",
+                             ports[k], open_role(k, held), refused[0], sent[0], refused[1], sent[1]));
+      if (refused[0] != 0)
+        miss($sformatf("device %0d refused %0d of the %0d packets sent to port %0d before the block, so the load does not fit",
+                       dev_id[0], refused[0], sent[0], ports[k]));
+      offered = sent[0] * longint'(len + LINE_OVERHEAD);
+      if (k >= held && bytes_before[ports[k]] * 100 < longint'(OPEN_CARRY_PERCENT) * offered)
+        miss($sformatf("port %0d of device %0d carried %0d of the %0d bytes sent to it before the block, so the build does not carry the load",
+                       ports[k], dev_id[0], bytes_before[ports[k]], offered));
+      if (k >= held && refused[1] != 0)
+        miss($sformatf("device %0d refused %0d of the %0d packets sent to open port %0d in the window after %s blocked, ING_DROP_ADMISSION up by %0d in the window, FREE_PAGES %0d of %0d",
+                       dev_id[0], refused[1], sent[1], ports[k], held_text, admission[3] - admission[2],
+                       free_pages[1], reset_free_pages[0]));
+    end
+
+    // Admission is the only drop cause open here
+    begin
+      longint missing;
+      longint counted;
+      missing = sb.missed_pair[0][0] + sb.missed_pair[0][1];
+      counted = cnt(0, C_ING_DROP_ADMISSION) + cnt(0, C_ING_DROP_NO_DESC);
+      if (missing != counted)
+        miss($sformatf("%0d packets from device %0d were not delivered against %0d refused at its ingress", missing,
+                       dev_id[0], counted));
+    end
+    check_protocol_errors();
     finish_misses();
   endtask
 

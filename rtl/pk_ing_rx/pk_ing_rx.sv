@@ -240,9 +240,8 @@ module pk_ing_rx
   logic          [  MC_REFS_W-1:0]            max_group;
   logic          [    CLASSES-1:0][ PAGE_W:0] thr;
   logic          [       PAGE_W:0]            free_shared;
+  logic          [       PAGE_W:0]            free_room;
   logic          [      DEVICES-1:0][ PAGE_W:0] dev_pages;
-  logic          [       PAGE_W:0]            total_pages;
-  logic                                       two_busy;
   logic          [      DEVICES-1:0]          draining;
   logic                                       dev_adm_valid;
   logic          [      DEVICES-1:0]          dev_adm_oh;
@@ -260,6 +259,9 @@ module pk_ing_rx
   logic          [       PAGE_W:0]            copy_wr_data;
   logic                                       copy_next_en;
   logic          [     VOQ_AW-1:0]            copy_next_addr;
+  logic                                       port_copy_wr_en;
+  logic          [      PORT_AW-1:0]          port_copy_wr_addr;
+  logic          [       PAGE_W:0]            port_copy_wr_data;
   logic          [    CLASSES-1:0]            mc_rel;
   logic          [     PAGE_W+2:0]            rel_step;
   logic          [     PAGE_W+2:0]            rel_step_up;
@@ -304,9 +306,8 @@ module pk_ing_rx
     .i_slot_min    (slot_min),
     .i_slot_changed(slot_changed),
     .i_free_shared (free_shared),
+    .i_free_room   (free_room),
     .i_dev_pages   (dev_pages),
-    .i_total_pages (total_pages),
-    .i_two_busy    (two_busy),
     .i_draining    (draining),
     .i_copy_wr_en    (copy_wr_en),
     .i_copy_wr_addr  (copy_wr_addr),
@@ -318,6 +319,9 @@ module pk_ing_rx
     .i_rel_step_up   (rel_step_up[PAGE_W:0]),
     .i_rel_step_down (rel_step_down[PAGE_W:0]),
     .i_owed_dec    (owed_dec_r),
+    .i_port_copy_wr_en  (port_copy_wr_en),
+    .i_port_copy_wr_addr(port_copy_wr_addr),
+    .i_port_copy_wr_data(port_copy_wr_data),
     .o_dec_valid   (dec_valid),
     .o_dec_send    (dec_in.send),
     .o_dec_sop     (dec_in.sop),
@@ -384,9 +388,22 @@ module pk_ing_rx
     .i_page_rel_valid(i_page_rel_valid),
     .i_page_rel      (i_page_rel),
     .o_dev_pages     (dev_pages),
-    .o_total_pages   (total_pages),
-    .o_two_busy      (two_busy),
     .o_draining      (draining)
+  );
+
+  pk_ing_rx_port #(
+    .BUILD  (BUILD),
+    .INIT_AW(INIT_AW)
+  ) u_port (
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_init_valid    (init_r),
+    .i_init_addr     (init_addr_r),
+    .i_page_rel_valid(i_page_rel_valid),
+    .i_page_rel      (i_page_rel),
+    .o_copy_wr_en    (port_copy_wr_en),
+    .o_copy_wr_addr  (port_copy_wr_addr),
+    .o_copy_wr_data  (port_copy_wr_data)
   );
 
   pk_ing_rx_pool #(
@@ -414,6 +431,7 @@ module pk_ing_rx
     .o_slot_changed (slot_changed),
     .o_thr          (thr),
     .o_free_shared  (free_shared),
+    .o_free_room    (free_room),
     .o_desc_base    (desc_base),
     .i_rsv_valid    (i_rsv_valid),
     .i_rsv          (i_rsv),

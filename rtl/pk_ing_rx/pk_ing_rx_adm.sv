@@ -49,11 +49,10 @@ module pk_ing_rx_adm
   input logic        [  SLOTS-1:0][ PAGE_W:0] i_slot_min,
   input logic        [  SLOTS-1:0]            i_slot_changed,
   input logic        [   PAGE_W:0]            i_free_shared,
+  input logic        [   PAGE_W:0]            i_free_room,
 
-  // Unicast pages held per destination device and in all
+  // Unicast pages held per destination device, and the devices draining
   input logic [DEVICES-1:0][PAGE_W:0] i_dev_pages,
-  input logic [   PAGE_W:0]           i_total_pages,
-  input logic                         i_two_busy,
   input logic [DEVICES-1:0]           i_draining,
 
   // Release side
@@ -67,6 +66,9 @@ module pk_ing_rx_adm
   input logic [     PAGE_W:0] i_rel_step_up,
   input logic [     PAGE_W:0] i_rel_step_down,
   input logic [  MC_REFS_W:0] i_owed_dec,
+  input logic                 i_port_copy_wr_en,
+  input logic [  PORT_AW-1:0] i_port_copy_wr_addr,
+  input logic [     PAGE_W:0] i_port_copy_wr_data,
 
   // Beat decisions, one per accepted beat in order
   output logic o_dec_valid,
@@ -121,13 +123,19 @@ module pk_ing_rx_adm
   // A group may name each VOQ port once
   localparam int unsigned MAX_GROUP = 2 ** VOQ_PORT_W;
 
-  // The device share limit stays on this long after two devices last held
-  // a largest packet each
-  localparam int unsigned ACTIVE_WINDOW = 4096;
-  localparam int unsigned ACTIVE_W = $clog2(ACTIVE_WINDOW);
+  // Device room = ((free shared pages << DEV_SHIFT) - device pages) >> PORT_SHIFT
+  // Port room = min(free shared pages, device room) - port pages
+  localparam int unsigned DEV_SHIFT = 1;
+  localparam int unsigned PORT_SHIFT = 1;
 
-  // Twice a count below 2^CNT_W plus three forwarded pages
-  localparam int unsigned SHARE_W = CNT_W + 3;
+  // A device that is not draining is refused where it holds half the free
+  // shared pages and the packet's port holds 1/2^PORT_ESC of them
+  localparam int unsigned PORT_ESC = 5;
+  localparam int unsigned ESC_W = CNT_W + PORT_ESC + 1;
+
+  // Rooms are signed and reach (free shared pages << DEV_SHIFT)
+  localparam int unsigned ROOM_W = CNT_W + DEV_SHIFT + PORT_SHIFT + 2;
+  localparam logic signed [ROOM_W-1:0] ROOM_MAX = {1'b0, {(ROOM_W - 1) {1'b1}}};
 
   localparam logic signed [7:0] PAGE_UP = 8'sd1;
   localparam logic signed [7:0] PAGES_DOWN = -8'sd36;
@@ -157,6 +165,11 @@ module pk_ing_rx_adm
       sum = sum + 4'(bits[b]);
     end
     return sum;
+  endfunction
+
+  // A room of zero or less admits nothing
+  function automatic logic below_room(logic [CNT_W-1:0] held, logic signed [ROOM_W-1:0] thr);
+    return $signed({{(ROOM_W - CNT_W) {1'b0}}, held}) < thr;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -191,6 +204,16 @@ module pk_ing_rx_adm
   logic [    CNT_W-1:0] copy_wr_data;
   logic [    CNT_W-1:0] copy_rd_data;
 
+  logic                 port_adm_wr_en;
+  logic [  PORT_AW-1:0] port_adm_wr_addr;
+  logic [    CNT_W-1:0] port_adm_wr_data;
+  logic [  PORT_AW-1:0] port_rd_addr;
+  logic [    CNT_W-1:0] port_adm_rd_data;
+  logic                 port_copy_wr_en;
+  logic [  PORT_AW-1:0] port_copy_wr_addr;
+  logic [    CNT_W-1:0] port_copy_wr_data;
+  logic [    CNT_W-1:0] port_copy_rd_data;
+
   assign group_count_in = (i_tbl_wdata[26:16] > MC_REFS_W'(MAX_GROUP)) ? MC_REFS_W'(MAX_GROUP) : i_tbl_wdata[26:16];
 
   // The clear walk owns the write ports until it ends
@@ -204,6 +227,9 @@ module pk_ing_rx_adm
     copy_wr_en    = i_copy_wr_en;
     copy_wr_addr  = i_copy_wr_addr;
     copy_wr_data  = i_copy_wr_data;
+    port_copy_wr_en   = i_port_copy_wr_en;
+    port_copy_wr_addr = i_port_copy_wr_addr;
+    port_copy_wr_data = i_port_copy_wr_data;
     if (i_init_valid) begin
       map_wr_en     = ({1'b0, i_init_addr} < (INIT_AW + 1)'(SYSPORTS));
       map_wr_addr   = i_init_addr[SYS_AW-1:0];
@@ -214,6 +240,9 @@ module pk_ing_rx_adm
       copy_wr_en    = ({1'b0, i_init_addr} < (INIT_AW + 1)'(VOQS));
       copy_wr_addr  = i_init_addr[VOQ_AW-1:0];
       copy_wr_data  = '0;
+      port_copy_wr_en   = ({1'b0, i_init_addr} < (INIT_AW + 1)'(VOQ_PORTS));
+      port_copy_wr_addr = i_init_addr[PORT_AW-1:0];
+      port_copy_wr_data = '0;
     end
   end
 
@@ -271,6 +300,39 @@ module pk_ing_rx_adm
     .i_rd_en  (adm_rd_en),
     .i_rd_addr(adm_rd_addr),
     .o_rd_data(copy_rd_data)
+  );
+
+  // The port totals answer in the cycle after the read, so that C3 can
+  // form the pages held by the port. They sit on macros in every build,
+  // where flops would cost more than the macro.
+  pk_ram_1r1w #(
+    .WIDTH       (CNT_W),
+    .DEPTH       (VOQ_PORTS),
+    .FORCE_MACROS(1'b1),
+    .OUTPUT_REG  (1'b0)
+  ) u_port_admitted (
+    .i_clk    (i_clk),
+    .i_wr_en  (port_adm_wr_en),
+    .i_wr_addr(port_adm_wr_addr),
+    .i_wr_data(port_adm_wr_data),
+    .i_rd_en  (adm_rd_en),
+    .i_rd_addr(port_rd_addr),
+    .o_rd_data(port_adm_rd_data)
+  );
+
+  pk_ram_1r1w #(
+    .WIDTH       (CNT_W),
+    .DEPTH       (VOQ_PORTS),
+    .FORCE_MACROS(1'b1),
+    .OUTPUT_REG  (1'b0)
+  ) u_port_released_copy (
+    .i_clk    (i_clk),
+    .i_wr_en  (port_copy_wr_en),
+    .i_wr_addr(port_copy_wr_addr),
+    .i_wr_data(port_copy_wr_data),
+    .i_rd_en  (adm_rd_en),
+    .i_rd_addr(port_rd_addr),
+    .o_rd_data(port_copy_rd_data)
   );
 
   // Largest group written since reset, for the descriptor headroom
@@ -426,6 +488,7 @@ module pk_ing_rx_adm
 
   assign adm_rd_en = c2_valid && c2_sop;
   assign adm_rd_addr = c2_voq[VOQ_AW-1:0];
+  assign port_rd_addr = c2_voq[TC_W+:PORT_AW];
 
   // ---------------------------------------------------------------------------
   // C3: reserved slot and forwarding matches
@@ -436,6 +499,12 @@ module pk_ing_rx_adm
     logic [VOQ_AW-1:0] voq;
     logic [CNT_W-1:0]  count;
   } wr_hist_t;
+
+  typedef struct packed {
+    logic               valid;
+    logic [PORT_AW-1:0] port;
+    logic [CNT_W-1:0]   count;
+  } port_hist_t;
 
   logic                     c3_valid;
   logic                     c3_sop;
@@ -452,6 +521,11 @@ module pk_ing_rx_adm
   logic     [          2:0] c3_fwd;
   logic                     c3_rel_hit;
   logic     [    CNT_W-1:0] c3_rel_total;
+  logic     [  PORT_AW-1:0] c3_port;
+  logic                     c3_port_rel_hit;
+  logic     [    CNT_W-1:0] c3_port_rel_total;
+  logic     [    CNT_W-1:0] c3_port_admitted;
+  logic     [    CNT_W-1:0] c3_port_released;
 
   // Write history of the admitted counts, newest first
   wr_hist_t                 w1_r;
@@ -460,6 +534,11 @@ module pk_ing_rx_adm
   logic     [    CNT_W-1:0] w3_count_r;
   wr_hist_t                 c5_wr;
   logic     [   VOQ_AW-1:0] c5_wr_voq;
+
+  // Write history of the port admitted totals, newest first
+  port_hist_t               pw1_r;
+  port_hist_t               pw2_r;
+  port_hist_t               c5_port_wr;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -489,6 +568,11 @@ module pk_ing_rx_adm
   end
 
   always_ff @(posedge i_clk) begin
+    c3_port_rel_hit   <= i_port_copy_wr_en && (i_port_copy_wr_addr == port_rd_addr);
+    c3_port_rel_total <= i_port_copy_wr_data;
+  end
+
+  always_ff @(posedge i_clk) begin
     for (int unsigned s = 0; s < SLOTS; s++) begin
       c3_slot[s] <= i_slot_valid[s] && (i_slot_voq[s] == c2_voq);
     end
@@ -498,6 +582,24 @@ module pk_ing_rx_adm
   assign c3_fwd = {
     w2_r.voq == c3_voq[VOQ_AW-1:0], w1_r.voq == c3_voq[VOQ_AW-1:0], c5_wr_voq == c3_voq[VOQ_AW-1:0]
   };
+
+  // Pages held by the port, lacking the pages of C5 in this cycle and the
+  // next. The port tables answer here, so the two writes the read missed
+  // come from W1 and W2, and a release written while the copy was read is
+  // taken from C2. Releases written later are missed, which only overstates
+  // the pages held.
+  assign c3_port = c3_voq[TC_W+:PORT_AW];
+
+  always_comb begin
+    c3_port_admitted = port_adm_rd_data;
+    if (pw2_r.valid && (pw2_r.port == c3_port)) begin
+      c3_port_admitted = pw2_r.count;
+    end
+    if (pw1_r.valid && (pw1_r.port == c3_port)) begin
+      c3_port_admitted = pw1_r.count;
+    end
+    c3_port_released = c3_port_rel_hit ? c3_port_rel_total : port_copy_rd_data;
+  end
 
   // ---------------------------------------------------------------------------
   // C4: count of the VOQ and the limits
@@ -511,10 +613,23 @@ module pk_ing_rx_adm
   logic        [    LEN_W-1:0] c4_len;
   logic                        c4_mapped;
   logic        [   DEV_AW-1:0] c4_dev;
-  logic        [    CNT_W-1:0] c4_dev_pages;
-  logic        [  SHARE_W-1:0] c4_room;
-  logic        [    CNT_W-1:0] c4_shared;
+  logic        [  PORT_AW-1:0] c4_port;
+  logic        [      CNT_W:0] c4_dev_pages;
+  logic        [    CNT_W-1:0] c4_port_held;
+  logic        [    CNT_W-1:0] c4_port_read;
+  logic                        c4_port_wr_hit;
+  logic        [    CNT_W-1:0] c4_port_admitted;
+  logic        [          1:0] c4_fwd_port;
+  logic        [          2:0] fwd_sum;
+  logic        [          4:0] c4_alpha;
+  logic        [          4:0] c4_alpha_dev;
+  logic signed [   ROOM_W-1:0] c4_pool_left;
+  logic signed [   ROOM_W-1:0] c4_dev_left;
   logic                        c4_hold;
+  logic        [    CNT_W-1:0] c4_port_pages;
+  logic                        c4_dev_full;
+  logic                        c4_port_full;
+  logic                        c4_port_match_cur;
   logic        [    VOQ_W-1:0] c4_voq;
   logic        [MC_REFS_W-1:0] c4_count;
   logic      [MC_MEMBER_W-1:0] c4_base;
@@ -547,13 +662,15 @@ module pk_ing_rx_adm
     c4_mapped   <= c3_mapped;
     c4_dev      <= c3_dev;
 
-    // Pages of the packet's device, the free shared pages plus all pages
-    // held, and whether the device is held to half the free pages, as read
-    // in C3
-    c4_dev_pages <= i_dev_pages[c3_dev];
-    c4_room      <= SHARE_W'(i_free_shared) + SHARE_W'(i_total_pages);
-    c4_shared    <= i_free_shared;
-    c4_hold      <= i_cfg.dev_share && !i_draining[c3_dev];
+    // Pages held by the device, with the pages not yet counted, and by the
+    // port
+    c4_dev_pages   <= (CNT_W + 1)'(i_dev_pages[c3_dev]) + (CNT_W + 1)'(fwd_sum);
+    c4_port_held   <= c3_port_admitted - c3_port_released;
+    c4_port_read   <= c3_port_admitted;
+    c4_port_wr_hit <= (c5_port_wr.port == c3_port);
+    c4_alpha       <= 5'(i_cfg.alpha[c3_user.tc]);
+    c4_alpha_dev   <= 5'(i_cfg.alpha[c3_user.tc]) + 5'(PORT_SHIFT);
+    c4_hold        <= i_cfg.dev_share && !i_draining[c3_dev];
     c4_voq      <= c3_voq;
     c4_count    <= c3_count;
     c4_base     <= c3_base;
@@ -590,6 +707,23 @@ module pk_ing_rx_adm
     end
   end
 
+  assign c4_port = c4_voq[TC_W+:PORT_AW];
+  assign c4_port_admitted = (c4_port_wr_hit && pw1_r.valid) ? pw1_r.count : c4_port_read;
+
+  // Port room within the pool and within the device room. The smaller of
+  // the two is the port room. Both take the free pages less the headroom,
+  // of the same cycle as the class threshold, since the unused part of a
+  // reservation is kept by the class threshold alone.
+  assign c4_pool_left = $signed(ROOM_W'(i_free_room)) - $signed(ROOM_W'(c4_port_held))
+                      - $signed(ROOM_W'(c4_fwd_port));
+  assign c4_dev_left  = $signed(ROOM_W'({i_free_room, DEV_SHIFT'(0)})) - $signed(ROOM_W'(c4_dev_pages))
+                      - $signed(ROOM_W'({c4_port_held, PORT_SHIFT'(0)}));
+
+  // Device limit while the device is not draining
+  assign c4_port_pages = c4_port_held + CNT_W'(c4_fwd_port);
+  assign c4_dev_full   = ({1'b0, c4_dev_pages, 1'b0} >= (CNT_W + 3)'(i_free_shared));
+  assign c4_port_full  = ({1'b0, c4_port_pages, PORT_ESC'(0)} >= ESC_W'(i_free_shared));
+
   always_comb begin
     c4_admitted = adm_rd_data;
     if (c4_fwd[2] && w3_valid_r) begin
@@ -615,7 +749,7 @@ module pk_ing_rx_adm
   logic        [     LEN_W-1:0]             c5_len;
   logic                                     c5_mapped;
   logic        [    DEV_AW-1:0]             c5_dev;
-  logic                                     c5_dev_ok;
+  logic        [   PORT_AW-1:0]             c5_port;
   logic        [     VOQ_W-1:0]             c5_voq;
   logic        [ MC_REFS_W-1:0]             c5_count;
   logic        [MC_MEMBER_W-1:0]            c5_base;
@@ -630,6 +764,11 @@ module pk_ing_rx_adm
   logic        [     CNT_W-1:0]             c5_held;
   logic        [     CNT_W-1:0]             c5_released;
   logic        [     CNT_W-1:0]             c5_thr;
+  logic signed [    ROOM_W-1:0]             c5_pool_thr;
+  logic signed [    ROOM_W-1:0]             c5_dev_thr;
+  logic                                     c5_dev_ok;
+  logic                                     c5_port_match_cur;
+  logic        [     CNT_W-1:0]             c5_port_admitted;
   logic signed [    OWED_W-1:0]             c5_lim_uc;
   logic signed [    OWED_W-1:0]             c5_lim_mc;
   logic signed [    OWED_W-1:0]             c5_lim_mc_desc;
@@ -660,6 +799,11 @@ module pk_ing_rx_adm
   logic        [     CNT_W-1:0]             cur_released_next;
   logic        [     CNT_W-1:0]             cur_held_next;
 
+  // Latest admitted total of the current packet's port
+  logic        [   PORT_AW-1:0]             cur_port_r;
+  logic        [     CNT_W-1:0]             cur_port_admitted_r;
+  logic        [     CNT_W-1:0]             cur_port_admitted_next;
+
   // Counters checked here
   logic signed [    OWED_W-1:0]             owed_r;
   logic signed [    OWED_W-1:0]             owed_step_r;
@@ -673,10 +817,15 @@ module pk_ing_rx_adm
   // The packet ahead in C5 becomes the current one, so compare against it
   logic                                     cur_valid_next;
   logic        [    VOQ_AW-1:0]             cur_voq_next;
+  logic        [   PORT_AW-1:0]             cur_port_next;
+  logic        [    DEV_AW-1:0]             cur_dev_next;
 
-  assign cur_valid_next = (c5_valid && c5_sop) ? (c5_mapped && !c5_user.mc) : cur_valid_r;
-  assign cur_voq_next   = (c5_valid && c5_sop) ? c5_voq[VOQ_AW-1:0] : cur_voq_r;
-  assign c4_match_cur   = cur_valid_next && (cur_voq_next == c4_voq[VOQ_AW-1:0]);
+  assign cur_valid_next    = (c5_valid && c5_sop) ? (c5_mapped && !c5_user.mc) : cur_valid_r;
+  assign cur_voq_next      = (c5_valid && c5_sop) ? c5_voq[VOQ_AW-1:0] : cur_voq_r;
+  assign cur_port_next     = (c5_valid && c5_sop) ? c5_port : cur_port_r;
+  assign cur_dev_next      = (c5_valid && c5_sop) ? c5_dev : pkt_dev_r;
+  assign c4_match_cur      = cur_valid_next && (cur_voq_next == c4_voq[VOQ_AW-1:0]);
+  assign c4_port_match_cur = cur_valid_next && (cur_port_next == c4_port);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -696,6 +845,7 @@ module pk_ing_rx_adm
     c5_len <= c4_len;
     c5_mapped <= c4_mapped;
     c5_dev <= c4_dev;
+    c5_port <= c4_port;
     c5_voq <= c4_voq;
     c5_count <= c4_count;
     c5_base <= c4_base;
@@ -707,9 +857,14 @@ module pk_ing_rx_adm
     c5_match_cur <= c4_match_cur;
     c5_wr_hit <= i_copy_next_en && (i_copy_next_addr == c4_voq[VOQ_AW-1:0]);
     c5_admitted <= c4_admitted;
+    c5_port_match_cur <= c4_port_match_cur;
+    c5_port_admitted <= c4_port_admitted;
     c5_held <= c4_admitted - c4_released;
     c5_released <= c4_released;
     c5_thr <= i_thr[c4_user.tc];
+    c5_pool_thr <= i_cfg.dev_share ? (c4_pool_left >>> c4_alpha) : ROOM_MAX;
+    c5_dev_thr <= i_cfg.dev_share ? (c4_dev_left >>> c4_alpha_dev) : ROOM_MAX;
+    c5_dev_ok <= !(c4_hold && c4_dev_full && c4_port_full);
     c5_lim_uc <= i_desc_base - OWED_W'(1);
     c5_lim_mc <= i_desc_base - $signed(OWED_W'(c4_count));
     c5_lim_mc_desc <= c4_desc_limit - $signed(OWED_W'(c4_count));
@@ -731,6 +886,7 @@ module pk_ing_rx_adm
   logic                        uc_dest;
   logic                        mc_dest;
   logic        [    CNT_W-1:0] admitted;
+  logic        [    CNT_W-1:0] port_admitted;
   logic                        rsv_hit;
   logic                        below_min;
   logic                        below_thr;
@@ -763,7 +919,9 @@ module pk_ing_rx_adm
 
   // Both held counts are compared, and the match picks a result
   assign below_min = c5_match_cur ? (cur_held_r < c5_slot_min) : (c5_held < c5_slot_min);
-  assign below_thr = c5_match_cur ? (cur_held_r < c5_thr) : (c5_held < c5_thr);
+  assign below_thr = c5_match_cur
+                   ? ((cur_held_r < c5_thr) && below_room(cur_held_r, c5_pool_thr) && below_room(cur_held_r, c5_dev_thr))
+                   : ((c5_held < c5_thr) && below_room(c5_held, c5_pool_thr) && below_room(c5_held, c5_dev_thr));
 
   always_comb begin
     for (int unsigned c = 0; c < CLASSES; c++) begin
@@ -799,68 +957,63 @@ module pk_ing_rx_adm
   assign c5_wr.voq   = c5_wr_voq;
   assign c5_wr.count = (sop ? admitted : cur_admitted_r) + $unsigned(CNT_W'(uc_delta));
 
+  assign port_admitted    = c5_port_match_cur ? cur_port_admitted_r : c5_port_admitted;
+  assign c5_port_wr.valid = uc_wr;
+  assign c5_port_wr.port  = c5_sop ? c5_port : cur_port_r;
+  assign c5_port_wr.count = (sop ? port_admitted : cur_port_admitted_r) + $unsigned(CNT_W'(uc_delta));
+
+  assign port_adm_wr_en   = i_init_valid ? ({1'b0, i_init_addr} < (INIT_AW + 1)'(VOQ_PORTS)) : pw1_r.valid;
+  assign port_adm_wr_addr = i_init_valid ? i_init_addr[PORT_AW-1:0] : pw1_r.port;
+  assign port_adm_wr_data = i_init_valid ? '0 : pw1_r.count;
+
   assign adm_wr_en   = i_init_valid ? ({1'b0, i_init_addr} < (INIT_AW + 1)'(VOQS)) : w1_r.valid;
   assign adm_wr_addr = i_init_valid ? i_init_addr[VOQ_AW-1:0] : w1_r.voq;
   assign adm_wr_data = i_init_valid ? '0 : w1_r.count;
 
   // ---------------------------------------------------------------------------
-  // Device share
+  // Pages missed by the device and port reads
   // ---------------------------------------------------------------------------
 
-  // 2 x device pages < free shared pages + all pages while two devices are
-  // busy, and 2 x device pages < free shared pages while the device is not
-  // draining. The counts read in C3 lack the pages written by C5 in the
-  // last two cycles and in this one, so those are added here. A unicast
-  // start in C5 counts as a page whether or not it is admitted, which only
-  // overstates the counts, as do releases and aborts not yet counted.
-  logic                dev_ev2_valid_r;
-  logic [ DEVICES-1:0] dev_ev2_oh_r;
-  logic                dev_ev2_abort_r;
-  logic                c5_page_now;
-  logic [ DEVICES-1:0] c5_page_dev_oh;
-  logic [         1:0] fwd_all;
-  logic [         1:0] fwd_dev;
-  logic [         2:0] fwd_all_sum;
-  logic [         2:0] fwd_dev_sum;
-  logic [ SHARE_W-1:0] share_lhs;
-  logic [ SHARE_W-1:0] share_rhs;
-  logic                share_on_r;
-  logic [ACTIVE_W-1:0] active_r;
+  // The device count read in C3 lacks the pages of C5 in the last cycle, in
+  // this one and in the next, and the port totals lack the last two of
+  // these. The beat now in C4 decides in the next cycle. A unicast start
+  // counts as a page whether or not it is admitted, and so does every even
+  // beat of the current unicast packet, which only overstates the pages
+  // held, as do aborts and releases not yet counted.
+  logic               c5_page_now;
+  logic [ DEV_AW-1:0] c5_page_dev;
+  logic [DEVICES-1:0] c5_page_dev_oh;
+  logic               c4_page_next;
+  logic [ DEV_AW-1:0] c4_page_dev;
+  logic [PORT_AW-1:0] c4_page_port;
+  logic [ DEV_AW-1:0] adm_dev_r;
+  logic [        2:0] fwd_dev;
+  logic [        1:0] fwd_port;
 
   assign c5_page_now = c5_valid && (c5_sop ? (c5_mapped && !c5_user.mc)
                                            : (pkt_admit_r && !pkt_trunc_r && !pkt_mc_r && c5_even));
-  assign c5_page_dev_oh = DEVICES'(1'b1) << (c5_sop ? c5_dev : pkt_dev_r);
+  assign c5_page_dev = c5_sop ? c5_dev : pkt_dev_r;
+  assign c5_page_dev_oh = DEVICES'(1'b1) << c5_page_dev;
 
-  assign fwd_all = {o_dev_adm_valid && !o_dev_adm_abort, dev_ev2_valid_r && !dev_ev2_abort_r};
-  assign fwd_dev = fwd_all & {o_dev_adm_oh[c4_dev], dev_ev2_oh_r[c4_dev]};
-  assign fwd_all_sum = 3'(fwd_all[0]) + 3'(fwd_all[1]) + 3'(c5_page_now);
-  assign fwd_dev_sum = 3'(fwd_dev[0]) + 3'(fwd_dev[1]) + 3'(c5_page_now && c5_page_dev_oh[c4_dev]);
-  assign share_lhs = SHARE_W'({c4_dev_pages, 1'b0}) + SHARE_W'({fwd_dev_sum, 1'b0});
-  assign share_rhs = c4_room + SHARE_W'(fwd_all_sum);
+  assign c4_page_next = c4_valid && (c4_sop ? (c4_mapped && !c4_user.mc) : (!c4_idx[0] && cur_valid_next));
+  assign c4_page_dev  = c4_sop ? c4_dev : cur_dev_next;
+  assign c4_page_port = c4_sop ? c4_port : cur_port_next;
 
-  always_ff @(posedge i_clk) begin
-    c5_dev_ok <= (!share_on_r || (share_lhs < share_rhs)) && (!c4_hold || (share_lhs < SHARE_W'(c4_shared)));
-  end
+  assign fwd_dev = {
+    o_dev_adm_valid && !o_dev_adm_abort && (adm_dev_r == c3_dev),
+    c5_page_now && (c5_page_dev == c3_dev),
+    c4_page_next && (c4_page_dev == c3_dev)
+  };
+  assign fwd_port = {c5_page_now && (c5_port_wr.port == c3_port), c4_page_next && (c4_page_port == c3_port)};
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      dev_ev2_valid_r <= 1'b0;
-      share_on_r      <= 1'b0;
-      active_r        <= '0;
-    end else begin
-      dev_ev2_valid_r <= o_dev_adm_valid;
-      share_on_r      <= i_cfg.dev_share && ((active_r != '0) || i_two_busy);
-      if (i_two_busy) begin
-        active_r <= ACTIVE_W'(ACTIVE_WINDOW - 1);
-      end else if (active_r != '0) begin
-        active_r <= active_r - 1'b1;
-      end
-    end
-  end
+  // The port's missed pages join the device sum at the weight of the port
+  // pages, so that the device room takes no further operand in C4
+  assign fwd_sum = 3'(fwd_dev[0]) + 3'(fwd_dev[1]) + 3'(fwd_dev[2])
+                 + 3'({fwd_port[0], PORT_SHIFT'(0)}) + 3'({fwd_port[1], PORT_SHIFT'(0)});
 
   always_ff @(posedge i_clk) begin
-    dev_ev2_oh_r    <= o_dev_adm_oh;
-    dev_ev2_abort_r <= o_dev_adm_abort;
+    adm_dev_r   <= c5_page_dev;
+    c4_fwd_port <= 2'(fwd_port[0]) + 2'(fwd_port[1]);
   end
 
   // Decisions go straight to the decision FIFO
@@ -976,6 +1129,53 @@ module pk_ing_rx_adm
 
       mc_pages_r <= mc_pages_next;
       mc_descs_r <= mc_descs_next;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // C5: current port
+  // ---------------------------------------------------------------------------
+
+  // The admitted total of the current packet's port is kept as for the
+  // current VOQ, so that the next packet to the port continues from it
+  logic [CNT_W-1:0] c5_port_up;
+  logic [CNT_W-1:0] cur_port_up;
+  logic [CNT_W-1:0] cur_port_down;
+  logic             pick_port_same;
+  logic             pick_port_up;
+  logic             pick_port_down;
+  logic             pick_port_c5;
+  logic             pick_port_c5_up;
+
+  assign c5_port_up    = c5_port_admitted + 1'b1;
+  assign cur_port_up   = cur_port_admitted_r + 1'b1;
+  assign cur_port_down = cur_port_admitted_r - CNT_W'(MAX_PKT_PAGES);
+
+  assign pick_port_c5_up = sop && !c5_port_match_cur && admit;
+  assign pick_port_c5    = sop && !c5_port_match_cur && !admit;
+  assign pick_port_up    = (sop && c5_port_match_cur && admit) || (!sop && uc_wr && !abort_now);
+  assign pick_port_down  = !sop && uc_wr && abort_now;
+  assign pick_port_same  = !(pick_port_c5_up || pick_port_c5 || pick_port_up || pick_port_down);
+
+  assign cur_port_admitted_next = gate_cnt(pick_port_c5_up, c5_port_up) | gate_cnt(pick_port_c5, c5_port_admitted)
+                                | gate_cnt(pick_port_up, cur_port_up) | gate_cnt(pick_port_down, cur_port_down)
+                                | gate_cnt(pick_port_same, cur_port_admitted_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pw1_r               <= '0;
+      pw2_r               <= '0;
+      cur_port_admitted_r <= '0;
+    end else begin
+      pw1_r               <= c5_port_wr;
+      pw2_r               <= pw1_r;
+      cur_port_admitted_r <= cur_port_admitted_next;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (sop) begin
+      cur_port_r <= c5_port;
     end
   end
 
@@ -1106,6 +1306,11 @@ module pk_ing_rx_adm
 
   a_one_slot_match :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) c3_valid |-> $onehot0(c3_slot));
+
+  // A port total that missed a page shows here as a wrapped difference
+  a_port_held_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (c4_valid && c4_sop && c4_mapped && !c4_user.mc) |-> (c4_port_held <= {1'b1, PAGE_W'(0)}));
 
   a_owed_positive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) owed_r >= 0);

@@ -33,22 +33,13 @@ module pk_ing_rx_dev
   input logic      i_page_rel_valid,
   input page_rel_t i_page_rel,
 
-  // Pages held per device and in all, two or more devices holding at least
-  // one largest packet each, and the devices whose pages are being released
-  output logic [  DEVICES-1:0][DEV_CNT_W-1:0] o_dev_pages,
-  output logic [DEV_CNT_W-1:0]                o_total_pages,
-  output logic                                o_two_busy,
-  output logic [  DEVICES-1:0]                o_draining
+  // Pages held per device, and the devices whose pages are being released
+  output logic [DEVICES-1:0][DEV_CNT_W-1:0] o_dev_pages,
+  output logic [DEVICES-1:0]                o_draining
 );
 
   localparam int unsigned VOQ_PORTS = BUILD.voq_ports;
   localparam int unsigned STEP_W = DEV_CNT_W + 1;
-
-  // A device holding fewer pages than one largest packet does not count as
-  // a second destination, so a trickle of packets does not turn the limit on
-  localparam int unsigned BUSY_PAGES = MAX_PKT_PAGES;
-  localparam int unsigned GROUP = 8;
-  localparam int unsigned GROUPS = (DEVICES + GROUP - 1) / GROUP;
 
   // A device drains while pk_buf releases at least half the pages admitted
   // for it. Its excess of admitted pages over twice the released ones stops
@@ -182,9 +173,10 @@ module pk_ing_rx_dev
   // With no unicast page held anywhere every device count must be zero, so
   // a count left high by a VOQ port moved against the procedure of the
   // interface specification, section 7.1, is cleared there
-  logic resync;
+  logic                 resync;
+  logic [DEV_CNT_W-1:0] total_r;
 
-  assign resync = (o_total_pages == '0) && !i_adm_valid && !rel_valid_r;
+  assign resync = (total_r == '0) && !i_adm_valid && !rel_valid_r;
 
   logic [DEVICES-1:0][EXCESS_W-1:0] excess_r;
 
@@ -228,63 +220,15 @@ module pk_ing_rx_dev
 
   logic signed [STEP_W-1:0] total_next;
 
-  assign total_next = $signed({1'b0, o_total_pages}) + pick_step(i_adm_valid, rel_valid_r);
+  assign total_next = $signed({1'b0, total_r}) + pick_step(i_adm_valid, rel_valid_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_total_pages <= '0;
+      total_r <= '0;
     end else if (total_next[STEP_W-1]) begin
-      o_total_pages <= '0;
+      total_r <= '0;
     end else begin
-      o_total_pages <= total_next[DEV_CNT_W-1:0];
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Busy devices
-  // ---------------------------------------------------------------------------
-
-  // Two or more busy devices, found in groups of eight and then across the
-  // groups, a register after each step
-  logic [GROUPS*GROUP-1:0] busy_r;
-  logic [      GROUPS-1:0] group_any_r;
-  logic [      GROUPS-1:0] group_two_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      busy_r      <= '0;
-      group_any_r <= '0;
-      group_two_r <= '0;
-      o_two_busy  <= 1'b0;
-    end else begin
-      for (int unsigned d = 0; d < DEVICES; d++) begin
-        busy_r[d] <= (o_dev_pages[d] >= DEV_CNT_W'(BUSY_PAGES));
-      end
-
-      for (int unsigned g = 0; g < GROUPS; g++) begin
-        logic any;
-        logic two;
-        any = 1'b0;
-        two = 1'b0;
-        for (int unsigned k = 0; k < GROUP; k++) begin
-          two = two || (any && busy_r[g*GROUP+k]);
-          any = any || busy_r[g*GROUP+k];
-        end
-        group_any_r[g] <= any;
-        group_two_r[g] <= two;
-      end
-
-      begin
-        logic any;
-        logic two;
-        any = 1'b0;
-        two = 1'b0;
-        for (int unsigned g = 0; g < GROUPS; g++) begin
-          two = two || group_two_r[g] || (any && group_any_r[g]);
-          any = any || group_any_r[g];
-        end
-        o_two_busy <= two;
-      end
+      total_r <= total_next[DEV_CNT_W-1:0];
     end
   end
 

@@ -43,6 +43,7 @@ module pk_ing_rx_pool
   // Admission limits
   output logic        [CLASSES-1:0][PAGE_W:0] o_thr,
   output logic        [   PAGE_W:0]           o_free_shared,
+  output logic        [   PAGE_W:0]           o_free_room,
   output logic signed [ DESC_W+1:0]           o_desc_base,
 
   // Reservations from pk_ctl
@@ -267,6 +268,7 @@ module pk_ing_rx_pool
   logic signed [ SHARED_W-1:0]               avail_r;
   logic        [    ASIDE_W:0]               held_r;
   logic signed [ SHARED_W-1:0]               shared_r;
+  logic signed [ SHARED_W-1:0]               room_r;
   logic        [     DESC_W:0]               free_descs_r;
   logic        [     DESC_W:0]               desc_hold_r;
   logic        [  CLASSES-1:0][SHARED_W-1:0] scaled;
@@ -287,11 +289,13 @@ module pk_ing_rx_pool
       avail_r      <= '0;
       held_r       <= '0;
       shared_r     <= '0;
+      room_r       <= '0;
       free_descs_r <= '0;
       desc_hold_r  <= '0;
       o_desc_base  <= '0;
       o_thr        <= '0;
       o_free_shared <= '0;
+      o_free_room   <= '0;
     end else begin
       free_pipe_r[0] <= i_free_pages;
       for (int unsigned k = 1; k < TREE_LAT; k++) begin
@@ -304,6 +308,19 @@ module pk_ing_rx_pool
       // extra_r carries the headroom as well, so the held count is one add
       held_r <= (ASIDE_W + 1)'(aside_sum) + extra_r;
       shared_r <= avail_r - $signed(SHARED_W'(held_r));
+
+      // The rooms of the device share count the unused part of every
+      // reservation as free, because a reserved VOQ's own pages are in the
+      // device and port counts and the class threshold still keeps the
+      // set-aside
+      room_r <= avail_r - $signed(SHARED_W'(HEADROOM));
+      if (room_r <= 0) begin
+        o_free_room <= '0;
+      end else if (|room_r[SHARED_W-1:CNT_W]) begin
+        o_free_room <= '1;
+      end else begin
+        o_free_room <= room_r[CNT_W-1:0];
+      end
 
       if (shared_r <= 0) begin
         o_free_shared <= '0;

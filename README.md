@@ -38,8 +38,9 @@ the known issues say otherwise.
 
 - Host AXI4-Stream ingress and egress at one packet start per cycle, per-port xoff
   with at most six packets of a port starting after its xoff is sampled.
-- Mapping table, admission with dynamic per-class thresholds and a share per
-  destination device, reserved minimums with a set-aside pool, drops counted by cause.
+- Mapping table, admission with dynamic per-class thresholds and nested rooms per
+  destination device and VOQ port, reserved minimums with a set-aside pool, drops
+  counted by cause.
 - Paged ingress buffer on four banks of one-port macros, VOQ lists as interleaved
   sub-lists, reference-counted page chains for multicast replicas, dequeue bursts and
   VOQ flush.
@@ -103,14 +104,14 @@ not built. Each figure names the make target that measured it.
 | Egress xoff | at most 6 packets start after xoff, the last by the seventh cycle | `make -C dv/unit/pk_egr_tx` |
 | Credit scheduler, one port at reset values | 4,069 credits in 100,000 cycles against 4,068.9 at the port rate | `make -C dv/unit/pk_egr_sched` |
 | Credit scheduler, 16 sources at 1:2:4:8, seven windows of 30,000 cycles | class 0 sources get 20 or 21 credits against a share of 20.3, worst +3.2 % (target 3 %, missed, listed) | `make -C dv/unit/pk_egr_sched` |
-| Throughput, all-to-all, reduced profile: each device offered 400 Gb/s counting length plus 20 bytes a packet, the 256 VOQs of its own ports and classes taken in turn (class outer, port inner), registers at reset, one 6,000-cycle window from 3,000 cycles | the lower device of the two, through the loopback: 238.4 Gb/s at 64 B, 240.3 at 65, 285.3 at 101, 305.0 at 128, 216.1 at 129, 241.3 at 146, 372.1 at 256, 291.5 at 257, 400.0 at 1,500, 400.0 at 9,216 and 400.1 for the random mix; to both devices: 79.0 at 64 B, 142.7 at 256, 250.2 at 1,500 and 359.6 at 9,216 (target 400, missed) | `make test-top` (`perf_tput` seeds 47 to 49) |
+| Throughput, all-to-all, reduced profile: each device offered 400 Gb/s counting length plus 20 bytes a packet, the 256 VOQs of its own ports and classes taken in turn (class outer, port inner), registers at reset, one 6,000-cycle window from 3,000 cycles | the lower device of the two, through the loopback: 239.5 Gb/s at 64 B, 238.0 at 65, 288.7 at 101, 304.7 at 128, 215.0 at 129, 245.2 at 146, 372.1 at 256, 291.5 at 257, 400.0 at 1,500, 400.0 at 9,216 and 400.1 for the random mix; to both devices: 68.0 at 64 B, 193.6 at 256, 260.6 at 1,500 and 359.5 at 9,216 (target 400, missed) | `make test-top` (`perf_tput` seeds 47 to 49) |
 | Throughput over 16 VOQs (four ports, four classes, raised thresholds), through the loopback, reduced profile | the lower device of the two, from zero and random state: 238.0 to 238.2 Gb/s at 64 B, 300.8 to 300.9 at 128 B, 377.8 to 378.3 at 256 B, 399.5 to 399.7 at 1,500 B, 398.9 to 399.5 at 9,216 B, 397.9 to 398.1 for a random mix (target 400, missed) | `make test-top` (`perf_tput` seed 41) |
 | 129 and 146 bytes over 16 VOQs | 217.0 to 217.3 and 238.2 to 240.8 Gb/s, the lower device of the two from zero and random state, against host-bus limits of 357.6 and 398.4 | `make test-top` (`perf_tput` seed 42) |
 | One reorder context, through the loopback | 397.9 to 398.4 Gb/s at 1,500 B and 194.9 to 195.4 Gb/s at 64 B, from both initial states (target 400, missed) | `make test-top` (`perf_context` seed 43) |
 | Isolation, one of five egress ports blocked, 150 Gb/s per device in one class, each port's `PAUSE_THRESHOLD` a fifth of the egress buffer (52,428 bytes) | largest change of another port 0.69 % from zero state and 0.30 % from random state (seed 44). With all eight classes sent to every port the others change by -0.68 % at 60 Gb/s a port from zero state but by -1.33 % from random state (seed 451, missed, listed), by at most 0.19 % at 40 Gb/s a port (seed 453) and 0.31 % with both devices busy destinations (seed 452) (target under 1 %). At the reset threshold, the whole reduced egress buffer, no make target measures isolation | `make test-top` (`perf_isolation`) |
 | Peer reset beside a healthy pair, three devices, 40 and 60 Gb/s each way between the pair | the pair's rates change by -0.50 to +0.66 % at 40 Gb/s and by -0.05 to +0.66 % at 60 Gb/s during and after the third device's reset, from both states (target under 1 %, met) | `make test-top` (`peer_reset_rate` seeds 51 to 53, `three.list`) |
 | Fairness, eight sources at 1:2:4:8, one 30,000-cycle window | the sources get about 350 Gb/s together; classes 0 and 1 get 68.4 to 77.6 % of their share and device 2's class 2 gets 83.3 to 84.2 % (target 3 %, missed) | `make test-top` (`perf_fairness`) |
-| Reserved flow of 80 Gb/s under 1.4:1 load | within 1,008 cycles against 820 + 1,200, but the port carries 327.8 to 336.2 Gb/s, so it is not overloaded | `make test-top` (`perf_reserved`) |
+| Reserved flow of 80 Gb/s under 1.4:1 load | within 1,015 cycles against 820 + 1,200, but the port carries 346.6 to 346.8 Gb/s, so it is not overloaded | `make test-top` (`perf_reserved`) |
 | Throughput, all-to-all, full profile, the same traffic with two successive 30,000-cycle windows from 33,000 cycles, measured before the overdraft right | lowest to highest of both devices and both windows, across the fabric (seed 62): 238.4 to 238.6 Gb/s at 64 B, 214.6 to 215.0 at 129, 235.5 to 236.3 at 146, 369.0 to 370.2 at 256, 383.2 to 420.0 at 1,500, 398.2 to 401.2 at 9,216 and 383.9 to 415.0 for the random mix of known issues, section 2; through the loopback (seed 67): 238.4 to 238.5 Gb/s at 64 B, 214.9 to 215.1 at 129, 237.2 to 237.8 at 146, 371.6 to 373.3 at 256, 397.7 to 416.4 at 1,500, 400.0 to 400.1 at 9,216 and 396.0 to 409.0 for the mix (target 400, missed in at least one window at every size) | `make -C dv/tb perf-build`, then `build/tb/full/Vtb_top +test=perf_tput +seed=62 +uniform +lens=64 +warmup=33000 +window=30000 +verilator+rand+reset+0` (`+seed=67 +to_own` through the loopback), and again with `+warmup=63000` |
 | Throughput over 16 VOQs across the fabric, full profile | 239 to 386 Gb/s from 64 to 9,216 B, measured before the admission fix | `make perf` (`perf_tput` seeds 51 to 53) |
 | Protocol models | pk_setup 34,844 states, pk_sync 670,001, pk_index 442,598 and pk_credit 5,468,694, no error | `make model` |
@@ -128,7 +129,7 @@ review. The main ones are these:
 
 - The throughput target is missed under all-to-all traffic. With 400 Gb/s offered to
   the 256 VOQs of a device in turn, every register at reset, the egress sustains
-  238.4 Gb/s at 64 bytes through the loopback at the reduced profile and 79.0 Gb/s
+  239.5 Gb/s at 64 bytes through the loopback at the reduced profile and 68.0 Gb/s
   at 64 bytes when each device sends to both (known issues, section 2, gives the
   conditions and every size). pk_reo's parser limits 64 bytes to about 238 Gb/s. In
   30,000-cycle windows the scheduler unit test gives a class 0 source 21 credits
@@ -136,14 +137,10 @@ review. The main ones are these:
   missed. Fairness and reserved-flow latency are measured at the top level with two
   devices only, which cannot load a port 4:1, and the reference-model peer devices
   are not built.
-- A destination device that is served while it takes the ingress buffer and is
-  then blocked keeps the buffer, and traffic to another device is refused
-  (`reach_served_block` seeds 105 to 110, `mesh_served_block`), as is some of it
-  beside a device that drains slowly (`reach_slow_drain`). The device caps and the
-  per-port limit tried for it cost the all-to-all throughput, the class fairness
-  or the isolation at ALPHA 0 (known issues, section 5). With four of eight ports
-  of a device held at ALPHA 0 the open ports lose up to 9.56 % (`perf_isolation`
-  seed 457).
+- A destination device that was served and then blocked keeps the pages it took
+  while it drained, up to about two thirds of the pool, and the open port of a
+  device with many blocked ports can be refused once the first packets of the
+  blocked VOQs fill the device's room (known issues, section 5).
 - Packets lost at a peer loss or reset
   are counted at the next packet header of their context, so a context that carries
   no later packet keeps its count pending, and a packet lost whole at the tail of an
