@@ -294,15 +294,15 @@ A20   A destination device whose ports are all blocked     serious   a device th
                                                                      wrote neither worked cases through both, with a
                                                                      model of one source's admission and runs
 A21   The limit of row A20 judges a device as a whole, so  serious   the share of row A15, with its busy test and          top-level ``port_block_open`` seeds 611 to 615
-      with one egress port of a device blocked the device            4,096-cycle hold, is removed. While ``DEV_SHARE`` is  (fabric) and 601 to 605 (mesh build),
-      stops draining and every packet of the device is               set, a unicast packet through the shared pool needs   ``mesh_served_block`` seeds 365, 371 and 372 (mesh
-      refused, those of its open ports included (one of              its VOQ's pages below the class threshold, below the  build), ``reach_served_block`` seed 110 and
-      four own ports blocked under a 64-byte load at 200             room pages less the pages of its VOQ port, and below  ``perf_isolation`` seeds 456 and 457 (both states);
-      Gb/s: the open ports carry 0 bytes, in the full                half the device room less the pages of its VOQ port,  the tests of row A20. ``port_block_open`` seeds 621
-      profile 97.5 to 100 % less). A destination served              each shifted right by ``alpha``. The room pages are   to 625 (full profile), ``mesh_served_block`` seeds
-      at more than half its offer counts as draining,                the free pages less the headroom, without the         366 to 370, ``reach_served_block`` seeds 105 to 109
-      takes the pool while it is the only busy one and               set-aside of the reservations, and the device room    and ``reach_slow_drain`` are not yet run on it,
-      keeps it once blocked (``mesh_served_block``: the              is 2 x room pages less the pages of the destination   known issues
+      with one egress port of a device blocked the device            4,096-cycle hold, is removed. While ``DEV_SHARE`` is  (fabric), 601 to 605 (mesh build) and 621 to 625
+      stops draining and every packet of the device is               set, a unicast packet through the shared pool needs   (full profile), ``mesh_served_block`` seeds 365 to
+      refused, those of its open ports included (one of              its VOQ's pages below the class threshold, below the  372 (mesh build), ``reach_served_block`` seeds 105
+      four own ports blocked under a 64-byte load at 200             room pages less the pages of its VOQ port, and below  to 110, ``reach_slow_drain`` seeds 119, 120, 127
+      Gb/s: the open ports carry 0 bytes, in the full                half the device room less the pages of its VOQ port,  and 130, ``reach_block_later`` seed 123 and
+      profile 97.5 to 100 % less). A destination served              each shifted right by ``alpha``. The room pages are   ``perf_isolation`` seeds 456 and 457 (both states);
+      at more than half its offer counts as draining,                the free pages less the headroom, without the         the tests of row A20. ``reach_block_later`` seed
+      takes the pool while it is the only busy one and               set-aside of the reservations, and the device room    129 fails, known issues
+      keeps it once blocked (``mesh_served_block``: the              is 2 x room pages less the pages of the destination
       own ports carry 0 packets at FREE_PAGES 40 to 46;              device. A device that is not draining is refused
       ``reach_served_block``: device 3 -88 to -100 %)                only while it holds half the free shared pages and
                                                                      the packet's VOQ port 1/32 of them (row A20), so the
@@ -320,20 +320,23 @@ A21   The limit of row A20 judges a device as a whole, so  serious   the share o
                                                                      RTL read against it. The later change that takes the
                                                                      rooms from the room pages rather than the free
                                                                      shared pages, for reserved minimums on a blocked
-                                                                     device, had no review of its own. Four other rules
-                                                                     were built and measured and are not in the design:
-                                                                     the device room alone (``reach_block_all`` seed 105:
-                                                                     138 packets to device 3 lost), the device and port
-                                                                     rooms without the limit of row A20
-                                                                     (``perf_isolation`` seed 456: open ports -2.19 %),
-                                                                     the rooms with that limit and a device room of 4 x
-                                                                     free shared pages (``reach_served_block`` seed 110:
-                                                                     79 packets lost) and the rooms with the port room
-                                                                     halved but without that limit (``reach_block_all``
-                                                                     seed 105: 27 packets lost). Open, known issues: one
-                                                                     open port beside many blocked ports of a device,
-                                                                     pages below a reserved minimum in the rooms,
-                                                                     multicast pages in no count
+                                                                     device, was worked through by a second engineer who
+                                                                     wrote none of it, who found that a draining device
+                                                                     beside a large set-aside can then take the whole
+                                                                     shared pool (``reach_block_later`` seed 129,
+                                                                     listed). Four other rules were built and measured
+                                                                     and are not in the design: the device room alone
+                                                                     (``reach_block_all`` seed 105: 138 packets to device
+                                                                     3 lost), the device and port rooms without the limit
+                                                                     of row A20 (``perf_isolation`` seed 456: open ports
+                                                                     -2.19 %), the rooms with that limit and a device
+                                                                     room of 4 x free shared pages
+                                                                     (``reach_served_block`` seed 110: 79 packets lost)
+                                                                     and the rooms with the port room halved but without
+                                                                     that limit (``reach_block_all`` seed 105: 27 packets
+                                                                     lost). Open, known issues: one open port beside many
+                                                                     blocked ports of a device, pages below a reserved
+                                                                     minimum in the rooms, multicast pages in no count
 ====  ===================================================  ========  ====================================================  ===================================================
 
 The protocol models found further faults, which the control protocol document lists

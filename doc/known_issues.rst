@@ -34,15 +34,15 @@ Test                       Reason
                            interface specification, section 7.1, counts it only at the context's next
                            packet header. The receiver can learn of the loss only from something the
                            sender sends after the lost cells, so the fix needs a protocol change.
-``reach_served_block``     Not yet run on the admission limits of design review row A21. Seed 110,
-seeds 105 to 109           with device 1's own ports and device 2 served and then blocked, passes on
-                           them from both states (device 3 -0.21 %, 244 free pages after the block).
-``reach_slow_drain``       Not yet run on the admission limits of design review row A21.
-seeds 119, 120, 130
-``mesh_served_block``      Not yet run on the admission limits of design review row A21. Seeds 365,
-seeds 366 to 370           371 and 372 pass on them from both states, the own ports carrying 99.88 to
-                           100.02 % of their packets alone with ``FREE_PAGES`` at 388 after the
-                           block.
+``reach_block_later``      With 8 pages reserved on 16 of device 2's VOQs and device 2 served for
+seed 129 (``+min=8``       40,000 cycles before its ports go into xoff, device 3 gets 0.000 of 100.069
+``+served=40000``)         Gb/s from both states and device 1 refuses 21,650 packets. The device
+                           room counts the unused set-aside of the reservations as free (pk_ing_rx
+                           document, section 4.2), so device 2 takes the shared pool while it drains
+                           and keeps it when blocked. Rooms taken from the shared pages instead pass
+                           this run but refuse 2,212 of device 3's packets in seed 123, where the
+                           same reservations sit on a device blocked before it is served (96.015 of
+                           99.981 Gb/s).
 ``perf_tput`` seed 53      Egress reaches 389.3 Gb/s at 1,500 bytes from zero state and 398.5 Gb/s at
 (``make perf``)            9,216 bytes at device 2 from random state. An earlier run also saw a probe
                            leave with a credit count older than a credit sent before it, which has not
@@ -469,7 +469,9 @@ their own benches and that no test yet shows.
   about two thirds of the pool, so one device that is blocked after it was served
   leaves about 327 of the 980 shared pages of the reduced profile free and two leave
   about 196, and a destination that starts later meets class thresholds over those
-  pages only. In ``mesh_served_block`` seed 372 the own ports keep 99.88 and 100.00
+  pages only. The room pages include the unused set-aside of the reservations, so
+  beside a large set-aside a draining device can take the whole shared pool
+  (``reach_block_later`` seed 129, section 1). In ``mesh_served_block`` seed 372 the own ports keep 99.88 and 100.00
   % of their packets beside such a peer from zero and random state, with
   ``FREE_PAGES`` at 388. In ``reach_served_block`` seed 110, with device 1's own
   ports and device 2 served and then blocked, 244 pages stay free and device 3

@@ -167,7 +167,7 @@ nothing meets the class threshold alone. A device stops taking pages once it hol
 twice the room pages, so a single busy destination can take up to two thirds
 of the pool, and *k* devices that release nothing after they were served leave about
 980 / (2 *k* + 1) of the 980 shared pages of the reduced profile free, 327 for one
-device and 196 for two.
+device and 196 for two, while no reservation sets pages aside.
 
 A device that takes far more pages than it releases, as a blocked one does, meets a
 further limit. Each device has an excess count, which rises by one for each admitted
@@ -200,6 +200,10 @@ these cases open:
 - A device keeps the pages it took while it was draining. Other destinations then
   meet class thresholds over the free pages that its room left, not over the whole
   pool.
+- The room pages include the unused part of the reservations, which the shared
+  pages exclude. Beside a large set-aside, a draining device can therefore take
+  the whole shared pool before its block, and a destination that starts later then
+  meets a class threshold of zero until the set-aside is used or released.
 - An empty VOQ is admitted a whole packet while its port room is positive, so the
   blocked VOQs of a draining device can together take more than the device room.
   Once the pages of such a device exceed twice the room pages, every port of

@@ -967,10 +967,10 @@ Test                    Stimulus and checks                                     
                         26,000, the first window 97 % of its offer, and every
                         packet not delivered must be one of device 1's
                         refusals.
-``mesh_served_block``   the sequence of ``mesh_block_share``, with the peer     requirements, isolation;     passes (seeds 365, 371
-                        served before its block: its egress is ready in         interface specification,     and 372, both states);
-                        ``+ready`` permille of cycles, or its 16 ports are      section 7.2; design review   seeds 366 to 370 not
-                        rate limited to ``+served`` permille of the offer or    rows A20 and A21             yet run, known issues
+``mesh_served_block``   the sequence of ``mesh_block_share``, with the peer     requirements, isolation;     passes (seeds 365 to
+                        served before its block: its egress is ready in         interface specification,     372, both states)
+                        ``+ready`` permille of cycles, or its 16 ports are      section 7.2; design review
+                        rate limited to ``+served`` permille of the offer or    rows A20 and A21
                         to one 2 KiB credit every ``+credit_every`` cycles in
                         all, while 1,500-byte packets at ``+rate2`` Gb/s go to
                         it for ``+serve`` cycles. Every peer port is then held
@@ -1152,18 +1152,18 @@ Test                    Stimulus and checks                                     
 ``reach_block_later``   as ``reach_block_all +block_first``, with the blocked   requirements, isolation;     passes (seeds 121 to
                         destinations filling the buffer in other ways: device   pk_ing_rx document, section  126, both states,
                         1's own ports blocked after device 2 has filled         4.2; design review row A20   device 3 -0.14 to
-                        (``+stagger``), four of device 2's ports left open                                   +0.23 %)
-                        (``+open=4``), reserved minimums of 8 pages on 16 of
-                        device 2's VOQs (``+min=8``), multicast to groups on
-                        blocked ports (``+mc=32``), device 2 draining slowly
+                        (``+stagger``), four of device 2's ports left open                                   +0.23 %); seed 129
+                        (``+open=4``), reserved minimums of 8 pages on 16 of                                 (``+min=8``
+                        device 2's VOQs (``+min=8``), multicast to groups on                                 ``+served=40000``)
+                        blocked ports (``+mc=32``), device 2 draining slowly                                 fails, known issues
                         for 40,000 cycles before its block
                         (``+served=40000``), and one blocked port flushed and
                         loaded again (``+flush``). The checks are those of
                         ``reach_block_all``.
-``reach_served_block``  device 3 alone as in ``reach_block_all``; then          requirements, isolation;     passes (seed 110, both
-                        1,500-byte packets at 400 Gb/s to all eight classes of  design review rows A20 and   states, -0.21 %);
-                        device 2's 16 ports, which drain, for 20,000 cycles     A21                          seeds 105 to 109 not
-                        (``+serve``), so that device 2 is the only busy                                      yet run, known issues
+``reach_served_block``  device 3 alone as in ``reach_block_all``; then          requirements, isolation;     passes (seeds 105 to
+                        1,500-byte packets at 400 Gb/s to all eight classes of  design review rows A20 and   110, both states)
+                        device 2's 16 ports, which drain, for 20,000 cycles     A21
+                        (``+serve``), so that device 2 is the only busy
                         destination and overloaded; then every port of device
                         2 is held in xoff, the load goes on for 10,000 cycles
                         (``+fill``), and device 3's load runs beside it.
@@ -1174,9 +1174,9 @@ Test                    Stimulus and checks                                     
                         ports through the loopback beside device 2. Device 2
                         must be served some of its load before the block.
                         The checks are those of ``reach_block_all``.
-``reach_slow_drain``    device 3 alone as in ``reach_block_all``; then          requirements, isolation;     not yet run (seeds
-                        1,500-byte packets at 100 Gb/s to all eight classes of  pk_ing_rx document, section  119, 120, 127 and
-                        device 2's 16 ports for 80,000 cycles, with device 2's  4.2; design review rows A20  130), known issues
+``reach_slow_drain``    device 3 alone as in ``reach_block_all``; then          requirements, isolation;     passes (seeds 119, 120,
+                        1,500-byte packets at 100 Gb/s to all eight classes of  pk_ing_rx document, section  127 and 130, both
+                        device 2's 16 ports for 80,000 cycles, with device 2's  4.2; design review rows A20  states)
                         egress ready in ``+ready`` permille of cycles (55) and  and A21
                         all but its first ``+open`` ports held in xoff with a
                         pause threshold of zero; then device 3's load runs

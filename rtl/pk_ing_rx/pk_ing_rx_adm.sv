@@ -123,8 +123,8 @@ module pk_ing_rx_adm
   // A group may name each VOQ port once
   localparam int unsigned MAX_GROUP = 2 ** VOQ_PORT_W;
 
-  // Device room = ((free shared pages << DEV_SHIFT) - device pages) >> PORT_SHIFT
-  // Port room = min(free shared pages, device room) - port pages
+  // Device room = ((room pages << DEV_SHIFT) - device pages) >> PORT_SHIFT
+  // Port room = min(room pages, device room) - port pages
   localparam int unsigned DEV_SHIFT = 1;
   localparam int unsigned PORT_SHIFT = 1;
 
@@ -133,7 +133,7 @@ module pk_ing_rx_adm
   localparam int unsigned PORT_ESC = 5;
   localparam int unsigned ESC_W = CNT_W + PORT_ESC + 1;
 
-  // Rooms are signed and reach (free shared pages << DEV_SHIFT)
+  // Rooms are signed and reach (room pages << DEV_SHIFT)
   localparam int unsigned ROOM_W = CNT_W + DEV_SHIFT + PORT_SHIFT + 2;
   localparam logic signed [ROOM_W-1:0] ROOM_MAX = {1'b0, {(ROOM_W - 1) {1'b1}}};
 
